@@ -1,0 +1,17 @@
+SIM_RANDOM_START_MODULE ?=
+SIM_START_OPTIONS = $(if $(SIM_RANDOM_START),--two-state=random:$(SIM_RANDOM_START) --two-state-module $(SIM_RANDOM_START_MODULE))
+
+# The compile step runs alone first, so that a design that does not build is told apart from a
+# failing test.
+define sim_run_poppy
+	@mkdir -p $(SIM_DIR)/$(1)
+	@rm -f $(SIM_DIR)/$(1)/verdict
+	@echo "sim $(1)"
+	@poppy sim --lint-only -f $(3) --top $(2) $(SIM_START_OPTIONS) > $(SIM_DIR)/$(1)/sim.log 2>&1 \
+	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error, see $(SIM_DIR)/$(1)/sim.log"; exit 1; }
+	@status=0; timeout $(SIM_TIMEOUT) poppy sim -f $(3) --top $(2) --seed $(4) $(SIM_START_OPTIONS) $(5) \
+	  >> $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
+	  $(call sim_verdict,$(1),$$status,^(ERROR|FATAL):|^poppy: error)
+endef
+
+sim_run = $(if $(filter verilator,$(SIMULATOR)),$(call sim_run_verilator,$(1),$(2),$(3),$(4),$(5)),$(call sim_run_poppy,$(1),$(2),$(3),$(4),$(5)))

@@ -193,6 +193,15 @@ package hoh_pkg;
     hoh_cplx_t               bin0;
   } hoh_fft_out_t;
 
+  // cp job pairs from the window reader, early = r(i), late = r(i + N)
+  typedef struct packed {
+    logic      first;
+    logic      last;
+    hoh_tag_t  tag;
+    hoh_cplx_t late;
+    hoh_cplx_t early;
+  } hoh_cp_pair_t;
+
   typedef struct packed {
     hoh_elem_kind_e             kind;
     logic                       port;
@@ -443,6 +452,18 @@ package hoh_pkg;
       BW_3M:   return 2;
       BW_15M:  return 3;
       default: return 4;
+    endcase
+  endfunction
+
+  // record release delay after the nominal tick of the last sample used
+  function automatic int unsigned bw_record_latency(hoh_bw_e bw);
+    case (bw)
+      BW_1M4:  return 54_272;
+      BW_3M:   return 55_296;
+      BW_5M:   return 57_856;
+      BW_10M:  return 62_976;
+      BW_15M:  return 74_240;
+      default: return 82_432;
     endcase
   endfunction
 

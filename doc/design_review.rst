@@ -1,0 +1,162 @@
+Design review
+=============
+
+The plan was reviewed against the requirements by working concrete cases
+through it, recomputing its budgets and looking for operations that meet on one
+state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
+come from the first review and rows SR1 to SR5 from the second. Each fix is
+part of the architecture and interface manuals. A covering test marked
+"planned" is named as in the test plan and does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - DR1
+     - TDD cell at 20 MHz. The SSS window starts 6,592 (normal) or 7,680
+       (extended) samples before the PSS window and is overwritten before the
+       PSS symbol completes, so a plan that needs the CP offset, IFO and PSS
+       channel first confirms no TDD cell. Forward CP averaging over three or
+       more symbols also loses the FDD SSS.
+     - high
+     - CP jobs use symbols that end before the earliest SSS position of the
+       chosen occurrence. SSS windows are transformed as they complete and 64
+       elements each are held. The PSS window of the same occurrence then
+       gives the IFO check and the channel.
+     - ``top_confirm_tdd_fdd`` (planned)
+   * - DR2
+     - Three cells of one site, identities 30, 31 and 32. The SSS is scrambled
+       by codes that depend on N2, so one table of 336 sequences matches one
+       root only and the other two cells are rejected or get a wrong N1.
+     - high
+     - The candidate table holds the N2 = 0 sequences and a 3 x 62 sign table
+       turns them into each root's. The detector applies the detected root's
+       signs.
+     - ``top_three_roots`` (planned), with the model building its SSS from the
+       standard's definition
+   * - DR3
+     - Two aligned cells. A's forward jobs take every staging grid, EDF then
+       picks B, which cannot start, and the FFT idles until B is dropped. With
+       six cells, PDP buffers and grids are held by jobs waiting for each
+       other and CIR processing stops.
+     - high
+     - A job is eligible only with its downstream buffers reserved, taken in
+       the cycle it starts. Drops and stale jobs release their reservations.
+     - ``top_load_aligned`` (planned), ``sched_reservations`` (planned), formal
+       progress property ``sched_progress`` (planned)
+   * - DR4
+     - Carrier 0 is soft reset while a CIR job of entry 2 is in the FFT and
+       another holds a grid. The grid and PDP buffer are never freed, and a
+       seed of entry 2 in the next cycle receives the old cell's results.
+     - high
+     - Generation numbers in every job, tag, result and loop command. Stale
+       results are discarded and free what they held. A soft reset releases
+       its carrier's reservations.
+     - ``top_soft_reset_phases`` (planned)
+   * - DR5
+     - TDD cell with downlink subframes 0 and 5. The previous reference
+       symbol for slot 10 is 129,472 samples earlier, so the frequency angle is
+       unambiguous only within 0.008 subcarrier and a residual of 0.012 reads
+       with the wrong sign.
+     - medium
+     - Only consecutive valid reference symbols at most four symbols apart
+       form a pair. The stored symbol goes stale across masked subframes,
+       invalid or dropped windows and soft reset.
+     - ``top_tdd_fll_residual`` (planned), ``chan_est_fll_pairs`` (planned)
+   * - DR6
+     - A cell reaches PENDING at 16 ms and firmware is still writing its pilot
+       table when the next peak list arrives at 20 ms. Matching against
+       tracked cells only lets a second entry confirm the same cell.
+     - medium
+     - Peaks and identities are matched against every entry that is not FREE.
+     - ``top_pending_delay`` (planned)
+   * - DR7
+     - Noise only, two half-frames per cycle, an overflow burst in the first
+       half-frame. Skipped positions keep the previous cycle's sum or reset
+       contents and reach the peak list.
+     - medium
+     - The first half-frame writes zero where the window overlaps an invalid
+       sample.
+     - ``top_search_gap_noise`` (planned), ``pss_search_gaps`` (planned)
+   * - DR8
+     - Start-up among 16 aligned cells. All free entries confirm at one PSS
+       occurrence, 160 jobs against 64 places and about 98,000 cycles of work
+       due within about 40,000.
+     - medium
+     - At most ``CONFIRM_MAX`` (1 or 2) confirmations start per carrier per
+       occurrence, and their jobs are queued only when the queue has room for
+       all of them.
+     - ``top_startup_aligned_search`` (planned)
+   * - DR9
+     - The targets need about 170 million simulated cycles, several hours at
+       a few thousand cycles a second.
+     - medium
+     - Simulator speed is measured first. Timing, frequency and load tests
+       seed their cells. CI runs one seed per target and the full sets run in
+       parallel under ``make measure``.
+     - ``fft_speed`` and the "Simulator speed" table of the test plan
+       (planned)
+   * - DR10
+     - Record latency counted from the write of the last sample moves by 0 to
+       3 cycles with reader traffic and by the beat jitter.
+     - low
+     - D\ :sub:`bw` is counted from the nominal tick of the last sample index.
+     - ``top_latency_all_bw`` (planned)
+   * - DR11
+     - A 1.4 MHz cell. An 8-bit fraction of a native sample is 1/16 of the
+       resolution of 1/256 of a 30.72 Msps sample.
+     - low
+     - None. The requirements fix the record at a native index and an 8-bit
+       fraction, which is 1/256 of a 30.72 Msps sample at 20 MHz, and the
+       interface manual states the unit.
+     - none needed
+   * - SR1
+     - A symbol-4 forward job whose window read an invalid sample never hands
+       back its two staging grids, so grids and the PDP buffer leak and CIR
+       processing stops after a few gaps.
+     - high
+     - The invalid job still hands its grids to the channel estimator, which
+       releases them on the result, counts the CIRs as finished, releases the
+       PDP buffer and marks the slot unmeasured.
+     - ``sched_invalid_window`` (planned), ``top_gap_window`` (planned)
+   * - SR2
+     - Carrier 0 is soft reset and its grid is given to carrier 1. The late
+       release of carrier 0's job then frees carrier 1's grid, which is
+       overwritten while in use.
+     - high
+     - Each reservation stores its owner (carrier, entry, generation, job) and
+       a release is honoured only when it names the current owner.
+     - ``sched_soft_reset_release`` (planned), ``top_soft_reset_phases``
+       (planned), formal ownership property ``sched_owner`` (planned)
+   * - SR3
+     - Confirmation jobs fill all 64 queue places. A forward job holding
+       grids cannot enqueue its CIR jobs and the confirmation jobs wait for
+       the FFT results behind them, a circular wait.
+     - high
+     - The queue keeps a place for every CIR job whose grid is reserved, and
+       32 places are never used by confirm or CP jobs.
+     - ``sched_queue_places`` (planned), ``top_startup_aligned_search``
+       (planned)
+   * - SR4
+     - Aligned 16-cell burst at 20 MHz with four grids. Each grid pair takes
+       longer to turn around than two forward jobs last, and every change of
+       transform size adds a pipeline bubble, so the burst runs past the
+       capture limit and windows are overwritten.
+     - high
+     - Eight staging grids and one fixed FFT latency for every size and
+       direction. The burst is 49,152 cycles with no idle input and the last
+       forward job starts by cycle 47,163 against a limit of 66,875.
+     - ``top_load_aligned`` (planned), ``fft_mixed``, ``fft_latency``
+   * - SR5
+     - Receiver data symbols whose following reference symbol is masked,
+       invalid or dropped wait for an estimate that never comes, so they are
+       never output and the equalizer stalls.
+     - high
+     - Held symbols are equalized at once with the last valid estimate, with
+       no time interpolation, and the model does the same.
+     - ``top_eq_ref_missing`` (planned)

@@ -1,0 +1,10 @@
+Hoheria-OFDMRX
+==============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   architecture
+   design_review
+   test_plan

@@ -8,3 +8,4 @@ Hoheria-OFDMRX
    architecture
    design_review
    test_plan
+   model

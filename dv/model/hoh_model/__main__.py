@@ -1,0 +1,154 @@
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+from . import decim, ingress, lte, search, track, waveform
+
+
+def load_scenario(text):
+    if os.path.exists(text):
+        with open(text) as handle:
+            return json.load(handle)
+    return json.loads(text)
+
+
+def load_run(folder):
+    with open(os.path.join(folder, "truth.json")) as handle:
+        truth = json.load(handle)
+    return truth, waveform.load_streams(folder)
+
+
+def carrier_captures(truth, streams, carrier):
+    info = truth["carriers"][carrier]
+    return info, [ingress.CaptureStream(**{name: streams[2 * carrier + antenna][name]
+                                           for name in ("re", "im", "overflow", "present")},
+                                        start_index=info["start_index"]) for antenna in range(2)]
+
+
+def command_waveform(args):
+    scenario = load_scenario(args.scenario)
+    streams, truth, grids = waveform.generate(scenario)
+    waveform.write_outputs(args.out, streams, truth, grids)
+    print(f"waveform: {len(streams)} streams, {sum(len(c['cells']) for c in truth['carriers'])} cells in {args.out}")
+
+
+def command_search(args):
+    truth, streams = load_run(args.run)
+    info, captures = carrier_captures(truth, streams, args.carrier)
+    samples = np.stack([capture.samples for capture in captures])
+    invalid = captures[0].invalid | captures[1].invalid
+    positions, decimated, spoiled = decim.decimate_positions(samples, invalid, info["start_index"], info["bandwidth"])
+    factor = lte.Numerology(info["bandwidth"]).decimation
+    if args.first_index is None:
+        first = search.first_cycle_column(int(positions[0]))
+    else:
+        first = args.first_index // factor - int(positions[0])
+    peaks, _ = search.search(decimated, spoiled, first, args.half_frames, args.threshold, int(positions[0]))
+    for peak in peaks:
+        peak["index"] = int(peak.pop("search_index")) * factor
+        peak["metric_code"] = min(int(np.round(peak["metric"] * (1 << 20))), (1 << 24) - 1)
+        peak["position"] = int(peak["position"])
+    with open(os.path.join(args.run, f"peaks_c{args.carrier}.json"), "w") as handle:
+        json.dump(peaks, handle, indent=1)
+    print(f"search: {len(peaks)} peaks")
+
+
+def command_track(args):
+    truth, streams = load_run(args.run)
+    info, captures = carrier_captures(truth, streams, args.carrier)
+    rng = np.random.default_rng(args.seed)
+    output = []
+    for entry, cell_truth in enumerate(info["cells"]):
+        num = lte.Numerology(info["bandwidth"], cell_truth["extended_cp"])
+        first_frame = info["start_index"] + (cell_truth["timing"] - info["start_index"]) % num.frame_samples
+        seed_timing = first_frame + rng.uniform(-args.seed_error, args.seed_error)
+        params = track.TrackParams(backoff=args.backoff)
+        cell = track.CellState(num, cell_truth["cell_id"], seed_timing, cell_truth["freq_offset"],
+                               cell_truth["pilot_codes"], tdd=cell_truth["tdd"],
+                               tdd_config=cell_truth["tdd_config"], carrier=args.carrier, entry=entry,
+                               params=params)
+        slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples) - 1)
+        for result in track.track(cell, captures, slots):
+            output.append({"entry": entry, "slot_count": result["slot_count"], "fields": result["fields"],
+                           "record": result["record"].hex(), "lock": result["lock"]})
+    with open(os.path.join(args.run, f"records_c{args.carrier}.json"), "w") as handle:
+        json.dump(output, handle, indent=1)
+    with open(os.path.join(args.run, f"records_c{args.carrier}.hex"), "w") as handle:
+        for item in output:
+            data = bytes.fromhex(item["record"])
+            handle.writelines(f"{int.from_bytes(data[8 * w:8 * w + 8], 'little'):016x}\n" for w in range(8))
+    print(f"track: {len(output)} records")
+
+
+def command_fft(args):
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, f"fft{args.size}.txt"), "w") as handle:
+        for _ in range(args.count):
+            samples = rng.integers(-32768, 32768, size=(args.size, 2))
+            spectrum = np.fft.ifft(samples[:, 0] + 1j * samples[:, 1]) if args.inverse else \
+                np.fft.fft(samples[:, 0] + 1j * samples[:, 1])
+            for value, (re, im) in zip(spectrum, samples):
+                handle.write(f"{re} {im} {value.real:.6f} {value.imag:.6f}\n")
+    print(f"fft: {args.count} blocks of {args.size} in {args.out}")
+
+
+def command_decim(args):
+    num = lte.Numerology(args.bandwidth)
+    figures = decim.response_figures(decim.stages(args.bandwidth), num.fs)
+    taps = [{"factor": factor, "taps": coefficients.tolist()} for factor, coefficients in decim.stages(args.bandwidth)]
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, f"decim_bw{num.bw}.json"), "w") as handle:
+        json.dump({"figures": figures, "stages": taps}, handle, indent=1)
+    print(f"decim: ripple {figures['ripple_db']:.3f} dB, alias rejection {figures['alias_rejection_db']:.1f} dB")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="hoh_model")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    sub = commands.add_parser("waveform", help="streams, truth and tables of a scenario")
+    sub.add_argument("scenario", help="scenario file or inline JSON")
+    sub.add_argument("out")
+    sub.set_defaults(handler=command_waveform)
+
+    sub = commands.add_parser("search", help="expected peak list of one carrier")
+    sub.add_argument("run")
+    sub.add_argument("--carrier", type=int, default=0)
+    sub.add_argument("--half-frames", type=int, default=4)
+    sub.add_argument("--threshold", type=float, default=0.5)
+    sub.add_argument("--first-index", type=int, help="native index of the cycle's first window")
+    sub.set_defaults(handler=command_search)
+
+    sub = commands.add_parser("track", help="expected records of seeded cells")
+    sub.add_argument("run")
+    sub.add_argument("--carrier", type=int, default=0)
+    sub.add_argument("--slots", type=int, default=40)
+    sub.add_argument("--seed", type=int, default=1)
+    sub.add_argument("--seed-error", type=float, default=0.0)
+    sub.add_argument("--backoff", type=int, default=0)
+    sub.set_defaults(handler=command_track)
+
+    sub = commands.add_parser("fft", help="random full-scale blocks with NumPy transforms")
+    sub.add_argument("out")
+    sub.add_argument("--size", type=int, default=2048)
+    sub.add_argument("--count", type=int, default=4)
+    sub.add_argument("--seed", type=int, default=1)
+    sub.add_argument("--inverse", action="store_true")
+    sub.set_defaults(handler=command_fft)
+
+    sub = commands.add_parser("decim", help="decimator stages and response figures")
+    sub.add_argument("bandwidth")
+    sub.add_argument("out")
+    sub.set_defaults(handler=command_decim)
+
+    args = parser.parse_args(argv)
+    args.handler(args)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,190 @@
+import functools
+
+import numpy as np
+
+from . import lte
+
+DB_STEPS = 2560.0
+DB_MIN = -32768
+
+
+class EstimatorParams:
+    """defaults are the reset values of FIRSTPATH_CFG and NOISE_CFG"""
+
+    def __init__(self, peak_fraction=16 / 256, noise_multiple=64 / 16, spread_multiple=32 / 16,
+                 pre_taps=None, post_taps=None):
+        self.peak_fraction = peak_fraction
+        self.noise_multiple = noise_multiple
+        self.spread_multiple = spread_multiple
+        self.pre_taps = pre_taps
+        self.post_taps = post_taps
+
+    def window(self, num):
+        """signed taps searched for the first path: the taps outside the noise region"""
+        pre = num.cir_points // 8 if self.pre_taps is None else self.pre_taps
+        post = num.cir_points // 2 - 1 if self.post_taps is None else self.post_taps
+        return pre, post
+
+
+def db_code(value):
+    if value <= 0:
+        return DB_MIN
+    return int(np.clip(np.round(DB_STEPS * np.log10(value)), DB_MIN + 1, 32767))
+
+
+def k_to_re(num, k):
+    k = np.asarray(k, dtype=float)
+    half = num.num_subcarriers // 2
+    return np.where(k < 0, k + half, np.where(k > 0, k + half - 1, half - 0.5))
+
+
+def ls_pilots(spectrum, num, cell_id, slot, symbol, port, codes):
+    references = num.reference_symbols()
+    k = lte.crs_positions(num, cell_id, symbol, port)
+    pilots = lte.pilot_values(codes, num, slot, references.index(symbol), port)
+    values = spectrum[k + num.n_fft // 2] * np.conj(pilots) / np.abs(pilots) ** 2
+    return k, values
+
+
+def interpolate(num, k_known, values, k_wanted):
+    order = np.argsort(k_known)
+    x = k_to_re(num, np.asarray(k_known)[order])
+    target = k_to_re(num, k_wanted)
+    values = np.asarray(values)[order]
+    return np.interp(target, x, values.real) + 1j * np.interp(target, x, values.imag)
+
+
+def grid_subcarriers(num):
+    q = np.arange(-num.cir_points // 2, num.cir_points // 2)
+    k = q * num.cir_step
+    occupied = np.abs(k) <= num.num_subcarriers // 2
+    return q, k, occupied
+
+
+@functools.lru_cache(maxsize=None)
+def noise_gain(bw, extended_cp, cell_mod6, port):
+    """mean tap power in the noise region per unit of white pilot noise
+
+    Linear interpolation colours the noise across the taps, so the region mean is not the
+    all-tap mean; the factor is taken from the interpolation weights themselves.
+    """
+    num = lte.Numerology(bw, extended_cp)
+    k_known = np.concatenate([lte.crs_positions(num, cell_mod6, symbol, port)
+                              for symbol in num.reference_symbols()])
+    q, k, occupied = grid_subcarriers(num)
+    weights = np.zeros((occupied.sum(), k_known.size))
+    for column in range(k_known.size):
+        unit = np.zeros(k_known.size)
+        unit[column] = 1.0
+        weights[:, column] = interpolate(num, k_known, unit, k[occupied]).real
+    taps = noise_region(num)
+    transform = np.exp(2j * np.pi * np.outer(taps, q[occupied]) / num.cir_points) / num.cir_points
+    return float(np.mean(np.sum(np.abs(transform @ weights) ** 2, axis=1)))
+
+
+def cir(num, k_known, values):
+    """taps t = 0..M-1 of the M-point grid with step D; tap t is t native samples after timing"""
+    _, k, occupied = grid_subcarriers(num)
+    grid = np.zeros(num.cir_points, dtype=complex)
+    grid[occupied] = interpolate(num, k_known, values, k[occupied])
+    return np.fft.ifft(np.fft.ifftshift(grid))
+
+
+def signed_tap(t, points):
+    return np.where(t >= points // 2, t - points, t)
+
+
+def three_tap_offset(pdp, centre):
+    points = pdp.size
+    left, middle, right = pdp[(centre - 1) % points], pdp[centre % points], pdp[(centre + 1) % points]
+    curvature = left - 2 * middle + right
+    if curvature >= 0:
+        return 0.0
+    return float(np.clip(0.5 * (left - right) / curvature, -0.5, 0.5))
+
+
+@functools.lru_cache(maxsize=None)
+def bias_table(bw, entries=65):
+    """correction to add to the raw three-tap offset, sampled on raw offsets -0.5..0.5"""
+    num = lte.Numerology(bw)
+    k_known = np.concatenate([lte.crs_positions(num, 0, symbol, 0) for symbol in num.reference_symbols()])
+    true = np.linspace(-0.5, 0.5, 401)
+    raw = []
+    for delay in true:
+        taps = cir(num, k_known, np.exp(-2j * np.pi * k_known * delay / num.n_fft))
+        raw.append(three_tap_offset(np.abs(taps) ** 2, 0))
+    raw = np.array(raw)
+    grid = np.linspace(-0.5, 0.5, entries)
+    return grid, np.interp(grid, raw, true) - grid
+
+
+def correct_bias(bw, offset):
+    grid, correction = bias_table(bw)
+    return offset + float(np.interp(offset, grid, correction))
+
+
+def first_path(num, pdp, noise, params):
+    pre, post = params.window(num)
+    points = num.cir_points
+    window = np.arange(-pre, post + 1)
+    values = pdp[window % points]
+    threshold = max(params.peak_fraction * values.max(), params.noise_multiple * noise)
+    strongest = int(np.argmax(values))
+    above = np.flatnonzero(values[:strongest + 1] > threshold)
+    if above.size == 0:
+        return None
+    position = int(above[0])
+    while position + 1 < values.size and values[position + 1] > values[position]:
+        position += 1
+    raw = three_tap_offset(pdp, window[position])
+    return {"tap": int(window[position]), "raw": raw,
+            "timing": window[position] + correct_bias(num.bw, raw), "threshold": threshold}
+
+
+def delay_spread(num, pdp, noise, params):
+    pre, post = params.window(num)
+    window = np.arange(-pre, post + 1)
+    values = pdp[window % num.cir_points]
+    used = values > params.spread_multiple * noise
+    if not used.any():
+        return 0.0
+    weights = values[used]
+    taps = window[used]
+    mean = np.sum(weights * taps) / weights.sum()
+    return float(np.sqrt(np.sum(weights * (taps - mean) ** 2) / weights.sum()))
+
+
+def noise_region(num):
+    points = num.cir_points
+    return np.arange(points // 2, 7 * points // 8)
+
+
+def measure_slot(num, cell_id, slot, spectra, codes, params):
+    """spectra[reference][antenna] logical spectra of one slot's reference symbols"""
+    references = num.reference_symbols()
+    pilot_power = []
+    pdp = np.zeros(num.cir_points)
+    gain = 0.0
+    ls = {}
+    for antenna in range(2):
+        for port in range(2):
+            k_all, h_all = [], []
+            for reference, symbol in enumerate(references):
+                k, values = ls_pilots(spectra[reference][antenna], num, cell_id, slot, symbol, port, codes)
+                ls[(reference, antenna, port)] = (k, values)
+                k_all.append(k)
+                h_all.append(values)
+                pilot_power.append(np.mean(np.abs(values) ** 2))
+            taps = cir(num, np.concatenate(k_all), np.concatenate(h_all))
+            pdp += np.abs(taps) ** 2 / 4
+            gain += noise_gain(num.bw, num.extended_cp, cell_id % 6, port) / 4
+
+    noise_tap = float(np.mean(pdp[noise_region(num)]))
+    noise = noise_tap / gain
+    power = float(np.mean(pilot_power))
+    path = first_path(num, pdp, noise_tap, params)
+    spread = delay_spread(num, pdp, noise_tap, params)
+    return {"pdp": pdp, "noise_tap": noise_tap, "noise": noise, "power": power,
+            "rs_power_db": db_code(power), "noise_db": db_code(noise),
+            "sinr_db": db_code(power) - db_code(noise), "first_path": path,
+            "delay_spread": spread, "ls": ls}

@@ -1,0 +1,68 @@
+import numpy as np
+
+from . import lte
+
+CONF_MAX = (1 << 16) - 1
+
+# hoh_sss_pos_e order: (tdd, extended_cp)
+POSITIONS = ((False, False), (False, True), (True, False), (True, True))
+
+
+def sync_elements(spectrum, shift):
+    half = spectrum.size // 2
+    return spectrum[lte.sync_subcarriers() + shift + half]
+
+
+def pss_check(pss_spectra, sector, shifts=(-1, 0, 1)):
+    """best element shift and the per-antenna pss channel at it"""
+    reference = lte.pss_sequence(lte.PSS_ROOTS[sector])
+    scores = []
+    for shift in shifts:
+        score = sum(np.abs(np.sum(sync_elements(spectrum, shift) * np.conj(reference))) ** 2
+                    for spectrum in pss_spectra)
+        scores.append(score)
+    shift = shifts[int(np.argmax(scores))]
+    channel = [sync_elements(spectrum, shift) * np.conj(reference) for spectrum in pss_spectra]
+    return shift, channel, scores
+
+
+def detect(sss_spectra, channel, shift, sector, table, signs):
+    """sss_spectra[position][antenna] logical spectra, or None for a position not measured
+
+    Returns the best (position, group, half-frame), the best and second-best metrics over every
+    position and candidate, and the confidence 10 log10(best / second) in 1/256 dB.
+    """
+    weights = np.asarray(table) * np.asarray(signs)[sector][None, :]
+    metrics = np.full((len(POSITIONS), weights.shape[0]), -1.0)
+    for position, spectra in enumerate(sss_spectra):
+        if spectra is None:
+            continue
+        products = sum(sync_elements(spectrum, shift) * np.conj(estimate)
+                       for spectrum, estimate in zip(spectra, channel))
+        metrics[position] = np.abs(weights @ products) ** 2
+    order = np.argsort(metrics, axis=None)[::-1]
+    best_position, best_candidate = np.unravel_index(order[0], metrics.shape)
+    second_position, second_candidate = np.unravel_index(order[1], metrics.shape)
+    best = metrics[best_position, best_candidate]
+    second = max(metrics[second_position, second_candidate], 0.0)
+    group, half_frame = lte.candidate_split(int(best_candidate))
+    if best <= 0:
+        confidence = 0
+    elif second <= 0:
+        confidence = CONF_MAX
+    else:
+        confidence = min(int(np.round(2560 * np.log10(best / second))), CONF_MAX)
+    tdd, extended_cp = POSITIONS[best_position]
+    return {"position": int(best_position), "group": group, "half_frame": half_frame,
+            "tdd": tdd, "extended_cp": extended_cp, "best": float(best), "second": float(second),
+            "confidence": confidence,
+            "cell_id": 3 * group + sector, "metrics": metrics}
+
+
+def sss_window_start(num_for_position, pss_useful_start, tdd):
+    """useful start of the sss symbol given the pss useful start, for one position"""
+    num = num_for_position
+    pss_at, sss_at = lte.sync_positions(num, tdd)
+    pss_slot, pss_symbol = pss_at[0]
+    sss_slot, sss_symbol = sss_at[0]
+    return pss_useful_start - (num.useful_start(pss_slot, pss_symbol) - num.useful_start(sss_slot, sss_symbol))

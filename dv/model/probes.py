@@ -1,0 +1,152 @@
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from hoh_model import confirm, decim, ingress, lte, search, track, waveform  # noqa: E402
+
+
+def captures_of(streams, truth):
+    return [ingress.from_generated(stream, 0) for stream in streams[:2]]
+
+
+def three_path_timing(seed, spacing):
+    taps = [[0.0, -3.0], [spacing, 0.0], [3 * spacing, -6.0]]
+    scenario = {"seed": seed, "carriers": [{"bandwidth": "20", "frames": 5, "snr_db": 10.0, "cells": [
+        {"cell_id": 88, "timing": 3000.61, "freq_offset": -0.7, "taps": taps}]}]}
+    streams, truth, _ = waveform.generate(scenario)
+    planted = truth["carriers"][0]["cells"][0]
+    num = lte.Numerology(5)
+    cell = track.CellState(num, 88, planted["timing"] + 0.1, -0.7, planted["pilot_codes"])
+    results = track.track(cell, captures_of(streams, truth), 95)
+    locked = next((r["slot_count"] for r in results if r["lock"] == "LOCKED"), None)
+    if locked is None:
+        return None, None
+    errors = [r["timing"] - planted["timing"] - r["slot_count"] * num.slot_samples for r in results[locked:locked + 60]]
+    return locked, float(np.sqrt(np.mean(np.square(errors))))
+
+
+def aligned_sectors(seed):
+    table, signs = lte.standard_sss_tables()
+    cells = [{"cell_id": 3 * 55 + sector, "timing": 1500.4, "freq_offset": 0.2, "taps": [[0.0, 0.0]]}
+             for sector in range(3)]
+    scenario = {"seed": seed, "sss_mode": "standard", "carriers": [
+        {"bandwidth": "1.4", "frames": 1, "snr_db": 10.0, "cells": cells}]}
+    streams, truth, _ = waveform.generate(scenario)
+    num = lte.Numerology(0)
+    pss_at, _ = lte.sync_positions(num, False)
+    decoded = []
+    for sector in range(3):
+        result = confirm.sss_stage(captures_of(streams, truth), 0, 1500.4 + num.useful_start(*pss_at[0]), 0.2,
+                                   sector, table, signs)
+        decoded.append((result["group"], result["position"], result["confidence"]))
+    return decoded
+
+
+def noise_bias(bandwidth, snr_db):
+    scenario = {"seed": 3, "carriers": [{"bandwidth": bandwidth, "frames": 1, "snr_db": snr_db, "cells": [
+        {"cell_id": 12, "timing": 500.25}]}]}
+    streams, truth, _ = waveform.generate(scenario)
+    planted = truth["carriers"][0]["cells"][0]
+    num = lte.Numerology(bandwidth)
+    cell = track.CellState(num, 12, planted["timing"], 0.0, planted["pilot_codes"])
+    meas = track.track(cell, captures_of(streams, truth), 4)[-1]["meas"]
+    true_noise = 10 ** (-snr_db / 10) * truth["carriers"][0]["scale"] ** 2
+    return 10 * np.log10(meas["noise"] / true_noise)
+
+
+def acquisition_1m4(seed, table, signs):
+    rng = np.random.default_rng(100 + seed)
+    planted = {"cell_id": int(rng.integers(0, 504)), "timing": float(rng.uniform(0, 19200)),
+               "freq_offset": float(rng.uniform(-2.2, 2.2)), "tdd": bool(seed % 2)}
+    scenario = {"seed": seed, "sss_mode": "standard",
+                "carriers": [{"bandwidth": "1.4", "frames": 3, "snr_db": 0.0, "cells": [planted]}]}
+    streams, truth, _ = waveform.generate(scenario)
+    captures = captures_of(streams, truth)
+    samples = np.stack([capture.samples for capture in captures])
+    invalid = captures[0].invalid | captures[1].invalid
+    positions, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, 0)
+    peaks, _ = search.search(decimated, spoiled, 0, 4, 0.5, int(positions[0]))
+    accepted = []
+    for peak in peaks[:4]:
+        pss_start = int(peak["search_index"]) + lte.SEARCH_HALF_FRAME
+        offset = search.hypothesis_subcarriers(peak["hypothesis"])
+        found = confirm.cp_stage(captures, 0, pss_start, offset, symbols=4)[False]
+        total = offset + found["residual"]
+        result = confirm.sss_stage(captures, 0, pss_start, total, peak["root"], table, signs)
+        if result["confidence"] < 768:
+            continue
+        num = lte.Numerology(0, result["extended_cp"])
+        pss_at, _ = lte.sync_positions(num, result["tdd"])
+        frame = (pss_start - num.useful_start(*pss_at[result["half_frame"]])) % num.frame_samples
+        accepted.append({"cell_id": result["cell_id"], "frame": frame, "offset": round(total, 3),
+                         "confidence": result["confidence"]})
+    return planted, accepted
+
+
+def sidelobe_jumps(bandwidth, snr_db, fraction):
+    scenario = {"seed": 4, "carriers": [{"bandwidth": bandwidth, "frames": 2, "snr_db": snr_db, "cells": [
+        {"cell_id": 301, "timing": 1234 + fraction}]}]}
+    streams, truth, _ = waveform.generate(scenario)
+    planted = truth["carriers"][0]["cells"][0]
+    num = lte.Numerology(bandwidth)
+    loop = track.loops.LoopParams(timing_gains={"acquisition": (0.0, 0.0), "tracking": (0.0, 0.0)})
+    cell = track.CellState(num, 301, planted["timing"], 0.0, planted["pilot_codes"],
+                           params=track.TrackParams(loop=loop))
+    results = track.track(cell, captures_of(streams, truth), 38)
+    errors = np.array([r["timing_error"] for r in results if r["timing_error"] is not None])
+    return int(np.sum(np.abs(errors) > 1.0)), errors.size
+
+
+def seed_error_timing(seed_error):
+    scenario = {"seed": 3, "carriers": [{"bandwidth": "20", "frames": 5, "snr_db": 10.0, "cells": [
+        {"cell_id": 57, "timing": 1000.37, "freq_offset": 0.3}]}]}
+    streams, truth, _ = waveform.generate(scenario)
+    planted = truth["carriers"][0]["cells"][0]
+    num = lte.Numerology(5)
+    cell = track.CellState(num, 57, planted["timing"] + seed_error, 0.31, planted["pilot_codes"])
+    results = track.track(cell, captures_of(streams, truth), 95)
+    locked = next((r["slot_count"] for r in results if r["lock"] == "LOCKED"), None)
+    errors = [r["timing"] - planted["timing"] - r["slot_count"] * num.slot_samples for r in results[locked:locked + 60]]
+    return locked, float(np.sqrt(np.mean(np.square(errors))))
+
+
+def main():
+    for seed_error in (0.1, 0.25, 0.4):
+        locked, rms = seed_error_timing(seed_error)
+        print(f"single path, 20 MHz, 10 dB, seeded {seed_error} sample late: lock at slot {locked}, "
+              f"loop RMS {rms:.4f} sample over 60 records")
+    for bandwidth, snr_db in (("1.4", 0.0), ("1.4", 5.0), ("1.4", 10.0), ("20", 0.0), ("20", 10.0)):
+        for fraction in (0.0, 0.5):
+            jumps, slots = sidelobe_jumps(bandwidth, snr_db, fraction)
+            print(f"first path more than one sample off, {bandwidth} MHz, {snr_db} dB, fraction {fraction}: "
+                  f"{jumps} of {slots} slots")
+    table, signs = lte.standard_sss_tables()
+    correct = 0
+    for seed in range(8):
+        planted, accepted = acquisition_1m4(seed, table, signs)
+        errors = [((found["frame"] - planted["timing"] + 9600) % 19200) - 9600 for found in accepted]
+        good = any(found["cell_id"] == planted["cell_id"] and abs(error) <= 1
+                   for found, error in zip(accepted, errors))
+        correct += good
+        print(f"acquisition, 1.4 MHz, 0 dB, trial {seed}: planted {planted['cell_id']} "
+              f"{'TDD' if planted['tdd'] else 'FDD'} offset {planted['freq_offset']:+.2f}, "
+              f"accepted {accepted}, frame errors {np.round(errors, 2).tolist()}")
+    print(f"acquisition, 1.4 MHz, 0 dB: {correct} of 8 correct")
+    for spacing in (1.7, 3.3, 6.5, 13.0):
+        for seed in (1, 2):
+            locked, rms = three_path_timing(seed, spacing)
+            print(f"paths at 0 (-3 dB), {spacing:g} (0 dB) and {3 * spacing:g} (-6 dB) samples, 20 MHz, 10 dB, "
+                  f"seed {seed}: lock at slot {locked}, loop RMS {rms:.4f} sample over 60 records")
+    for seed in (1, 2, 3):
+        print(f"three time-aligned sectors of N1 = 55, 1.4 MHz, 10 dB, seed {seed}: "
+              f"(N1, position, confidence) {aligned_sectors(seed)}")
+    for bandwidth in ("1.4", "5", "20"):
+        for snr_db in (10.0, 25.0):
+            print(f"noise estimate bias, {bandwidth} MHz, single path, {snr_db} dB: {noise_bias(bandwidth, snr_db):+.2f} dB")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,104 @@
+PYTHON ?= python3
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SIM_DIR = $(BUILD)/$(if $(filter verilator,$(SIMULATOR)),vsim,sim)
+SIM_TIMEOUT ?= 3600
+SIM_RANDOM_START ?=
+
+# shipped builds, each a top hoh_<build>_top listed in rtl/hoh_<build>.f
+SHIPPED_BUILDS ?=
+UNIT_GROUPS := lib frontend fft sched post est ctrl top
+CHECKER_LISTS := $(foreach group,$(UNIT_GROUPS),-f rtl/$(group)/chk.f)
+
+TESTS :=
+LINT_TOPS :=
+
+.PHONY: all lint lint-all test mutants test-mutants
+all: lint test elab
+
+# unit fragments first, so that the rules below see their tops and tests
+include $(wildcard dv/unit/*/test.mk)
+include tools/sim.mk tools/elab.mk tools/check.mk
+
+TESTS += mutants
+
+# lint
+VERILATOR_LINT := verilator --lint-only -Wall --quiet rtl/lint/verilator.vlt
+SLANG_LINT := slang -f rtl/lint/slang.f
+
+lint: lint-all $(addprefix lint-top-,$(LINT_TOPS)) $(addprefix lint-build-,$(SHIPPED_BUILDS))
+	@echo "lint: every file, $(words $(LINT_TOPS)) unit tops, $(words $(SHIPPED_BUILDS)) shipped builds"
+
+lint-all:
+	$(VERILATOR_LINT) -f rtl/hoh_sim.f
+	$(SLANG_LINT) -f rtl/hoh_sim.f
+
+lint-top-%:
+	$(VERILATOR_LINT) -f rtl/hoh_sim.f --top-module $*
+	$(SLANG_LINT) -f rtl/hoh_sim.f --top $*
+
+lint-build-%: rtl/hoh_%.f
+	$(VERILATOR_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) --top-module hoh_$*_top
+	$(SLANG_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) --top hoh_$*_top
+
+# test
+test:
+	@mkdir -p $(SIM_DIR)
+	@rm -f $(SIM_DIR)/*/verdict $(SIM_DIR)/summary.txt
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS))
+	@failed=0; passed=0; unlisted=0; \
+	for test in $(TESTS); do \
+	  reason=$$(sed -n "s/^$$test: *//p" dv/known_issues.txt); \
+	  if [ "$$(cat $(SIM_DIR)/$$test/verdict 2>/dev/null)" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	    echo "PASS   $$test$${reason:+   (listed as a known issue, but passes)}"; \
+	  elif [ -n "$$reason" ]; then \
+	    failed=$$((failed + 1)); echo "KNOWN  $$test   $$reason"; \
+	  else \
+	    failed=$$((failed + 1)); unlisted=$$((unlisted + 1)); echo "FAIL   $$test"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed" > $(SIM_DIR)/summary.txt; \
+	test $$unlisted -eq 0
+
+# mutants
+MUTANT_RUN = $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
+
+mutants:
+	$(MUTANT_RUN)
+
+test-mutants:
+	@mkdir -p $(SIM_DIR)/mutants
+	@rm -f $(SIM_DIR)/mutants/verdict
+	@if $(MUTANT_RUN) > $(SIM_DIR)/mutants/sim.log 2>&1; then echo pass > $(SIM_DIR)/mutants/verdict; \
+	else echo "mutants: failed, see $(SIM_DIR)/mutants/sim.log"; exit 1; fi
+
+# verdict of one run from its exit status and log
+define sim_verdict
+log=$(SIM_DIR)/$(1)/sim.log; \
+	if [ $(2) -eq 124 ]; then verdict=timeout; why="not finished in $(SIM_TIMEOUT) s"; \
+	elif [ $(2) -ne 0 ]; then verdict=fail; why="exit status $(2)"; \
+	elif grep -Eq '$(3)' $$log; then verdict=fail; why="error in the log"; \
+	elif ! grep -qx 'TEST PASSED' $$log; then verdict=fail; why="no TEST PASSED line"; \
+	else verdict=pass; fi; \
+	echo $$verdict > $(SIM_DIR)/$(1)/verdict; \
+	if [ $$verdict != pass ]; then echo "$(1): $$verdict, $$why" | tee -a $$log; exit 1; fi
+endef
+
+# the same testbench in Verilator, for coverage
+VERILATOR_SIM_FLAGS ?=
+
+define sim_run_verilator
+	@mkdir -p $(SIM_DIR)/$(1)
+	@rm -f $(SIM_DIR)/$(1)/verdict
+	@echo "sim $(1) (verilator)"
+	@verilator --binary --timing --assert -Wno-fatal -j $(JOBS) $(VERILATOR_SIM_FLAGS) \
+	  $(if $(SIM_RANDOM_START),--x-assign unique --x-initial unique) \
+	  -f $(3) --top-module $(2) -Mdir $(SIM_DIR)/$(1)/obj -o sim > $(SIM_DIR)/$(1)/sim.log 2>&1 \
+	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error"; exit 1; }
+	@status=0; timeout $(SIM_TIMEOUT) $(SIM_DIR)/$(1)/obj/sim +verilator+seed+$(4) \
+	  $(if $(SIM_RANDOM_START),+verilator+rand+reset+2) $(5) \
+	  >> $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
+	  $(call sim_verdict,$(1),$$status,(^|\] )%(Error|Fatal))
+endef

@@ -1,0 +1,3 @@
+-q
+-Werror
+-Wextra

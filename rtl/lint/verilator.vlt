@@ -1,0 +1,18 @@
+`verilator_config
+
+// shared package
+// A unit top uses only part of the shared package, so its unused constants and the fields that
+// its helper functions do not copy are waived in that file alone.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hoh_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hoh_pkg.sv"
+
+// pass over every file
+// That pass elaborates every module that nothing instantiates, the macro models and the unit
+// tops among them, so several tops are expected there.
+lint_off -rule MULTITOP
+
+// bound checkers
+// A checker's disable iff reads the reset outside a flop, which is counted as synchronous use of
+// the asynchronous reset. The pass over every file names it hierarchically (hoh_x.rst_n).
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'"
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n_async_i'"

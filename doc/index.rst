@@ -9,3 +9,4 @@ Hoheria-OFDMRX
    design_review
    test_plan
    model
+   frontend

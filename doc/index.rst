@@ -10,3 +10,4 @@ Hoheria-OFDMRX
    test_plan
    model
    frontend
+   fft

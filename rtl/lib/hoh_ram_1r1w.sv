@@ -58,14 +58,21 @@ module hoh_ram_1r1w
       end
     end
 
-    assign pend_addr_full = FULL_ADDR_W'(pend_addr_q);
+    // zero extension by assignment, because a cast is flagged as useless when the widths match
+    always_comb begin
+      pend_addr_full = '0;
+      pend_addr_full[ADDR_W-1:0] = pend_addr_q;
+    end
     assign pend_row = pend_addr_full[FULL_ADDR_W-1-:ROW_W];
     always_comb begin
       pend_data_wide = '0;
       pend_data_wide[WIDTH-1:0] = pend_data_q;
     end
 
-    assign rd_addr_full = FULL_ADDR_W'(rd_addr_i);
+    always_comb begin
+      rd_addr_full = '0;
+      rd_addr_full[ADDR_W-1:0] = rd_addr_i;
+    end
     assign rd_row = rd_addr_full[FULL_ADDR_W-1-:ROW_W];
     assign rd_bypass = rd_en_i && pend_valid_q && (rd_addr_i == pend_addr_q);
 

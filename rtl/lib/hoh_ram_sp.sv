@@ -35,7 +35,11 @@ module hoh_ram_sp
     logic                   read_q;
     logic [      WIDTH-1:0] hold_q;
 
-    assign addr_full = FULL_ADDR_W'(addr_i);
+    // zero extension by assignment, because a cast is flagged as useless when the widths match
+    always_comb begin
+      addr_full = '0;
+      addr_full[$clog2(DEPTH)-1:0] = addr_i;
+    end
     assign row = addr_full[FULL_ADDR_W-1-:ROW_W];
     always_comb begin
       wdata_wide = '0;

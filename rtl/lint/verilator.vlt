@@ -1,10 +1,10 @@
 `verilator_config
 
-// shared package
-// A unit top uses only part of the shared package, so its unused constants and the fields that
-// its helper functions do not copy are waived in that file alone.
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hoh_pkg.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hoh_pkg.sv"
+// packages
+// Every lint pass reads every package, and a unit top uses only part of each, so unused
+// constants and the fields that helper functions do not copy are waived in package files alone.
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*_pkg.sv"
 
 // pass over every file
 // That pass elaborates every module that nothing instantiates, the macro models and the unit

@@ -1,0 +1,83 @@
+module hoh_fft_cmul
+  import hoh_fft_pkg::*;
+  import hoh_fft_twiddle_pkg::*;
+(
+    input  logic         clk,
+    input  fft_cplx_t    in_data_i,
+    input  fft_twiddle_t in_twiddle_i,
+    output fft_cplx_t    out_data_o
+);
+
+  // The data word is split into a signed high and an unsigned low part, so each partial product
+  // stays near 16 x 16 and the two are added in the next stage.
+  localparam int unsigned LOW_W = 10;
+  localparam int unsigned HIGH_W = DATA_W - LOW_W;
+  localparam int unsigned PARTIAL_W = HIGH_W + TWIDDLE_W;
+  localparam int unsigned PRODUCT_W = PARTIAL_W + 1;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned DROP = TWIDDLE_FRAC - LOW_W;
+  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(2 ** (DROP - 1));
+
+  typedef struct packed {
+    logic signed [PARTIAL_W-1:0] high;
+    logic signed [PARTIAL_W-1:0] low;
+  } partial_t;
+
+  function automatic partial_t partial(logic signed [DATA_W-1:0] data,
+                                       logic signed [TWIDDLE_W-1:0] factor);
+    partial_t result;
+    logic signed [HIGH_W-1:0] high;
+    logic signed [LOW_W:0] low;
+    high = data[DATA_W-1:LOW_W];
+    low = {1'b0, data[LOW_W-1:0]};
+    result.high = PARTIAL_W'(high * factor);
+    result.low = PARTIAL_W'(low * factor);
+    return result;
+  endfunction
+
+  function automatic logic signed [PRODUCT_W-1:0] combine(partial_t value);
+    return PRODUCT_W'(value.high) + PRODUCT_W'(value.low >>> LOW_W);
+  endfunction
+
+  // partial products
+  partial_t re_cos_q;
+  partial_t im_sin_q;
+  partial_t re_sin_q;
+  partial_t im_cos_q;
+
+  always_ff @(posedge clk) begin
+    re_cos_q <= partial(in_data_i.re, in_twiddle_i.cos);
+    im_sin_q <= partial(in_data_i.im, in_twiddle_i.sin);
+    re_sin_q <= partial(in_data_i.re, in_twiddle_i.sin);
+    im_cos_q <= partial(in_data_i.im, in_twiddle_i.cos);
+  end
+
+  // products in units of 2^-LOW_W
+  logic signed [PRODUCT_W-1:0] re_cos_product_q;
+  logic signed [PRODUCT_W-1:0] im_sin_product_q;
+  logic signed [PRODUCT_W-1:0] re_sin_product_q;
+  logic signed [PRODUCT_W-1:0] im_cos_product_q;
+
+  always_ff @(posedge clk) begin
+    re_cos_product_q <= combine(re_cos_q);
+    im_sin_product_q <= combine(im_sin_q);
+    re_sin_product_q <= combine(re_sin_q);
+    im_cos_product_q <= combine(im_cos_q);
+  end
+
+  // sums with rounding
+  logic signed [SUM_W-1:0] re_sum;
+  logic signed [SUM_W-1:0] im_sum;
+  fft_cplx_t               out_data_q;
+
+  assign re_sum = SUM_W'(re_cos_product_q) - SUM_W'(im_sin_product_q) + ROUND;
+  assign im_sum = SUM_W'(re_sin_product_q) + SUM_W'(im_cos_product_q) + ROUND;
+
+  always_ff @(posedge clk) begin
+    out_data_q.re <= DATA_W'(re_sum >>> DROP);
+    out_data_q.im <= DATA_W'(im_sum >>> DROP);
+  end
+
+  assign out_data_o = out_data_q;
+
+endmodule

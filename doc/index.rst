@@ -11,3 +11,4 @@ Hoheria-OFDMRX
    model
    frontend
    fft
+   search

@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the PSS searcher testbench.
+
+Usage: search_vectors.py CASE OUTDIR SEED
+"""
+
+import pathlib
+import sys
+
+import numpy as np
+
+import search_model as model
+
+NOISE_SIGMA = 1500.0
+SAMPLE_RATE = 1.92e6
+THRESHOLD_MARGIN = 1.25
+NOISE_TRIALS = 3
+# relative and absolute tolerance of a per-half-frame metric, in units of 2^-16
+METRIC_REL_TOL = 0.012
+METRIC_ABS_TOL = 8
+
+CASES = {
+    # planted cells: (root index, window end position, frequency offset in Hz, SNR in dB)
+    "pss_planted": dict(half_frames=2, cycles=1, cells=[
+        (0, 1500, 15000.0, 0.0), (1, 5200, -22500.0, 3.0), (2, 9598, 0.0, 6.0),
+        (1, 7000, 11000.0, 0.0)], invalid=[]),
+    "noise_only": dict(half_frames=2, cycles=1, cells=[], invalid=[]),
+    "dr7_invalid_first_half_frame": dict(half_frames=2, cycles=2, cells=[
+        (0, 4000, 7500.0, 6.0)], plant_cycles=[0], invalid=[
+        # overflow burst over the planted window and gaps, all in the first half-frame of cycle 2
+        (2, 3950, 60), (2, 200, 1), (2, 8000, 3), (2, 9599, 1)]),
+}
+
+
+def noise(rng, count):
+    return NOISE_SIGMA * (rng.standard_normal((2, count)) + 1j * rng.standard_normal((2, count)))
+
+
+def build_input(case, rng, replicas_time):
+    count = model.HALF_FRAME * case["half_frames"] * case["cycles"]
+    samples = noise(rng, count)
+    noise_power = 2 * NOISE_SIGMA ** 2
+    plant_cycles = case.get("plant_cycles", range(case["cycles"]))
+    span = model.HALF_FRAME * case["half_frames"]
+    for root, position, offset, snr_db in case["cells"]:
+        pss = replicas_time[root]
+        amplitude = np.sqrt(noise_power * 10 ** (snr_db / 10) / np.mean(np.abs(pss) ** 2))
+        gains = np.exp(2j * np.pi * rng.random(2)) * (0.8 + 0.4 * rng.random(2))
+        for cycle in plant_cycles:
+            for half in range(case["half_frames"]):
+                start = cycle * span + half * model.HALF_FRAME + position - (model.WINDOW - 1)
+                n = np.arange(start, start + model.WINDOW)
+                keep = (n >= 0) & (n < count)
+                rotation = np.exp(2j * np.pi * offset * n / SAMPLE_RATE)
+                for antenna in range(2):
+                    samples[antenna, n[keep]] += (amplitude * gains[antenna] * pss * rotation)[keep]
+    invalid = np.zeros(count, bool)
+    for half, position, length in case["invalid"]:
+        start = half * model.HALF_FRAME + position
+        invalid[start:start + length] = True
+    values = np.clip(np.round(samples), -32768, 32767)
+    values[:, invalid] = 32767 + 32767j
+    return values, invalid
+
+
+def metrics_for(values, invalid, replicas):
+    metric, _ = model.window_metrics(np.where(invalid, 0, values), replicas)
+    count = values.shape[1]
+    valid = np.zeros(count, bool)
+    run = 0
+    for n in range(count):
+        run = 0 if invalid[n] else min(run + 1, model.WINDOW)
+        valid[n] = run == model.WINDOW
+    return metric, valid
+
+
+def threshold_from_noise(rng, replicas, half_frames):
+    """Largest noise-only accumulated metric over several trials, with a margin."""
+    worst = 0.0
+    for _ in range(NOISE_TRIALS):
+        count = model.HALF_FRAME * half_frames + model.WINDOW
+        values = np.round(noise(rng, count))
+        metric, _ = model.window_metrics(values, replicas)
+        best = metric.max(axis=2)[model.WINDOW:]
+        total = best[:model.HALF_FRAME * half_frames].reshape(half_frames, model.HALF_FRAME, 3).sum(axis=0)
+        worst = max(worst, total.max())
+    return int(np.ceil(worst * THRESHOLD_MARGIN))
+
+
+def main():
+    name, out, seed = sys.argv[1], pathlib.Path(sys.argv[2]), int(sys.argv[3])
+    case = CASES[name]
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    replicas = [model.replica_codes(u) for u in model.ROOTS]
+    replicas_time = [model.pss_time(u) for u in model.ROOTS]
+    threshold = threshold_from_noise(np.random.default_rng(seed + 1000), replicas, case["half_frames"])
+    values, invalid = build_input(case, rng, replicas_time)
+    metric, valid = metrics_for(values, invalid, replicas)
+    count = values.shape[1]
+    half_frames = case["half_frames"]
+
+    best = metric.max(axis=2)
+    order = np.sort(metric, axis=2)
+    second = order[:, :, -2]
+    hypothesis = metric.argmax(axis=2) - 4
+
+    prefix = out / f"search_{name}"
+    with open(f"{prefix}_replica.txt", "w") as handle:
+        for replica in replicas:
+            for value in replica:
+                handle.write(f"{int(value.real)} {int(value.imag)}\n")
+    with open(f"{prefix}_input.txt", "w") as handle:
+        for n in range(count):
+            flag = int(invalid[n])
+            handle.write(f"{flag} {int(values[0, n].real)} {int(values[0, n].imag)} "
+                         f"{flag} {int(values[1, n].real)} {int(values[1, n].imag)}\n")
+    with open(f"{prefix}_metric.txt", "w") as handle:
+        for n in range(count):
+            fields = [str(int(valid[n]))]
+            for root in range(3):
+                fields += [f"{best[n, root]:.3f}", str(hypothesis[n, root]), f"{second[n, root]:.3f}"]
+            handle.write(" ".join(fields) + "\n")
+
+    # accumulation and peak lists per cycle
+    span = model.HALF_FRAME * half_frames
+    lists = []
+    for cycle in range(case["cycles"]):
+        total = np.zeros((model.HALF_FRAME, 3))
+        for half in range(half_frames):
+            n = cycle * span + half * model.HALF_FRAME + np.arange(model.HALF_FRAME)
+            contribution = np.where(valid[n, None], np.round(best[n]), 0.0)
+            total = contribution if half == 0 else total + contribution
+        last = cycle * span + (half_frames - 1) * model.HALF_FRAME + np.arange(model.HALF_FRAME)
+        entries = []
+        # a candidate within the metric tolerance of the threshold, or of the value that ranks
+        # just below the list, may or may not be listed
+        candidates = []
+        for root in range(3):
+            peaks = model.local_peaks(total[:, root])
+            for position in np.nonzero(peaks)[0]:
+                candidates.append((total[position, root], root, position))
+        candidates.sort(key=lambda entry: -entry[0])
+        floor = float(threshold)
+        if len(candidates) > model.PEAK_LIST_LEN:
+            floor = max(floor, candidates[model.PEAK_LIST_LEN][0])
+        entries = []
+        for value, root, position in candidates:
+            margin = METRIC_REL_TOL * value + half_frames * METRIC_ABS_TOL
+            if value < floor - margin or value < threshold - margin:
+                continue
+            n = last[position]
+            required = int(value >= floor + margin and value >= threshold + margin)
+            entries.append((value, root, position, hypothesis[n, root], n - (model.WINDOW - 1), required))
+        lists.append(entries)
+    with open(f"{prefix}_peaks.txt", "w") as handle:
+        for entries in lists:
+            handle.write(f"{len(entries)}\n")
+            for metric_value, root, position, hyp, index, required in entries:
+                handle.write(f"{root} {position} {hyp} {metric_value:.1f} {index} {required}\n")
+    with open(f"{prefix}_config.txt", "w") as handle:
+        handle.write(f"{half_frames} {threshold} {count} {case['cycles']}\n")
+    print(f"{name}: threshold {threshold}, lists {[len(entries) for entries in lists]}")
+    for entries in lists:
+        for entry in entries:
+            print(f"  root {entry[1]} position {entry[2]} hypothesis {entry[3]} metric {entry[0]:.0f}"
+                  f" required {entry[5]}")
+
+
+if __name__ == "__main__":
+    main()

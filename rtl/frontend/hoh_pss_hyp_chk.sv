@@ -1,0 +1,34 @@
+module hoh_pss_hyp_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic clear_i,
+    input logic corr_valid_i,
+    input logic run_q,
+    input logic hyp_valid_o,
+    input logic [1:0] hyp_root_o
+);
+
+  // partials are read in place, so a new window may not finish before the last root is loaded
+  a_window_after_hypotheses :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i) corr_valid_i |-> !run_q);
+
+  a_root_order :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+      hyp_valid_o && hyp_root_o != 2'd2 |-> ##10 hyp_valid_o && hyp_root_o == $past(
+      hyp_root_o, 10
+  ) + 1'b1);
+
+  a_root_range :
+  assert property (@(posedge clk) disable iff (!rst_n) hyp_valid_o |-> hyp_root_o != 2'd3);
+
+endmodule
+
+bind hoh_pss_hyp hoh_pss_hyp_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_i),
+    .corr_valid_i(corr_valid_i),
+    .run_q       (run_q),
+    .hyp_valid_o (hyp_valid_o),
+    .hyp_root_o  (hyp_root_o)
+);

@@ -12,3 +12,5 @@ Hoheria-OFDMRX
    frontend
    fft
    search
+   post_fft
+   cp_corr

@@ -1,0 +1,1 @@
+rtl/est/hoh_cp_corr_chk.sv

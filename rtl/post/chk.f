@@ -1,0 +1,1 @@
+rtl/post/hoh_post_fft_chk.sv

@@ -1,0 +1,254 @@
+CP correlator
+=============
+
+``hoh_cp_corr`` estimates the symbol timing and the fractional frequency offset
+of a confirming cell from the redundancy of the cyclic prefix, with the
+maximum-likelihood metric of the thesis "Long Term Evolution - Orthogonal
+Frequency Division Multiplexing Time and Frequency Synchronization
+Techniques", section 4.4.1. It evaluates the normal and the extended prefix at
+every candidate position of a window, averages over 1 to 14 symbols and
+returns one result per entry.
+
+Operation
+---------
+
+Each ``JOB_CP`` job covers one symbol. The window reader delivers its 1.5 N
+pairs in order, pair i holding early = r(s + i) and late = r(s + i + N), where
+s is ``tag.start_index``. At most one pair arrives per cycle and gaps between
+pairs are allowed. For each prefix length L and each candidate position d from
+0 to 1.25 N - 1, the job gives::
+
+    gamma_L(d) = sum over i = d .. d + L - 1 of r(s + i) r*(s + i + N)
+
+    phi_L(d) = 1/2 sum over i = d .. d + L - 1 of |r(s + i)|^2 + |r(s + i + N)|^2
+
+with L = 9N/128 for the normal prefix (the length of symbols 1 to 6) and
+L = N/4 for the extended one. Both sums slide: each pair adds its own terms
+and removes those of the pair L earlier, which two cascaded delay RAMs supply.
+
+The sums of every position are added into an accumulator RAM, one word per
+position, prefix and averaging context. When the configured number of valid
+symbols has been reached, the last job also computes for every position::
+
+    metric_L(d) = |gamma_L(d)| - rho phi_L(d)
+
+with ``|gamma|`` from a CORDIC in vectoring mode, and keeps the first position of
+the largest metric for each prefix. The result gives:
+
+- the better prefix, chosen as described below
+- the timing, the sample index of the FFT start of the last job's symbol,
+  s + d + L, with s of the job that completed the average
+- the residual offset -angle(gamma_L(d)) / 2 pi in subcarriers, from the
+  CORDIC angle at the chosen position, as a signed 16-bit value in 2^-16
+  subcarrier
+
+For the average to be meaningful, every job of one entry must start at the
+same offset from its symbol's FFT start. The cell control places the windows
+that way. For symbol 0 of a normal-prefix slot, whose prefix is N/128 longer,
+the estimated FFT start can lie up to N/128 samples early, which is still
+inside the prefix.
+
+Residual range
+~~~~~~~~~~~~~~
+
+The residual covers [-0.5, 0.5) subcarrier. An offset of exactly half a
+subcarrier puts the angle of gamma on -pi or +pi, so the estimator returns a
+value close to +0.5 or close to -0.5, with the sign decided by the noise. Both
+are the same offset modulo one subcarrier, and either split of the total into
+IFO and FFO is valid. An angle of exactly half a turn gives the code -32,768
+(-0.5). ``make test-cp_half`` plants +0.5 and -0.5 and checks the result against
+the reference modulo one subcarrier.
+
+Prefix choice
+~~~~~~~~~~~~~
+
+The two maxima cannot be compared directly, because the log-likelihood holds a
+term L log(1 / (1 - rho^2)) that favours the longer prefix. Scaled to the
+metric, the design picks the extended prefix when
+
+    metric_ext - metric_normal + b phi_ext > 0
+
+where phi_ext is the energy at the extended maximum and
+b = (23/32) k(rho), k(rho) = -(1 - rho^2) ln(1 - rho^2) / (2 rho). The factor
+23/32 is (L_ext - L_normal) / L_ext at every bandwidth. Firmware writes b with
+rho. A normal-prefix cell then loses at least (rho - k) phi_ext, about half its
+extended correlation energy, so it is never taken for extended at any SNR.
+
+Averaging contexts
+~~~~~~~~~~~~~~~~~~
+
+Two contexts average two entries at once. A job's first pair looks up the
+context of its carrier, entry and generation, or takes a free one. A context is
+free when it holds no entry or its generation differs from ``entry_gen_i``. A
+job that finds no context is dropped and counted in ``cp_drop_count_o``, and
+the cell control must not run more than two averages at once.
+
+Each context has two banks per prefix. A job reads the committed bank, adds its
+own sums and writes the other bank. At the job's last pair the job is accepted
+only if no pair was invalid and the entry's generation is unchanged. An
+accepted job makes the written bank the committed one and counts one symbol.
+A job with an invalid pair leaves the committed bank as it was, so its sums are
+never used, and is counted in ``cp_invalid_count_o``. A job whose generation is
+stale when it starts or ends is counted in ``cp_stale_count_o``, and its
+context is freed, which discards the partial sums. The first symbol of a
+context writes without reading, so no clear pass is needed.
+
+When the last pair of the job that completes the average is presented in cycle
+n, the result is sent in cycle n + 69, and the context is freed. A result
+whose generation has gone stale by then is dropped and counted as stale.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Input
+     - Format
+     - Meaning
+   * - ``cfg_bw_i[c]``
+     - ``hoh_bw_e``
+     - Bandwidth of carrier c, sets N, the prefixes and the term shift
+   * - ``cfg_symbols_i[c]``
+     - 4 bits
+     - Valid symbols to average for carrier c, 1 to 14 (0 is taken as 1)
+   * - ``cfg_rho_i``
+     - U1.15
+     - rho = SNR / (SNR + 1), 32,768 = 1.0
+   * - ``cfg_prefix_bias_i``
+     - U0.16
+     - b = (23/32) k(rho) for the prefix choice
+   * - ``entry_gen_i[8c + e]``
+     - ``GEN_W``
+     - Current generation of every entry
+
+The bandwidth, symbol count, rho and b are taken at a job's first pair, so a
+change applies from the next job.
+
+Fixed point
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Format
+   * - Pair terms
+     - r r* and the energy half-sum, rounded right by log2(N/4) + 4 bits
+       (13 at 15 and 20 MHz), 25-bit
+   * - Sliding sums
+     - 30-bit, at most 2^27 in magnitude
+   * - Accumulators
+     - 32-bit, 14 symbols at most 2^30.8
+   * - Metric
+     - ``(|gamma| - rho phi) / 2``, 32-bit signed, in the accumulator scale
+   * - Result metric
+     - the chosen metric divided by 128, clamped to 0 and 2^24 - 1
+   * - Residual
+     - signed 16-bit, 2^-16 subcarrier
+
+.. list-table:: Memories
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Memory
+     - Size
+     - Contents
+   * - Normal delay (``hoh_ram_1r1w``)
+     - 256 x 75
+     - pair terms, L_normal pairs back
+   * - Extended delay (``hoh_ram_1r1w``)
+     - 512 x 75
+     - the normal delay's output, L_ext - L_normal pairs further back
+   * - Accumulator banks (``hoh_ram_sp``), 2 per prefix
+     - 4 x 5,120 x 96
+     - gamma and phi of 2,560 positions for 2 contexts
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock, asynchronous active-low reset
+   * - ``cp_pair_valid_i``
+     - in
+     - 1
+     - Pair valid
+   * - ``cp_pair_i``
+     - in
+     - ``hoh_cp_pair_t``
+     - Early and late sample, tag, first and last of the job
+   * - ``cfg_*``, ``entry_gen_i``
+     - in
+     - see Configuration
+     -
+   * - ``cp_result_valid_o``
+     - out
+     - 1
+     - One-cycle result pulse
+   * - ``cp_result_o``
+     - out
+     - ``hoh_cp_result_t``
+     - Carrier, entry, generation, ``valid`` = 1, prefix, timing, residual,
+       metric
+   * - ``cp_invalid_count_o``, ``cp_drop_count_o``, ``cp_stale_count_o``
+     - out
+     - 16 bits each
+     - Wrapping counts of excluded, dropped and stale jobs and results
+
+Reset clears the contexts, the counters and every valid bit. A job cut by reset
+gives nothing, and a job may start in the first cycle after reset.
+
+Verification
+------------
+
+The testbench ``dv/unit/cp/tb_cp_corr.sv`` drives pairs from vector files
+written by ``dv/unit/cp/gen_vectors.py``. The generator builds OFDM symbols
+with random QPSK on the occupied subcarriers, a frequency offset and white
+noise, quantizes them to 16 bits, and computes the expected results with a
+floating-point NumPy version of the metric, the prefix choice and the context
+rules above. A result must name the reference's prefix (unless the reference's
+margin is within 0.2 % of phi_ext) and a timing among the positions whose
+reference metric is within 2 x 10^-4 phi of the maximum, with the residual at
+that position within 128 x 2^-20 subcarrier. At 10 dB and above the timing must
+also be within 2 samples of the planted FFT start and the residual within 0.05
+subcarrier of the planted offset. The bound checker ``hoh_cp_corr_chk`` asserts
+pair framing and count, a constant tag within a job, one result per completed
+average within 256 cycles, and that no accumulator bank is read and written in
+one cycle.
+
+.. list-table:: Measured results against the planted truth (the simulator and Verilator agree)
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Target
+     - Content
+     - Result
+   * - ``make test-cp_snr``
+     - 1.4 and 20 MHz, both prefixes, 20, 10, 5 and 0 dB, 4 symbols
+     - all 16 prefixes right, timing error 0 (1 sample at 0 dB with the
+       normal prefix), residual error at most 0.0034 subcarrier at 20 MHz and
+       0.010 at 1.4 MHz down to 5 dB, 0.014 and 0.065 at 0 dB
+   * - ``make test-cp_half``
+     - planted +0.5 and -0.5 subcarrier at 10 dB, both prefixes
+     - residual within 0.015 of 0.5 modulo 1, both signs seen
+   * - ``make test-cp_average``
+     - 1, 4 and 14 symbols at 5 dB, two entries at different bandwidths
+       (1.4, 5, 15 and 20 MHz), jobs interleaved
+     - timing error 0, residual error at most 0.012
+   * - ``make test-cp_invalid``
+     - invalid jobs, a generation change in mid-average, a stale job, a third
+       entry with no context, reset in mid-job
+     - counts 2 invalid, 1 dropped, 1 stale as expected, residual error at most
+       0.007

@@ -1,0 +1,329 @@
+#!/usr/bin/env python3
+"""CP pairs and expected results for the CP correlator testbench.
+
+The reference is a floating-point NumPy implementation of the ML timing metric of the thesis
+"Long Term Evolution - Orthogonal Frequency Division Multiplexing Time and Frequency
+Synchronization Techniques", section 4.4.1, with the averaging, job and prefix rules of
+doc/cp_corr.rst. It never uses the design.
+"""
+import argparse
+import pathlib
+
+import numpy as np
+
+# bandwidth code: N, resource blocks
+BANDWIDTHS = {0: (128, 6), 1: (256, 15), 2: (512, 25), 3: (1024, 50), 4: (1536, 75), 5: (2048, 100)}
+NUM_CARRIERS = 2
+ENTRIES = 8
+
+
+def lengths(bw):
+    n = BANDWIDTHS[bw][0]
+    return n * 9 // 128, n // 4
+
+
+def rho_codes(snr_db):
+    """rho = SNR / (SNR + 1) in U1.15 and the prefix bias (23/32) k(rho) in U0.16"""
+    snr = 10.0 ** (snr_db / 10.0)
+    rho_code = int(round(snr / (snr + 1.0) * 2 ** 15))
+    rho = rho_code / 2.0 ** 15
+    weight = -(1.0 - rho ** 2) * np.log(1.0 - rho ** 2) / (2.0 * rho)
+    bias_code = int(round(23.0 / 32.0 * weight * 2 ** 16))
+    return rho_code, bias_code
+
+
+class Stream:
+    """OFDM symbols with their cyclic prefixes, a frequency offset and noise, as int16 samples"""
+
+    def __init__(self, rng, bw, extended, snr_db, offset, symbols, base):
+        n, n_rb = BANDWIDTHS[bw]
+        self.n = n
+        self.base = base
+        pieces = []
+        self.fft_starts = []
+        position = 0
+        k = np.concatenate((np.arange(-6 * n_rb, 0), np.arange(1, 6 * n_rb + 1)))
+        for index in range(symbols):
+            if extended:
+                prefix = n // 4
+            else:
+                prefix = n * 10 // 128 if index % 7 == 0 else n * 9 // 128
+            spectrum = np.zeros(n, dtype=complex)
+            spectrum[k % n] = rng.choice([-1, 1], k.size) + 1j * rng.choice([-1, 1], k.size)
+            body = np.fft.ifft(spectrum)
+            pieces.append(np.concatenate((body[-prefix:], body)))
+            self.fft_starts.append(base + position + prefix)
+            position += prefix + n
+        signal = np.concatenate(pieces)
+        signal *= 2500.0 / np.sqrt(np.mean(np.abs(signal) ** 2) / 2.0)
+        index = np.arange(signal.size)
+        signal = signal * np.exp(2j * np.pi * (offset * index / n + rng.random()))
+        noise_power = np.mean(np.abs(signal) ** 2) / 10.0 ** (snr_db / 10.0)
+        noise = rng.normal(0, np.sqrt(noise_power / 2), signal.size) + \
+            1j * rng.normal(0, np.sqrt(noise_power / 2), signal.size)
+        received = signal + noise
+        self.samples = (np.clip(np.round(received.real), -32767, 32767) +
+                        1j * np.clip(np.round(received.imag), -32767, 32767))
+
+    def pairs(self, start):
+        first = start - self.base
+        count = 3 * self.n // 2
+        early = self.samples[first:first + count]
+        late = self.samples[first + self.n:first + self.n + count]
+        assert first >= 0 and late.size == count, "window outside the stream"
+        return early, late
+
+
+def job_terms(early, late, length, candidates):
+    """gamma and energy at every candidate position for one prefix length"""
+    product = early * np.conj(late)
+    energy = 0.5 * (np.abs(early) ** 2 + np.abs(late) ** 2)
+    product_sum = np.concatenate(([0], np.cumsum(product)))
+    energy_sum = np.concatenate(([0], np.cumsum(energy)))
+    d = np.arange(candidates)
+    return product_sum[d + length] - product_sum[d], energy_sum[d + length] - energy_sum[d]
+
+
+def reference_result(bw, jobs_terms, last_start, rho_code, bias_code):
+    """timing, residual and prefix of an average, and every timing within the tolerance"""
+    rho = rho_code / 2.0 ** 15
+    bias = bias_code / 2.0 ** 16
+    outcome = {}
+    for extended, length in zip((False, True), lengths(bw)):
+        gamma = sum(terms[extended][0] for terms in jobs_terms)
+        energy = sum(terms[extended][1] for terms in jobs_terms)
+        metric = np.abs(gamma) - rho * energy
+        best = int(np.argmax(metric))
+        # the design rounds each pair's terms; positions this close to the best are accepted
+        tolerance = 2e-4 * energy[best] + 1e-9
+        near = [int(d) for d in np.nonzero(metric >= metric[best] - tolerance)[0]]
+        outcome[extended] = {
+            "best": best,
+            "metric": metric[best],
+            "energy": energy[best],
+            "length": length,
+            "near": near,
+            "residual": {d: -np.angle(gamma[d]) / (2 * np.pi) for d in near},
+        }
+    margin = outcome[True]["metric"] - outcome[False]["metric"] + bias * outcome[True]["energy"]
+    extended = bool(margin > 0)
+    certain = abs(margin) > 2e-3 * outcome[True]["energy"]
+    chosen = outcome[extended]
+    accept = []
+    for d in chosen["near"]:
+        accept.append((last_start + d + chosen["length"], chosen["residual"][d]))
+    if not certain:
+        other = outcome[not extended]
+        for d in other["near"]:
+            accept.append((last_start + d + other["length"], other["residual"][d]))
+    return extended, certain, accept
+
+
+class Scenario:
+    """one averaging run of one entry"""
+
+    def __init__(self, rng, carrier, entry, bw, extended, snr_db, offset, symbols, extra=3):
+        self.carrier = carrier
+        self.entry = entry
+        self.bw = bw
+        self.extended = extended
+        self.snr_db = snr_db
+        self.offset = offset
+        self.symbols = symbols
+        n = BANDWIDTHS[bw][0]
+        self.stream = Stream(rng, bw, extended, snr_db, offset, symbols + extra + 2, int(rng.integers(0, 2 ** 40)))
+        candidates = n * 5 // 4
+        long = n // 4
+        self.shift = int(rng.integers(long + 4, candidates - 4))
+        self.next = 2
+
+    def take(self):
+        """window start of the next symbol, the truth for it"""
+        index = self.next
+        self.next += 1
+        fft_start = self.stream.fft_starts[index]
+        return fft_start - self.shift, fft_start
+
+
+def write_job(stimulus, scenario, gen, start, invalid_at=-1, gap=1, reset_at=-1):
+    early, late = scenario.stream.pairs(start)
+    stimulus.write(f"1 {scenario.carrier} {scenario.entry} {gen} {invalid_at} {start} {gap} {reset_at}\n")
+    for e, l in zip(early, late):
+        stimulus.write(f"2 {int(e.real)} {int(e.imag)} {int(l.real)} {int(l.imag)}\n")
+    return early, late
+
+
+class Writer:
+    """keeps the reference's own context table, as doc/cp_corr.rst defines it"""
+
+    def __init__(self, stimulus, expect, truth):
+        self.stimulus = stimulus
+        self.expect = expect
+        self.truth = truth
+        self.gens = [0] * (NUM_CARRIERS * ENTRIES)
+        self.contexts = {}
+        self.bw = [5, 5]
+        self.symbols = [1, 1]
+        self.rho_code = 16384
+        self.bias_code = 0
+        self.invalid = 0
+        self.drops = 0
+        self.stale = 0
+        self.results = 0
+
+    def config(self, bw0, bw1, symbols0, symbols1, snr_db):
+        self.bw = [bw0, bw1]
+        self.symbols = [symbols0, symbols1]
+        self.rho_code, self.bias_code = rho_codes(snr_db)
+        self.stimulus.write(f"4 {self.rho_code} {self.bias_code} {bw0} {bw1} {symbols0} {symbols1}\n")
+
+    def set_gen(self, carrier, entry, gen):
+        key = (carrier, entry)
+        self.gens[carrier * ENTRIES + entry] = gen
+        self.stimulus.write(f"5 {carrier * ENTRIES + entry} {gen}\n")
+        if key in self.contexts and self.contexts[key]["gen"] != gen:
+            del self.contexts[key]
+
+    def reset(self):
+        self.contexts = {}
+        self.invalid = self.drops = self.stale = 0
+
+    def job(self, scenario, invalid_at=-1, gap=1, reset_at=-1, gen=None):
+        key = (scenario.carrier, scenario.entry)
+        gen = self.gens[scenario.carrier * ENTRIES + scenario.entry] if gen is None else gen
+        start, truth_start = scenario.take()
+        early, late = write_job(self.stimulus, scenario, gen, start, invalid_at, gap, reset_at)
+        if reset_at >= 0:
+            self.reset()
+            return
+        current = gen == self.gens[scenario.carrier * ENTRIES + scenario.entry]
+        if not current:
+            self.stale += 1
+            return
+        if key not in self.contexts:
+            if len(self.contexts) >= 2:
+                self.drops += 1
+                return
+            self.contexts[key] = {"gen": gen, "terms": []}
+        if invalid_at >= 0:
+            self.invalid += 1
+            return
+        bw = self.bw[scenario.carrier]
+        n = BANDWIDTHS[bw][0]
+        candidates = n * 5 // 4
+        terms = {extended: job_terms(early, late, length, candidates)
+                 for extended, length in zip((False, True), lengths(bw))}
+        context = self.contexts[key]
+        context["terms"].append(terms)
+        if len(context["terms"]) >= max(1, self.symbols[scenario.carrier]):
+            extended, certain, accept = reference_result(bw, context["terms"], start, self.rho_code,
+                                                         self.bias_code)
+            del self.contexts[key]
+            self.results += 1
+            self.expect.write(f"1 {scenario.carrier} {scenario.entry} {gen} {int(extended)} {int(certain)} "
+                              f"{len(accept)}\n")
+            for timing, residual in accept:
+                self.expect.write(f"2 {timing} {int(round(residual * 2 ** 20))}\n")
+            self.truth.write(f"{scenario.snr_db} {int(scenario.extended)} {truth_start} "
+                             f"{scenario.offset} {n}\n")
+
+    def checkpoint(self):
+        self.expect.write(f"9 {self.invalid} {self.drops} {self.stale}\n")
+
+    def finish(self):
+        self.stimulus.write("0\n")
+        self.expect.write(f"9 {self.invalid} {self.drops} {self.stale}\n0\n")
+
+
+def case_snr(rng, writer):
+    for bw in (0, 5):
+        for extended in (False, True):
+            for snr_db in (20, 10, 5, 0):
+                writer.config(bw, bw, 4, 4, snr_db)
+                offset = float(rng.uniform(-0.45, 0.45))
+                scenario = Scenario(rng, 0, 1, bw, extended, snr_db, offset, 4)
+                for _ in range(4):
+                    writer.job(scenario, gap=int(rng.integers(0, 3)))
+
+
+def case_half(rng, writer):
+    for bw in (0, 5):
+        for extended in (False, True):
+            for offset in (0.5, -0.5):
+                writer.config(bw, bw, 4, 4, 10)
+                scenario = Scenario(rng, 1, 2, bw, extended, 10, offset, 4)
+                for _ in range(4):
+                    writer.job(scenario, gap=1)
+
+
+def case_average(rng, writer):
+    # two entries on carriers of different bandwidth, their jobs interleaved
+    for symbols, (bw0, bw1) in ((1, (2, 4)), (4, (2, 5)), (14, (0, 2))):
+        writer.config(bw0, bw1, symbols, symbols, 5)
+        first = Scenario(rng, 0, 3, bw0, False, 5, float(rng.uniform(-0.4, 0.4)), symbols)
+        second = Scenario(rng, 1, 5, bw1, bool(symbols == 4), 5, float(rng.uniform(-0.4, 0.4)), symbols)
+        for _ in range(symbols):
+            writer.job(first, gap=int(rng.integers(0, 3)))
+            writer.job(second, gap=int(rng.integers(0, 3)))
+
+
+def case_invalid(rng, writer):
+    writer.config(1, 0, 4, 4, 10)
+    # invalid symbols are left out of the average and counted
+    first = Scenario(rng, 0, 0, 1, False, 10, 0.2, 4, extra=6)
+    for index in range(6):
+        writer.job(first, invalid_at=int(rng.integers(0, 300)) if index in (1, 3) else -1, gap=2)
+
+    # a generation change drops the partial average; the next jobs start a new one
+    second = Scenario(rng, 1, 4, 0, True, 10, -0.3, 4, extra=8)
+    writer.job(second, gap=1)
+    writer.job(second, gap=1)
+    writer.set_gen(1, 4, 3)
+    writer.job(second, gap=1, gen=0)
+    for _ in range(4):
+        writer.job(second, gap=1)
+
+    # a third entry finds both contexts taken
+    a = Scenario(rng, 0, 6, 1, False, 10, 0.1, 4)
+    b = Scenario(rng, 1, 7, 0, False, 10, 0.1, 4)
+    c = Scenario(rng, 0, 2, 1, False, 10, 0.1, 4, extra=5)
+    writer.job(a)
+    writer.job(b)
+    writer.job(c)
+    for _ in range(3):
+        writer.job(a)
+        writer.job(b)
+    for _ in range(4):
+        writer.job(c)
+
+    writer.checkpoint()
+
+    # reset in mid-job, then a fresh average from the first cycle after it
+    d = Scenario(rng, 0, 1, 1, True, 10, 0.25, 4, extra=5)
+    writer.job(d)
+    writer.job(d, reset_at=int(rng.integers(10, 300)))
+    for _ in range(4):
+        writer.job(d, gap=0)
+
+
+CASES = {"snr": case_snr, "half": case_half, "average": case_average, "invalid": case_invalid}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True, help="prefix; writes PREFIX.in, PREFIX.exp and PREFIX.truth")
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    out = pathlib.Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    with open(str(out) + ".in", "w") as stimulus, open(str(out) + ".exp", "w") as expect, \
+            open(str(out) + ".truth", "w") as truth:
+        writer = Writer(stimulus, expect, truth)
+        CASES[args.case](rng, writer)
+        writer.finish()
+
+
+if __name__ == "__main__":
+    main()

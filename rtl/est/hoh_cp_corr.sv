@@ -1,0 +1,451 @@
+module hoh_cp_corr
+  import hoh_pkg::*;
+  import hoh_cp_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
+    parameter int unsigned ENTRIES = ENTRIES_PER_CARRIER_MAX,
+    localparam int unsigned NUM_ENTRIES = NUM_CARRIERS * ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         cp_pair_valid_i,
+    input hoh_cp_pair_t cp_pair_i,
+
+    input hoh_bw_e [NUM_CARRIERS-1:0] cfg_bw_i,
+    input logic [NUM_CARRIERS-1:0][SYMBOLS_W-1:0] cfg_symbols_i,
+    input logic [RHO_W-1:0] cfg_rho_i,
+    input logic [15:0] cfg_prefix_bias_i,
+    input logic [NUM_ENTRIES-1:0][GEN_W-1:0] entry_gen_i,
+
+    output logic           cp_result_valid_o,
+    output hoh_cp_result_t cp_result_o,
+
+    output logic [15:0] cp_invalid_count_o,
+    output logic [15:0] cp_drop_count_o,
+    output logic [15:0] cp_stale_count_o
+);
+
+  localparam int unsigned CONTEXTS = 2;
+  localparam int unsigned ENTRY_IDX_W = (NUM_ENTRIES > 1) ? $clog2(NUM_ENTRIES) : 1;
+  localparam int unsigned RESULT_LOW_W = 24;
+
+  function automatic logic [ENTRY_IDX_W-1:0] entry_index(logic [CARRIER_W-1:0] carrier,
+                                                         logic [ENTRY_W-1:0] entry);
+    return ENTRY_IDX_W'(32'({carrier, entry}));
+  endfunction
+
+  // input register
+  logic pair_valid_q;
+  hoh_cp_pair_t pair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_valid_q <= 1'b0;
+    else pair_valid_q <= cp_pair_valid_i;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cp_pair_valid_i) pair_q <= cp_pair_i;
+  end
+
+  // averaging contexts
+  typedef struct packed {
+    logic                 active;
+    logic [CARRIER_W-1:0] carrier;
+    logic [ENTRY_W-1:0]   entry;
+    logic [GEN_W-1:0]     gen;
+    logic [SYMBOLS_W-1:0] count;
+    logic                 bank;
+  } context_t;
+
+  context_t [CONTEXTS-1:0] context_q;
+
+  // job lookup on its first pair
+  logic job_current;
+  logic [CONTEXTS-1:0] context_match;
+  logic [CONTEXTS-1:0] context_free;
+  logic context_found;
+  logic context_id;
+  logic context_new;
+
+  assign job_current = pair_q.tag.gen == entry_gen_i[entry_index(
+      pair_q.tag.carrier, pair_q.tag.entry
+  )];
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      context_match[c] = context_q[c].active && context_q[c].carrier == pair_q.tag.carrier &&
+          context_q[c].entry == pair_q.tag.entry && context_q[c].gen == pair_q.tag.gen;
+      context_free[c] = !context_q[c].active ||
+          context_q[c].gen != entry_gen_i[entry_index(context_q[c].carrier, context_q[c].entry)];
+    end
+    context_found = 1'b1;
+    context_new = 1'b0;
+    context_id = 1'b0;
+    if (context_match[0]) begin
+      context_id = 1'b0;
+    end else if (context_match[1]) begin
+      context_id = 1'b1;
+    end else if (context_free[0]) begin
+      context_id  = 1'b0;
+      context_new = 1'b1;
+    end else if (context_free[1]) begin
+      context_id  = 1'b1;
+      context_new = 1'b1;
+    end else begin
+      context_found = 1'b0;
+    end
+  end
+
+  // job registers
+  logic job_active_q;
+  logic job_dropped_q;
+  logic job_context_q;
+  logic job_read_bank_q;
+  logic job_zero_read_q;
+  logic job_score_q;
+  logic job_invalid_q;
+  logic [PAIR_W-1:0] job_pair_q;
+  hoh_bw_e job_bw_q;
+  logic [RHO_W-1:0] job_rho_q;
+  logic [15:0] job_bias_q;
+
+  logic start_active;
+  logic [SYMBOLS_W-1:0] start_count;
+  logic [SYMBOLS_W-1:0] start_target;
+  hoh_bw_e start_bw;
+
+  assign start_active = job_current && context_found;
+  assign start_count = context_new ? '0 : context_q[context_id].count;
+  assign start_target = (cfg_symbols_i[pair_q.tag.carrier] == '0) ? SYMBOLS_W'(1) :
+      cfg_symbols_i[pair_q.tag.carrier];
+  assign start_bw = cfg_bw_i[pair_q.tag.carrier];
+
+  // state of the job at its last pair
+  logic active;
+  logic owner_kept;
+  logic invalid;
+  logic accepted;
+  logic complete;
+
+  assign active = pair_q.first ? start_active : job_active_q;
+  assign owner_kept = context_q[job_context_q].active &&
+      context_q[job_context_q].gen == pair_q.tag.gen && job_current;
+  assign invalid = job_invalid_q || pair_q.tag.invalid;
+  assign accepted = pair_valid_q && pair_q.last && job_active_q && owner_kept && !invalid;
+  assign complete = accepted && job_score_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active_q <= 1'b0;
+      job_dropped_q <= 1'b0;
+      job_context_q <= 1'b0;
+      job_read_bank_q <= 1'b0;
+      job_zero_read_q <= 1'b0;
+      job_score_q <= 1'b0;
+      job_invalid_q <= 1'b0;
+      job_pair_q <= '0;
+      job_bw_q <= BW_20M;
+      job_rho_q <= '0;
+      job_bias_q <= '0;
+    end else if (pair_valid_q) begin
+      job_pair_q <= pair_q.first ? PAIR_W'(1) : job_pair_q + PAIR_W'(1);
+      job_invalid_q <= (pair_q.first ? 1'b0 : job_invalid_q) || pair_q.tag.invalid;
+      if (pair_q.first) begin
+        job_active_q <= start_active;
+        job_dropped_q <= job_current && !context_found;
+        job_context_q <= context_id;
+        job_read_bank_q <= context_new ? 1'b0 : context_q[context_id].bank;
+        job_zero_read_q <= start_count == '0;
+        job_score_q <= start_count + SYMBOLS_W'(1) >= start_target;
+        job_bw_q <= start_bw;
+        job_rho_q <= cfg_rho_i;
+        job_bias_q <= cfg_prefix_bias_i;
+      end
+    end
+  end
+
+  // context table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_q <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (context_q[c].active && context_free[c]) context_q[c].active <= 1'b0;
+      end
+      if (pair_valid_q && pair_q.first && start_active && context_new) begin
+        context_q[context_id].active <= 1'b1;
+        context_q[context_id].carrier <= pair_q.tag.carrier;
+        context_q[context_id].entry <= pair_q.tag.entry;
+        context_q[context_id].gen <= pair_q.tag.gen;
+        context_q[context_id].count <= '0;
+        context_q[context_id].bank <= 1'b0;
+      end
+      if (accepted) begin
+        context_q[job_context_q].count <= context_q[job_context_q].count + SYMBOLS_W'(1);
+        context_q[job_context_q].bank  <= !job_read_bank_q;
+        if (complete) context_q[job_context_q].active <= 1'b0;
+      end else if (pair_valid_q && pair_q.last && job_active_q && !owner_kept) begin
+        context_q[job_context_q].active <= 1'b0;
+      end
+    end
+  end
+
+  // sliding sums and per-prefix accumulation
+  hoh_cp_side_t side;
+
+  assign side.first = pair_q.first;
+  assign side.last = pair_q.last;
+  assign side.active = active;
+  assign side.context_id = pair_q.first ? context_id : job_context_q;
+  assign side.read_bank = pair_q.first ? (context_new ? 1'b0 : context_q[context_id].bank) :
+      job_read_bank_q;
+  assign side.zero_read = pair_q.first ? start_count == '0 : job_zero_read_q;
+  assign side.score = pair_q.first ? start_count + SYMBOLS_W'(1) >= start_target : job_score_q;
+  assign side.pair = pair_q.first ? '0 : job_pair_q;
+  assign side.bw = pair_q.first ? start_bw : job_bw_q;
+
+  logic normal_valid;
+  logic normal_position;
+  logic [PAIR_W-1:0] normal_index;
+  hoh_cp_sum_t normal_sum;
+  hoh_cp_side_t normal_side;
+  logic extended_valid;
+  logic extended_position;
+  logic [PAIR_W-1:0] extended_index;
+  hoh_cp_sum_t extended_sum;
+  hoh_cp_side_t extended_side;
+
+  hoh_cp_slide u_slide (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .in_valid_i         (pair_valid_q),
+      .in_early_i         (pair_q.early),
+      .in_late_i          (pair_q.late),
+      .in_side_i          (side),
+      .normal_valid_o     (normal_valid),
+      .normal_position_o  (normal_position),
+      .normal_index_o     (normal_index),
+      .normal_sum_o       (normal_sum),
+      .normal_side_o      (normal_side),
+      .extended_valid_o   (extended_valid),
+      .extended_position_o(extended_position),
+      .extended_index_o   (extended_index),
+      .extended_sum_o     (extended_sum),
+      .extended_side_o    (extended_side)
+  );
+
+  logic [1:0] prefix_done;
+  logic [1:0] prefix_found;
+  logic signed [1:0][ACC_W-1:0] prefix_metric;
+  logic [1:0][PAIR_W-1:0] prefix_index;
+  logic signed [1:0][15:0] prefix_angle;
+  // only the extended prefix's energy weighs in the choice
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0][ACC_W-1:0] prefix_energy;
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0][1:0] bank_read;
+  logic [1:0][1:0] bank_write;
+  // verilator lint_on UNUSEDSIGNAL
+
+  hoh_cp_accum u_normal (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid_i   (normal_valid),
+      .in_position_i(normal_position),
+      .in_index_i   (normal_index),
+      .in_sum_i     (normal_sum),
+      .in_side_i    (normal_side),
+      .rho_i        (job_rho_q),
+      .done_o       (prefix_done[0]),
+      .best_found_o (prefix_found[0]),
+      .best_metric_o(prefix_metric[0]),
+      .best_index_o (prefix_index[0]),
+      .best_angle_o (prefix_angle[0]),
+      .best_energy_o(prefix_energy[0]),
+      .bank_read_o  (bank_read[0]),
+      .bank_write_o (bank_write[0])
+  );
+
+  hoh_cp_accum u_extended (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid_i   (extended_valid),
+      .in_position_i(extended_position),
+      .in_index_i   (extended_index),
+      .in_sum_i     (extended_sum),
+      .in_side_i    (extended_side),
+      .rho_i        (job_rho_q),
+      .done_o       (prefix_done[1]),
+      .best_found_o (prefix_found[1]),
+      .best_metric_o(prefix_metric[1]),
+      .best_index_o (prefix_index[1]),
+      .best_angle_o (prefix_angle[1]),
+      .best_energy_o(prefix_energy[1]),
+      .bank_read_o  (bank_read[1]),
+      .bank_write_o (bank_write[1])
+  );
+
+  // result of the symbol that completes the average
+  typedef enum logic [2:0] {
+    RESULT_IDLE,
+    RESULT_WAIT,
+    RESULT_WEIGH,
+    RESULT_COMPARE,
+    RESULT_CHOOSE,
+    RESULT_LOW,
+    RESULT_HIGH
+  } result_state_e;
+
+  result_state_e result_state_q;
+  logic [1:0] result_done_q;
+  logic [CARRIER_W-1:0] result_carrier_q;
+  logic [ENTRY_W-1:0] result_entry_q;
+  logic [GEN_W-1:0] result_gen_q;
+  logic [INDEX_W-1:0] result_start_q;
+  hoh_bw_e result_bw_q;
+  logic [15:0] result_bias_code_q;
+  logic result_extended_q;
+  logic [PAIR_W-1:0] result_offset_q;
+  logic signed [ACC_W-1:0] result_metric_q;
+  logic signed [15:0] result_angle_q;
+  logic [RESULT_LOW_W:0] result_low_q;
+  logic [ACC_W-1:0] result_bias_hi_q;
+  logic [ACC_W-1:0] result_bias_lo_q;
+  logic signed [ACC_W:0] result_gap_q;
+  logic signed [ACC_W:0] result_margin_q;
+  logic result_stale;
+  logic [ACC_W-1:0] result_bias;
+
+  assign result_bias  = result_bias_hi_q + (result_bias_lo_q >> 16);
+
+  assign result_stale = result_gen_q != entry_gen_i[entry_index(result_carrier_q, result_entry_q)];
+
+  logic [15:0] invalid_count_q;
+  logic [15:0] drop_count_q;
+  logic [15:0] stale_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_state_q <= RESULT_IDLE;
+      result_done_q <= '0;
+      result_carrier_q <= '0;
+      result_entry_q <= '0;
+      result_gen_q <= '0;
+      result_start_q <= '0;
+      result_bw_q <= BW_20M;
+      result_bias_code_q <= '0;
+      result_extended_q <= 1'b0;
+      result_offset_q <= '0;
+      result_metric_q <= '0;
+      result_angle_q <= '0;
+      result_low_q <= '0;
+      result_bias_hi_q <= '0;
+      result_bias_lo_q <= '0;
+      result_gap_q <= '0;
+      result_margin_q <= '0;
+      cp_result_valid_o <= 1'b0;
+      cp_result_o <= '0;
+    end else begin
+      cp_result_valid_o <= 1'b0;
+      case (result_state_q)
+        RESULT_IDLE: begin
+          if (complete) begin
+            result_state_q <= RESULT_WAIT;
+            result_done_q <= '0;
+            result_carrier_q <= pair_q.tag.carrier;
+            result_entry_q <= pair_q.tag.entry;
+            result_gen_q <= pair_q.tag.gen;
+            result_start_q <= pair_q.tag.start_index;
+            result_bw_q <= job_bw_q;
+            result_bias_code_q <= job_bias_q;
+          end
+        end
+        RESULT_WAIT: begin
+          result_done_q <= result_done_q | prefix_done;
+          if ((result_done_q | prefix_done) == 2'b11) result_state_q <= RESULT_WEIGH;
+        end
+        RESULT_WEIGH: begin
+          result_bias_hi_q <= result_bias_code_q * prefix_energy[1][ACC_W-1:16];
+          result_bias_lo_q <= result_bias_code_q * prefix_energy[1][15:0];
+          result_gap_q <= (ACC_W + 1)'(signed'(prefix_metric[1])) -
+              (ACC_W + 1)'(signed'(prefix_metric[0]));
+          result_state_q <= RESULT_COMPARE;
+        end
+        RESULT_COMPARE: begin
+          result_margin_q <= result_gap_q + (ACC_W + 1)'(result_bias >> 1);
+          result_state_q  <= RESULT_CHOOSE;
+        end
+        RESULT_CHOOSE: begin
+          logic extended;
+          extended = prefix_found[1] && (!prefix_found[0] || result_margin_q > 0);
+          result_extended_q <= extended;
+          result_offset_q <= prefix_index[extended] + (extended ? cp_extended_length(
+              result_bw_q
+          ) : cp_normal_length(
+              result_bw_q
+          ));
+          result_metric_q <= prefix_metric[extended];
+          result_angle_q <= prefix_angle[extended];
+          result_state_q <= RESULT_LOW;
+        end
+        RESULT_LOW: begin
+          result_low_q <= (RESULT_LOW_W + 1)'(result_start_q[RESULT_LOW_W-1:0]) +
+              (RESULT_LOW_W + 1)'(result_offset_q);
+          result_state_q <= RESULT_HIGH;
+        end
+        RESULT_HIGH: begin
+          result_state_q <= RESULT_IDLE;
+          if (!result_stale) begin
+            cp_result_valid_o <= 1'b1;
+            cp_result_o.carrier <= result_carrier_q;
+            cp_result_o.entry <= result_entry_q;
+            cp_result_o.gen <= result_gen_q;
+            cp_result_o.valid <= 1'b1;
+            cp_result_o.extended_cp <= result_extended_q;
+            cp_result_o.timing <= {
+              result_start_q[INDEX_W-1:RESULT_LOW_W] + (INDEX_W - RESULT_LOW_W)'(result_low_q[RESULT_LOW_W]),
+              result_low_q[RESULT_LOW_W-1:0]
+            };
+            // -angle / 2 pi in subcarriers, wrapping +0.5 onto -0.5
+            cp_result_o.residual <= -result_angle_q;
+            cp_result_o.metric <= (result_metric_q <= 0) ? '0 :
+                (result_metric_q[ACC_W-1:7] > (ACC_W - 7)'(2 ** METRIC_W - 1)) ?
+                METRIC_W'(2 ** METRIC_W - 1) : METRIC_W'(result_metric_q[ACC_W-1:7]);
+          end
+        end
+        default: result_state_q <= RESULT_IDLE;
+      endcase
+    end
+  end
+
+  // counters
+  logic count_invalid;
+  logic count_drop;
+  logic count_stale_job;
+  logic count_stale_result;
+
+  assign count_invalid = pair_valid_q && pair_q.last && job_active_q && owner_kept && invalid;
+  assign count_drop = pair_valid_q && pair_q.first && job_current && !context_found;
+  assign count_stale_job = pair_valid_q && pair_q.last && !(job_active_q && owner_kept) &&
+      !job_dropped_q;
+  assign count_stale_result = result_state_q == RESULT_HIGH && result_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      invalid_count_q <= '0;
+      drop_count_q <= '0;
+      stale_count_q <= '0;
+    end else begin
+      if (count_invalid) invalid_count_q <= invalid_count_q + 16'd1;
+      if (count_drop) drop_count_q <= drop_count_q + 16'd1;
+      stale_count_q <= stale_count_q + 16'(count_stale_job) + 16'(count_stale_result);
+    end
+  end
+
+  assign cp_invalid_count_o = invalid_count_q;
+  assign cp_drop_count_o = drop_count_q;
+  assign cp_stale_count_o = stale_count_q;
+
+endmodule

@@ -1,0 +1,301 @@
+module hoh_cp_slide
+  import hoh_pkg::*;
+  import hoh_cp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         in_valid_i,
+    input hoh_cplx_t    in_early_i,
+    input hoh_cplx_t    in_late_i,
+    input hoh_cp_side_t in_side_i,
+
+    output logic                      normal_valid_o,
+    output logic                      normal_position_o,
+    output logic         [PAIR_W-1:0] normal_index_o,
+    output hoh_cp_sum_t               normal_sum_o,
+    output hoh_cp_side_t              normal_side_o,
+
+    output logic                      extended_valid_o,
+    output logic                      extended_position_o,
+    output logic         [PAIR_W-1:0] extended_index_o,
+    output hoh_cp_sum_t               extended_sum_o,
+    output hoh_cp_side_t              extended_side_o
+);
+
+  localparam int unsigned STAGES = 10;
+  localparam int unsigned NORMAL_DEPTH = 256;
+  localparam int unsigned DELTA_DEPTH = 512;
+  localparam int unsigned NORMAL_ADDR_W = $clog2(NORMAL_DEPTH);
+  localparam int unsigned DELTA_ADDR_W = $clog2(DELTA_DEPTH);
+
+  logic [STAGES:1] valid_q;
+  hoh_cp_side_t side_q[STAGES:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[STAGES-1:1], in_valid_i};
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i) side_q[1] <= in_side_i;
+  end
+
+  for (genvar s = 2; s <= STAGES; s++) begin : g_side
+    always_ff @(posedge clk) begin
+      if (valid_q[s-1]) side_q[s] <= side_q[s-1];
+    end
+  end
+
+  // stage 1: products
+  logic signed [31:0] early_late_re_q;
+  logic signed [31:0] early_late_im_q;
+  logic signed [31:0] early_late_cross_q;
+  logic signed [31:0] late_early_cross_q;
+  logic signed [31:0] early_re_square_q;
+  logic signed [31:0] early_im_square_q;
+  logic signed [31:0] late_re_square_q;
+  logic signed [31:0] late_im_square_q;
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i) begin
+      early_late_re_q <= in_early_i.re * in_late_i.re;
+      early_late_im_q <= in_early_i.im * in_late_i.im;
+      early_late_cross_q <= in_early_i.im * in_late_i.re;
+      late_early_cross_q <= in_early_i.re * in_late_i.im;
+      early_re_square_q <= in_early_i.re * in_early_i.re;
+      early_im_square_q <= in_early_i.im * in_early_i.im;
+      late_re_square_q <= in_late_i.re * in_late_i.re;
+      late_im_square_q <= in_late_i.im * in_late_i.im;
+    end
+  end
+
+  // stage 2: r(i) r*(i + N) and the two energies
+  logic signed [32:0] product_re_q;
+  logic signed [32:0] product_im_q;
+  logic [32:0] early_energy_q;
+  logic [32:0] late_energy_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      product_re_q   <= 33'(early_late_re_q) + 33'(early_late_im_q);
+      product_im_q   <= 33'(early_late_cross_q) - 33'(late_early_cross_q);
+      early_energy_q <= 33'(unsigned'(early_re_square_q)) + 33'(unsigned'(early_im_square_q));
+      late_energy_q  <= 33'(unsigned'(late_re_square_q)) + 33'(unsigned'(late_im_square_q));
+    end
+  end
+
+  // stage 3: scale the correlation term, sum the energies
+  logic [3:0] shift_s2;
+  logic signed [TERM_W-1:0] term_re_q;
+  logic signed [TERM_W-1:0] term_im_q;
+  logic [33:0] energy_q;
+
+  assign shift_s2 = cp_term_shift(side_q[2].bw);
+
+  function automatic logic signed [TERM_W-1:0] round_shift(logic signed [32:0] value,
+                                                           logic [3:0] shift);
+    // the top bits are sign copies, the sum being at most 2^27
+    // verilator lint_off UNUSEDSIGNAL
+    logic signed [33:0] rounded;
+    // verilator lint_on UNUSEDSIGNAL
+    rounded = (34'(value) + (34'sd1 <<< (shift - 4'd1))) >>> shift;
+    return TERM_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      term_re_q <= round_shift(product_re_q, shift_s2);
+      term_im_q <= round_shift(product_im_q, shift_s2);
+      energy_q  <= 34'(early_energy_q) + 34'(late_energy_q);
+    end
+  end
+
+  // stage 4: half the energy sum, scaled like the correlation
+  logic [3:0] shift_s3;
+  hoh_cp_term_t term_q;
+
+  assign shift_s3 = cp_term_shift(side_q[3].bw) + 4'd1;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      term_q.re <= term_re_q;
+      term_q.im <= term_im_q;
+      term_q.energy <= TERM_W'((energy_q + (34'd1 << (shift_s3 - 4'd1))) >> shift_s3);
+    end
+  end
+
+  // stage 5: delay by the normal prefix
+  logic [NORMAL_ADDR_W-1:0] normal_pointer_q;
+  logic [NORMAL_ADDR_W-1:0] normal_pointer;
+  hoh_cp_term_t normal_old;
+  logic [PAIR_W-1:0] normal_length_s4;
+
+  assign normal_length_s4 = cp_normal_length(side_q[4].bw);
+  assign normal_pointer   = side_q[4].first ? '0 : normal_pointer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_pointer_q <= '0;
+    end else if (valid_q[4]) begin
+      normal_pointer_q <= (PAIR_W'(normal_pointer) == normal_length_s4 - PAIR_W'(1)) ? '0 :
+          normal_pointer + NORMAL_ADDR_W'(1);
+    end
+  end
+
+  hoh_ram_1r1w #(
+      .DEPTH(NORMAL_DEPTH),
+      .WIDTH($bits(hoh_cp_term_t))
+  ) u_normal_delay (
+      .clk      (clk),
+      .wr_en_i  (valid_q[4]),
+      .wr_addr_i(normal_pointer),
+      .wr_data_i(term_q),
+      .rd_en_i  (valid_q[4]),
+      .rd_addr_i(normal_pointer),
+      .rd_data_o(normal_old)
+  );
+
+  hoh_cp_term_t term_s5_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) term_s5_q <= term_q;
+  end
+
+  // stage 6: register the delayed term
+  hoh_cp_term_t term_s6_q;
+  hoh_cp_term_t normal_old_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      term_s6_q <= term_s5_q;
+      normal_old_q <= normal_old;
+    end
+  end
+
+  // stage 7: delay on to the extended prefix, normal difference
+  logic [DELTA_ADDR_W-1:0] delta_pointer_q;
+  logic [DELTA_ADDR_W-1:0] delta_pointer;
+  logic [PAIR_W-1:0] delta_length_s6;
+  hoh_cp_term_t extended_old;
+  hoh_cp_term_t normal_diff_q;
+  hoh_cp_term_t term_s7_q;
+
+  assign delta_length_s6 = cp_extended_length(side_q[6].bw) - cp_normal_length(side_q[6].bw);
+  assign delta_pointer   = side_q[6].first ? '0 : delta_pointer_q;
+
+  // terms from before this job are never used, so they are passed on as zero
+  hoh_cp_term_t delta_data;
+  assign delta_data = (side_q[6].pair >= cp_normal_length(side_q[6].bw)) ? normal_old_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_pointer_q <= '0;
+    end else if (valid_q[6]) begin
+      delta_pointer_q <= (PAIR_W'(delta_pointer) == delta_length_s6 - PAIR_W'(1)) ? '0 :
+          delta_pointer + DELTA_ADDR_W'(1);
+    end
+  end
+
+  hoh_ram_1r1w #(
+      .DEPTH(DELTA_DEPTH),
+      .WIDTH($bits(hoh_cp_term_t))
+  ) u_extended_delay (
+      .clk      (clk),
+      .wr_en_i  (valid_q[6]),
+      .wr_addr_i(delta_pointer),
+      .wr_data_i(delta_data),
+      .rd_en_i  (valid_q[6]),
+      .rd_addr_i(delta_pointer),
+      .rd_data_o(extended_old)
+  );
+
+  function automatic hoh_cp_term_t term_diff(hoh_cp_term_t now, hoh_cp_term_t old, logic use_old);
+    hoh_cp_term_t diff;
+    diff.re = now.re - (use_old ? old.re : '0);
+    diff.im = now.im - (use_old ? old.im : '0);
+    diff.energy = now.energy - (use_old ? old.energy : '0);
+    return diff;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      normal_diff_q <= term_diff(
+          term_s6_q, normal_old_q, side_q[6].pair >= cp_normal_length(side_q[6].bw)
+      );
+      term_s7_q <= term_s6_q;
+    end
+  end
+
+  // stage 8: normal sum, register the extended delay
+  hoh_cp_sum_t  normal_sum_q;
+  hoh_cp_term_t extended_old_q;
+  hoh_cp_term_t term_s8_q;
+
+  function automatic hoh_cp_sum_t sum_add(hoh_cp_sum_t sum, hoh_cp_term_t diff, logic restart);
+    hoh_cp_sum_t next;
+    next.re = (restart ? '0 : sum.re) + SUM_W'(diff.re);
+    next.im = (restart ? '0 : sum.im) + SUM_W'(diff.im);
+    next.energy = (restart ? '0 : sum.energy) + SUM_W'(diff.energy);
+    return next;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_sum_q <= '0;
+    end else if (valid_q[7]) begin
+      normal_sum_q <= sum_add(normal_sum_q, normal_diff_q, side_q[7].first);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      extended_old_q <= extended_old;
+      term_s8_q <= term_s7_q;
+    end
+  end
+
+  // stage 9: extended difference
+  hoh_cp_term_t extended_diff_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[8]) begin
+      extended_diff_q <=
+          term_diff(term_s8_q, extended_old_q, side_q[8].pair >= cp_extended_length(side_q[8].bw));
+    end
+  end
+
+  // stage 10: extended sum
+  hoh_cp_sum_t extended_sum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      extended_sum_q <= '0;
+    end else if (valid_q[9]) begin
+      extended_sum_q <= sum_add(extended_sum_q, extended_diff_q, side_q[9].first);
+    end
+  end
+
+  // a position is complete once its whole prefix has been summed
+  function automatic logic is_position(logic [PAIR_W-1:0] pair, logic [PAIR_W-1:0] length,
+                                       hoh_bw_e bw);
+    return (pair >= length - PAIR_W'(1)) && (pair - (length - PAIR_W'(1)) < cp_candidates(bw));
+  endfunction
+
+  assign normal_valid_o = valid_q[8];
+  assign normal_side_o = side_q[8];
+  assign normal_sum_o = normal_sum_q;
+  assign normal_position_o = is_position(
+      side_q[8].pair, cp_normal_length(side_q[8].bw), side_q[8].bw
+  );
+  assign normal_index_o = side_q[8].pair - (cp_normal_length(side_q[8].bw) - PAIR_W'(1));
+
+  assign extended_valid_o = valid_q[10];
+  assign extended_side_o = side_q[10];
+  assign extended_sum_o = extended_sum_q;
+  assign extended_position_o = is_position(
+      side_q[10].pair, cp_extended_length(side_q[10].bw), side_q[10].bw
+  );
+  assign extended_index_o = side_q[10].pair - (cp_extended_length(side_q[10].bw) - PAIR_W'(1));
+
+endmodule

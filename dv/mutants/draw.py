@@ -176,7 +176,8 @@ def main():
 
     wanted = {"control": args.control, "datapath": args.datapath}
     chooser = random.Random(args.seed)
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # ids of removed rows stay in the comments and are never reused
+    next_id = 1 + max((int(number) for number in re.findall(r"\bM(\d{3})\b", TABLE.read_text())), default=0)
     added = []
     for entry in shuffled(candidates, args.seed):
         name, number = entry.rsplit(":", 1)

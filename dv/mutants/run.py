@@ -10,6 +10,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test", "waiver"]
 MAX_WAIVED = 2
+PROVED = "equivalent, proved by "
 
 
 def read_table():
@@ -49,17 +50,39 @@ def run_test(tree, test, timeout):
     return verdicts[0].read_text().strip()
 
 
-def apply(row, tree):
+def mutated(row, tree):
     path = tree / row["file"]
     if not path.is_file():
-        return False
+        return None
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
-        return False
+        return None
     lines[number - 1] = row["new"]
-    path.write_text("\n".join(lines))
+    return "\n".join(lines)
+
+
+def apply(row, tree):
+    text = mutated(row, tree)
+    if text is None:
+        return False
+    (tree / row["file"]).write_text(text)
     return True
+
+
+def prove(row, tree, timeout):
+    # the proof reads the unmutated tree and writes the mutant beside its own run
+    script = Path(row["waiver"][len(PROVED):].strip())
+    if script.parent != Path("dv/mutants/eqy") or not (tree / script).is_file():
+        return f"proof {script} missing"
+    with open(tree / f"proof-{row['id']}.log", "w") as log:
+        try:
+            result = subprocess.run(["make", "-C", str(tree), "-f", "dv/mutants/eqy/eqy.mk",
+                                     f"mutant-proof-{script.stem}"], stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "proof timeout"
+    return "equivalent" if result.returncode == 0 else "proof failed"
 
 
 def run_mutant(row, build, timeout):
@@ -68,7 +91,23 @@ def run_mutant(row, build, timeout):
     if not apply(row, tree):
         return "line gone"
     verdict = run_test(tree, row["test"], timeout)
-    return {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
+    outcome = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
+    if row["waiver"].startswith(PROVED):
+        if outcome == "killed":
+            return "killed, but listed as equivalent"
+        if outcome == "survived":
+            return prove(row, build / "base", timeout)
+    return outcome
+
+
+def write_mutant(ident, output):
+    rows = [row for row in read_table() if row["id"] == ident]
+    if len(rows) != 1:
+        sys.exit(f"mutants: no single row {ident}")
+    text = mutated(rows[0], ROOT)
+    if text is None:
+        sys.exit(f"mutants: the line of {ident} is gone")
+    Path(output).write_text(text)
 
 
 def main():
@@ -76,11 +115,19 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--write", metavar="ID", help="write the mutated file of one row and stop")
+    parser.add_argument("--output", help="where --write puts the mutated file")
     args = parser.parse_args()
+
+    if args.write:
+        if not args.output:
+            sys.exit("mutants: --write needs --output")
+        write_mutant(args.write, args.output)
+        return
 
     rows = read_table()
     enabled = (HERE / "enabled.txt").read_text().split()
-    waived = [row for row in rows if row["waiver"]]
+    waived = [row for row in rows if row["waiver"] and not row["waiver"].startswith(PROVED)]
     problems = []
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
@@ -111,8 +158,10 @@ def main():
     counts = {}
     for row, outcome in zip(runnable, outcomes):
         note = ""
-        if outcome == "survived" and row["waiver"]:
+        if outcome == "survived" and row["waiver"] and not row["waiver"].startswith(PROVED):
             outcome = "waived"
+            note = f"   {row['waiver']}"
+        elif outcome == "equivalent":
             note = f"   {row['waiver']}"
         elif outcome != "killed":
             problems.append(f"{row['id']} {outcome}")

@@ -19,6 +19,9 @@ module tb_lib_cordic_bench #(
   localparam real ROT_BOUND = 1.0;
   localparam real ANGLE_BOUND = 1.0;
   localparam real ANGLE_DATA_LSB = 2.0;
+  localparam real MEAN_BOUND = 0.05;
+  localparam int unsigned ITERATIONS = IN_W + 2;
+  localparam bit ANGLE_STEP_COARSE = ANGLE_STEPS <= TWO_PI * 2.0 ** (IN_W - 2);
 
   logic                      in_valid;
   logic                      in_vector;
@@ -67,6 +70,13 @@ module tb_lib_cordic_bench #(
   real worst_rot;
   real worst_angle;
   real worst_angle_ratio;
+  real sum_mag;
+  real sum_rot_x;
+  real sum_rot_y;
+  real sum_angle;
+  int count_mag;
+  int count_rot;
+  int count_angle;
 
   function automatic real wrap_steps(real value);
     real result = value;
@@ -111,6 +121,47 @@ module tb_lib_cordic_bench #(
     logic [63:0] bits = {$urandom(), $urandom()};
     return bits[ANGLE_W-1:0];
   endfunction
+
+  task automatic check_mean(string name, real sum, int count);
+    real mean;
+    if (count == 0) begin
+      $error("cordic %0d/%0d: no %s results", IN_W, ANGLE_W, name);
+      errors++;
+      return;
+    end
+    mean = sum / real'(count);
+    $display("cordic IN_W=%0d ANGLE_W=%0d: mean %s error %0.4f LSB over %0d results", IN_W,
+             ANGLE_W, name, mean, count);
+    if (abs_real(mean) > MEAN_BOUND) begin
+      $error("cordic %0d/%0d: mean %s error %0.4f LSB, bound %0.2f", IN_W, ANGLE_W, name, mean,
+             MEAN_BOUND);
+      errors++;
+    end
+  endtask
+
+  // arctangent steps, each atan(2^-i) rounded to the nearest unit of the angle path
+  bit atan_checked = 1'b0;
+  longint unsigned atan_table[ITERATIONS];
+
+  for (genvar i = 0; i < ITERATIONS; i++) begin : g_atan
+    assign atan_table[i] = 64'(dut.g_iter[i].ATAN);
+  end
+
+  initial begin
+    real exact;
+    longint unsigned expected;
+    #1;
+    for (int i = 0; i < int'(ITERATIONS); i++) begin
+      exact = $atan(2.0 ** (-i)) / TWO_PI * 2.0 ** dut.ZW;
+      expected = longint'($floor(exact + 0.5));
+      if (atan_table[i] != expected) begin
+        $error("cordic %0d/%0d: arctangent step %0d is %0d, expected %0d (%0.3f)", IN_W, ANGLE_W,
+               i, atan_table[i], expected, exact);
+        errors++;
+      end
+    end
+    atan_checked = 1'b1;
+  end
 
   // driver
   initial begin
@@ -163,6 +214,13 @@ module tb_lib_cordic_bench #(
     worst_rot = 0.0;
     worst_angle = 0.0;
     worst_angle_ratio = 0.0;
+    sum_mag = 0.0;
+    sum_rot_x = 0.0;
+    sum_rot_y = 0.0;
+    sum_angle = 0.0;
+    count_mag = 0;
+    count_rot = 0;
+    count_angle = 0;
     while (checked < SAMPLES) begin
       @(posedge clk);
       #1;
@@ -180,6 +238,8 @@ module tb_lib_cordic_bench #(
       end
       magnitude = $sqrt(request.x * request.x + request.y * request.y);
       if (request.vector) begin
+        sum_mag += real'(out_x) - magnitude;
+        count_mag++;
         error_x = abs_real(real'(out_x) - magnitude);
         if (error_x > worst_mag) worst_mag = error_x;
         if (error_x > MAG_BOUND) begin
@@ -191,7 +251,11 @@ module tb_lib_cordic_bench #(
         if (magnitude > 0.0) begin
           expect_angle = $atan2(request.y, request.x) / TWO_PI * ANGLE_STEPS;
           error_angle  = abs_real(wrap_steps(real'(out_angle) - expect_angle));
-          angle_bound  = ANGLE_BOUND + ANGLE_DATA_LSB * ANGLE_STEPS / (TWO_PI * magnitude);
+          if (magnitude >= 2.0 ** (IN_W - 2)) begin
+            sum_angle += wrap_steps(real'(out_angle) - expect_angle);
+            count_angle++;
+          end
+          angle_bound = ANGLE_BOUND + ANGLE_DATA_LSB * ANGLE_STEPS / (TWO_PI * magnitude);
           if (error_angle > worst_angle && magnitude >= 2.0 ** (IN_W - 2))
             worst_angle = error_angle;
           if (error_angle / angle_bound > worst_angle_ratio) begin
@@ -207,8 +271,11 @@ module tb_lib_cordic_bench #(
         radians  = request.angle * TWO_PI / ANGLE_STEPS;
         expect_x = request.x * $cos(radians) - request.y * $sin(radians);
         expect_y = request.x * $sin(radians) + request.y * $cos(radians);
-        error_x  = abs_real(real'(out_x) - expect_x);
-        error_y  = abs_real(real'(out_y) - expect_y);
+        sum_rot_x += real'(out_x) - expect_x;
+        sum_rot_y += real'(out_y) - expect_y;
+        count_rot++;
+        error_x = abs_real(real'(out_x) - expect_x);
+        error_y = abs_real(real'(out_y) - expect_y);
         if (error_x > worst_rot) worst_rot = error_x;
         if (error_y > worst_rot) worst_rot = error_y;
         if (error_x > ROT_BOUND || error_y > ROT_BOUND) begin
@@ -223,6 +290,21 @@ module tb_lib_cordic_bench #(
         "cordic IN_W=%0d ANGLE_W=%0d LATENCY=%0d: %0d results, worst magnitude %0.3f LSB, worst rotation %0.3f LSB, worst angle %0.3f LSB (radius >= 2^%0d), worst angle/bound %0.3f, %0d errors",
         IN_W, ANGLE_W, dut.LATENCY, checked, worst_mag, worst_rot, worst_angle, IN_W - 2,
         worst_angle_ratio, errors);
+
+    // mean errors, so that a rounding offset lost anywhere shows as a bias
+    check_mean("magnitude", sum_mag, count_mag);
+    check_mean("rotated x", sum_rot_x, count_rot);
+    check_mean("rotated y", sum_rot_y, count_rot);
+    // An angle step finer than the data resolution carries the small bias of the floor shifts
+    // (about 0.07 data LSB over the radius at 24/32), so that mean is reported only.
+    if (ANGLE_STEP_COARSE) begin
+      check_mean("angle", sum_angle, count_angle);
+    end else begin
+      $display(
+          "cordic IN_W=%0d ANGLE_W=%0d: mean angle error %0.4f LSB over %0d results, not bounded",
+          IN_W, ANGLE_W, sum_angle / real'(count_angle), count_angle);
+    end
+    wait (atan_checked);
     done = 1'b1;
   end
 

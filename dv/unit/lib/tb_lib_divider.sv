@@ -1,6 +1,6 @@
 module tb_lib_divider;
 
-  localparam int unsigned BENCHES = 4;
+  localparam int unsigned BENCHES = 5;
   localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
 
   logic clk = 1'b0;
@@ -58,6 +58,21 @@ module tb_lib_divider;
       .rst_n(rst_n),
       .done(done[3]),
       .errors(errors[3])
+  );
+
+  // FRAC left at its default of 0
+  tb_lib_divider_bench #(
+      .NUM_W(6),
+      .DEN_W(5),
+      .QUO_W(6),
+      .FRAC(0),
+      .EXHAUSTIVE(1'b1),
+      .FRAC_SET(1'b0)
+  ) u_default (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done[4]),
+      .errors(errors[4])
   );
 
   initial begin

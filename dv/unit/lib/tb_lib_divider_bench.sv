@@ -4,7 +4,8 @@ module tb_lib_divider_bench #(
     parameter int unsigned QUO_W      = 5,
     parameter int unsigned FRAC       = 2,
     parameter bit          EXHAUSTIVE = 1'b1,
-    parameter int unsigned SAMPLES    = 3000
+    parameter int unsigned SAMPLES    = 3000,
+    parameter bit          FRAC_SET   = 1'b1
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -20,22 +21,45 @@ module tb_lib_divider_bench #(
   logic [QUO_W-1:0] quotient;
   logic             by_zero;
 
-  hoh_divider #(
-      .NUM_W(NUM_W),
-      .DEN_W(DEN_W),
-      .QUO_W(QUO_W),
-      .FRAC (FRAC)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_i      (start),
-      .numerator_i  (numerator),
-      .denominator_i(denominator),
-      .busy_o       (busy),
-      .done_o       (finished),
-      .quotient_o   (quotient),
-      .by_zero_o    (by_zero)
-  );
+  int               latency;
+
+  // FRAC_SET low leaves FRAC at its default, which the model takes as 0
+  if (FRAC_SET) begin : g_frac_set
+    hoh_divider #(
+        .NUM_W(NUM_W),
+        .DEN_W(DEN_W),
+        .QUO_W(QUO_W),
+        .FRAC (FRAC)
+    ) dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start_i      (start),
+        .numerator_i  (numerator),
+        .denominator_i(denominator),
+        .busy_o       (busy),
+        .done_o       (finished),
+        .quotient_o   (quotient),
+        .by_zero_o    (by_zero)
+    );
+    assign latency = dut.LATENCY;
+  end else begin : g_frac_default
+    hoh_divider #(
+        .NUM_W(NUM_W),
+        .DEN_W(DEN_W),
+        .QUO_W(QUO_W)
+    ) dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start_i      (start),
+        .numerator_i  (numerator),
+        .denominator_i(denominator),
+        .busy_o       (busy),
+        .done_o       (finished),
+        .quotient_o   (quotient),
+        .by_zero_o    (by_zero)
+    );
+    assign latency = dut.LATENCY;
+  end
 
   int checked;
   int saturated;
@@ -105,7 +129,7 @@ module tb_lib_divider_bench #(
       end
     end
     $display("divider %0d/%0d/%0d frac %0d latency %0d: %0d quotients, %0d saturated, %0d errors",
-             NUM_W, DEN_W, QUO_W, FRAC, dut.LATENCY, checked, saturated, errors);
+             NUM_W, DEN_W, QUO_W, FRAC, latency, checked, saturated, errors);
     done = 1'b1;
   end
 

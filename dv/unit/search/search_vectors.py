@@ -24,6 +24,9 @@ CASES = {
     "pss_planted": dict(half_frames=2, cycles=1, cells=[
         (0, 1500, 15000.0, 0.0), (1, 5200, -22500.0, 3.0), (2, 9598, 0.0, 6.0),
         (1, 7000, 11000.0, 0.0)], invalid=[]),
+    # cells at the first two positions, whose neighbours before them are the last positions
+    "pss_wrap": dict(half_frames=2, cycles=2, cells=[
+        (2, 0, 0.0, 9.0), (0, 1, -7500.0, 9.0), (1, 4800, 3000.0, 3.0)], invalid=[]),
     "noise_only": dict(half_frames=2, cycles=1, cells=[], invalid=[]),
     "dr7_invalid_first_half_frame": dict(half_frames=2, cycles=2, cells=[
         (0, 4000, 7500.0, 6.0)], plant_cycles=[0], invalid=[

@@ -306,6 +306,18 @@ module tb_hoh_pss_search;
                list_count[c]
                ));
         end
+        for (int i = 1; i < int'(peak_count); i++) begin
+          if (peaks[i].metric > peaks[i-1].metric) begin
+            fail($sformatf(
+                 "cycle %0d: peak %0d metric %0d above peak %0d metric %0d",
+                 c,
+                 i,
+                 peaks[i].metric,
+                 i - 1,
+                 peaks[i-1].metric
+                 ));
+          end
+        end
         for (int i = 0; i < int'(peak_count); i++) begin
           int found;
           found = -1;

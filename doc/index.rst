@@ -14,3 +14,5 @@ Hoheria-OFDMRX
    search
    post_fft
    cp_corr
+   sss_detect
+   track_loop

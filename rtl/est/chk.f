@@ -1,1 +1,3 @@
 rtl/est/hoh_cp_corr_chk.sv
+rtl/est/hoh_track_loop_chk.sv
+rtl/est/hoh_sss_detect_chk.sv

@@ -1,0 +1,261 @@
+Tracking loops
+==============
+
+``hoh_track_loop`` runs the delay and frequency loops of every tracked cell.
+One instance serves all 16 entries. Each cell's state is one word of a
+register file (``hoh_ram_1r1w``, 16 words), and a sequencer updates one cell
+at a time through one shared multiplier (16-bit unsigned by 16-bit signed,
+registered on both sides) and one shared sequential divider.
+Every update produces a loop command for the scheduler and a result for the
+record. The state format is ``hoh_track_state_t`` in ``hoh_track_pkg``.
+
+Loop form
+---------
+
+Both loops are second order and follow the two-stage acquisition and
+tracking of figure 4.17 of the thesis "Long Term Evolution - Orthogonal
+Frequency Division Multiplexing Time and Frequency Synchronization
+Techniques". For a slot with error e:
+
+- rate = rate + KI e
+- value = value + KP e + rate
+
+A slot without a measurement advances the value by the rate alone. The gain
+set is the acquisition set in ACQUIRING and LOST and the tracking set in
+LOCKED and HOLDOVER, taken from the state before the update. Gains come from
+``DLL_ACQ``, ``DLL_TRK``, ``FLL_ACQ`` and ``FLL_TRK`` of the cell's carrier
+(KP in bits 15:0, KI in bits 31:16, U0.16), as the register block's active
+shadow copies.
+
+The delay loop error is ``timing_error`` of ``hoh_meas_t`` in 1/256 sample.
+The frequency loop error is the angle of the frequency statistic over
+2 pi span / N, computed as
+
+  e = round(angle x 128 / span)
+
+with ``freq_angle`` in 2^-16 turn and ``freq_span`` in N/128 samples (1/128
+of the useful symbol), which gives e in 1/65,536 subcarrier saturated to 16
+bits. The divide runs on ``hoh_divider``. A span of zero leaves the slot
+without a frequency measurement.
+
+A slot is measured when ``timing_valid`` is set and ``invalid`` and
+``dropped`` are clear. The frequency loop updates only in a measured slot
+with ``freq_valid``, and otherwise coasts.
+
+Formats
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Format
+   * - Timing
+     - 72 bits unsigned, 48-bit sample index and 24-bit fraction. It is the
+       start of the radio frame that holds the cell's latest slot.
+   * - Timing rate
+     - 32 bits signed, 2^-24 sample per slot, saturated
+   * - Frequency
+     - 40 bits signed, 2^-32 subcarrier, the total offset
+   * - Frequency rate
+     - 32 bits signed, 2^-32 subcarrier per slot, saturated
+   * - Rotator word
+     - 32 bits, 2^-32 turn per sample
+   * - Lock counters
+     - 8 bits each, saturating
+
+KP e and KI e are exact in these units, so the state follows the model's
+loop to within the rounding of the outputs.
+
+Each slot's outputs are formed from the updated state:
+
+- ``frame_start`` and ``frame_frac`` are the timing rounded to 1/256 sample.
+- ``freq_offset`` is the frequency rounded to 1/65,536 subcarrier.
+- ``freq_word`` is round(-(frequency - IFO) 2^32 / N), with N from the
+  carrier's bandwidth, computed on the divider.
+- The effective index m is floor(timing) + (slot + 1) x 7.5 N, the first
+  sample of the next slot.
+
+The timing moves on by one radio frame (150 N samples) when a slot number is
+at or below the previous one of the cell, so the loop must be stepped for
+every slot of a tracked cell in order, with or without a measurement.
+
+Lock
+----
+
+A slot passes the lock test when it is measured, abs(``timing_error``) <=
+``LOCK_ERRORS.TIMING``, abs(frequency error) <= ``LOCK_ERRORS.FREQ`` (the
+error counts as zero in a slot without a frequency measurement) and ``sinr``
+>= ``LOCK_SINR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Next state
+   * - ACQUIRING, LOST
+     - The run of passing slots is counted, and at ``LOCK_SLOTS`` the cell
+       is LOCKED and its failure run cleared.
+   * - LOCKED, HOLDOVER
+     - The run of failing slots is counted (a slot without a measurement
+       fails). At ``UNLOCK_SLOTS`` the cell is LOST. Otherwise it is LOCKED
+       when the slot was measured and HOLDOVER when not.
+
+Loop commands
+-------------
+
+Every update queues one ``hoh_loop_cmd_t`` with ``set_timing`` and
+``set_freq`` set, the new frame start, the new word and m. Its
+``phase_offset`` is the offset of the set in force before it. The loop keeps
+that offset chain as the reference model's rotator sets do,
+offset_new = offset_old + (word_old - word_new) m modulo 2^32, although the
+scheduler needs the field only for a cell's first command. A load queues an
+initial command with the loaded timing and word, phase offset 0 and m equal
+to the loaded frame start.
+
+Commands leave through a four-entry FIFO. A command that the scheduler
+refuses stays at the head unchanged until it is accepted, and later commands,
+of any cell, wait behind it. A full FIFO stalls the sequencer, and the
+16-entry measurement FIFO then fills before ``meas_ready_o`` drops, so no
+measurement is lost.
+
+Loads, generations and resets
+-----------------------------
+
+A load writes the whole state of one cell from the cell control: timing,
+frequency (1/65,536 subcarrier), IFO, rotator word and initial lock state.
+Rates, counters and the offset chain start at zero. Loads are accepted only
+between updates. A measurement is dropped and counted (``track_stale_count_o``)
+when its cell was not loaded since the last soft reset of its carrier, or
+its generation differs from the loaded one or from ``entry_gen_i``. An
+update in progress is abandoned, with no command, result or state write,
+when its carrier is soft reset or its generation changes. A soft reset does
+not withdraw a command already queued, and the scheduler accepts it as stale.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``soft_reset_i[c]``
+     - in
+     - Carrier soft reset.
+   * - ``cfg_bw_i[c]``
+     - in
+     - Bandwidth code of the carrier.
+   * - ``cfg_dll_acq_i[c]`` to ``cfg_fll_trk_i[c]``
+     - in
+     - Gain registers, active copies.
+   * - ``cfg_lock_windows_i[c]``, ``cfg_lock_errors_i[c]``,
+       ``cfg_lock_sinr_i[c]``
+     - in
+     - Lock registers, active copies.
+   * - ``entry_gen_i[cell]``
+     - in
+     - Current generation of every entry.
+   * - ``load_valid_i``, ``load_ready_o``
+     - in, out
+     - Load handshake.
+   * - ``load_carrier_i``, ``load_entry_i``, ``load_gen_i``
+     - in
+     - Cell loaded.
+   * - ``load_frame_start_i``, ``load_frame_frac_i``
+     - in
+     - Start of the radio frame holding the first slot to be stepped.
+   * - ``load_freq_i``, ``load_ifo_i``, ``load_freq_word_i``
+     - in
+     - Total offset, IFO and rotator word.
+   * - ``load_lock_i``
+     - in
+     - Initial lock state, normally ACQUIRING.
+   * - ``meas_valid_i``, ``meas_ready_o``, ``meas_i``
+     - in, out
+     - One ``hoh_meas_t`` per tracked cell and slot.
+   * - ``loop_cmd_valid_o``, ``loop_cmd_ready_i``, ``loop_cmd_o``
+     - out, in
+     - Commands to the scheduler.
+   * - ``track_valid_o``
+     - out
+     - One-cycle result of an update.
+   * - ``track_carrier_o``, ``track_entry_o``, ``track_gen_o``,
+       ``track_slot_o``
+     - out
+     - Cell and slot of the result.
+   * - ``track_frame_start_o``, ``track_frame_frac_o``
+     - out
+     - Record ``frame_start`` and ``frame_frac``.
+   * - ``track_freq_offset_o``, ``track_freq_word_o``
+     - out
+     - Record ``freq_offset`` and ``freq_word``.
+   * - ``track_lock_o``
+     - out
+     - Record ``lock``.
+   * - ``track_timing_valid_o``, ``track_freq_valid_o``
+     - out
+     - Record flags ``TIMING_VALID`` and ``FREQ_VALID``.
+   * - ``track_timing_error_o``, ``track_freq_error_o``
+     - out
+     - Record ``timing_error`` and ``freq_error``, zero without their flags.
+   * - ``track_stale_count_o``
+     - out
+     - Dropped measurements, saturating.
+
+Latency
+-------
+
+An update takes 102 cycles from the sequencer taking the measurement to the
+result when the frequency error is divided, and 70 cycles when it is not
+(``test-loop_step`` and ``test-loop_holdover``). Each divide takes 42
+cycles. At 16 cells per slot the sequencer is busy for at most 1,632 of the
+168,960 cycles of a slot.
+
+Verification
+------------
+
+``dv/unit/loop/gen_vectors.py`` plants a timing and a frequency for each of
+the 16 cells (carrier 0 at 20 MHz, carrier 1 at 15 MHz, so that N = 1536
+exercises the divide), runs the reference model's ``SecondOrderLoop``,
+``LockDetector``, rotator sets and record rounding, and writes each slot's
+measurement with the expected result and command. The loop input is the
+measurement in the codes of ``hoh_meas_t``. The testbench
+``dv/unit/loop/tb_track_loop.sv`` compares timing within 1/256 sample,
+frequency and word within one unit, m, lock state, flags and error codes
+exactly, and checks the phase offset of every command against the offset
+chain of the commands seen before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Make target
+     - Case
+   * - ``test-loop_step``
+     - Timing steps up to 4 samples and frequency steps up to 0.1
+       subcarrier from the load in acquisition, then a second step while
+       locked. Carrier 1 with its own gains. 1,120 results and 1,136
+       commands, all within tolerance.
+   * - ``test-loop_ramp``
+     - Timing and frequency ramps, some slots without a frequency
+       measurement. 960 results.
+   * - ``test-loop_lock``
+     - Noisy errors and SINR below ``LOCK_SINR`` for a third of the run on
+       odd entries, short lock windows on carrier 1. Lock, loss and relock
+       (582 LOCKED and 170 LOST results).
+   * - ``test-loop_holdover``
+     - Random slots without a measurement or with invalid windows, and a
+       run of ten unmeasured slots on entries 0 to 3 (43 HOLDOVER and 96
+       LOST results).
+   * - ``test-loop_hold``
+     - The scheduler refuses commands for up to 400 cycles at random. 656
+       commands, each held unchanged until accepted.
+   * - ``test-loop_reset``
+     - A stale measurement, a reset with measurements queued and one in
+       progress, then a soft reset of carrier 1 with eight measurements that
+       must be dropped, new generations and reloads.

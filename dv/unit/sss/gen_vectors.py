@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Table words, element jobs and expected results for the SSS detector testbench.
+
+Elements are quantized to 16-bit mantissas with a block exponent per job, as the post-FFT unit
+delivers them, and only the labels it delivers are kept (SSS k = -32..32 and PSS k = -31..31,
+never k = 0). Expected results come from the reference model's PSS check and 336-candidate
+detection (dv/model/hoh_model/sss.py) run on exactly those elements. With smoothing, the
+model's channel estimate is summed over seven neighbouring elements in NumPy before the same
+detection. The DR2 case builds its waveforms with the model's generator and standard SSS.
+"""
+import argparse
+
+import numpy as np
+
+from hoh_model import confirm, ingress, lte, sss, waveform
+
+N_FFT = 128
+HALF = N_FFT // 2
+CHECK_MARGIN = 26
+
+
+def quantize(values, rng, headroom=None):
+    """16-bit mantissas and the block exponent that the FFT would give"""
+    peak = max(np.max(np.abs(values.real)), np.max(np.abs(values.imag)), 1e-30)
+    spare = int(rng.integers(0, 3)) if headroom is None else headroom
+    exponent = int(np.ceil(np.log2(peak / (32767 / 2 ** spare))))
+    exponent = min(max(exponent, -32), 31)
+    scale = 2.0 ** -exponent
+    re = np.clip(np.round(values.real * scale), -32768, 32767).astype(int)
+    im = np.clip(np.round(values.imag * scale), -32768, 32767).astype(int)
+    return re, im, exponent
+
+
+def held_labels(kind):
+    limit = 32 if kind == "sss" else 31
+    return np.concatenate((np.arange(-limit, 0), np.arange(1, limit + 1)))
+
+
+class Job:
+    def __init__(self, kind, position, antenna, labels, re, im, exponent, invalid=False):
+        self.kind, self.position, self.antenna = kind, position, antenna
+        self.labels, self.re, self.im, self.exponent, self.invalid = labels, re, im, exponent, invalid
+
+    def spectrum(self):
+        spectrum = np.zeros(N_FFT, dtype=complex)
+        spectrum[self.labels + HALF] = (self.re + 1j * self.im) * 2.0 ** self.exponent
+        return spectrum
+
+    def lines(self):
+        values = " ".join(f"{r} {i}" for r, i in zip(self.re, self.im))
+        kind = 0 if self.kind == "sss" else 1
+        return [f"J {kind} {self.position} {self.antenna} {self.exponent} {int(self.invalid)}",
+                f"V {values}"]
+
+
+def smoothed(channel):
+    out = []
+    for estimate in channel:
+        padded = np.concatenate((np.zeros(3, dtype=complex), estimate, np.zeros(3, dtype=complex)))
+        out.append(np.convolve(padded, np.ones(7), mode="valid"))
+    return out
+
+
+def reference(jobs, positions, root, table, signs, smooth):
+    pss_spectra = [None, None]
+    sss_spectra = [[None, None] for _ in range(4)]
+    invalid = [False] * 4
+    for job in jobs:
+        if job.kind == "pss":
+            pss_spectra[job.antenna] = job.spectrum()
+        else:
+            sss_spectra[job.position][job.antenna] = job.spectrum()
+            invalid[job.position] |= job.invalid
+    shift, channel, _ = sss.pss_check(pss_spectra, root)
+    if smooth:
+        channel = smoothed(channel)
+    usable = [sss_spectra[p] if (positions >> p & 1 and not invalid[p]) else None for p in range(4)]
+    if all(spectra is None for spectra in usable):
+        return None, shift
+    return sss.detect(usable, channel, shift, root, table, signs), shift
+
+
+def table_lines(table, signs):
+    lines = []
+    for index, row in enumerate(table):
+        low, high = lte.pack_sequence_words(row)
+        lines.append(f"T 0 {index} {low:x} {high:x}")
+    for index, row in enumerate(signs):
+        low, high = lte.pack_sequence_words(row)
+        lines.append(f"T 1 {index} {low:x} {high:x}")
+    return lines
+
+
+def synthetic_jobs(rng, root, table, signs, candidate, position, shift, positions, snr_db, noise_only=False):
+    """flat-ish two-path channel per antenna, the root's PSS and the candidate's SSS"""
+    noise = 10 ** (-snr_db / 20) / np.sqrt(2)
+    subcarriers = lte.sync_subcarriers()
+    pss_reference = lte.pss_sequence(lte.PSS_ROOTS[root])
+    sequence = table[candidate] * signs[root]
+    jobs = []
+    channels = []
+    for antenna in range(2):
+        gains = (rng.normal(size=2) + 1j * rng.normal(size=2)) / np.sqrt(2)
+        delay = rng.uniform(0, 3)
+        channels.append(gains[0] + gains[1] * np.exp(-2j * np.pi * subcarriers * delay / N_FFT))
+    common = np.exp(2j * np.pi * rng.uniform())
+    order = []
+    for p in range(4):
+        if positions >> p & 1:
+            order.append(p)
+    rng.shuffle(order)
+    for p in order:
+        for antenna in rng.permutation(2):
+            labels = held_labels("sss")
+            values = noise * (rng.normal(size=labels.size) + 1j * rng.normal(size=labels.size))
+            if p == position and not noise_only:
+                for n, k in enumerate(subcarriers):
+                    where = np.nonzero(labels == k + shift)[0]
+                    if where.size:
+                        values[where[0]] += channels[antenna][n] * sequence[n] * common
+            re, im, exponent = quantize(values, rng)
+            jobs.append(Job("sss", p, antenna, labels, re, im, exponent))
+    for antenna in rng.permutation(2):
+        labels = held_labels("pss")
+        values = noise * (rng.normal(size=labels.size) + 1j * rng.normal(size=labels.size))
+        if not noise_only:
+            for n, k in enumerate(subcarriers):
+                where = np.nonzero(labels == k + shift)[0]
+                if where.size:
+                    values[where[0]] += channels[antenna][n] * pss_reference[n]
+        re, im, exponent = quantize(values, rng)
+        jobs.append(Job("pss", 0, antenna, labels, re, im, exponent))
+    return jobs
+
+
+def detection_lines(jobs, request, result, shift, truth=None, check=None):
+    carrier, entry, gen, root, ifo, positions, smooth = request
+    lines = [f"Q {carrier} {entry} {gen} {root} {ifo} {positions} {smooth}"]
+    for job in jobs:
+        lines.extend(job.lines())
+    if result is None:
+        lines.append(f"E 0 0 0 0 0 {ifo + shift} 0 0 -1")
+        return lines
+    if check is None:
+        check = result["confidence"] >= CHECK_MARGIN
+    lines.append(f"E 1 {result['group']} {result['half_frame']} {int(result['tdd'])} "
+                 f"{int(result['extended_cp'])} {ifo + shift} {result['confidence']} {int(check)} "
+                 f"{-1 if truth is None else truth}")
+    return lines
+
+
+def random_case(args, rng, count, noise_only=False, reset=False):
+    table, signs = lte.random_sss_tables(rng)
+    lines = table_lines(table, signs)
+    candidates = rng.permutation(336)[:count] if count < 336 else np.arange(336)
+    for number, candidate in enumerate(candidates):
+        root = number % 3
+        position = int(rng.integers(0, 4))
+        positions = 15 if number % 4 else int(rng.integers(1, 16)) | (1 << position)
+        shift = int(rng.integers(-1, 2))
+        ifo = int(rng.integers(-6, 7))
+        smooth = int(number % 5 == 4) if not noise_only else number % 2
+        carrier = int(rng.integers(0, 2))
+        entry = int(rng.integers(0, 8))
+        gen = int(rng.integers(0, 16))
+        snr = float(rng.uniform(0, 12)) if not noise_only else 0.0
+        jobs = synthetic_jobs(rng, root, table, signs, int(candidate), position, shift, positions, snr,
+                              noise_only)
+        if reset and number % 4 == 1:
+            # a detection cut by a reset, a stale generation or a soft reset
+            cut = ["R", f"G {carrier} {entry} {(gen + 1) % 16}", f"S {carrier}"][number // 4 % 3]
+            lines.append(f"Q {carrier} {entry} {gen} {root} {ifo} {positions} {smooth}")
+            for job in jobs[:len(jobs) // 2]:
+                lines.extend(job.lines())
+            lines.append(cut)
+            if cut.startswith("G"):
+                gen = (gen + 1) % 16
+        result, found = reference(jobs, positions, root, table, signs, smooth)
+        lines.extend(detection_lines(jobs, (carrier, entry, gen, root, ifo, positions, smooth), result, found,
+                                     check=None))
+    return lines
+
+
+def dr2_case(args, rng):
+    table, signs = lte.standard_sss_tables()
+    lines = table_lines(table, signs)
+    group = 55
+    num = lte.Numerology(0)
+    pss_at, _ = lte.sync_positions(num, False)
+    timing = 1500.4
+    offset = 0.2
+    pss_start = timing + num.useful_start(*pss_at[0])
+    scenarios = [[sector] for sector in range(3)] + [[0, 1, 2]]
+    for cells in scenarios:
+        spec = [{"cell_id": 3 * group + sector, "timing": timing, "freq_offset": offset, "taps": [[0.0, 0.0]]}
+                for sector in cells]
+        scenario = {"seed": args.seed, "sss_mode": "standard",
+                    "carriers": [{"bandwidth": "1.4", "frames": 1, "snr_db": 10.0, "cells": spec}]}
+        streams, _, _ = waveform.generate(scenario)
+        captures = [ingress.from_generated(stream, 0) for stream in streams[:2]]
+        backoff = num.cp[-1] // 2
+        symbols = {"pss": confirm.symbol_spectra(captures, num, pss_start, offset, backoff)}
+        for position, (tdd, extended) in enumerate(sss.POSITIONS):
+            position_num = lte.Numerology(0, extended)
+            start = sss.sss_window_start(position_num, pss_start, tdd)
+            symbols[position] = confirm.symbol_spectra(captures, num, start, offset, backoff)
+        ifo = int(np.floor(offset + 0.5))
+        for sector in cells:
+            for smooth in (0, 1):
+                jobs = []
+                for key, spectra in symbols.items():
+                    kind = "pss" if key == "pss" else "sss"
+                    labels = held_labels(kind)
+                    for antenna, spectrum in enumerate(spectra):
+                        # the FFT block exponent comes from every bin, the job holds the central ones
+                        re, im, exponent = quantize(spectrum, rng, headroom=0)
+                        jobs.append(Job(kind, 0 if kind == "pss" else key, antenna, labels,
+                                        re[labels + HALF], im[labels + HALF], exponent))
+                result, found = reference(jobs, 15, sector, table, signs, smooth)
+                truth = group if smooth else None
+                lines.extend(detection_lines(jobs, (0, sector, 3, sector, ifo, 15, smooth), result, found,
+                                             truth=truth))
+                model_group = result["group"] if result else None
+                lines.append(f"# cells {cells} sector {sector} smooth {smooth} reference group {model_group} "
+                             f"confidence {result['confidence'] if result else 0}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    if args.case == "all_candidates":
+        lines = random_case(args, rng, 336)
+    elif args.case == "noise":
+        lines = random_case(args, rng, 24, noise_only=True)
+    elif args.case == "reset":
+        lines = random_case(args, rng, 24, reset=True)
+    elif args.case == "dr2_three_roots":
+        lines = dr2_case(args, rng)
+    else:
+        raise SystemExit(f"unknown case {args.case}")
+    lines.append("Z")
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,11 @@
+rtl/pkg/hoh_pkg.sv
+-f rtl/lib/files.f
+-f rtl/macros/files.f
+rtl/est/hoh_sss_pkg.sv
+rtl/est/hoh_sss_rom_pkg.sv
+rtl/est/hoh_sss_pss.sv
+rtl/est/hoh_sss_sweep.sv
+rtl/est/hoh_sss_detect.sv
+-f rtl/lib/chk.f
+rtl/est/hoh_sss_detect_chk.sv
+dv/unit/sss/tb_sss_detect.sv

@@ -1,0 +1,91 @@
+// verilator lint_off UNUSEDSIGNAL
+module hoh_sss_detect_chk
+  import hoh_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            req_valid_i,
+    input logic            req_ready_o,
+    input logic            busy_o,
+    input logic            tbl_valid_i,
+    input logic            tbl_ready_o,
+    input logic            sss_result_valid_o,
+    input hoh_sss_result_t sss_result_o,
+    input logic            result_step,
+    input logic            capture_end,
+    input logic            sweep_read,
+    input logic            table_read,
+    input logic            z_write,
+    input logic            z_write_set,
+    input logic            sweep_term,
+    input logic            sweep_term_set
+);
+
+  localparam int unsigned RESULT_WITHIN = 1700;
+
+  // one detection at a time, tables only while idle
+  a_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid_i && req_ready_o |-> !busy_o);
+
+  a_table_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_valid_i && tbl_ready_o |-> !busy_o);
+
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_read && table_read));
+
+  // a z set is never written while the sweep reads it
+  a_z_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(z_write && sweep_term && z_write_set == sweep_term_set));
+
+  // results
+  a_result_from_step :
+  assert property (@(posedge clk) disable iff (!rst_n) sss_result_valid_o |-> $past(result_step));
+
+  a_group_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sss_result_valid_o && sss_result_o.valid |-> sss_result_o.group < 8'd168);
+
+  // bounded latency from the last element to the result
+  int unsigned age_q;
+  logic timing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= 0;
+      timing_q <= 1'b0;
+    end else if (capture_end) begin
+      age_q <= 0;
+      timing_q <= 1'b1;
+    end else if (!busy_o || sss_result_valid_o) begin
+      timing_q <= 1'b0;
+    end else if (timing_q) begin
+      age_q <= age_q + 1;
+    end
+  end
+
+  a_result_within :
+  assert property (@(posedge clk) disable iff (!rst_n) age_q < RESULT_WITHIN);
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind hoh_sss_detect hoh_sss_detect_chk u_hoh_sss_detect_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .req_valid_i       (req_valid_i),
+    .req_ready_o       (req_ready_o),
+    .busy_o            (busy_o),
+    .tbl_valid_i       (tbl_valid_i),
+    .tbl_ready_o       (tbl_ready_o),
+    .sss_result_valid_o(sss_result_valid_o),
+    .sss_result_o      (sss_result_o),
+    .result_step       (state_q == ST_RESULT),
+    .capture_end       (state_q == ST_CAPTURE && capture_complete),
+    .sweep_read        (sweep_rd_en),
+    .table_read        (tbl_take),
+    .z_write           (z_valid_q[3]),
+    .z_write_set       (z_pipe_set_q[3]),
+    .sweep_term        (u_sweep.valid_q[1]),
+    .sweep_term_set    (u_sweep.tag_q[1].set)
+);

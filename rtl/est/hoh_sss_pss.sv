@@ -1,0 +1,303 @@
+module hoh_sss_pss
+  import hoh_pkg::*;
+  import hoh_sss_pkg::*;
+  import hoh_sss_rom_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             clear_i,
+    input  logic                             abort_i,
+    input  logic           [      1:0]       root_i,
+    input  logic                             beat_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  hoh_elem_beat_t                   elem_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic signed    [EXP_W-1:0]       exponent_i     [2],
+    output logic                             check_busy_o,
+    input  logic                             shift_start_i,
+    output logic                             shift_valid_o,
+    output logic signed    [      1:0]       shift_o,
+    input  logic                             channel_start_i,
+    output logic                             channel_issue_o,
+    output logic           [      5:0]       channel_n_o,
+    output hoh_cplx_t      [ HELD-1:0]       channel0_o,
+    output hoh_cplx_t      [ HELD-1:0]       channel1_o,
+    output logic           [      1:0][15:0] magnitude_o
+);
+
+  localparam int unsigned PIPE = 3;
+  localparam int unsigned SLOTS = 6;
+  localparam int unsigned SHIFT_STEPS = 6;
+
+  logic shift_busy_q;
+  logic [2:0] shift_step_q;
+  logic signed [1:0] shift_q;
+  logic shift_valid_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic lane_held(hoh_elem_t elem);
+    return elem.k != 0 && elem.k <= SUBC_W'(31) && elem.k >= -SUBC_W'(31) && elem.kind == ELEM_PSS;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [15:0] part_magnitude(hoh_cplx_t value);
+    logic [15:0] re;
+    logic [15:0] im;
+    re = value.re < 0 ? -value.re : value.re;
+    im = value.im < 0 ? -value.im : value.im;
+    if (value.re == 16'sh8000) re = 16'h7fff;
+    if (value.im == 16'sh8000) im = 16'h7fff;
+    return re | im;
+  endfunction
+
+  // pss datapath: six complex products per cycle, two lanes by three shifts while the pss
+  // arrives, then the chosen shift of both antennas for the channel
+  logic issue_q;
+  logic [5:0] issue_n_q;
+  logic [PIPE-1:0] pipe_valid_q;
+  logic [PIPE-1:0][5:0] pipe_n_q;
+  logic [PIPE-1:0] check_valid_q;
+  logic [PIPE-1:0] check_antenna_q;
+  hoh_cplx_t [SLOTS-1:0] operand_q;
+  logic signed [15:0] reference_re_q[SLOTS];
+  logic signed [15:0] reference_im_q[SLOTS];
+  logic signed [31:0] partial_q[SLOTS][4];
+  logic signed [PRODUCT_W-1:0] product_re_q[SLOTS];
+  logic signed [PRODUCT_W-1:0] product_im_q[SLOTS];
+  logic signed [ACC_W-1:0] acc_re_q[2][3];
+  logic signed [ACC_W-1:0] acc_im_q[2][3];
+  logic [1:0][15:0] pss_magnitude_q;
+  // two spare rows keep every 6-bit index inside the arrays
+  hoh_cplx_t [HELD-1:0] pss0_q;
+  hoh_cplx_t [HELD-1:0] pss1_q;
+  hoh_cplx_t [HELD-1:0] channel0_q;
+  hoh_cplx_t [HELD-1:0] channel1_q;
+
+  function automatic hoh_cplx_t held_pss(logic antenna, logic signed [SUBC_W-1:0] k,
+                                         hoh_cplx_t [HELD-1:0] pss0, hoh_cplx_t [HELD-1:0] pss1);
+    if (k == 0 || k > SUBC_W'(31) || k < -SUBC_W'(31)) return '0;
+    return antenna ? pss1[sss_held_index(k)] : pss0[sss_held_index(k)];
+  endfunction
+
+  function automatic logic signed [15:0] to_part(logic signed [PRODUCT_W-1:0] value);
+    logic signed [PRODUCT_W-1:0] shifted;
+    shifted = value >>> CHANNEL_SHIFT;
+    if (shifted > PRODUCT_W'(32767)) return 16'sd32767;
+    if (shifted < -PRODUCT_W'(32768)) return -16'sd32768;
+    return 16'(shifted);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (beat_valid_i) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        hoh_elem_t elem;
+        elem = lane == 0 ? elem_i.elem0 : elem_i.elem1;
+        for (int s = 0; s < 3; s++) begin
+          logic signed [SUBC_W-1:0] k;
+          logic [5:0] n;
+          logic take;
+          k = elem.k - SUBC_W'(s) + SUBC_W'(1);
+          take = elem_i.lane_valid[lane] && lane_held(elem) && k != 0 && k <= SUBC_W'(31) &&
+              k >= -SUBC_W'(31);
+          n = sss_held_index(k) - 6'd1;
+          operand_q[3*lane+s] <= take ? elem.value : '0;
+          reference_re_q[3*lane+s] <= UNIT_RE[PSS_INDEX[root_i][n]];
+          reference_im_q[3*lane+s] <= UNIT_IM[PSS_INDEX[root_i][n]];
+        end
+      end
+    end else if (issue_q) begin
+      logic signed [SUBC_W-1:0] label;
+      label = sss_subcarrier(int'(issue_n_q)) + SUBC_W'(shift_q);
+      operand_q <= '0;
+      operand_q[0] <= held_pss(1'b0, label, pss0_q, pss1_q);
+      operand_q[1] <= held_pss(1'b1, label, pss0_q, pss1_q);
+      reference_re_q[0] <= UNIT_RE[PSS_INDEX[root_i][issue_n_q]];
+      reference_im_q[0] <= UNIT_IM[PSS_INDEX[root_i][issue_n_q]];
+      reference_re_q[1] <= UNIT_RE[PSS_INDEX[root_i][issue_n_q]];
+      reference_im_q[1] <= UNIT_IM[PSS_INDEX[root_i][issue_n_q]];
+    end
+    if (pipe_valid_q[0] || check_valid_q[0]) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        partial_q[j][0] <= operand_q[j].re * reference_re_q[j];
+        partial_q[j][1] <= operand_q[j].im * reference_im_q[j];
+        partial_q[j][2] <= operand_q[j].im * reference_re_q[j];
+        partial_q[j][3] <= operand_q[j].re * reference_im_q[j];
+      end
+    end
+    if (pipe_valid_q[1] || check_valid_q[1]) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        product_re_q[j] <= PRODUCT_W'(partial_q[j][0]) + PRODUCT_W'(partial_q[j][1]);
+        product_im_q[j] <= PRODUCT_W'(partial_q[j][2]) - PRODUCT_W'(partial_q[j][3]);
+      end
+    end
+  end
+
+  // check sums per antenna and shift, and the magnitude bound of the pss
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_re_q <= '{default: '0};
+      acc_im_q <= '{default: '0};
+      pss_magnitude_q <= '0;
+    end else if (clear_i) begin
+      acc_re_q <= '{default: '0};
+      acc_im_q <= '{default: '0};
+      pss_magnitude_q <= '0;
+    end else begin
+      if (check_valid_q[2]) begin
+        for (int s = 0; s < 3; s++) begin
+          acc_re_q[check_antenna_q[2]][s] <= acc_re_q[check_antenna_q[2]][s] +
+              ACC_W'(product_re_q[s] >>> ACC_SHIFT) + ACC_W'(product_re_q[3+s] >>> ACC_SHIFT);
+          acc_im_q[check_antenna_q[2]][s] <= acc_im_q[check_antenna_q[2]][s] +
+              ACC_W'(product_im_q[s] >>> ACC_SHIFT) + ACC_W'(product_im_q[3+s] >>> ACC_SHIFT);
+        end
+      end
+      if (beat_valid_i) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          hoh_elem_t elem;
+          elem = lane == 0 ? elem_i.elem0 : elem_i.elem1;
+          if (elem_i.lane_valid[lane] && lane_held(elem)) begin
+            pss_magnitude_q[elem_i.tag.antenna] <= pss_magnitude_q[elem_i.tag.antenna] |
+                part_magnitude(elem.value);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_q[2]) begin
+      channel0_q[pipe_n_q[2]] <= {to_part(product_im_q[0]), to_part(product_re_q[0])};
+      channel1_q[pipe_n_q[2]] <= {to_part(product_im_q[1]), to_part(product_re_q[1])};
+    end
+  end
+
+  // held pss elements
+  always_ff @(posedge clk) begin
+    if (beat_valid_i) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        hoh_elem_t elem;
+        elem = lane == 0 ? elem_i.elem0 : elem_i.elem1;
+        if (elem_i.lane_valid[lane] && lane_held(elem)) begin
+          if (elem_i.tag.antenna) pss1_q[sss_held_index(elem.k)] <= elem.value;
+          else pss0_q[sss_held_index(elem.k)] <= elem.value;
+        end
+      end
+    end
+  end
+
+  // best shift from the check
+  logic [4:0] check_shift_q;
+  logic signed [15:0] check_re_q[2][3];
+  logic signed [15:0] check_im_q[2][3];
+  logic [1:0][2:0][31:0] check_square_q;
+  logic [2:0][33:0] check_score_q;
+  logic [4:0] pss_align;
+  logic pss_align_first;
+
+  always_comb begin
+    logic signed [EXP_W:0] difference;
+    difference = (EXP_W + 1)'(exponent_i[0]) - (EXP_W + 1)'(exponent_i[1]);
+    pss_align_first = difference < 0;
+    pss_align = difference < 0 ? 5'(-difference) : 5'(difference);
+    if (difference > 30 || difference < -30) pss_align = 5'd30;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [30:0] combined;
+    logic [ 4:0] lead;
+    if (shift_busy_q) begin
+      combined = '0;
+      for (int a = 0; a < 2; a++) begin
+        for (int s = 0; s < 3; s++) begin
+          logic [4:0] align;
+          logic signed [ACC_W-1:0] re;
+          logic signed [ACC_W-1:0] im;
+          align = (a == 0) == pss_align_first ? pss_align : 5'd0;
+          re = acc_re_q[a][s] >>> align;
+          im = acc_im_q[a][s] >>> align;
+          combined = combined | (re < 0 ? -re : re) | (im < 0 ? -im : im);
+        end
+      end
+      lead = 5'd0;
+      for (int bit_index = 0; bit_index < 31; bit_index++) begin
+        if (combined[bit_index]) lead = 5'(bit_index);
+      end
+      check_shift_q <= lead > 5'd14 ? lead - 5'd14 : 5'd0;
+      for (int a = 0; a < 2; a++) begin
+        for (int s = 0; s < 3; s++) begin
+          logic [5:0] total;
+          total = 6'(check_shift_q) + ((a == 0) == pss_align_first ? 6'(pss_align) : 6'd0);
+          check_re_q[a][s] <= 16'(acc_re_q[a][s] >>> total);
+          check_im_q[a][s] <= 16'(acc_im_q[a][s] >>> total);
+          check_square_q[a][s] <= 32'(check_re_q[a][s] * check_re_q[a][s]) +
+              32'(check_im_q[a][s] * check_im_q[a][s]);
+        end
+      end
+      for (int s = 0; s < 3; s++) begin
+        check_score_q[s] <= 34'(check_square_q[0][s]) + 34'(check_square_q[1][s]);
+      end
+    end
+  end
+
+  // sequencing: the shift pipeline fills over four cycles, then the best score is taken and
+  // the channel pass runs at that shift
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_busy_q <= 1'b0;
+      shift_step_q <= '0;
+      shift_q <= '0;
+      shift_valid_q <= 1'b0;
+      issue_q <= 1'b0;
+      issue_n_q <= '0;
+      pipe_valid_q <= '0;
+      pipe_n_q <= '0;
+      check_valid_q <= '0;
+      check_antenna_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PIPE-2:0], issue_q};
+      pipe_n_q <= {pipe_n_q[PIPE-2:0], issue_n_q};
+      check_valid_q <= {check_valid_q[PIPE-2:0], beat_valid_i};
+      check_antenna_q <= {check_antenna_q[PIPE-2:0], elem_i.tag.antenna};
+      shift_valid_q <= 1'b0;
+      if (shift_start_i) begin
+        shift_busy_q <= 1'b1;
+        shift_step_q <= '0;
+      end else if (shift_busy_q) begin
+        shift_step_q <= shift_step_q + 1'b1;
+        if (shift_step_q == 3'(SHIFT_STEPS - 1)) begin
+          logic [1:0] best;
+          best = 2'd0;
+          if (check_score_q[1] > check_score_q[best]) best = 2'd1;
+          if (check_score_q[2] > check_score_q[best]) best = 2'd2;
+          shift_q <= best - 2'sd1;
+          shift_valid_q <= 1'b1;
+          shift_busy_q <= 1'b0;
+        end
+      end
+      if (channel_start_i) begin
+        issue_q   <= 1'b1;
+        issue_n_q <= '0;
+      end else if (issue_q) begin
+        issue_n_q <= issue_n_q + 1'b1;
+        if (issue_n_q == 6'(SSS_LEN - 1)) issue_q <= 1'b0;
+      end
+      if (abort_i || clear_i) begin
+        shift_busy_q <= 1'b0;
+        issue_q <= 1'b0;
+        pipe_valid_q <= '0;
+        check_valid_q <= '0;
+      end
+    end
+  end
+
+  assign check_busy_o = check_valid_q != '0;
+  assign shift_valid_o = shift_valid_q;
+  assign shift_o = shift_q;
+  assign channel_issue_o = issue_q;
+  assign channel_n_o = issue_n_q;
+  assign channel0_o = channel0_q;
+  assign channel1_o = channel1_q;
+  assign magnitude_o = pss_magnitude_q;
+
+endmodule

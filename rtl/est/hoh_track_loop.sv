@@ -1,0 +1,727 @@
+module hoh_track_loop
+  import hoh_pkg::*;
+  import hoh_track_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
+    parameter int unsigned NUM_ENTRIES  = ENTRIES_PER_CARRIER_MAX
+) (
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic          [            NUM_CARRIERS-1:0]            soft_reset_i,
+    input  hoh_bw_e       [            NUM_CARRIERS-1:0]            cfg_bw_i,
+    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_dll_acq_i,
+    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_dll_trk_i,
+    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_fll_acq_i,
+    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_fll_trk_i,
+    input  logic          [            NUM_CARRIERS-1:0][     15:0] cfg_lock_windows_i,
+    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_lock_errors_i,
+    input  logic          [            NUM_CARRIERS-1:0][     15:0] cfg_lock_sinr_i,
+    input  logic          [NUM_CARRIERS*NUM_ENTRIES-1:0][GEN_W-1:0] entry_gen_i,
+    // initial load from the cell control
+    input  logic                                                    load_valid_i,
+    output logic                                                    load_ready_o,
+    input  logic          [               CARRIER_W-1:0]            load_carrier_i,
+    input  logic          [                 ENTRY_W-1:0]            load_entry_i,
+    input  logic          [                   GEN_W-1:0]            load_gen_i,
+    input  logic          [                 INDEX_W-1:0]            load_frame_start_i,
+    input  logic          [                  FRAC_W-1:0]            load_frame_frac_i,
+    input  logic signed   [                  FREQ_W-1:0]            load_freq_i,
+    input  logic signed   [                   IFO_W-1:0]            load_ifo_i,
+    input  logic          [                 PHASE_W-1:0]            load_freq_word_i,
+    input  hoh_lock_e                                               load_lock_i,
+    // measurements from the channel estimator
+    input  logic                                                    meas_valid_i,
+    output logic                                                    meas_ready_o,
+    input  hoh_meas_t                                               meas_i,
+    // commands to the scheduler
+    output logic                                                    loop_cmd_valid_o,
+    input  logic                                                    loop_cmd_ready_i,
+    output hoh_loop_cmd_t                                           loop_cmd_o,
+    // per-cell results for the record
+    output logic                                                    track_valid_o,
+    output logic          [               CARRIER_W-1:0]            track_carrier_o,
+    output logic          [                 ENTRY_W-1:0]            track_entry_o,
+    output logic          [                   GEN_W-1:0]            track_gen_o,
+    output logic          [                  SLOT_W-1:0]            track_slot_o,
+    output logic          [                 INDEX_W-1:0]            track_frame_start_o,
+    output logic          [                  FRAC_W-1:0]            track_frame_frac_o,
+    output logic signed   [                  FREQ_W-1:0]            track_freq_offset_o,
+    output logic          [                 PHASE_W-1:0]            track_freq_word_o,
+    output hoh_lock_e                                               track_lock_o,
+    output logic                                                    track_timing_valid_o,
+    output logic                                                    track_freq_valid_o,
+    output logic signed   [                 ERROR_W-1:0]            track_timing_error_o,
+    output logic signed   [                 ERROR_W-1:0]            track_freq_error_o,
+    output logic          [                        15:0]            track_stale_count_o
+);
+
+  localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES;
+  localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS);
+  localparam int unsigned STATE_W = $bits(hoh_track_state_t);
+  localparam int unsigned MEAS_W = $bits(hoh_meas_t);
+  localparam int unsigned CMD_W = $bits(hoh_loop_cmd_t);
+  localparam int unsigned MEAS_DEPTH = 16;
+  localparam int unsigned CMD_DEPTH = 4;
+  localparam logic signed [RATE_W:0] RATE_MAX = (RATE_W + 1)'(2 ** (RATE_W - 1) - 1);
+  localparam logic signed [RATE_W:0] RATE_MIN = -(RATE_W + 1)'(2 ** (RATE_W - 1));
+  localparam int unsigned ERROR_MAX = 2 ** (ERROR_W - 1) - 1;
+  localparam int unsigned ROUND_HALF = 2 ** (TIMING_FRAC_W - FRAC_W - 1);
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_LATCH,
+    ST_T_GAIN,
+    ST_T_RATE,
+    ST_T_PROP,
+    ST_T_SUM,
+    ST_T_LOW,
+    ST_T_MID,
+    ST_T_HIGH,
+    ST_F_WAIT,
+    ST_F_GAIN,
+    ST_F_RATE,
+    ST_F_PROP,
+    ST_F_SUM,
+    ST_F_LOW,
+    ST_F_HIGH,
+    ST_LOCK,
+    ST_ROUND_LOW,
+    ST_ROUND_MID,
+    ST_ROUND_HIGH,
+    ST_WORD_WAIT,
+    ST_O_DIFF,
+    ST_O_LOW,
+    ST_O_CROSS_A,
+    ST_O_CROSS_B,
+    ST_O_SUM,
+    ST_O_DONE,
+    ST_PUSH
+  } step_e;
+
+  function automatic logic [CELL_IDX_W-1:0] cell_of(logic [CARRIER_W-1:0] carrier,
+                                                    logic [ENTRY_W-1:0] entry);
+    return CELL_IDX_W'(carrier) * CELL_IDX_W'(NUM_ENTRIES) + CELL_IDX_W'(entry);
+  endfunction
+
+  function automatic logic signed [RATE_W-1:0] saturate_rate(logic signed [RATE_W:0] value);
+    if (value > RATE_MAX) return RATE_MAX[RATE_W-1:0];
+    if (value < RATE_MIN) return RATE_MIN[RATE_W-1:0];
+    return value[RATE_W-1:0];
+  endfunction
+
+  // the queue levels, the divider's busy and the product's top bits are not needed
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(MEAS_DEPTH+1)-1:0] meas_level;
+  logic [$clog2(CMD_DEPTH+1)-1:0] cmd_level;
+  logic div_busy;
+  logic signed [2*MUL_W-1:0] mul_p_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // measurement queue
+  logic meas_out_valid;
+  logic meas_out_ready;
+  logic [MEAS_W-1:0] meas_out_data;
+  hoh_meas_t meas_head;
+
+  hoh_fifo #(
+      .WIDTH(MEAS_W),
+      .DEPTH(MEAS_DEPTH)
+  ) u_meas_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_i    (1'b0),
+      .in_valid_i (meas_valid_i),
+      .in_ready_o (meas_ready_o),
+      .in_data_i  (meas_i),
+      .out_valid_o(meas_out_valid),
+      .out_ready_i(meas_out_ready),
+      .out_data_o (meas_out_data),
+      .level_o    (meas_level)
+  );
+
+  assign meas_head = hoh_meas_t'(meas_out_data);
+
+  // command queue
+  logic cmd_push;
+  logic cmd_push_ready;
+  hoh_loop_cmd_t cmd_push_data;
+  logic [CMD_W-1:0] cmd_out_data;
+
+  hoh_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_i    (1'b0),
+      .in_valid_i (cmd_push),
+      .in_ready_o (cmd_push_ready),
+      .in_data_i  (cmd_push_data),
+      .out_valid_o(loop_cmd_valid_o),
+      .out_ready_i(loop_cmd_ready_i),
+      .out_data_o (cmd_out_data),
+      .level_o    (cmd_level)
+  );
+
+  assign loop_cmd_o = hoh_loop_cmd_t'(cmd_out_data);
+
+  // state register file
+  logic state_wr_en;
+  logic [CELL_IDX_W-1:0] state_wr_addr;
+  hoh_track_state_t state_wr_data;
+  logic state_rd_en;
+  logic [STATE_W-1:0] state_rd_data;
+
+  hoh_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk      (clk),
+      .wr_en_i  (state_wr_en),
+      .wr_addr_i(state_wr_addr),
+      .wr_data_i(state_wr_data),
+      .rd_en_i  (state_rd_en),
+      .rd_addr_i(cell_of(meas_head.carrier, meas_head.entry)),
+      .rd_data_o(state_rd_data)
+  );
+
+  // shared divider
+  logic div_start;
+  logic [DIV_NUM_W-1:0] div_numerator;
+  logic [POINTS_W-1:0] div_denominator;
+  logic div_done;
+  logic [DIV_QUO_W-1:0] div_quotient;
+  logic div_by_zero;
+
+  hoh_divider #(
+      .NUM_W(DIV_NUM_W),
+      .DEN_W(POINTS_W),
+      .QUO_W(DIV_QUO_W),
+      .FRAC (1)
+  ) u_divider (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (div_start),
+      .numerator_i  (div_numerator),
+      .denominator_i(div_denominator),
+      .busy_o       (div_busy),
+      .done_o       (div_done),
+      .quotient_o   (div_quotient),
+      .by_zero_o    (div_by_zero)
+  );
+
+  // sequencer registers
+  step_e step_q;
+  // the record path takes the powers and delay spread from the estimator itself
+  // verilator lint_off UNUSEDSIGNAL
+  hoh_meas_t meas_q;
+  // verilator lint_on UNUSEDSIGNAL
+  hoh_track_state_t st_q;
+  logic [CELL_IDX_W-1:0] cell_q;
+  logic [CARRIER_W-1:0] carrier_q;
+  logic measured_q;
+  logic freq_use_q;
+  logic abort_q;
+  logic advance_q;
+  logic angle_negative_q;
+  logic offset_negative_q;
+  logic [GAIN_W-1:0] timing_kp_q;
+  logic [GAIN_W-1:0] timing_ki_q;
+  logic [GAIN_W-1:0] freq_kp_q;
+  logic [GAIN_W-1:0] freq_ki_q;
+  logic signed [ERROR_W-1:0] freq_error_q;
+  logic signed [RATE_W:0] delta_q;
+  logic signed [RATE_W-1:0] proportional_q;
+  logic [CHUNK_W:0] chunk_q;
+  logic [INDEX_W-1:0] effective_q;
+  logic [INDEX_W+FRAC_W-1:0] rounded_q;
+  logic signed [FREQ_W-1:0] freq_offset_q;
+  logic [PHASE_W-1:0] word_q;
+  logic [PHASE_W-1:0] word_diff_q;
+  logic [PHASE_W-1:0] offset_low_q;
+  logic [PHASE_W/2-1:0] cross_q;
+  logic [15:0] stale_count_q;
+  logic [NUM_CELLS-1:0] active_q;
+  logic [NUM_CELLS-1:0][GEN_W-1:0] loaded_gen_q;
+
+  // shared multiplier, registered on both sides
+  logic signed [MUL_W-1:0] mul_a_q;
+  logic signed [MUL_W-1:0] mul_b_q;
+
+  always_ff @(posedge clk) begin
+    mul_p_q <= mul_a_q * mul_b_q;
+  end
+
+  // head measurement checks
+  logic [CELL_IDX_W-1:0] head_cell;
+  logic head_stale;
+  logic idle_take;
+  logic load_take;
+
+  assign head_cell = cell_of(meas_head.carrier, meas_head.entry);
+  assign head_stale = !active_q[head_cell] || loaded_gen_q[head_cell] != meas_head.gen ||
+      entry_gen_i[head_cell] != meas_head.gen || soft_reset_i[meas_head.carrier];
+  assign load_ready_o = rst_n && step_q == ST_IDLE && cmd_push_ready;
+  assign load_take = load_valid_i && load_ready_o;
+  assign idle_take = step_q == ST_IDLE && !load_valid_i && meas_out_valid;
+  assign meas_out_ready = idle_take;
+  assign state_rd_en = idle_take && !head_stale;
+
+  // gains and thresholds of the cell's carrier
+  hoh_bw_e bw;
+  logic tracking;
+  logic [31:0] dll_gains;
+  logic [31:0] fll_gains;
+  logic [RUN_W-1:0] lock_slots;
+  logic [RUN_W-1:0] unlock_slots;
+  logic [ERROR_W-1:0] timing_limit;
+  logic [ERROR_W-1:0] freq_limit;
+  logic signed [DB_W-1:0] sinr_limit;
+  hoh_track_state_t st_rd;
+
+  assign st_rd = hoh_track_state_t'(state_rd_data);
+  assign bw = cfg_bw_i[carrier_q];
+  assign tracking = st_rd.lock == LOCK_LOCKED || st_rd.lock == LOCK_HOLDOVER;
+  assign dll_gains = tracking ? cfg_dll_trk_i[carrier_q] : cfg_dll_acq_i[carrier_q];
+  assign fll_gains = tracking ? cfg_fll_trk_i[carrier_q] : cfg_fll_acq_i[carrier_q];
+  assign lock_slots = cfg_lock_windows_i[carrier_q][7:0];
+  assign unlock_slots = cfg_lock_windows_i[carrier_q][15:8];
+  assign timing_limit = cfg_lock_errors_i[carrier_q][15:0];
+  assign freq_limit = cfg_lock_errors_i[carrier_q][31:16];
+  assign sinr_limit = cfg_lock_sinr_i[carrier_q];
+
+  // lock test
+  logic [ERROR_W:0] timing_magnitude;
+  logic [ERROR_W:0] freq_magnitude;
+  logic lock_good;
+
+  always_comb begin
+    logic signed [ERROR_W-1:0] timing_code;
+    logic signed [ERROR_W-1:0] freq_code;
+    timing_code = measured_q ? meas_q.timing_error : '0;
+    freq_code = freq_use_q ? freq_error_q : '0;
+    timing_magnitude = timing_code < 0 ? -{timing_code[ERROR_W-1], timing_code} :
+        {1'b0, timing_code};
+    freq_magnitude = freq_code < 0 ? -{freq_code[ERROR_W-1], freq_code} : {1'b0, freq_code};
+    lock_good = measured_q && timing_magnitude <= {1'b0, timing_limit} &&
+        freq_magnitude <= {1'b0, freq_limit} && meas_q.sinr >= sinr_limit;
+  end
+
+  // divider operands
+  logic [DIV_NUM_W-1:0] angle_numerator;
+  logic signed [OFFSET_W-1:0] offset_from_ifo;
+  logic [DIV_NUM_W-1:0] offset_abs_q;
+  logic offset_carry_q;
+
+  always_comb begin
+    logic signed [ERROR_W:0] angle;
+    angle = (ERROR_W + 1)'(meas_head.freq_angle);
+    angle = angle < 0 ? -angle : angle;
+    angle_numerator = DIV_NUM_W'(angle) << 7;
+    offset_from_ifo = {
+      st_q.freq[OFFSET_W-1:OFFSET_FRAC_W] - (OFFSET_W - OFFSET_FRAC_W)'(st_q.ifo),
+      st_q.freq[OFFSET_FRAC_W-1:0]
+    };
+  end
+
+  always_comb begin
+    div_start = 1'b0;
+    div_numerator = angle_numerator;
+    div_denominator = meas_head.freq_span;
+    if (idle_take && !head_stale && meas_head.freq_valid && meas_head.timing_valid &&
+        !meas_head.invalid && !meas_head.dropped) begin
+      div_start = 1'b1;
+    end
+    if (step_q == ST_ROUND_HIGH) begin
+      div_start = 1'b1;
+      div_numerator = offset_abs_q;
+      div_denominator = track_points(bw);
+    end
+  end
+
+  // rounded divider results, half up; the word keeps 32 bits, as it wraps anyway
+  logic [PHASE_W-1:0] word_rounded;
+  logic [ERROR_W-1:0] error_magnitude;
+
+  // the sums' low bits are the dropped halves
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    logic [PHASE_W:0] word_sum;
+    logic [ERROR_W:0] error_sum;
+    word_sum = div_quotient[PHASE_W:0] + 1'b1;
+    word_rounded = word_sum[PHASE_W:1];
+    error_sum = {1'b0, div_quotient[ERROR_W-1:0]} + 1'b1;
+    error_magnitude = error_sum[ERROR_W:1];
+    if (div_quotient[DIV_QUO_W-1:ERROR_W] != '0 || div_quotient[ERROR_W-1:0] == '1) begin
+      error_magnitude = ERROR_W'(ERROR_MAX);
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  // command and record
+  always_comb begin
+    cmd_push_data = '0;
+    cmd_push_data.carrier = carrier_q;
+    cmd_push_data.entry = meas_q.entry;
+    cmd_push_data.gen = meas_q.gen;
+    cmd_push_data.set_timing = 1'b1;
+    cmd_push_data.set_freq = 1'b1;
+    cmd_push_data.frame_start = rounded_q[INDEX_W+FRAC_W-1:FRAC_W];
+    cmd_push_data.frame_frac = rounded_q[FRAC_W-1:0];
+    cmd_push_data.freq_word = word_q;
+    cmd_push_data.phase_offset = st_q.phase_offset;
+    cmd_push_data.effective_index = effective_q;
+    cmd_push = step_q == ST_PUSH && !abort_q;
+    if (load_take) begin
+      cmd_push_data.carrier = load_carrier_i;
+      cmd_push_data.entry = load_entry_i;
+      cmd_push_data.gen = load_gen_i;
+      cmd_push_data.frame_start = load_frame_start_i;
+      cmd_push_data.frame_frac = load_frame_frac_i;
+      cmd_push_data.freq_word = load_freq_word_i;
+      cmd_push_data.phase_offset = '0;
+      cmd_push_data.effective_index = load_frame_start_i;
+      cmd_push = 1'b1;
+    end
+  end
+
+  always_comb begin
+    state_wr_en = 1'b0;
+    state_wr_addr = cell_q;
+    state_wr_data = st_q;
+    state_wr_data.freq_word = word_q;
+    state_wr_data.phase_offset = offset_low_q;
+    if (step_q == ST_PUSH && !abort_q && cmd_push_ready) state_wr_en = 1'b1;
+    if (load_take) begin
+      state_wr_en = 1'b1;
+      state_wr_addr = cell_of(load_carrier_i, load_entry_i);
+      state_wr_data = '0;
+      state_wr_data.timing = {load_frame_start_i, load_frame_frac_i, (TIMING_FRAC_W - FRAC_W)'(0)};
+      state_wr_data.freq = OFFSET_W'(load_freq_i) <<< (OFFSET_FRAC_W - 16);
+      state_wr_data.freq_word = load_freq_word_i;
+      state_wr_data.ifo = load_ifo_i;
+      state_wr_data.lock = load_lock_i;
+    end
+  end
+
+  // sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= ST_IDLE;
+      meas_q <= '0;
+      st_q <= '0;
+      cell_q <= '0;
+      carrier_q <= '0;
+      measured_q <= 1'b0;
+      freq_use_q <= 1'b0;
+      abort_q <= 1'b0;
+      advance_q <= 1'b0;
+      angle_negative_q <= 1'b0;
+      offset_negative_q <= 1'b0;
+      offset_abs_q <= '0;
+      offset_carry_q <= 1'b0;
+      timing_kp_q <= '0;
+      timing_ki_q <= '0;
+      freq_kp_q <= '0;
+      freq_ki_q <= '0;
+      freq_error_q <= '0;
+      delta_q <= '0;
+      proportional_q <= '0;
+      chunk_q <= '0;
+      effective_q <= '0;
+      rounded_q <= '0;
+      freq_offset_q <= '0;
+      word_q <= '0;
+      word_diff_q <= '0;
+      offset_low_q <= '0;
+      cross_q <= '0;
+      mul_a_q <= '0;
+      mul_b_q <= '0;
+      stale_count_q <= '0;
+    end else begin
+      if (step_q != ST_IDLE && (soft_reset_i[carrier_q] || entry_gen_i[cell_q] != meas_q.gen)) begin
+        abort_q <= 1'b1;
+      end
+
+      case (step_q)
+        ST_IDLE: begin
+          abort_q <= 1'b0;
+          if (idle_take) begin
+            if (head_stale) begin
+              if (stale_count_q != '1) stale_count_q <= stale_count_q + 1'b1;
+            end else begin
+              step_q <= ST_READ;
+              meas_q <= meas_head;
+              cell_q <= head_cell;
+              carrier_q <= meas_head.carrier;
+              measured_q <= meas_head.timing_valid && !meas_head.invalid && !meas_head.dropped;
+              freq_use_q <= meas_head.timing_valid && meas_head.freq_valid && !meas_head.invalid &&
+                  !meas_head.dropped;
+              angle_negative_q <= meas_head.freq_angle < 0;
+            end
+          end
+        end
+
+        ST_READ: step_q <= ST_LATCH;
+
+        ST_LATCH: begin
+          st_q <= st_rd;
+          timing_kp_q <= dll_gains[15:0];
+          timing_ki_q <= dll_gains[31:16];
+          freq_kp_q <= fll_gains[15:0];
+          freq_ki_q <= fll_gains[31:16];
+          step_q <= ST_T_GAIN;
+        end
+
+        // delay loop
+        ST_T_GAIN: begin
+          advance_q <= st_q.stepped && meas_q.slot <= st_q.last_slot;
+          mul_a_q <= MUL_W'(timing_ki_q);
+          mul_b_q <= MUL_W'(meas_q.timing_error);
+          step_q <= ST_T_RATE;
+        end
+        ST_T_RATE: begin
+          mul_a_q <= MUL_W'(timing_kp_q);
+          step_q  <= ST_T_PROP;
+        end
+        ST_T_PROP: begin
+          if (measured_q) begin
+            st_q.timing_rate <= saturate_rate(RATE_W'(mul_p_q) + st_q.timing_rate);
+          end
+          step_q <= ST_T_SUM;
+        end
+        ST_T_SUM: begin
+          proportional_q <= measured_q ? RATE_W'(mul_p_q) : '0;
+          step_q <= ST_T_LOW;
+        end
+        ST_T_LOW: begin
+          delta_q <= (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.timing_rate);
+          step_q  <= ST_T_MID;
+        end
+        ST_T_MID: begin
+          chunk_q <= {1'b0, st_q.timing[CHUNK_W-1:0]} + {1'b0, delta_q[CHUNK_W-1:0]};
+          step_q  <= ST_T_HIGH;
+        end
+        ST_T_HIGH: begin
+          logic [  CHUNK_W:0] middle;
+          logic [CHUNK_W-1:0] extend;
+          extend = {{(2 * CHUNK_W - RATE_W - 1) {delta_q[RATE_W]}}, delta_q[RATE_W:CHUNK_W]};
+          middle = {1'b0, st_q.timing[2*CHUNK_W-1:CHUNK_W]} + {1'b0, extend} +
+              (CHUNK_W + 1)'(chunk_q[CHUNK_W]) +
+              (advance_q ? (CHUNK_W + 1)'(track_frame_samples(bw)) : '0);
+          st_q.timing[CHUNK_W-1:0] <= chunk_q[CHUNK_W-1:0];
+          st_q.timing[2*CHUNK_W-1:CHUNK_W] <= middle[CHUNK_W-1:0];
+          chunk_q <= {middle[CHUNK_W], CHUNK_W'(0)};
+          step_q <= ST_F_WAIT;
+        end
+
+        // frequency error, then the frequency loop
+        ST_F_WAIT: begin
+          if (chunk_q[CHUNK_W] || delta_q[RATE_W]) begin
+            st_q.timing[TIMING_W-1:2*CHUNK_W] <= st_q.timing[TIMING_W-1:2*CHUNK_W] +
+                CHUNK_W'(chunk_q[CHUNK_W]) - CHUNK_W'(delta_q[RATE_W]);
+            chunk_q[CHUNK_W] <= 1'b0;
+            delta_q[RATE_W] <= 1'b0;
+          end
+          if (!freq_use_q) begin
+            freq_error_q <= '0;
+            step_q <= ST_F_GAIN;
+          end else if (div_done) begin
+            freq_error_q <= angle_negative_q ? -error_magnitude : error_magnitude;
+            if (div_by_zero) freq_use_q <= 1'b0;
+            step_q <= ST_F_GAIN;
+          end
+        end
+        ST_F_GAIN: begin
+          mul_a_q <= MUL_W'(freq_ki_q);
+          mul_b_q <= MUL_W'(freq_error_q);
+          step_q  <= ST_F_RATE;
+        end
+        ST_F_RATE: begin
+          mul_a_q <= MUL_W'(freq_kp_q);
+          step_q  <= ST_F_PROP;
+        end
+        ST_F_PROP: begin
+          if (freq_use_q) st_q.freq_rate <= saturate_rate(RATE_W'(mul_p_q) + st_q.freq_rate);
+          step_q <= ST_F_SUM;
+        end
+        ST_F_SUM: begin
+          proportional_q <= freq_use_q ? RATE_W'(mul_p_q) : '0;
+          step_q <= ST_F_LOW;
+        end
+        ST_F_LOW: begin
+          delta_q <= (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
+          step_q  <= ST_F_HIGH;
+        end
+        ST_F_HIGH: begin
+          logic [OFFSET_W/2:0] low;
+          low = {1'b0, st_q.freq[OFFSET_W/2-1:0]} + {1'b0, delta_q[OFFSET_W/2-1:0]};
+          st_q.freq[OFFSET_W/2-1:0] <= low[OFFSET_W/2-1:0];
+          chunk_q <= (CHUNK_W + 1)'(low[OFFSET_W/2]);
+          step_q <= ST_LOCK;
+        end
+
+        // lock, word divide and rounding
+        ST_LOCK: begin
+          logic [OFFSET_W/2-1:0] extend;
+          logic [RUN_W-1:0] good_run;
+          logic [RUN_W-1:0] fail_run;
+          extend = {{(OFFSET_W - RATE_W - 1) {delta_q[RATE_W]}}, delta_q[RATE_W:OFFSET_W/2]};
+          st_q.freq[OFFSET_W-1:OFFSET_W/2] <= st_q.freq[OFFSET_W-1:OFFSET_W/2] + extend +
+              (OFFSET_W / 2)'(chunk_q[0]);
+          good_run = st_q.good_run;
+          fail_run = st_q.fail_run;
+          if (st_q.lock == LOCK_ACQUIRING || st_q.lock == LOCK_LOST) begin
+            good_run = !lock_good ? '0 : good_run == '1 ? good_run : good_run + 1'b1;
+            if (good_run >= lock_slots) begin
+              st_q.lock <= LOCK_LOCKED;
+              fail_run = '0;
+            end
+          end else begin
+            fail_run = lock_good ? '0 : fail_run == '1 ? fail_run : fail_run + 1'b1;
+            good_run = '0;
+            if (fail_run >= unlock_slots) st_q.lock <= LOCK_LOST;
+            else st_q.lock <= measured_q ? LOCK_LOCKED : LOCK_HOLDOVER;
+          end
+          st_q.good_run <= good_run;
+          st_q.fail_run <= fail_run;
+          st_q.last_slot <= meas_q.slot;
+          st_q.stepped <= 1'b1;
+          mul_a_q <= MUL_W'(meas_q.slot) + MUL_W'(1);
+          mul_b_q <= MUL_W'(track_slot_samples(bw));
+          step_q <= ST_ROUND_LOW;
+        end
+        ST_ROUND_LOW: begin
+          // offset magnitude for the word divide, in two halves once the frequency is written
+          offset_negative_q <= offset_from_ifo < 0;
+          {offset_carry_q, offset_abs_q[OFFSET_W/2-1:0]} <= offset_from_ifo < 0 ?
+              {1'b0, ~offset_from_ifo[OFFSET_W/2-1:0]} + 1'b1 :
+              {1'b0, offset_from_ifo[OFFSET_W/2-1:0]};
+          chunk_q <= {1'b0, st_q.timing[CHUNK_W-1:0]} + (CHUNK_W + 1)'(ROUND_HALF);
+          step_q <= ST_ROUND_MID;
+        end
+        ST_ROUND_MID: begin
+          logic [CHUNK_W:0] middle;
+          logic [CHUNK_W:0] next;
+          middle = {1'b0, st_q.timing[2*CHUNK_W-1:CHUNK_W]} + (CHUNK_W + 1)'(chunk_q[CHUNK_W]);
+          next   = {1'b0, st_q.timing[2*CHUNK_W-1:CHUNK_W]} + (CHUNK_W + 1)'(mul_p_q);
+          rounded_q[FRAC_W-1:0] <= chunk_q[CHUNK_W-1:CHUNK_W-FRAC_W];
+          rounded_q[FRAC_W+CHUNK_W-1:FRAC_W] <= middle[CHUNK_W-1:0];
+          effective_q[CHUNK_W-1:0] <= next[CHUNK_W-1:0];
+          chunk_q <= {middle[CHUNK_W], CHUNK_W'(0)};
+          cross_q <= (PHASE_W / 2)'(next[CHUNK_W]);
+          offset_abs_q[OFFSET_W-1:OFFSET_W/2] <= offset_negative_q ?
+              ~offset_from_ifo[OFFSET_W-1:OFFSET_W/2] + (OFFSET_W / 2)'(offset_carry_q) :
+              offset_from_ifo[OFFSET_W-1:OFFSET_W/2];
+          step_q <= ST_ROUND_HIGH;
+        end
+        ST_ROUND_HIGH: begin
+          rounded_q[INDEX_W+FRAC_W-1:FRAC_W+CHUNK_W] <= st_q.timing[TIMING_W-1:2*CHUNK_W] +
+              CHUNK_W'(chunk_q[CHUNK_W]);
+          effective_q[INDEX_W-1:CHUNK_W] <= st_q.timing[TIMING_W-1:2*CHUNK_W] +
+              CHUNK_W'(cross_q[0]);
+          freq_offset_q <= FREQ_W'($signed(st_q.freq[OFFSET_W-1:16])) + FREQ_W'(st_q.freq[15]);
+          step_q <= ST_WORD_WAIT;
+        end
+        ST_WORD_WAIT: begin
+          if (div_done) begin
+            word_q <= offset_negative_q ? word_rounded : -word_rounded;
+            step_q <= ST_O_DIFF;
+          end
+        end
+
+        // offset of the new set
+        ST_O_DIFF: begin
+          word_diff_q <= st_q.freq_word - word_q;
+          step_q <= ST_O_LOW;
+        end
+        ST_O_LOW: begin
+          mul_a_q <= MUL_W'(word_diff_q[PHASE_W/2-1:0]);
+          mul_b_q <= MUL_W'(effective_q[PHASE_W/2-1:0]);
+          step_q  <= ST_O_CROSS_A;
+        end
+        ST_O_CROSS_A: begin
+          mul_b_q <= MUL_W'(effective_q[PHASE_W-1:PHASE_W/2]);
+          step_q  <= ST_O_CROSS_B;
+        end
+        ST_O_CROSS_B: begin
+          mul_a_q <= MUL_W'(word_diff_q[PHASE_W-1:PHASE_W/2]);
+          mul_b_q <= MUL_W'(effective_q[PHASE_W/2-1:0]);
+          offset_low_q <= st_q.phase_offset + PHASE_W'(mul_p_q);
+          step_q <= ST_O_SUM;
+        end
+        ST_O_SUM: begin
+          cross_q <= (PHASE_W / 2)'(mul_p_q);
+          step_q  <= ST_O_DONE;
+        end
+        ST_O_DONE: begin
+          offset_low_q <= offset_low_q + {cross_q + (PHASE_W / 2)'(mul_p_q), (PHASE_W / 2)'(0)};
+          step_q <= ST_PUSH;
+        end
+
+        ST_PUSH: begin
+          if (abort_q || cmd_push_ready) step_q <= ST_IDLE;
+        end
+
+        default: step_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // loaded cells
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      loaded_gen_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CELLS; index++) begin
+        if (soft_reset_i[index/NUM_ENTRIES]) active_q[index] <= 1'b0;
+      end
+      if (load_take && !soft_reset_i[load_carrier_i]) begin
+        active_q[cell_of(load_carrier_i, load_entry_i)] <= 1'b1;
+        loaded_gen_q[cell_of(load_carrier_i, load_entry_i)] <= load_gen_i;
+      end
+    end
+  end
+
+  // record results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_o <= 1'b0;
+      track_carrier_o <= '0;
+      track_entry_o <= '0;
+      track_gen_o <= '0;
+      track_slot_o <= '0;
+      track_frame_start_o <= '0;
+      track_frame_frac_o <= '0;
+      track_freq_offset_o <= '0;
+      track_freq_word_o <= '0;
+      track_lock_o <= LOCK_ACQUIRING;
+      track_timing_valid_o <= 1'b0;
+      track_freq_valid_o <= 1'b0;
+      track_timing_error_o <= '0;
+      track_freq_error_o <= '0;
+    end else begin
+      track_valid_o <= step_q == ST_PUSH && !abort_q && cmd_push_ready;
+      if (step_q == ST_PUSH) begin
+        track_carrier_o <= cmd_push_data.carrier;
+        track_entry_o <= cmd_push_data.entry;
+        track_gen_o <= meas_q.gen;
+        track_slot_o <= meas_q.slot;
+        track_frame_start_o <= rounded_q[INDEX_W+FRAC_W-1:FRAC_W];
+        track_frame_frac_o <= rounded_q[FRAC_W-1:0];
+        track_freq_offset_o <= freq_offset_q;
+        track_freq_word_o <= word_q;
+        track_lock_o <= st_q.lock;
+        track_timing_valid_o <= measured_q;
+        track_freq_valid_o <= freq_use_q;
+        track_timing_error_o <= measured_q ? meas_q.timing_error : '0;
+        track_freq_error_o <= freq_use_q ? freq_error_q : '0;
+      end
+    end
+  end
+
+  assign track_stale_count_o = stale_count_q;
+
+endmodule

@@ -59,8 +59,9 @@ Input rules
 
 A job of N points is N/2 beats on consecutive cycles, ``first`` on the first
 beat and ``last`` on the last. The size and direction are read from
-``tag.size`` and ``tag.inverse`` of the first beat, and the whole tag is
-stored from that beat. For the power-of-two sizes beat j carries x[2j] in
+``tag.size`` and ``tag.inverse`` of the first beat. The tag is stored from
+the first beat with ``tag.invalid`` ored over every beat of the job, because a
+source may find an invalid sample late in the window. For the power-of-two sizes beat j carries x[2j] in
 ``sample0`` and x[2j+1] in ``sample1``. A 1536-point job is 768 beats that
 hold the three stride-3 sequences one after the other: for r = 0, 1, 2 and
 i = 0 to 255, beat 256r + i carries x[6i + r] in ``sample0`` and x[6i + 3 + r]

@@ -206,7 +206,7 @@ module hoh_fft
       tag_start_q     <= 1'b0;
     end else begin
       tag_start_q <= reorder_start;
-      if (in_valid_q && in_q.first) begin
+      if (in_valid_q && in_q.last) begin
         tag_write_ptr_q <= tag_write_ptr_q + 1'b1;
       end
       if (reorder_start) begin
@@ -215,14 +215,39 @@ module hoh_fft
     end
   end
 
+  // the reader's invalid flag is final only on a job's last beat, so the tag is stored then with
+  // the flag ored over every beat
+  hoh_tag_t tag_first_q;
+  logic     tag_invalid_q;
+  hoh_tag_t tag_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_invalid_q <= 1'b0;
+    end else if (in_valid_q) begin
+      tag_invalid_q <= in_q.tag.invalid || (tag_invalid_q && !in_q.first);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q && in_q.first) begin
+      tag_first_q <= in_q.tag;
+    end
+  end
+
+  always_comb begin
+    tag_write = tag_first_q;
+    tag_write.invalid = tag_invalid_q || in_q.tag.invalid;
+  end
+
   hoh_ram_1r1w #(
       .DEPTH(TAG_SLOTS),
       .WIDTH($bits(hoh_tag_t))
   ) u_tags (
       .clk      (clk),
-      .wr_en_i  (in_valid_q && in_q.first),
+      .wr_en_i  (in_valid_q && in_q.last),
       .wr_addr_i(tag_write_ptr_q),
-      .wr_data_i(in_q.tag),
+      .wr_data_i(tag_write),
       .rd_en_i  (reorder_start),
       .rd_addr_i(tag_read_ptr_q),
       .rd_data_o(tag_read)

@@ -165,8 +165,14 @@ module tb_fft;
   task automatic drive_job(int job);
     int beat_base = job_beat_offset[job];
     int beats = job_points[job] / 2;
+    int invalid_beat;
     job_tag[job] = random_tag(job);
+    // an invalid job flags one beat only, and the output tag must carry the flag
+    invalid_beat = job_tag[job].invalid ? $urandom_range(beats - 1, 0) : -1;
     for (int beat = 0; beat < beats; beat++) begin
+      hoh_tag_t beat_tag;
+      beat_tag = job_tag[job];
+      beat_tag.invalid = beat == invalid_beat;
       if (job_reset_after[job] >= 0 && beat == job_reset_after[job]) begin
         fft_in_valid <= 1'b0;
         apply_reset();
@@ -180,7 +186,7 @@ module tb_fft;
       fft_in_valid      <= 1'b1;
       fft_in.first      <= beat == 0;
       fft_in.last       <= beat == beats - 1;
-      fft_in.tag        <= job_tag[job];
+      fft_in.tag        <= beat_tag;
       fft_in.sample0.re <= SAMPLE_W'(beat_sample[beat_base+beat][0]);
       fft_in.sample0.im <= SAMPLE_W'(beat_sample[beat_base+beat][1]);
       fft_in.sample1.re <= SAMPLE_W'(beat_sample[beat_base+beat][2]);

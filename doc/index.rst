@@ -12,6 +12,7 @@ Hoheria-OFDMRX
    frontend
    fft
    search
+   sched
    post_fft
    cp_corr
    sss_detect

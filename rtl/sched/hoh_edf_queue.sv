@@ -1,0 +1,449 @@
+module hoh_edf_queue
+  import hoh_pkg::*;
+  import hoh_sched_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 2,
+    parameter int unsigned NUM_ENTRIES = 8,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [NUM_CARRIERS-1:0] soft_reset_i,
+    input logic [     CYCLE_W-1:0] now_i,
+
+    // enqueue, room checked by the caller
+    input logic     enq_valid_i,
+    input hoh_job_t enq_job_i,
+
+    // executors, exact and a few cycles ahead
+    input logic fft_free_i,
+    input logic fft_soon_i,
+    input logic reader_free_i,
+    input logic reader_soon_i,
+    input logic cp_ready_i,
+    input logic chest_ready_i,
+    input logic pssgen_ready_i,
+    input logic [NUM_CELLS-1:0] cell_hold_i,
+
+    // reservations
+    input logic                                  pair_free_any_i,
+    input logic                                  pdp_free_any_i,
+    input logic       [  NUM_PDP-1:0]            pdp_busy_i,
+    input hoh_owner_t [  NUM_PDP-1:0]            pdp_owner_i,
+    input logic       [NUM_CELLS-1:0][GEN_W-1:0] cell_gen_i,
+
+    // start decision, taken in this cycle
+    output logic                 start_valid_o,
+    output hoh_job_t             start_job_o,
+    output logic                 start_pdp_new_o,
+    output logic     [PDP_W-1:0] start_pdp_o,
+
+    // removal of overdue and stale jobs, one a cycle
+    output logic     drop_valid_o,
+    output logic     drop_silent_o,
+    output hoh_job_t drop_job_o,
+
+    output logic [QUEUE_SLOT_W:0] occupancy_o,
+    output logic [QUEUE_SLOT_W:0] grid_jobs_o,
+    output logic [QUEUE_SLOT_W:0] confirm_jobs_o,
+    output logic [QUEUE_SLOT_W:0] capture_jobs_o[NUM_CELLS]
+);
+
+  localparam int unsigned DEPTH = QUEUE_DEPTH;
+  localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS);
+
+  // fields the tree, the eligibility and the drop report read, 64 bits a place
+  typedef struct packed {
+    logic [CYCLE_W-1:0]   deadline;
+    hoh_job_type_e        job_type;
+    logic [CARRIER_W-1:0] carrier;
+    logic                 antenna;
+    logic [ENTRY_W-1:0]   entry;
+    logic [GEN_W-1:0]     gen;
+    logic [SLOT_W-1:0]    slot;
+    logic [SYMBOL_W-1:0]  symbol;
+    logic                 extended_cp;
+    hoh_fft_size_e        size;
+    logic                 grid_valid;
+    logic [GRID_W-1:0]    grid;
+    logic                 pdp_valid;
+    logic [PDP_W-1:0]     pdp;
+  } slot_small_t;
+
+  // the rest of a descriptor, in the 1r1w ram
+  typedef struct packed {
+    logic [1:0]              position;
+    logic [INDEX_W-1:0]      start_index;
+    logic                    inverse;
+    logic signed [IFO_W-1:0] ifo;
+    logic [PHASE_W-1:0]      ramp_step;
+    logic [CYCLE_W-1:0]      ready_time;
+  } slot_rest_t;
+
+  typedef struct packed {
+    logic [QUEUE_SLOT_W-1:0] slot;
+    logic                    epoch;
+    logic                    eligible;
+    logic [CYCLE_W-1:0]      key;
+  } candidate_t;
+
+  // storage
+  logic        [       DEPTH-1:0]              slot_valid_q;
+  logic        [       DEPTH-1:0]              slot_epoch_q;
+  slot_small_t [       DEPTH-1:0]              slot_small_q;
+
+  // stage a, per slot
+  logic        [       DEPTH-1:0]              slot_keyed_q;
+  logic        [       DEPTH-1:0]              slot_eligible_q;
+  logic        [       DEPTH-1:0]              slot_overdue_q;
+  logic        [       DEPTH-1:0]              slot_stale_q;
+  logic        [       DEPTH-1:0][CYCLE_W-1:0] slot_key_q;
+
+  logic        [       DEPTH-1:0]              slot_leave;
+  logic        [       DEPTH-1:0]              slot_enter;
+  logic        [QUEUE_SLOT_W-1:0]              free_slot;
+  logic                                        free_any;
+
+  // the functions below take whole descriptors and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hoh_job_t read_slot(slot_small_t fields, slot_rest_t rest);
+    hoh_job_t job;
+    job.job_type    = fields.job_type;
+    job.carrier     = fields.carrier;
+    job.antenna     = fields.antenna;
+    job.entry       = fields.entry;
+    job.gen         = fields.gen;
+    job.slot        = fields.slot;
+    job.symbol      = fields.symbol;
+    job.position    = rest.position;
+    job.start_index = rest.start_index;
+    job.size        = fields.size;
+    job.inverse     = rest.inverse;
+    job.extended_cp = fields.extended_cp;
+    job.ifo         = rest.ifo;
+    job.ramp_step   = rest.ramp_step;
+    job.grid_valid  = fields.grid_valid;
+    job.grid        = fields.grid;
+    job.pdp_valid   = fields.pdp_valid;
+    job.pdp         = fields.pdp;
+    job.ready_time  = rest.ready_time;
+    job.deadline    = fields.deadline;
+    return job;
+  endfunction
+
+  function automatic slot_small_t fields_of(hoh_job_t job);
+    slot_small_t fields;
+    fields.deadline    = job.deadline;
+    fields.job_type    = job.job_type;
+    fields.carrier     = job.carrier;
+    fields.antenna     = job.antenna;
+    fields.entry       = job.entry;
+    fields.gen         = job.gen;
+    fields.slot        = job.slot;
+    fields.symbol      = job.symbol;
+    fields.extended_cp = job.extended_cp;
+    fields.size        = job.size;
+    fields.grid_valid  = job.grid_valid;
+    fields.grid        = job.grid;
+    fields.pdp_valid   = job.pdp_valid;
+    fields.pdp         = job.pdp;
+    return fields;
+  endfunction
+
+  function automatic slot_rest_t rest_of(hoh_job_t job);
+    slot_rest_t rest;
+    rest.position    = job.position;
+    rest.start_index = job.start_index;
+    rest.inverse     = job.inverse;
+    rest.ifo         = job.ifo;
+    rest.ramp_step   = job.ramp_step;
+    rest.ready_time  = job.ready_time;
+    return rest;
+  endfunction
+
+  function automatic logic [CELL_IDX_W-1:0] cell_of(logic [CARRIER_W-1:0] carrier,
+                                                    logic [ENTRY_W-1:0] entry);
+    return CELL_IDX_W'(carrier * NUM_ENTRIES + entry);
+  endfunction
+
+  function automatic logic pdp_held(slot_small_t fields, logic [NUM_PDP-1:0] busy,
+                                    hoh_owner_t [NUM_PDP-1:0] owner);
+    hoh_owner_t probe;
+    logic held;
+    probe.carrier = fields.carrier;
+    probe.entry = fields.entry;
+    probe.gen = fields.gen;
+    probe.slot = fields.slot;
+    probe.antenna = fields.antenna;
+    held = 1'b0;
+    for (int pdp = 0; pdp < NUM_PDP; pdp++) begin
+      held |= busy[pdp] && same_slot_owner(owner[pdp], probe);
+    end
+    return held;
+  endfunction
+
+  function automatic logic executor_ok(hoh_job_type_e job_type, logic fft, logic reader, logic cp,
+                                       logic chest, logic pssgen);
+    logic ok;
+    ok = (job_type == JOB_CP) || fft;
+    if (is_capture_job(job_type)) ok &= reader;
+    if (job_type == JOB_CP) ok &= cp;
+    if (job_type == JOB_CIR) ok &= chest;
+    if (job_type == JOB_REPLICA) ok &= pssgen;
+    return ok;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // first free slot
+  always_comb begin
+    free_any  = 1'b0;
+    free_slot = '0;
+    for (int index = DEPTH - 1; index >= 0; index--) begin
+      if (!slot_valid_q[index]) begin
+        free_any  = 1'b1;
+        free_slot = QUEUE_SLOT_W'(index);
+      end
+    end
+  end
+
+  // stage a: keys, eligibility, removal flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_keyed_q <= '0;
+      slot_eligible_q <= '0;
+      slot_overdue_q <= '0;
+      slot_stale_q <= '0;
+      slot_key_q <= '0;
+    end else begin
+      for (int index = 0; index < DEPTH; index++) begin
+        logic [CYCLE_W-1:0] key;
+        logic grid_job;
+        logic resv_ok;
+        slot_small_t fields;
+        fields = slot_small_q[index];
+        key = fields.deadline - now_i;
+        grid_job = is_grid_job(fields.job_type, fields.extended_cp, fields.symbol);
+        resv_ok = !grid_job ||
+            (pair_free_any_i && (pdp_free_any_i || pdp_held(fields, pdp_busy_i, pdp_owner_i)));
+        slot_key_q[index] <= key;
+        slot_keyed_q[index] <= slot_valid_q[index] && !slot_leave[index];
+        slot_overdue_q[index] <= key[CYCLE_W-1] || (key == '0);
+        slot_stale_q[index] <= cell_gen_i[cell_of(fields.carrier, fields.entry)] != fields.gen;
+        slot_eligible_q[index] <= slot_valid_q[index] && !slot_leave[index] &&
+            resv_ok && !(is_capture_job(
+            fields.job_type
+        ) && cell_hold_i[cell_of(
+            fields.carrier, fields.entry
+        )]) && executor_ok(
+            fields.job_type, fft_soon_i, reader_soon_i, cp_ready_i, chest_ready_i, pssgen_ready_i
+        );
+      end
+    end
+  end
+
+  // comparator tree, two levels a stage
+  // A key is deadline - now of the cycle before stage a, so the winner's deadline is still ahead
+  // when its key exceeds the cycles it spent in stage a and the tree.
+  localparam int unsigned TREE_AGE = 4;
+
+  function automatic candidate_t pick(candidate_t a, candidate_t b);
+    if (a.eligible && (!b.eligible || a.key <= b.key)) return a;
+    return b;
+  endfunction
+
+  candidate_t level_d;
+  slot_rest_t winner_rest;
+  candidate_t [15:0] level_b_q;
+  candidate_t [3:0] level_c_q;
+  candidate_t level_d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_b_q <= '0;
+      level_c_q <= '0;
+      level_d_q <= '0;
+    end else begin
+      for (int group = 0; group < 16; group++) begin
+        candidate_t leaf[4];
+        for (int member = 0; member < 4; member++) begin
+          int unsigned index;
+          index = group * 4 + member;
+          leaf[member].slot = QUEUE_SLOT_W'(index);
+          leaf[member].epoch = slot_epoch_q[index];
+          leaf[member].eligible = slot_eligible_q[index] && slot_keyed_q[index] &&
+              !slot_overdue_q[index] && !slot_stale_q[index];
+          leaf[member].key = slot_key_q[index];
+        end
+        level_b_q[group] <= pick(pick(leaf[0], leaf[1]), pick(leaf[2], leaf[3]));
+      end
+      for (int group = 0; group < 4; group++) begin
+        level_c_q[group] <= pick(
+            pick(
+                level_b_q[4*group], level_b_q[4*group+1]
+            ),
+            pick(
+                level_b_q[4*group+2], level_b_q[4*group+3])
+        );
+      end
+      level_d_q <= level_d;
+    end
+  end
+
+  // the winner's ram word is read as it enters the last register
+  assign level_d = pick(pick(level_c_q[0], level_c_q[1]), pick(level_c_q[2], level_c_q[3]));
+
+  hoh_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(slot_rest_t))
+  ) u_rest (
+      .clk      (clk),
+      .wr_en_i  (enq_valid_i && free_any),
+      .wr_addr_i(free_slot),
+      .wr_data_i(rest_of(enq_job_i)),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(level_d.slot),
+      .rd_data_o(winner_rest)
+  );
+
+  // final check against the live state
+  hoh_job_t winner_job;
+  slot_small_t winner_small;
+  logic winner_fresh;
+  logic winner_grid;
+  logic winner_pdp_held;
+
+  always_comb begin
+    winner_small = slot_small_q[level_d_q.slot];
+    winner_job = read_slot(winner_small, winner_rest);
+    winner_grid = is_grid_job(winner_small.job_type, winner_small.extended_cp, winner_small.symbol);
+    winner_pdp_held = pdp_held(winner_small, pdp_busy_i, pdp_owner_i);
+    winner_fresh = level_d_q.eligible && slot_valid_q[level_d_q.slot] &&
+        slot_epoch_q[level_d_q.slot] == level_d_q.epoch && level_d_q.key > TREE_AGE &&
+        cell_gen_i[cell_of(winner_small.carrier, winner_small.entry)] == winner_small.gen;
+    start_valid_o = winner_fresh && executor_ok(winner_small.job_type, fft_free_i, reader_free_i,
+                                                cp_ready_i, chest_ready_i, pssgen_ready_i) &&
+        (!winner_grid || (pair_free_any_i && (pdp_free_any_i || winner_pdp_held))) && !soft_reset_i[
+        winner_small.carrier] && !(is_capture_job(winner_small.job_type) &&
+                                   cell_hold_i[cell_of(winner_small.carrier, winner_small.entry)]);
+    start_pdp_new_o = winner_grid && !winner_pdp_held;
+    start_pdp_o = '0;
+    for (int pdp = 0; pdp < NUM_PDP; pdp++) begin
+      if (pdp_busy_i[pdp] && same_slot_owner(pdp_owner_i[pdp], job_owner(winner_job))) begin
+        start_pdp_o = PDP_W'(pdp);
+      end
+    end
+    start_job_o = winner_job;
+  end
+
+  // one removal a cycle, lowest slot first
+  logic remove_any;
+  logic [QUEUE_SLOT_W-1:0] remove_slot;
+
+  always_comb begin
+    remove_any  = 1'b0;
+    remove_slot = '0;
+    for (int index = DEPTH - 1; index >= 0; index--) begin
+      if (slot_keyed_q[index] && slot_valid_q[index] &&
+          (slot_overdue_q[index] || slot_stale_q[index]) &&
+          !(start_valid_o && level_d_q.slot == QUEUE_SLOT_W'(index))) begin
+        remove_any  = 1'b1;
+        remove_slot = QUEUE_SLOT_W'(index);
+      end
+    end
+  end
+
+  always_comb begin
+    slot_leave = '0;
+    slot_enter = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (soft_reset_i[slot_small_q[index].carrier]) slot_leave[index] = slot_valid_q[index];
+    end
+    if (start_valid_o) slot_leave[level_d_q.slot] = 1'b1;
+    if (remove_any) slot_leave[remove_slot] = 1'b1;
+    if (enq_valid_i && free_any) slot_enter[free_slot] = 1'b1;
+  end
+
+  // storage update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      slot_epoch_q <= '0;
+    end else begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (slot_enter[index]) begin
+          slot_valid_q[index] <= 1'b1;
+          slot_epoch_q[index] <= !slot_epoch_q[index];
+        end else if (slot_leave[index]) begin
+          slot_valid_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < DEPTH; index++) begin
+      if (slot_enter[index]) begin
+        slot_small_q[index] <= fields_of(enq_job_i);
+      end
+    end
+  end
+
+  // removal report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_o <= 1'b0;
+      drop_silent_o <= 1'b0;
+      drop_job_o <= '0;
+    end else begin
+      drop_valid_o <= remove_any && !soft_reset_i[slot_small_q[remove_slot].carrier];
+      if (remove_any) begin
+        drop_silent_o <= slot_stale_q[remove_slot];
+        drop_job_o <= read_slot(slot_small_q[remove_slot], '0);
+      end
+    end
+  end
+
+  // counts, one cycle behind the slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_o <= '0;
+      grid_jobs_o <= '0;
+      confirm_jobs_o <= '0;
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
+      capture_jobs_o[cell_index] <= '0;
+    end else begin
+      logic [QUEUE_SLOT_W:0] occupancy;
+      logic [QUEUE_SLOT_W:0] grid_jobs;
+      logic [QUEUE_SLOT_W:0] confirm_jobs;
+      logic [QUEUE_SLOT_W:0] capture_jobs [NUM_CELLS];
+      occupancy = '0;
+      grid_jobs = '0;
+      confirm_jobs = '0;
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) capture_jobs[cell_index] = '0;
+      for (int index = 0; index < DEPTH; index++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        slot_small_t fields;
+        /* verilator lint_on UNUSEDSIGNAL */
+        fields = slot_small_q[index];
+        if (slot_valid_q[index]) begin
+          occupancy = occupancy + 1'b1;
+          if (is_grid_job(fields.job_type, fields.extended_cp, fields.symbol)) begin
+            grid_jobs = grid_jobs + 1'b1;
+          end
+          if (is_confirm_job(fields.job_type)) confirm_jobs = confirm_jobs + 1'b1;
+          if (is_capture_job(fields.job_type)) begin
+            capture_jobs[cell_of(fields.carrier, fields.entry)] =
+                capture_jobs[cell_of(fields.carrier, fields.entry)] + 1'b1;
+          end
+        end
+      end
+      occupancy_o <= occupancy;
+      grid_jobs_o <= grid_jobs;
+      confirm_jobs_o <= confirm_jobs;
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
+      capture_jobs_o[cell_index] <= capture_jobs[cell_index];
+    end
+  end
+
+endmodule

@@ -154,8 +154,9 @@ with slot, symbol and the antenna still owed.
    * - Jobs per window
      - Two, antenna 0 on one visit and antenna 1 on the next
    * - ``ramp_step``
-     - backoff x 256 - frame fraction, the window start's distance from the
-       cell's timing in 1/256 sample
+     - (backoff + frame fraction) x 2^32 / N, the phase step per subcarrier
+       in 2^-32 turn that moves tap 0 from the window start onto the cell's
+       timing (at 1536 points two rounded constant products)
 
 A timing command for an entry that already runs waits in the entry until the
 cursor reaches its effective index m. From that visit on the cursor is moved

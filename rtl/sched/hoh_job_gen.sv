@@ -67,6 +67,25 @@ module hoh_job_gen
     logic                  antenna;
   } visit_t;
 
+  // Per-subcarrier ramp (backoff + fraction) * 2^32 / N that moves tap 0 from the window start
+  // onto the cell's timing. At 1536 points the two constant products are rounded, which leaves
+  // an error below 2^-17 turn at the band edge.
+  function automatic logic [PHASE_W-1:0] ramp_step(hoh_bw_e bw, logic [SPAN_W-1:0] backoff,
+                                                   logic [FRAC_W-1:0] frac);
+    logic [PHASE_W-1:0] delay;
+    delay = PHASE_W'({backoff, FRAC_W'(0)}) + PHASE_W'(frac);
+    case (bw)
+      BW_1M4:  return delay << 17;
+      BW_3M:   return delay << 16;
+      BW_5M:   return delay << 15;
+      BW_10M:  return delay << 14;
+      BW_15M:  return PHASE_W'(backoff) * PHASE_W'(2_796_203) + PHASE_W'(frac) * PHASE_W'(10_923);
+      default: return delay << 13;
+    endcase
+  endfunction
+
+  logic [PHASE_W-1:0] ramp4_q;
+
   // per-entry state
   logic [NUM_CELLS-1:0][INDEX_W-1:0] cursor_q;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] cursor_frame_q;
@@ -317,6 +336,7 @@ module hoh_job_gen
       needed4_q <= 1'b0;
       overwrite4_q <= '0;
       start4_q <= '0;
+      ramp4_q <= '0;
       adjust4_q <= '0;
       init4_q <= '0;
       step4_q <= '0;
@@ -329,6 +349,7 @@ module hoh_job_gen
       needed4_q <= needed3_q;
       overwrite4_q <= remaining3_q * sched_cycles_per_sample(stage_q[3].bw);
       start4_q <= start3_q;
+      ramp4_q <= ramp_step(stage_q[3].bw, stage_q[3].backoff, stage_q[3].cursor_frac);
       adjust4_q <= adjust3_q;
       init4_q <= init3_q;
       step4_q <= step3_q;
@@ -368,7 +389,7 @@ module hoh_job_gen
     job_o.size = bw_fft_size(visit.bw);
     job_o.extended_cp = visit.cfg.extended_cp;
     job_o.ifo = visit.cfg.ifo;
-    job_o.ramp_step = PHASE_W'({visit.backoff, FRAC_W'(0)}) - PHASE_W'(visit.cursor_frac);
+    job_o.ramp_step = ramp4_q;
     job_o.ready_time = now_i;
     job_o.deadline = deadline5;
     late_valid_o = window5 && needed4_q && stale4_q;

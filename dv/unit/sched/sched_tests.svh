@@ -23,6 +23,8 @@ always @(posedge clk) begin
     int cell_index;
     longint limit;
     int signed slack;
+    int frac;
+    longint ramp;
     cell_index = reader_job.carrier * NUM_ENTRIES + reader_job.entry;
     if (reader_job.job_type == JOB_DATA) data_starts++;
     else track_starts++;
@@ -32,12 +34,13 @@ always @(posedge clk) begin
                reader_job.symbol, reader_job.start_index, expected_start(cell_index, reader_job));
         window_errors++;
       end
-      if (reader_job.ramp_step != 32'(16 * 256) - 32'(int'(reader_job.slot) >=
-                                                              window_shift_slot[cell_index] ?
-                                                              window_frac_new[cell_index] :
-                                                              window_frac[cell_index])) begin
-        $error("window: slot %0d symbol %0d ramp %0d", reader_job.slot, reader_job.symbol,
-               reader_job.ramp_step);
+      // ramp per subcarrier (backoff + fraction) / N turn at 20 MHz, in 2^-32 turn
+      frac = int'(reader_job.slot) >= window_shift_slot[cell_index] ?
+          window_frac_new[cell_index] : window_frac[cell_index];
+      ramp = longint'((16.0 + real'(frac) / 256.0) * 4294967296.0 / 2048.0);
+      if (longint'(reader_job.ramp_step) != ramp) begin
+        $error("window: slot %0d symbol %0d ramp %0d, expected %0d", reader_job.slot,
+               reader_job.symbol, reader_job.ramp_step, ramp);
         window_errors++;
       end
       // the capture limit, 16 cycles before the tick that overwrites the first sample

@@ -79,7 +79,7 @@ module hoh_job_gen
       BW_3M:   return delay << 16;
       BW_5M:   return delay << 15;
       BW_10M:  return delay << 14;
-      BW_15M:  return PHASE_W'(backoff) * PHASE_W'(2_796_203) + PHASE_W'(frac) * PHASE_W'(10_923);
+      BW_15M:  return PHASE_W'(backoff) * 32'd2_796_203 + PHASE_W'(frac) * 32'd10_923;
       default: return delay << 13;
     endcase
   endfunction

@@ -1,0 +1,369 @@
+class hoh_scoreboard;
+  hoh_axi_memory memory;
+  hoh_carrier_sync sync[2];
+  hoh_expected_records expected;
+  hoh_truth truth;
+
+  // ring as firmware set it up
+  bit ring_known = 1'b0;
+  longint unsigned ring_base;
+  int unsigned ring_size;
+  int unsigned ring_wr;
+  hoh_record slot_record[int unsigned];
+
+  // snapshot requested by firmware
+  bit snap_armed = 1'b0;
+  longint unsigned snap_base;
+  int unsigned snap_cell;
+  int unsigned snap_bursts;
+  hoh_record snap_record;
+  hoh_record last_record;
+
+  int processed = 0;
+  longint previous_b_cycle = -1;
+  int last_seq = -1;
+  int first_seq = 0;
+  int unsigned seq_gaps = 0;
+  int unsigned error_bursts = 0;
+  int unsigned unmatched = 0;
+  int unsigned matched = 0;
+  int unsigned exact_latency_checks = 0;
+  bit check_model = 1'b1;
+  bit check_truth = 1'b1;
+  hoh_record records[$];
+  int entry_cell_id[int];
+
+  // statistics after lock, per carrier
+  bit locked_once[string];
+  real timing_square[2];
+  real freq_square[2];
+  int unsigned statistic_count[2];
+
+  function new(hoh_axi_memory memory, hoh_carrier_sync sync0, hoh_carrier_sync sync1 = null);
+    this.memory = memory;
+    sync[0] = sync0;
+    sync[1] = sync1;
+    foreach (timing_square[c]) begin
+      timing_square[c] = 0.0;
+      freq_square[c] = 0.0;
+      statistic_count[c] = 0;
+    end
+  endfunction
+
+  function void set_ring(longint unsigned base, int unsigned size);
+    ring_known = 1'b1;
+    ring_base = base;
+    ring_size = size;
+    ring_wr = 0;
+    slot_record.delete();
+  endfunction
+
+  // after a reset of the design: numbering and ring start over
+  function void restart();
+    last_seq = -1;
+    first_seq = 0;
+    seq_gaps = 0;
+    error_bursts = 0;
+    previous_b_cycle = -1;
+    snap_armed = 1'b0;
+    slot_record.delete();
+    ring_wr = 0;
+  endfunction
+
+  function void arm_snapshot(longint unsigned base, int unsigned planted);
+    snap_armed = 1'b1;
+    snap_base = base;
+    snap_cell = planted;
+    snap_bursts = 0;
+    snap_record = null;
+  endfunction
+
+  // take every burst captured since the last call
+  function void process();
+    while (processed < memory.bursts.size()) begin
+      take(memory.bursts[processed]);
+      processed++;
+    end
+  endfunction
+
+  function void take(hoh_axi_burst burst);
+    longint unsigned address;
+    longint unsigned ring_end;
+    address = burst.address;
+    ring_end = ring_base + 64 * longint'(ring_size);
+    if (snap_armed && address >= snap_base && address < snap_base + 17 * 64) take_snapshot(burst);
+    else if (ring_known && address >= ring_base && address < ring_end) take_record(burst);
+    else hoh_tb_log::fail("burst_target", $sformatf("burst %0d to 0x%010x hits neither ring nor snapshot",
+                                                    burst.number, address));
+    previous_b_cycle = burst.b_cycle;
+  endfunction
+
+  function void take_record(hoh_axi_burst burst);
+    hoh_record record;
+    int unsigned slot;
+    slot = (burst.address - ring_base) / 64;
+    void'(hoh_tb_log::check(slot == ring_wr, "ring_address",
+                            $sformatf("burst %0d to slot %0d, RING_WR should be %0d", burst.number, slot, ring_wr)));
+    void'(hoh_tb_log::check(!$isunknown({burst.data[0], burst.data[1], burst.data[2], burst.data[3], burst.data[4],
+                                         burst.data[5], burst.data[6], burst.data[7]}), "record_known",
+                            $sformatf("burst %0d carries unknown bits", burst.number)));
+    record = hoh_record::decode(burst.data);
+    record.burst = burst.number;
+    record.aw_first_cycle = burst.aw_first_cycle;
+    record.b_cycle = burst.b_cycle;
+    check_sequence(record);
+    check_latency(record);
+    if (burst.resp != AXI_OKAY) error_bursts++;
+    if (burst.resp == AXI_OKAY) begin
+      void'(hoh_tb_log::check(!slot_record.exists(slot), "ring_unread_slot",
+                              $sformatf("burst %0d overwrites unread slot %0d", burst.number, slot)));
+      slot_record[slot] = record;
+      ring_wr = (ring_wr + 1) % ring_size;
+      check_record(record);
+      records.push_back(record);
+      last_record = record;
+    end
+  endfunction
+
+  // firmware read a slot: it must hold what the burst wrote
+  function void consume(int unsigned slot);
+    logic [63:0] word;
+    if (!slot_record.exists(slot)) begin
+      hoh_tb_log::fail("ring_consume", $sformatf("firmware reads slot %0d, which holds no record", slot));
+      return;
+    end
+    for (int n = 0; n < 8; n++) begin
+      word = memory.read_word(ring_base + 64 * slot + 8 * n);
+      void'(hoh_tb_log::check(word === slot_record[slot].word(n), "ring_contents",
+                              $sformatf("slot %0d word %0d is 0x%016x, burst wrote 0x%016x", slot, n, word,
+                                        slot_record[slot].word(n))));
+    end
+    slot_record.delete(slot);
+  endfunction
+
+  function void check_sequence(hoh_record record);
+    int seq;
+    seq = record.fields.w0.seq_number;
+    if (last_seq < 0) first_seq = seq;
+    if (last_seq >= 0) begin
+      int step;
+      step = (seq - last_seq + 65536) % 65536;
+      void'(hoh_tb_log::check(step != 0, "record_sequence", $sformatf("sequence number %0d repeated", seq)));
+      if (step > 1) seq_gaps += step - 1;
+    end
+    last_seq = seq;
+  endfunction
+
+  // numbers missing from the ring, before, between and after the written records, must be the
+  // records the drop counters account for
+  function void check_drops(int unsigned dropped_total, int unsigned seq_next);
+    int unsigned missing;
+    missing = seq_gaps + error_bursts;
+    if (last_seq < 0) missing += seq_next;
+    else missing += first_seq + (seq_next - last_seq - 1 + 65536) % 65536;
+    void'(hoh_tb_log::check(missing == dropped_total, "record_drops",
+                            $sformatf("%0d numbers missing or answered with an error, counters hold %0d drops", missing,
+                                      dropped_total)));
+  endfunction
+
+  // the burst of a record rises D_bw cycles after the nominal tick of last_index, exactly when the
+  // master was idle at the release, later otherwise
+  function void check_latency(hoh_record record);
+    hoh_tick_grid grid;
+    longint release_cycle;
+    grid = (sync[record.fields.w0.carrier] == null) ? null : sync[record.fields.w0.carrier].grid;
+    if (grid == null) begin
+      hoh_tb_log::fail("record_latency", $sformatf("no tick grid for carrier %0d", record.fields.w0.carrier));
+      return;
+    end
+    void'(hoh_tb_log::check(record.fields.w0.bw == grid.bw, "record_bw",
+                            $sformatf("bw %0d on a carrier running %0d", record.fields.w0.bw, grid.bw)));
+    release_cycle = grid.index_tick(record.fields.w7.last_index) + bw_record_latency(grid.bw);
+    void'(hoh_tb_log::check(record.aw_first_cycle >= release_cycle, "record_latency",
+                            $sformatf("%s: awvalid in cycle %0d, before its release in %0d", record.describe(),
+                                      record.aw_first_cycle, release_cycle)));
+    if (previous_b_cycle < release_cycle) begin
+      exact_latency_checks++;
+      void'(hoh_tb_log::check(record.aw_first_cycle - release_cycle <= TOL_LATENCY_CYCLES, "record_latency",
+                              $sformatf("%s: awvalid in cycle %0d, %0d cycles after its release", record.describe(),
+                                        record.aw_first_cycle, record.aw_first_cycle - release_cycle)));
+    end
+  endfunction
+
+  function void check_record(hoh_record record);
+    hoh_rec_w0_t w0;
+    w0 = record.fields.w0;
+    void'(hoh_tb_log::check(record.reserved_clear(), "record_reserved", record.describe()));
+    void'(hoh_tb_log::check(w0.slot < 20, "record_slot", record.describe()));
+    if (entry_cell_id.exists(8 * w0.carrier + w0.entry))
+      void'(hoh_tb_log::check(entry_cell_id[8 * w0.carrier + w0.entry] == w0.cell_id, "record_identity",
+                              $sformatf("%s: entry holds cell %0d", record.describe(),
+                                        entry_cell_id[8 * w0.carrier + w0.entry])));
+    check_flags(record);
+    if (check_model) compare_model(record);
+    if (check_truth && truth != null) compare_truth(record);
+  endfunction
+
+  function void check_flags(hoh_record record);
+    hoh_record_t f;
+    f = record.fields;
+    if (!record.flag(REC_FLAG_TIMING_VALID))
+      void'(hoh_tb_log::check(f.w6.timing_error == 0, "record_flags", {"timing_error without TIMING_VALID: ",
+                                                                       record.describe()}));
+    if (!record.flag(REC_FLAG_FREQ_VALID))
+      void'(hoh_tb_log::check(f.w6.freq_error == 0, "record_flags", {"freq_error without FREQ_VALID: ",
+                                                                     record.describe()}));
+    if (record.flag(REC_FLAG_NO_MEAS))
+      void'(hoh_tb_log::check(f.w5.rs_power == 16'h8000 && f.w5.noise == 16'h8000 && f.w5.sinr == 16'h8000
+                              && f.w5.delay_spread == 0, "record_flags", {"powers with NO_MEAS: ", record.describe()}));
+    else begin
+      // a difference beyond 16 bits is taken as saturated, which the record layout leaves open
+      int difference;
+      int sinr;
+      bit ok;
+      difference = int'(f.w5.rs_power) - int'(f.w5.noise);
+      sinr = int'(f.w5.sinr);
+      if (difference > 32767) ok = (sinr == 32767);
+      else if (difference < -32768) ok = (sinr <= -32767);
+      else ok = (sinr == difference);
+      void'(hoh_tb_log::check(ok, "record_sinr", {"sinr is not rs_power - noise: ", record.describe()}));
+    end
+    if (record.flag(REC_FLAG_INVALID) || record.flag(REC_FLAG_DEADLINE))
+      void'(hoh_tb_log::check(record.flag(REC_FLAG_NO_MEAS), "record_flags", {"invalid or dropped window without NO_MEAS: ",
+                                                                              record.describe()}));
+    if (!record.flag(REC_FLAG_PPS_VALID))
+      void'(hoh_tb_log::check(f.w2.pps_count == 0 && f.w2.pps_phase == 0 && f.w3.pps_offset == 0, "record_flags",
+                              {"PPS fields without PPS_VALID: ", record.describe()}));
+  endfunction
+
+  function void compare_model(hoh_record record);
+    hoh_record model;
+    hoh_record_t e;
+    hoh_record_t a;
+    longint difference;
+    longint unsigned word_difference;
+    if (expected == null || !expected.by_key.exists(record.key())) begin
+      unmatched++;
+      return;
+    end
+    matched++;
+    model = expected.by_key[record.key()];
+    e = model.fields;
+    a = record.fields;
+    void'(hoh_tb_log::check(e.w0.cell_id == a.w0.cell_id && e.w0.slot == a.w0.slot && e.w0.extended_cp == a.w0.extended_cp
+                            && e.w0.tdd == a.w0.tdd && e.w0.bw == a.w0.bw && e.w7.last_index == a.w7.last_index,
+                            "model_exact", {"model ", model.describe(), " design ", record.describe()}));
+    void'(hoh_tb_log::check(e.w0.lock == a.w0.lock, "model_lock", {"model ", model.describe(), " design ", record.describe()}));
+    void'(hoh_tb_log::check(e.w0.flags[5:0] == a.w0.flags[5:0], "model_flags",
+                            {"model ", model.describe(), " design ", record.describe()}));
+    difference = record.timing_q8() - model.timing_q8();
+    void'(hoh_tb_log::check(difference <= TOL_FRAME_Q8 && difference >= -TOL_FRAME_Q8, "model_frame_start",
+                            $sformatf("%s: %0d/256 sample from the model", record.describe(), difference)));
+    difference = longint'($signed(a.w4.freq_offset)) - longint'($signed(e.w4.freq_offset));
+    void'(hoh_tb_log::check(difference <= TOL_FREQ_Q16 && difference >= -TOL_FREQ_Q16, "model_freq_offset",
+                            $sformatf("%s: %0d/65536 subcarrier from the model", record.describe(), difference)));
+    word_difference = (longint'(a.w4.freq_word) - longint'(e.w4.freq_word)) & 64'hffff_ffff;
+    if (word_difference >= 64'h8000_0000) word_difference = 64'h1_0000_0000 - word_difference;
+    void'(hoh_tb_log::check(word_difference <= TOL_FREQ_WORD, "model_freq_word", record.describe()));
+    if (!a.w0.flags[REC_FLAG_NO_MEAS] && !e.w0.flags[REC_FLAG_NO_MEAS]) begin
+      void'(near(a.w5.rs_power, e.w5.rs_power, TOL_RS_POWER, "model_rs_power", record));
+      void'(near(a.w5.noise, e.w5.noise, TOL_NOISE, "model_noise", record));
+      void'(near(a.w5.sinr, e.w5.sinr, TOL_SINR, "model_sinr", record));
+      void'(near($signed({1'b0, a.w5.delay_spread}), $signed({1'b0, e.w5.delay_spread}), TOL_DELAY_SPREAD,
+                   "model_delay_spread", record));
+    end
+    if (a.w0.flags[REC_FLAG_TIMING_VALID] && e.w0.flags[REC_FLAG_TIMING_VALID])
+      void'(near(a.w6.timing_error, e.w6.timing_error, TOL_TIMING_ERROR, "model_timing_error", record));
+    if (a.w0.flags[REC_FLAG_FREQ_VALID] && e.w0.flags[REC_FLAG_FREQ_VALID])
+      void'(near(a.w6.freq_error, e.w6.freq_error, TOL_FREQ_ERROR, "model_freq_error", record));
+    void'(hoh_tb_log::check($signed(a.w3.pps_offset) - $signed(a.w1.frame_start) ==
+                            $signed(e.w3.pps_offset) - $signed(e.w1.frame_start) || !a.w0.flags[REC_FLAG_PPS_VALID],
+                            "model_pps_offset", record.describe()));
+  endfunction
+
+  function bit near(longint actual, longint wanted, longint tolerance, string name, hoh_record record);
+    return hoh_tb_log::check(actual - wanted <= tolerance && wanted - actual <= tolerance, name,
+                             $sformatf("%s: %0d against the model's %0d", record.describe(), actual, wanted));
+  endfunction
+
+  // error against the planted first path, in samples, wrapped to the nearest frame
+  function real timing_error(hoh_record record, hoh_truth_cell planted);
+    longint difference;
+    longint frame;
+    frame = longint'(bw_slot_samples(record.fields.w0.bw)) * 20;
+    difference = longint'((longint'(record.fields.w1.frame_start) - longint'(planted.first_index)) & INDEX_MASK);
+    if (difference >= longint'(INDEX_MASK >> 1)) difference -= longint'(INDEX_MASK) + 1;
+    difference = difference % frame;
+    if (difference > frame / 2) difference -= frame;
+    if (difference < -frame / 2) difference += frame;
+    return real'(difference) + real'(record.fields.w1.frame_frac) / 256.0 - planted.first_frac;
+  endfunction
+
+  function void compare_truth(hoh_record record);
+    hoh_truth_cell planted;
+    real timing;
+    real frequency;
+    string cell_key;
+    int c;
+    c = record.fields.w0.carrier;
+    planted = truth.find(c, record.fields.w0.cell_id);
+    if (!hoh_tb_log::check(planted != null, "truth_identity", {"no such planted cell: ", record.describe()})) return;
+    void'(hoh_tb_log::check(planted.extended_cp == record.fields.w0.extended_cp && planted.tdd == record.fields.w0.tdd,
+                            "truth_frame_type", record.describe()));
+    cell_key = $sformatf("%0d/%0d", c, record.fields.w0.cell_id);
+    if (record.fields.w0.lock == LOCK_LOCKED) locked_once[cell_key] = 1'b1;
+    if (!locked_once.exists(cell_key) || record.fields.w0.flags[REC_FLAG_NO_MEAS]) return;
+    timing = timing_error(record, planted);
+    frequency = real'($signed(record.fields.w4.freq_offset)) / 65536.0 - planted.freq_offset;
+    void'(hoh_tb_log::check(timing * 256.0 <= TRUTH_FRAME_Q8 && -timing * 256.0 <= TRUTH_FRAME_Q8, "truth_frame_start",
+                            $sformatf("%s: %.4f samples from the planted first path", record.describe(), timing)));
+    void'(hoh_tb_log::check(frequency * 65536.0 <= TRUTH_FREQ_Q16 && -frequency * 65536.0 <= TRUTH_FREQ_Q16,
+                            "truth_freq_offset",
+                            $sformatf("%s: %.5f subcarrier from the planted offset", record.describe(), frequency)));
+    timing_square[c] += timing * timing;
+    freq_square[c] += frequency * frequency;
+    statistic_count[c]++;
+  endfunction
+
+  function real timing_rms(int c);
+    return (statistic_count[c] == 0) ? -1.0 : $sqrt(timing_square[c] / statistic_count[c]);
+  endfunction
+
+  function real freq_rms(int c);
+    return (statistic_count[c] == 0) ? -1.0 : $sqrt(freq_square[c] / statistic_count[c]);
+  endfunction
+
+  function void take_snapshot(hoh_axi_burst burst);
+    int unsigned part;
+    part = (burst.address - snap_base) / 64;
+    void'(hoh_tb_log::check(part == snap_bursts, "snapshot_order",
+                            $sformatf("snapshot burst %0d at part %0d", snap_bursts, part)));
+    if (part == 0) begin
+      // the header follows the record of the same slot
+      void'(hoh_tb_log::check(last_record != null && previous_b_cycle == last_record.b_cycle, "snapshot_after_record",
+                              "snapshot does not follow its record"));
+      if (last_record != null) begin
+        void'(hoh_tb_log::check(burst.data[0] == (last_record.word(0) & 64'h0000_001f_1fff_ffff)
+                                && burst.data[1] == last_record.word(1) && (burst.data[3] | burst.data[4] | burst.data[5] | burst.data[6]
+                                | burst.data[7]) == 0,
+                                "snapshot_header", $sformatf("header 0x%016x 0x%016x after %s", burst.data[0],
+                                                             burst.data[1], last_record.describe())));
+        void'(hoh_tb_log::check(8 * last_record.fields.w0.carrier + last_record.fields.w0.entry == snap_cell,
+                                "snapshot_cell", last_record.describe()));
+        void'(hoh_tb_log::check(burst.data[2][31:16] == bw_cir_points(last_record.fields.w0.bw), "snapshot_cir_size",
+                                $sformatf("CIR size %0d", burst.data[2][31:16])));
+      end
+    end
+    snap_bursts++;
+    if (snap_bursts == 17) snap_armed = 1'b0;
+  endfunction
+
+  function void summary();
+    hoh_tb_log::note($sformatf("scoreboard: %0d records, %0d against the model, %0d not in the model, %0d exact latency checks",
+                               records.size(), matched, unmatched, exact_latency_checks));
+    for (int c = 0; c < 2; c++)
+      if (statistic_count[c] > 0)
+        hoh_tb_log::note($sformatf("carrier %0d after lock: %0d records, timing RMS %.4f sample, frequency RMS %.5f subcarrier",
+                                   c, statistic_count[c], timing_rms(c), freq_rms(c)));
+  endfunction
+endclass

@@ -1,0 +1,48 @@
+package hoh_tb_pkg;
+  import hoh_pkg::*;
+  import hoh_tb_regs_pkg::*;
+
+  // one clock period in simulation time units, read as picoseconds
+  localparam int unsigned CLOCK_PERIOD = 2960;
+  localparam longint unsigned INDEX_MASK = (64'd1 << INDEX_W) - 1;
+  localparam int unsigned RESET_SYNC_EDGES = 2;
+  localparam int unsigned PPS_SYNC_DELAY = 2;
+
+  // scoreboard tolerances against the model, in record units
+  localparam longint TOL_FRAME_Q8 = 16;
+  localparam longint TOL_FREQ_Q16 = 656;
+  localparam longint TOL_FREQ_WORD = 1 << 20;
+  localparam longint TOL_RS_POWER = 256;
+  localparam longint TOL_NOISE = 384;
+  localparam longint TOL_SINR = 384;
+  localparam longint TOL_DELAY_SPREAD = 64;
+  localparam longint TOL_TIMING_ERROR = 16;
+  localparam longint TOL_FREQ_ERROR = 656;
+  localparam longint TOL_LATENCY_CYCLES = 0;
+
+  // scoreboard tolerances against the planted truth, per record after lock
+  localparam real TRUTH_FRAME_Q8 = 256.0;
+  localparam real TRUTH_FREQ_Q16 = 3277.0;
+
+  // requirement targets, RMS over the records after lock
+  localparam real TARGET_TIMING_RMS_SINGLE = 1.0 / 16.0;
+  localparam real TARGET_TIMING_RMS_MULTIPATH = 1.0 / 4.0;
+  localparam real TARGET_FREQ_RMS = 0.01;
+
+  `include "hoh_tb_log.svh"
+  `include "hoh_tick_grid.svh"
+  `include "hoh_sample_file.svh"
+  `include "hoh_sample_driver.svh"
+  `include "hoh_pps_driver.svh"
+  `include "hoh_reset_driver.svh"
+  `include "hoh_axil_master.svh"
+  `include "hoh_axi_memory.svh"
+  `include "hoh_eq_sink.svh"
+  `include "hoh_record.svh"
+  `include "hoh_truth.svh"
+  `include "hoh_scenario.svh"
+  `include "hoh_scoreboard.svh"
+  `include "hoh_firmware.svh"
+  `include "hoh_env.svh"
+  `include "hoh_top_tests.svh"
+endpackage

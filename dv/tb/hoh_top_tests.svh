@@ -1,0 +1,253 @@
+// downlink subframes of the uplink-downlink configurations, subframe 0 in the lowest bit
+function automatic int unsigned hoh_downlink_mask(bit tdd, int unsigned config_number);
+  int unsigned masks[7] = '{10'h021, 10'h231, 10'h339, 10'h3e1, 10'h3f1, 10'h3f9, 10'h221};
+  if (!tdd) return 10'h3ff;
+  return masks[config_number % 7];
+endfunction
+
+// Each test draws its scenario before anything else touches the random state, so that the scenario
+// pass (+scenario_only) and the run pass see the same one.
+class hoh_top_test;
+  hoh_env env;
+  bit search = 1'b0;
+
+  function new(hoh_env env);
+    this.env = env;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_seeded scenario;
+    scenario = new();
+    return scenario;
+  endfunction
+
+  virtual function void configure();
+  endfunction
+
+  task run(bit scenario_only, int unsigned seed);
+    hoh_scenario scenario;
+    scenario = make_scenario();
+    scenario.seed = seed;
+    if (env.receiver) begin
+      scenario.carriers = 1;
+      scenario.max_cells = 4;
+    end
+    if (!scenario.randomize()) hoh_tb_log::fail("scenario", "randomization failed");
+    env.scenario = scenario;
+    hoh_tb_log::note(scenario.describe());
+    if (scenario_only) begin
+      scenario.write({env.folder, "/scenario.json"});
+      void'(hoh_tb_log::report());
+      return;
+    end
+    if (!scenario.matches_file({env.folder, "/scenario.json"}) || !env.load_run()) begin
+      void'(hoh_tb_log::report());
+      return;
+    end
+    configure();
+    env.start_components();
+    env.reset.reset();
+    body();
+    env.finish();
+  endtask
+
+  task bring_up();
+    env.firmware.identify();
+    env.firmware.wait_replicas();
+    hoh_tb_log::note("replicas ready");
+    env.firmware.load_sync_tables();
+    env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
+    env.firmware.setup_irq();
+    hoh_tb_log::note("tables and ring set up");
+    for (int c = 0; c < int'(env.carriers); c++) env.start_carrier(c, search, env.receiver ? 2'b01 : 2'((1 << (c + 1)) - 1));
+  endtask
+
+  task seed_planted_cells();
+    foreach (env.truth.cells[n]) begin
+      hoh_truth_cell planted;
+      int unsigned entry;
+      planted = env.truth.cells[n];
+      entry = 0;
+      foreach (env.truth.cells[m]) if (m < n && env.truth.cells[m].carrier == planted.carrier) entry++;
+      hoh_tb_log::note($sformatf("seeding cell %0d with identity %0d", 8 * planted.carrier + entry, planted.cell_id));
+      env.firmware.seed(8 * planted.carrier + entry, planted.cell_id, planted.first_index, int'(planted.first_frac * 256.0) & 8'hff,
+                        int'(planted.freq_offset * 65536.0), planted.extended_cp, planted.tdd,
+                        hoh_downlink_mask(planted.tdd, planted.tdd_config));
+    end
+  endtask
+
+  // run out the waveform, stop the carriers, then counters and drops
+  task wind_down();
+    longint stopped;
+    env.firmware.serve(env.pins.cb.cycle + env.run_cycles());
+    env.firmware.set_ctrl(2'b00, 2'b00);
+    stopped = env.pins.cb.cycle;
+    for (int c = 0; c < int'(env.carriers); c++) begin
+      longint after_end;
+      after_end = 0;
+      if (env.sync[c].grid != null)
+        after_end = (stopped - env.sync[c].grid.tick(env.files[2 * c].size()))
+                    / (bw_cycles_per_sample(env.scenario.bw(c)) - ((env.scenario.bw(c) == BW_15M) ? 1 : 0)) + 2;
+      env.firmware.check_stream_counters(c, '{env.drivers[2 * c], env.drivers[2 * c + 1]}, after_end);
+    end
+    env.firmware.check_drops();
+  endtask
+
+  virtual task body();
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("model_frame_start");
+    hoh_tb_log::require("truth_frame_start");
+    bring_up();
+    seed_planted_cells();
+    wind_down();
+  endtask
+endclass
+
+// one cell at 1.4 MHz, found by search, confirmed, answered and tracked
+class hoh_test_smoke extends hoh_top_test;
+  function new(hoh_env env);
+    super.new(env);
+    search = 1'b1;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_search scenario;
+    scenario = new();
+    return scenario;
+  endfunction
+
+  virtual task body();
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("truth_identity");
+    bring_up();
+    wind_down();
+  endtask
+endclass
+
+// PENDING answered only after the next search cycle
+class hoh_test_pending_delay extends hoh_test_smoke;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.firmware.pending_delay_cycles = 4 * 9600 * 176 + 1000;
+  endfunction
+endclass
+
+// error responses from memory, ring stop and clear
+class hoh_test_dma_error extends hoh_top_test;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.memory.error_at[2] = AXI_SLVERR;
+    env.memory.error_at[5] = AXI_DECERR;
+  endfunction
+
+  virtual task body();
+    hoh_tb_log::require("record_drops");
+    super.body();
+    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(2), "dma_error_irq", "IRQ.DMA_ERROR never raised"));
+  endtask
+endclass
+
+// reset in mid-traffic, then a register access and a sample beat in the first cycle after it
+class hoh_test_reset_traffic extends hoh_top_test;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_reset scenario;
+    scenario = new();
+    return scenario;
+  endfunction
+
+  virtual task body();
+    hoh_axi_resp_e resp;
+    int unsigned taken;
+    hoh_tb_log::require("axil_first_cycle");
+    hoh_tb_log::require("sample_ready_after_reset");
+    hoh_tb_log::require("record_latency");
+    bring_up();
+    seed_planted_cells();
+    env.firmware.serve(env.pins.cb.cycle + 2 * bw_record_latency(env.scenario.bw(0)));
+
+    // reset with beats, bursts and register traffic in flight
+    fork
+      env.reset.reset(20, 60);
+      env.firmware.serve(env.pins.cb.cycle + 40);
+    join_none
+    @(env.pins.cb iff !env.pins.cb.rst_n);
+    @(env.pins.cb iff env.pins.cb.rst_n);
+    env.scoreboard.process();
+    env.scoreboard.restart();
+
+    // the waveform replays from sample 0, so the model's records still hold
+    for (int s = 0; s < int'(env.streams); s++) env.drivers[s].start(env.scenario.bw(s / 2), env.scenario.preload[s / 2]);
+    for (int c = 0; c < int'(env.carriers); c++) env.sync[c].go_cycle = env.reset.first_cycle;
+    taken = env.drivers[0].accepted.size();
+    env.bus.write_in_cycle(env.reset.first_cycle, HOH_IRQ_ENABLE, env.firmware.irq_mask, resp);
+    void'(hoh_tb_log::check(resp == AXI_OKAY, "axil_first_cycle", "write after reset not OKAY"));
+    void'(hoh_tb_log::check(env.drivers[0].accepted.size() == taken, "sample_ready_after_reset",
+                            "a beat was taken after reset before any carrier was enabled"));
+    env.bus.expect_read(HOH_IRQ_ENABLE, env.firmware.irq_mask);
+    env.bus.expect_read(HOH_RING_CTRL, 0);
+    env.bus.expect_read(HOH_RING_WR, 0);
+    env.bus.expect_read(HOH_CTRL, 0);
+    bring_up();
+    seed_planted_cells();
+    wind_down();
+  endtask
+endclass
+
+function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
+  hoh_top_test test;
+  hoh_test_smoke smoke;
+  hoh_test_pending_delay pending;
+  hoh_test_dma_error dma;
+  hoh_test_reset_traffic reset;
+  case (name)
+    "top_seeded_track": test = new(env);
+    "top_smoke_1m4": begin
+      smoke = new(env);
+      test = smoke;
+    end
+    "top_pending_delay": begin
+      pending = new(env);
+      test = pending;
+    end
+    "top_dma_error": begin
+      dma = new(env);
+      test = dma;
+    end
+    "top_reset_traffic": begin
+      reset = new(env);
+      test = reset;
+    end
+    default: test = null;
+  endcase
+  return test;
+endfunction
+
+// the harnesses' common run: plusargs, test by name, watchdog
+task automatic hoh_run_top(hoh_env env);
+  hoh_top_test test;
+  string name;
+  int unsigned seed;
+  longint max_cycles;
+  if (!$value$plusargs("test=%s", name)) name = "top_seeded_track";
+  if (!$value$plusargs("run=%s", env.folder)) env.folder = {"build/tb/", name};
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200_000_000;
+  env.build();
+  test = hoh_make_test(name, env);
+  if (test == null) $fatal(1, "no test named %s", name);
+  fork
+    hoh_watchdog::run(env.pins, max_cycles);
+  join_none
+  test.run($test$plusargs("scenario_only"), seed);
+  $finish;
+endtask

@@ -1,0 +1,3 @@
+-f rtl/hoh_sim.f
+-f dv/tb/hoh_tb.f
+dv/tb/tb_scanner.sv

@@ -17,3 +17,5 @@ Hoheria-OFDMRX
    cp_corr
    sss_detect
    track_loop
+   control
+   testbench

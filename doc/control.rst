@@ -1,0 +1,471 @@
+Control
+=======
+
+The control group keeps the cell table, runs the confirmation of new cells,
+assembles and releases the slot records, writes them to the host ring and
+holds the register block and the interrupt. The register map, the record
+layout and the ring protocol are those of the interface manual. This manual
+describes how the units implement them and the timing seen at their ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``hoh_cell_ctrl``
+     - Wrapper of the four cell units below, the initial load of the loops and
+       the cell view given to the scheduler.
+   * - ``hoh_cell_table``
+     - Entries, generations and the command pipeline.
+   * - ``hoh_peak_match``
+     - Peak lists, PSS positions of the entries in use and FREE to CONFIRM.
+   * - ``hoh_confirm_seq``
+     - Confirmation windows, rotator settings and the confirmation outcome.
+   * - ``hoh_record_asm``
+     - Slot schedule of every tracked entry, record assembly and release.
+   * - ``hoh_report_dma``
+     - Record queue, ring and snapshot bursts on the AXI4 master.
+   * - ``hoh_regs``, ``hoh_regs_carrier``, ``hoh_regs_cells``
+     - AXI4-Lite slave, global, carrier and cell registers, table windows.
+   * - ``hoh_irq``
+     - Raw status, enables and the interrupt level.
+
+Types shared by these modules are in ``hoh_ctrl_pkg``. A cell number is
+``8 * carrier + entry`` at every port, and the tables inside the units are
+indexed densely (``NUM_ENTRIES`` entries per carrier).
+
+Cell table
+----------
+
+Every entry holds its state, a 4-bit generation, its lock state, the root of
+its PSS, the identity, prefix, duplex, downlink mask, frame start with
+fraction, the total frequency offset and the integer offset (IFO). The
+generation advances when the entry is freed and when its carrier stops
+(``ENABLE`` cleared or ``SOFT_RESET`` set), which frees every entry of the
+carrier once.
+
+Command pipeline
+~~~~~~~~~~~~~~~~
+
+All changes of an entry pass one pipeline of two stages. The first stage
+registers one operation per cycle, chosen in this order:
+
+1. internal requests (pending timeout, TRACK to LOST, LOST to TRACK), lowest
+   entry first
+2. the hardware port (FREE to CONFIRM from the peak lists, CONFIRM to PENDING
+   or FREE from the confirmation)
+3. the firmware command from ``CELL_CMD``
+
+The second stage checks the operation against the live table and applies it in
+the same cycle, so two operations on one entry in successive cycles always see
+each other. A firmware command is held back while a hardware request is
+offered, so a hardware transition that reaches the pipeline in the cycle of a
+command is applied first and the command one cycle later, as the interface
+manual requires. Firmware checks run in the order carrier stopped, generation,
+state, identity. An identity is held by an entry in PENDING, TRACK or LOST. An
+entry in CONFIRM holds none yet.
+
+A hardware operation whose generation no longer matches is discarded. The
+outcome (``CELL_CMD_STATUS``) and the counter events are registered one cycle
+after the apply, and the B response of the ``CELL_CMD`` write follows them.
+
+Transitions
+~~~~~~~~~~~
+
+The pending timeout counts frame wraps of the carrier while the entry is
+PENDING and raises its request at the wrap that reaches ``PENDING_TIMEOUT``.
+Results of the loops (``track_*``) write the frame start, fraction, frequency
+and lock of a TRACK or LOST entry of the same generation. A lock of LOST
+requests TRACK to LOST, and a lock of LOCKED on a LOST entry requests LOST to
+TRACK. Table-ready sets a load request, and the entry's frame start, fraction,
+frequency, IFO and the rotator word of its fractional offset are offered to the
+loops on the load port until accepted.
+
+Rotator words are formed from a frequency f in 1/65,536 subcarrier as
+f * 2^16 / N by a shift for the power-of-two sizes and as
+floor(f * 43,691 / 1,024) at 1536 points, which is within 8 ppm of 2^16/1536.
+
+Confirmation
+------------
+
+Peak lists
+~~~~~~~~~~
+
+Each list is held until it has been walked, one peak at a time. The position
+of a peak is its index modulo 5 ms (75 N native samples), found by 36 restoring
+steps of two cycles each. Every entry in use keeps the same position of its
+PSS: for an entry taken by a peak, that of the peak, and for a seeded entry,
+that of frame start plus the PSS offset in its frame (6.5 N for FDD, 17.75 N
+for TDD extended prefix, 2204 N/128 for TDD normal prefix). A peak matches an
+entry that is not FREE, has the same root and lies within two search samples
+(2 N/128 native samples) of it modulo 5 ms. An unmatched peak takes the lowest
+free entry (never entry 0 of the receiver) while fewer than ``CONFIRM_MAX``
+entries have been taken from the list. A list that arrives while the previous
+list of the carrier is walked replaces it afterwards.
+
+Windows
+~~~~~~~
+
+An entry in CONFIRM moves through these phases, and one engine serves one
+phase of one entry at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Phase
+     - Action
+   * - plan CP
+     - s = p - (4 + K) S - 5N/16, where p is the peak index, K is
+       ``CP_SYMBOLS`` and S = N + N 9/128, moved on by 5 ms until s lies more
+       than 64 samples ahead of the index.
+   * - rotator
+     - Loop command for the entry: word of the hypothesis frequency
+       (h / 2 subcarrier), effective from s.
+   * - CP jobs
+     - Once ``ctrl_confirm_room_i`` is at least K, K ``JOB_CP`` windows at
+       s + i S, i = 0 to K - 1, on antenna 0.
+   * - CP result
+     - epsilon = h 32,768 + residual, IFO = floor((epsilon + 32,768) / 65,536),
+       FFO = epsilon - 65,536 IFO. The PSS estimate is T + 5 (N + L), with T
+       the CP timing and L the prefix the correlator chose.
+   * - plan FD
+     - q = PSS estimate + 5 ms, moved on by 5 ms until q - 15N/4 lies more
+       than 64 samples ahead of the index. At most ``CONFIRM_MAX`` entries of
+       a carrier are between this phase and the SSS result.
+   * - rotator
+     - Loop command with the word of FFO, effective from q - 15N/4.
+   * - FD jobs
+     - Once the room is at least 2P + 2 for P allowed positions, a detection
+       request to the SSS detector (root, IFO, position mask), and after it is
+       taken ``JOB_SSS`` windows earliest first, both antennas, then
+       ``JOB_PSS`` at q, all with the IFO.
+   * - report
+     - PENDING request with identity 3 N1 + root, prefix, duplex, the
+       carrier's ``DL_MASK`` for TDD (``0x3FF`` for FDD), frame start
+       q - (PSS offset in the frame) - (half-frame ? 5 ms : 0) and frequency
+       65,536 IFO(SSS) + FFO, when the SSS result is valid and its confidence
+       reaches ``SSS_THRESHOLD``. Otherwise a FREE request.
+
+The SSS windows start 15N/4, 412N/128, 5N/4 and 137N/128 before q for TDD
+extended, TDD normal, FDD extended and FDD normal prefix. ``DUPLEX_HINT`` and
+``PREFIX_HINT`` remove positions. Job deadlines are left to the scheduler
+(``deadline`` is all ones, ``ready_time`` zero).
+
+Records
+-------
+
+Slot schedule
+~~~~~~~~~~~~~
+
+When an entry enters TRACK (or LOST) the assembler arms it. A shared unit
+reduces its frame start to the frame around the current index (33 restoring
+steps of two cycles on a 52-bit value, a negative distance taking 2^32 frames
+added first). The entry then keeps a frame base, the next slot and the target,
+the ``last_index`` of that slot:
+
+    target = base + slot N 15/2 + start + N - 1 - backoff
+
+with start = 558 N/128 (symbol 4, normal prefix) or 4N (symbol 3, extended
+prefix) and the effective backoff of the carrier. Targets are recomputed by a
+five-stage pipeline after every slot and after every loop result, which moves
+the base of the next slot to the loop's frame start. After arming, slots whose
+target has already passed are skipped without a record.
+
+At every tick each armed entry compares the tick's index with its target, the
+48-bit difference split over two cycles. A target reached exactly releases the
+slot, a target found passed releases it late (see Limitations). The release
+cycle is the tick cycle plus D\ :sub:`bw` less ``ASM_LEAD`` = 8, and the
+record leaves the assembler exactly ``ASM_LEAD`` cycles after it is selected.
+
+Assembly
+~~~~~~~~
+
+Measurements (``meas_i``), loop results and deadline drops are held per entry
+with their slot and generation and used when they match the released slot.
+Entries due in one cycle form a batch and are assembled in ascending cell
+order, one per cycle. A later due cycle waits for the batch. The fields are
+filled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Source
+   * - ``INVALID``, ``DEADLINE``
+     - Measurement flag, a drop of the slot from the scheduler.
+   * - ``NO_MEAS``
+     - No measurement, or an invalid or dropped window, or a deadline drop.
+   * - frame start, fraction, frequency, word, lock, errors
+     - The loop result of the slot. Without it the frame of the schedule,
+       the entry's fraction and frequency, the last word and the entry's lock,
+       HOLDOVER for a locked entry.
+   * - ``TIMING_VALID``, ``FREQ_VALID``
+     - The loop result's flags, cleared with ``NO_MEAS``.
+   * - PPS fields
+     - The later of the two captures whose index is at or before the frame
+       start, by the sign of the 48-bit difference. The count of the earlier
+       capture is the latest count less one.
+   * - ``seq_number``
+     - The block counter in the release cycle.
+
+In the release cycle the record is discarded when its entry's generation has
+changed or its carrier has stopped. A drop applied in the release cycle itself
+does not discard it.
+
+Report DMA
+----------
+
+A released record goes straight to the master when the queue is empty and the
+master is idle, so ``m_axi_awvalid`` rises in the release cycle. Otherwise it
+enters the 32-record queue (``hoh_fifo``, RAM based), and a record that finds
+the queue full is counted in ``RING_QUEUE_DROPS``. The master takes one record
+at a time and applies the ring rules of the interface manual. It issues AW
+first and the W beats only after the AW handshake, holds ``bready`` high and
+starts nothing before the B handshake of the previous burst. After every burst
+the master waits three cycles while the next burst address (base + 64 wr,
+added in two halves) settles.
+
+A record marked by the assembler as carrying a snapshot is followed by 17
+bursts at ``SNAP_ADDR``. Their data is the 136-beat image streamed by the
+channel estimator, in which beats 0 and 1 are replaced by the header words
+taken from the record. A snapshot whose bursts cannot start is drained from
+the stream and cancelled.
+
+Registers
+---------
+
+The slave holds one address and one data word for writes and one address for
+reads, and performs one access per cycle, the write first. A register read
+answers two cycles after its AR handshake, a write two cycles after its later
+handshake. A ``CELL_CMD`` write answers after the command's status is written,
+four cycles after the access when no hardware request is waiting.
+
+An access to the SSS tables is offered to the detector with valid and ready
+and answered by its done pulse. An access to a pilot table is a one-cycle
+request to the channel estimator, and a read is answered by its read valid. A
+table that has not answered 12 cycles after the access gets SLVERR with read
+data zero.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Path
+     - Cycles
+   * - Tick of ``last_index`` to record valid at the DMA
+     - D\ :sub:`bw` exactly
+   * - Record valid to ``m_axi_awvalid`` (queue empty, master idle)
+     - 0
+   * - B handshake to the next AW of a waiting record
+     - 4
+   * - AR handshake to ``s_axil_rvalid`` (registers)
+     - 2
+   * - Last of AW and W handshake to ``s_axil_bvalid`` (registers)
+     - 2
+   * - Hardware or firmware request to the table change
+     - 2
+   * - Event to ``IRQ_RAW`` and ``irq_o``
+     - 1
+
+Ports
+-----
+
+Port names follow the units they connect to at the core. Widths are those of
+``hoh_pkg`` and ``hoh_ctrl_pkg``.
+
+.. list-table:: ``hoh_cell_ctrl``
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Ports
+     - Dir
+     - Function
+   * - ``carrier_active_i``, ``carrier_bw_i``, ``regs_shadow_i``
+     - in
+     - Carrier state and the active copies of the shadowed registers.
+   * - ``timebase_tick_i``, ``timebase_index_i``, ``timebase_frame_wrap_i``,
+       ``timebase_pps_*``
+     - in
+     - Time base of every carrier.
+   * - ``regs_cmd_*``, ``table_cmd_*``
+     - in, out
+     - Firmware command with valid and ready, its status one cycle after the
+       apply.
+   * - ``search_ctrl_peaks_*``
+     - in
+     - Peak lists.
+   * - ``ctrl_job_*``, ``ctrl_confirm_room_i``, ``ctrl_loop_cmd_*``,
+       ``ctrl_cell_cfg_o``, ``sched_drop_*``
+     - out, in
+     - Confirmation jobs and rotator settings to the scheduler, the cell view,
+       deadline drops.
+   * - ``ctrl_sss_req_*``, ``sss_req_ready_i``
+     - out, in
+     - Detection request.
+   * - ``cp_result_*``, ``sss_result_*``
+     - in
+     - Confirmation results.
+   * - ``meas_valid_i``, ``meas_i``, ``track_*``
+     - in
+     - Accepted measurements and loop results.
+   * - ``ctrl_load_*``, ``load_ready_i``
+     - out, in
+     - Initial load of a tracked entry into the loops.
+   * - ``chest_snap_capture_*``
+     - in
+     - Slot of a captured snapshot.
+   * - ``asm_dma_rec_*``, ``asm_regs_seq_next_o``
+     - out
+     - Released records and ``SEQ_NEXT``.
+   * - ``table_entries_o``, ``table_freed_o``, ``table_irq_*``, counter events
+     - out
+     - Table view, frees and events for the registers.
+
+.. list-table:: ``hoh_regs``
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Ports
+     - Dir
+     - Function
+   * - ``s_axil_*``, ``irq_o``
+     - in, out
+     - AXI4-Lite slave and interrupt.
+   * - ``regs_enable_o``, ``regs_soft_reset_o``, ``regs_active_o``,
+       ``regs_bw_o``, ``regs_preload_o``, ``regs_shadow_o``
+     - out
+     - Carrier control and settings.
+   * - ``timebase_*``, ``search_*``, ``ingress_counts_i``, ``sched_*``,
+       ``pssgen_replica_ready_i``, ``eq_drop_i``
+     - in
+     - Status, counters and events.
+   * - ``table_*``, ``regs_cmd_*``
+     - in, out
+     - Cell table view and the command port.
+   * - ``regs_sss_tbl_*``, ``sss_regs_tbl_*``, ``regs_pilot_*``,
+       ``chest_regs_pilot_*``
+     - out, in
+     - Table windows.
+   * - ``regs_dma_*``, ``dma_*``, ``asm_*``, ``regs_snap_*``
+     - out, in
+     - Ring and snapshot settings, DMA status and events.
+
+.. list-table:: ``hoh_report_dma``
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Ports
+     - Dir
+     - Function
+   * - ``asm_dma_rec_valid_i``, ``asm_dma_rec_i``
+     - in
+     - Released records, no ready.
+   * - ``regs_dma_cfg_i``, ``regs_dma_start_i``, ``regs_dma_clear_i``
+     - in
+     - Ring settings, ``ENABLE`` rising and ``RING_CLEAR``.
+   * - ``dma_regs_*``, ``dma_irq_*``, ``dma_snap_*``
+     - out
+     - Ring status, drop counters and events.
+   * - ``chest_dma_snap_valid_i``, ``chest_dma_snap_ready_o``,
+       ``chest_dma_snap_data_i``
+     - in, out
+     - Snapshot image, 136 beats of 64 bits.
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - out, in
+     - AXI4 master write channels.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Checker
+     - Properties
+   * - ``hoh_regs_chk``
+     - Ready low in reset, B and R held stable until taken, at most two
+       writes and two reads in flight with one response each, one access per
+       cycle.
+   * - ``hoh_report_dma_chk``
+     - AW and W held stable until ready, burst shape and alignment, nothing in
+       reset, one burst outstanding, W after AW, ``wlast`` on beat 7,
+       ``RING_WR`` moving only by one on an OKAY, no record burst into a full
+       ring.
+   * - ``hoh_cell_table_chk``
+     - At most one entry changed per cycle, firmware held while hardware is
+       offered, generation moving only to FREE.
+   * - ``hoh_record_asm_chk``
+     - Exact slot end found two cycles after its tick, release cycle set
+       D\ :sub:`bw` after the tick, fixed assembly latency.
+   * - ``hoh_irq_chk``
+     - Every event recorded, absent sources never set, the level output.
+
+Verification
+------------
+
+One testbench, ``tb_ctrl``, connects the register block, the cell control and
+the report DMA as the core does and drives every other unit's side. Its
+expected values come from a register map model, a ring model and the window
+and record formulas written from the interface manual and this manual. Every
+test also runs in Verilator with assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Target
+     - Checks
+   * - ``test-ctrl_regs``
+     - Reset value, read-back and access type of every register, ranges,
+       strobes, absent addresses, table windows, a read and a write in one
+       cycle, an access in the first cycle after reset.
+   * - ``test-ctrl_shadow``
+     - Shadows following while stopped, loaded at the wrap, a write in the wrap
+       cycle, the other carrier's wrap.
+   * - ``test-ctrl_irq``
+     - W1C, enables, two events in one cycle, event and clear in one cycle.
+   * - ``test-ctrl_cmd_meet``
+     - Command rules and meetings with a timeout and TRACK to LOST in the same
+       cycle, simultaneous timeouts, soft reset.
+   * - ``test-ctrl_pending_timeout``
+     - Timeout after the programmed wraps, none after table-ready.
+   * - ``test-ctrl_confirm_flow``
+     - Every confirmation window, rotator word, IFO split and outcome at 20
+       and 15 MHz, pass and rejection.
+   * - ``test-ctrl_dr6_pending_match``
+     - Peaks of the next search cycle against a confirmed PENDING entry, a
+       seeded PENDING and a TRACK entry.
+   * - ``test-ctrl_dr8_confirm_room``
+     - CP and FD jobs held until the room covers all of them, at most two
+       confirmations per list.
+   * - ``test-ctrl_record_20m``, ``_1m4``, ``_15m``
+     - Release exactly D\ :sub:`bw` after the tick, ascending order in one
+       cycle, last index, slots in sequence, measured and unmeasured fields,
+       PPS selection.
+   * - ``test-ctrl_ring_backpressure``, ``_full``, ``_error``
+     - Random AW, W and B backpressure, full ring and queue drops, error
+       stop, clear and disable.
+   * - ``test-ctrl_snapshot``
+     - 17 bursts after the snapshot's record and before the next record.
+   * - ``test-ctrl_reset_traffic``
+     - Reset during a burst, an access in the first cycle after it.
+
+Limitations
+-----------
+
+- CP windows are spaced by the normal-prefix symbol, so for an extended
+  prefix cell only the first window lines up with the correlator's average,
+  and a window across a slot boundary is off by N/128 samples.
+- A slot target found passed at its tick is released late and not flagged.
+- The position of a tracked entry used for peak matching is taken when it
+  enters use and does not follow the loops.
+- A snapshot request is cancelled when its carrier is stopped, not only on a
+  soft reset.
+- The receiver parameters are elaborated by lint only, and no test runs them.

@@ -1,0 +1,9 @@
+rtl/pkg/hoh_pkg.sv
+-f rtl/lib/files.f
+-f rtl/macros/files.f
+rtl/sched/hoh_sched_pkg.sv
+-f rtl/ctrl/files.f
+-f rtl/lib/chk.f
+-f rtl/ctrl/chk.f
++incdir+dv/unit/ctrl
+dv/unit/ctrl/tb_ctrl.sv

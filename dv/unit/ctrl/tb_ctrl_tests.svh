@@ -1,0 +1,1689 @@
+// register map model, written from the interface manual
+typedef enum {
+  ACCESS_RO,
+  ACCESS_RW,
+  ACCESS_WO,
+  ACCESS_W1C,
+  ACCESS_RWS,
+  ACCESS_RWE
+} access_e;
+
+typedef struct {
+  logic [19:0] address;
+  string name;
+  access_e access;
+  logic [31:0] reset;
+  logic [31:0] mask;
+  logic [31:0] legal;
+} reg_t;
+
+reg_t map[$];
+
+function automatic void add_reg(input logic [19:0] address, input string name,
+                                input access_e access, input logic [31:0] reset,
+                                input logic [31:0] mask, input logic [31:0] legal);
+  reg_t entry;
+  entry.address = address;
+  entry.name = name;
+  entry.access = access;
+  entry.reset = reset;
+  entry.mask = mask;
+  entry.legal = legal;
+  map.push_back(entry);
+endfunction
+
+function automatic void build_map();
+  map.delete();
+  add_reg(20'h00000, "VERSION", ACCESS_RO, 32'h100, '0, '0);
+  add_reg(20'h00004, "BUILD", ACCESS_RO, 32'h824, '0, '0);
+  add_reg(20'h00008, "STATUS", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00010, "CTRL", ACCESS_RW, 32'h0, 32'h0303, 32'h0);
+  add_reg(20'h00020, "IRQ_STATUS", ACCESS_W1C, 32'h0, 32'h0, '0);
+  add_reg(20'h00024, "IRQ_ENABLE", ACCESS_RW, 32'h0, 32'hFFF, '0);
+  add_reg(20'h00028, "IRQ_RAW", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00030, "CELL_PENDING_MAP", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00034, "CELL_LOST_MAP", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00040, "FFT_WINDOW", ACCESS_RW, 32'd3379200, 32'hFFFF_FFFF, '0);
+  add_reg(20'h00044, "FFT_BUSY", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00048, "FFT_BUSY_PEAK", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h0004C, "FFT_WINDOWS", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00050, "SEQ_NEXT", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00100, "RING_BASE_LO", ACCESS_RW, 32'h0, 32'hFFFF_FFC0, '0);
+  add_reg(20'h00104, "RING_BASE_HI", ACCESS_RW, 32'h0, 32'hFF, '0);
+  add_reg(20'h00108, "RING_SIZE", ACCESS_RW, 32'd16, 32'hFFFF, '0);
+  add_reg(20'h0010C, "RING_WR", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00110, "RING_RD", ACCESS_RW, 32'h0, 32'hFFFF, '0);
+  add_reg(20'h00114, "RING_CTRL", ACCESS_RW, 32'h0, 32'h1, '0);
+  add_reg(20'h00118, "RING_STATUS", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h0011C, "RING_CLEAR", ACCESS_WO, 32'h0, '0, '0);
+  add_reg(20'h00120, "RING_FULL_DROPS", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00124, "RING_STOP_DROPS", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00128, "RING_QUEUE_DROPS", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00140, "SNAP_ADDR_LO", ACCESS_RW, 32'h0, 32'hFFFF_FFC0, '0);
+  add_reg(20'h00144, "SNAP_ADDR_HI", ACCESS_RW, 32'h0, 32'hFF, '0);
+  add_reg(20'h00148, "SNAP_CTRL", ACCESS_RW, 32'h0, 32'hF, '0);
+  add_reg(20'h0014C, "SNAP_REQ", ACCESS_WO, 32'h0, '0, '0);
+  add_reg(20'h00150, "SNAP_STATUS", ACCESS_RO, 32'h0, '0, '0);
+  for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+    logic [19:0] base;
+    base = 20'h01000 + 20'h1000 * carrier;
+    add_reg(base + 20'h000, "CAR_BW", ACCESS_RWE, 32'h0, 32'h7, '0);
+    add_reg(base + 20'h004, "CAR_PRELOAD_LO", ACCESS_RWE, 32'h0, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h008, "CAR_PRELOAD_HI", ACCESS_RWE, 32'h0, 32'hFFFF, '0);
+    add_reg(base + 20'h00C, "CAR_STATUS", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h010, "CAR_INDEX_LO", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h014, "CAR_INDEX_HI", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h018, "CAR_FRAMES", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h020, "SEARCH_CFG", ACCESS_RWS, 32'h41, 32'hF1, '0);
+    add_reg(base + 20'h024, "DETECT_THRESHOLD", ACCESS_RWS, 32'h10000, 32'hFF_FFFF, '0);
+    add_reg(base + 20'h028, "CONFIRM_CFG", ACCESS_RWS, 32'h1400_0042, 32'hFF33_00F3, '0);
+    add_reg(base + 20'h02C, "SSS_THRESHOLD", ACCESS_RWS, 32'h300, 32'hFFFF, '0);
+    add_reg(base + 20'h030, "BACKOFF", ACCESS_RWS, 32'h0, 32'hFF, '0);
+    add_reg(base + 20'h034, "DL_MASK", ACCESS_RWS, 32'h21, 32'h3FF, '0);
+    add_reg(base + 20'h040, "DLL_ACQ", ACCESS_RWS, 32'h0400_4000, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h044, "DLL_TRK", ACCESS_RWS, 32'h0080_1000, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h048, "FLL_ACQ", ACCESS_RWS, 32'h0800_4000, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h04C, "FLL_TRK", ACCESS_RWS, 32'h0100_1000, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h050, "LOCK_WINDOWS", ACCESS_RWS, 32'h2814, 32'hFFFF, '0);
+    add_reg(base + 20'h054, "LOCK_ERRORS", ACCESS_RWS, 32'h028F_0040, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h058, "LOCK_SINR", ACCESS_RWS, 32'h0, 32'hFFFF, '0);
+    add_reg(base + 20'h060, "FIRSTPATH_CFG", ACCESS_RWS, 32'h4010, 32'hFFFF, '0);
+    add_reg(base + 20'h064, "NOISE_CFG", ACCESS_RWS, 32'h20, 32'hFF, '0);
+    for (int word = 0; word < 8; word++) begin
+      add_reg(base + 20'h080 + 4 * word, "PPS", ACCESS_RO, 32'h0, '0, '0);
+    end
+    for (int antenna = 0; antenna < 2; antenna++) begin
+      for (int word = 0; word < 4; word++) begin
+        add_reg(base + 20'h100 + 20'h10 * antenna + 4 * word, "STREAM", ACCESS_RO, 32'h0, '0, '0);
+      end
+    end
+    for (int word = 0; word < 5; word++) begin
+      add_reg(base + 20'h140 + 4 * word, "COUNTER", ACCESS_RO, 32'h0, '0, '0);
+    end
+  end
+  for (int cell_number = 0; cell_number < 16; cell_number++) begin
+    logic [19:0] base;
+    base = 20'h04000 + 20'h40 * cell_number;
+    add_reg(base + 20'h00, "CELL_STATUS", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h04, "CELL_TIMING_LO", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h08, "CELL_TIMING_HI", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h0C, "CELL_FREQ", ACCESS_RO, 32'h0, '0, '0);
+    add_reg(base + 20'h10, "SEED_TIMING_LO", ACCESS_RW, 32'h0, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h14, "SEED_TIMING_HI", ACCESS_RW, 32'h0, 32'hFF_FFFF, '0);
+    add_reg(base + 20'h18, "SEED_FREQ", ACCESS_RW, 32'h0, 32'hFFFF_FFFF, '0);
+    add_reg(base + 20'h1C, "SEED_CFG", ACCESS_RW, 32'h0, 32'h03FF_07FF, '0);
+    add_reg(base + 20'h20, "CELL_CMD", ACCESS_WO, 32'h0, '0, '0);
+    add_reg(base + 20'h24, "CELL_CMD_STATUS", ACCESS_RO, 32'h0, '0, '0);
+  end
+endfunction
+
+// a legal value for a writable register, random within the field ranges
+function automatic logic [31:0] legal_value(input reg_t entry);
+  logic [31:0] value;
+  value = $urandom & entry.mask;
+  case (entry.name)
+    "CTRL": value = 32'h0;
+    "FFT_WINDOW": value = 32'd1024 + ($urandom % 100000);
+    "RING_SIZE": value = 32'd2 + ($urandom % 65534);
+    "RING_RD": value = $urandom % 16;
+    "RING_CTRL": value = 32'h0;
+    "SNAP_CTRL": value = $urandom % 16;
+    "CAR_BW": value = $urandom % 6;
+    "SEARCH_CFG": value = (value & 32'h1) | ((2 + $urandom % 7) << 4);
+    "CONFIRM_CFG":
+    value = (1 + $urandom % 2) | ((1 + $urandom % 14) << 4) | (($urandom % 3) << 16) |
+          (($urandom % 3) << 20) | ((1 + $urandom % 255) << 24);
+    "LOCK_WINDOWS": value = (1 + $urandom % 255) | ((1 + $urandom % 255) << 8);
+    "SEED_FREQ": value = $signed(($urandom % 4128768)) - 32'sd2097152;
+    "SEED_CFG": value = (value & 32'h03FF_0600) | ($urandom % 504);
+    default: ;
+  endcase
+  return value;
+endfunction
+
+// test: every register's reset value, access type, range and slave errors
+task automatic test_regs();
+  logic [31:0] data;
+  logic [ 1:0] response;
+  logic [31:0] written  [int];
+  build_map();
+
+  // first cycle after reset: the address handshake is taken at once
+  @(negedge clk);
+  rst_n = 1'b0;
+  idle_inputs();
+  cycles(4);
+  s_axil_arvalid = 1'b1;
+  s_axil_araddr  = 20'h00000;
+  check(!s_axil_arready && !s_axil_awready && !s_axil_wready, "ready in reset");
+  rst_n = 1'b1;
+  @(negedge clk);
+  check(regs.ar_valid_q, "address taken at the first edge after reset");
+  s_axil_arvalid = 1'b0;
+  s_axil_rready  = 1'b1;
+  while (!s_axil_rvalid) @(negedge clk);
+  check_equal(s_axil_rdata, 32'h100, "VERSION in the first access after reset");
+  @(negedge clk);
+  s_axil_rready = 1'b0;
+
+  // reset values
+  foreach (map[index]) begin
+    axil_read(map[index].address, data, response);
+    if (map[index].access == ACCESS_WO) begin
+      check(response == 2'b00 && data == 0, {map[index].name, " reads zero"});
+    end else begin
+      check(response == 2'b00, {map[index].name, " read refused"});
+      check_equal(data, map[index].reset, $sformatf(
+                  "%s at 0x%05h reset", map[index].name, map[index].address));
+    end
+  end
+
+  // writes: read-only refused, writable kept within their masks
+  foreach (map[index]) begin
+    logic [31:0] value;
+    case (map[index].access)
+      ACCESS_RO: begin
+        axil_write(map[index].address, $urandom, 4'hF, response);
+        check(response == 2'b10, {map[index].name, " write to read-only accepted"});
+      end
+      ACCESS_RW, ACCESS_RWS, ACCESS_RWE: begin
+        value = legal_value(map[index]);
+        axil_write(map[index].address, value | ~map[index].mask, 4'hF, response);
+        if (map[index].name == "SEED_FREQ" || map[index].name == "SEED_CFG" ||
+              map[index].name == "FFT_WINDOW") begin
+          axil_write(map[index].address, value, 4'hF, response);
+        end
+        check(response == 2'b00, {map[index].name, " legal write refused"});
+        written[index] = value & map[index].mask;
+      end
+      default: ;
+    endcase
+  end
+  foreach (written[index]) begin
+    axil_read(map[index].address, data, response);
+    check_equal(data, written[index], {map[index].name, " read back"});
+  end
+
+  // field ranges refuse the whole write
+  begin
+    int checked;
+    logic [19:0] address;
+    logic [31:0] prior;
+    logic [19:0] bad_address[$];
+    logic [31:0] bad_value[$];
+    bad_address.push_back(20'h01020);
+    bad_value.push_back(32'h11);
+    bad_address.push_back(20'h01020);
+    bad_value.push_back(32'h91);
+    bad_address.push_back(20'h01028);
+    bad_value.push_back(32'h1400_0040);
+    bad_address.push_back(20'h01028);
+    bad_value.push_back(32'h1400_0043);
+    bad_address.push_back(20'h01028);
+    bad_value.push_back(32'h1400_00F2);
+    bad_address.push_back(20'h01028);
+    bad_value.push_back(32'h1400_0002);
+    bad_address.push_back(20'h01028);
+    bad_value.push_back(32'h1403_0042);
+    bad_address.push_back(20'h01028);
+    bad_value.push_back(32'h1430_0042);
+    bad_address.push_back(20'h01028);
+    bad_value.push_back(32'h0000_0042);
+    bad_address.push_back(20'h01050);
+    bad_value.push_back(32'h0000_2800);
+    bad_address.push_back(20'h01050);
+    bad_value.push_back(32'h0000_0014);
+    bad_address.push_back(20'h01000);
+    bad_value.push_back(32'h6);
+    bad_address.push_back(20'h00040);
+    bad_value.push_back(32'd1023);
+    bad_address.push_back(20'h00108);
+    bad_value.push_back(32'd1);
+    bad_address.push_back(20'h04018);
+    bad_value.push_back(32'h0020_0000);
+    bad_address.push_back(20'h04018);
+    bad_value.push_back(32'hFFDF_FFFF);
+    bad_address.push_back(20'h0401C);
+    bad_value.push_back(32'd504);
+    bad_address.push_back(20'h04020);
+    bad_value.push_back(32'h10);
+    foreach (bad_address[index]) begin
+      address = bad_address[index];
+      axil_read(address, prior, response);
+      axil_write(address, bad_value[index], 4'hF, response);
+      check(response == 2'b10, $sformatf(
+            "out of range 0x%08h to 0x%05h accepted", bad_value[index], address));
+      axil_read(address, data, response);
+      if (address != 20'h04020) check_equal(data, prior, "refused write changed the register");
+    end
+
+    // ring read pointer beyond the ring size
+    write_ok(20'h00108, 32'd8);
+    axil_write(20'h00110, 32'd8, 4'hF, response);
+    check(response == 2'b10, "RING_RD beyond RING_SIZE accepted");
+    write_ok(20'h00110, 32'd7);
+  end
+
+  // partial strobes, absent regions and reserved offsets
+  begin
+    logic [19:0] absent[$];
+    axil_write(20'h00024, 32'h5, 4'h1, response);
+    check(response == 2'b10, "partial strobe accepted");
+    axil_read(20'h00024, data, response);
+    check(data == written[5], "partial strobe changed IRQ_ENABLE");
+    absent = '{
+        20'h0000C,
+        20'h00054,
+        20'h0012C,
+        20'h00FFC,
+        20'h0101C,
+        20'h0103C,
+        20'h010C0,
+        20'h010C4,
+        20'h01154,
+        20'h03000,
+        20'h04028,
+        20'h0403C,
+        20'h04400,
+        20'h05000,
+        20'h08A80,
+        20'h09018,
+        20'h10FA0,
+        20'h20000,
+        20'hFFFFC
+    };
+    foreach (absent[index]) begin
+      axil_read(absent[index], data, response);
+      check(response == 2'b10 && data == 0, $sformatf("read of 0x%05h accepted", absent[index]));
+      axil_write(absent[index], 32'hFFFF_FFFF, 4'hF, response);
+      check(response == 2'b10, $sformatf("write of 0x%05h accepted", absent[index]));
+    end
+  end
+
+  // table windows: sss tables while no carrier is active, pilots only in free or pending
+  begin
+    write_ok(20'h08000, 32'h1234_5678);
+    axil_write(20'h08A7C, 32'hFFFF_FFFF, 4'hF, response);
+    check(response == 2'b00, "word 1 of candidate 335 refused");
+    write_ok(20'h09014, 32'h0ABC_DEF0);
+    axil_read(20'h08000, data, response);
+    check(response == 2'b00 && data == 32'h1234_5678, "candidate table read back");
+    axil_read(20'h08A7C, data, response);
+    check(response == 2'b00 && data == 32'h3FFF_FFFF, "reserved bits written zero");
+    axil_read(20'h09014, data, response);
+    check(response == 2'b00 && data == 32'h0ABC_DEF0, "sign table read back");
+    write_ok(20'h1F3E4, 32'hBEEF_0002);
+    axil_read(20'h1F3E4, data, response);
+    check(response == 2'b00 && data == 32'hBEEF_0002, "pilot word 999 of cell 15");
+    tbl_stall = 1000;
+    axil_read(20'h08000, data, response);
+    check(response == 2'b10 && data == 0, "table that does not answer");
+    tbl_stall = 1;
+    write_ok(20'h00010, 32'h1);
+    axil_write(20'h08000, 32'h1, 4'hF, response);
+    check(response == 2'b10, "candidate write with a carrier active accepted");
+    axil_read(20'h09000, data, response);
+    check(response == 2'b10, "sign read with a carrier active accepted");
+    write_ok(20'h00010, 32'h101);
+    write_ok(20'h08000, 32'h1);
+    write_ok(20'h00010, 32'h0);
+  end
+
+  // wo registers and write-first order of a read and a write in one cycle
+  begin
+    logic [ 1:0] write_response;
+    logic [31:0] read_data;
+    logic [ 1:0] read_response;
+    axil_stall = 0;
+    fork
+      axil_write(20'h00024, 32'hABC, 4'hF, write_response);
+      axil_read(20'h00024, read_data, read_response);
+    join
+    check(read_data == 32'hABC, "read in the cycle of a write of the same address");
+    axil_stall = 3;
+  end
+endtask
+
+// test: shadows follow until the frame counter runs, then load at the wrap only
+task automatic test_shadow();
+  logic [31:0] data;
+  logic [ 1:0] response;
+  write_ok(car_reg(0, 16'h02C), 32'h111);
+  cycles(2);
+  check_equal(regs_shadow[0][SHADOW_SSS_THRESHOLD], 32'h111, "active follows while stopped");
+  tb_running[0] = 1'b1;
+  write_ok(car_reg(0, 16'h02C), 32'h222);
+  cycles(5);
+  check_equal(regs_shadow[0][SHADOW_SSS_THRESHOLD], 32'h111, "active held while running");
+  wrap_request[0] = 1'b1;
+  cycles(3);
+  check_equal(regs_shadow[0][SHADOW_SSS_THRESHOLD], 32'h222, "active loaded at the wrap");
+
+  // a write performed in the wrap cycle applies at the next wrap
+  begin
+    wrap_on_write[0] = 1'b1;
+    axil_write(car_reg(0, 16'h02C), 32'h333, 4'hF, response);
+    check(!wrap_on_write[0], "wrap placed in the write cycle");
+    cycles(3);
+    check_equal(regs_shadow[0][SHADOW_SSS_THRESHOLD], 32'h222, "write in the wrap cycle taken");
+    axil_read(car_reg(0, 16'h02C), data, response);
+    check_equal(data, 32'h333, "written copy reads back at once");
+    wrap_request[0] = 1'b1;
+    cycles(3);
+    check_equal(regs_shadow[0][SHADOW_SSS_THRESHOLD], 32'h333, "applied at the next wrap");
+  end
+
+  // carrier 1 is not affected by carrier 0's wrap
+  tb_running[1] = 1'b1;
+  write_ok(car_reg(1, 16'h030), 32'h55);
+  wrap_request[0] = 1'b1;
+  cycles(3);
+  check_equal(regs_shadow[1][SHADOW_BACKOFF], 32'h0, "other carrier's wrap applied");
+  wrap_request[1] = 1'b1;
+  cycles(3);
+  check_equal(regs_shadow[1][SHADOW_BACKOFF], 32'h55, "own wrap applied");
+endtask
+
+// test: interrupt status, enables, raw bits and meetings
+task automatic test_irq();
+  logic [31:0] data;
+  logic [ 1:0] response;
+  read_ok(20'h00028, data);
+  check_equal(data, 0, "raw after reset");
+  check(!irq, "irq after reset");
+
+  // two events in one cycle set both bits
+  @(negedge clk);
+  tb_irq_drop = 1'b1;
+  tb_pps = 2'b11;
+  @(negedge clk);
+  tb_irq_drop = 1'b0;
+  tb_pps = 2'b00;
+  read_ok(20'h00028, data);
+  check_equal(data, 32'h380, "raw after two events in one cycle");
+  read_ok(20'h00020, data);
+  check_equal(data, 0, "status without enables");
+  check(!irq, "irq without enables");
+  write_ok(20'h00024, 32'h100);
+  cycles(1);
+  check(irq, "irq with one enabled bit set");
+  read_ok(20'h00020, data);
+  check_equal(data, 32'h100, "status is raw and enable");
+
+  // w1c clears the raw bit whatever the enable
+  write_ok(20'h00020, 32'h080);
+  read_ok(20'h00028, data);
+  check_equal(data, 32'h300, "w1c of a disabled bit");
+  write_ok(20'h00020, 32'h100);
+  cycles(1);
+  check(!irq, "irq after clear");
+
+  // an event in the cycle of a clear of the same bit leaves it set
+  begin
+    logic [1:0] write_response;
+    fork
+      axil_write(20'h00020, 32'h200, 4'hF, write_response);
+      begin
+        while (!(regs.do_write)) @(negedge clk);
+        tb_pps[1] = 1'b1;
+        @(negedge clk);
+        tb_pps[1] = 1'b0;
+      end
+    join
+    read_ok(20'h00028, data);
+    check_equal(data[9], 1, "event and clear in one cycle");
+  end
+
+  // replica ready rises once, absent sources never set
+  tb_replica_ready = 1'b1;
+  tb_eq_drop = 1'b1;
+  cycles(2);
+  tb_eq_drop = 1'b0;
+  read_ok(20'h00028, data);
+  check_equal(data[11], 1, "replica ready event");
+  check_equal(data[10], 0, "equalizer source absent on the scanner");
+  write_ok(20'h00020, 32'hFFF);
+  read_ok(20'h00028, data);
+  check_equal(data, 0, "clear of every bit");
+  read_ok(20'h00008, data);
+  check_equal(data, 1, "STATUS.REPLICA_READY");
+endtask
+
+// firmware helpers
+task automatic cell_command(input int carrier, input int entry, input int op, input int gen,
+                            output logic [31:0] status);
+  logic [1:0] response;
+  axil_write(cell_reg(carrier, entry, 16'h20), (gen << 4) | op, 4'hF, response);
+  check(response == 2'b00, "CELL_CMD refused");
+  read_ok(cell_reg(carrier, entry, 16'h24), status);
+endtask
+
+task automatic seed_values(input int carrier, input int entry, input int cell_id,
+                           input longint frame_start, input int freq, input bit extended_cp,
+                           input bit tdd, input int mask);
+  write_ok(cell_reg(carrier, entry, 16'h10), frame_start[31:0]);
+  write_ok(cell_reg(carrier, entry, 16'h14), frame_start[47:32]);
+  write_ok(cell_reg(carrier, entry, 16'h18), freq);
+  write_ok(cell_reg(carrier, entry, 16'h1C),
+           cell_id | (extended_cp << 9) | (tdd << 10) | (mask << 16));
+endtask
+
+function automatic logic [31:0] status_word(input int result, input int op, input int reason);
+  return result | (op << 2) | (reason << 4);
+endfunction
+
+function automatic int gen_of(input int carrier, input int entry);
+  return table_entries[8*carrier+entry].gen;
+endfunction
+
+function automatic hoh_cell_state_e state_of(input int carrier, input int entry);
+  return table_entries[8*carrier+entry].state;
+endfunction
+
+task automatic enable_carriers(input logic [1:0] mask);
+  write_ok(20'h00010, mask);
+endtask
+
+// hold the next write until a condition: the previous write's response is kept back
+task automatic held_write_begin(input logic [19:0] address, input logic [31:0] data);
+  write_ok(20'h00024, 32'h0);
+  s_axil_awvalid = 1'b1;
+  s_axil_awaddr  = 20'h00024;
+  s_axil_wvalid  = 1'b1;
+  s_axil_wdata   = 32'h0;
+  s_axil_wstrb   = 4'hF;
+  while (!(s_axil_awready && s_axil_wready)) @(negedge clk);
+  @(negedge clk);
+  s_axil_awvalid = 1'b0;
+  s_axil_wvalid  = 1'b0;
+  while (!s_axil_bvalid) @(negedge clk);
+  check(s_axil_awready && s_axil_wready, "channels free while the response is held");
+  s_axil_awvalid = 1'b1;
+  s_axil_awaddr  = address;
+  s_axil_wvalid  = 1'b1;
+  s_axil_wdata   = data;
+  @(negedge clk);
+  s_axil_awvalid = 1'b0;
+  s_axil_wvalid  = 1'b0;
+endtask
+
+// release the held write so that its command reaches the table in two cycles
+task automatic held_write_release();
+  s_axil_bready = 1'b1;
+  @(negedge clk);
+  s_axil_bready = 1'b0;
+  while (!s_axil_bvalid) @(negedge clk);
+  s_axil_bready = 1'b1;
+  @(negedge clk);
+  s_axil_bready = 1'b0;
+endtask
+
+task automatic expect_status(input int carrier, input int entry, input logic [31:0] expected,
+                             input string message);
+  logic [31:0] status;
+  read_ok(cell_reg(carrier, entry, 16'h24), status);
+  check_equal(status, expected, message);
+endtask
+
+task automatic seed_to_track(input int carrier, input int entry, input int cell_id,
+                             input longint frame_start, input bit extended_cp);
+  logic [31:0] status;
+  seed_values(carrier, entry, cell_id, frame_start, 0, extended_cp, 1'b0, 10'h3FF);
+  cell_command(carrier, entry, 1, gen_of(carrier, entry), status);
+  check_equal(status, status_word(1, 1, 0), "seed accepted");
+  cell_command(carrier, entry, 2, gen_of(carrier, entry), status);
+  check_equal(status, status_word(1, 2, 0), "table-ready accepted");
+endtask
+
+// test: command pipeline against hardware transitions on one entry
+task automatic test_cmd_meet();
+  logic [31:0] status;
+  logic [31:0] data;
+  int gen;
+
+  // commands to a stopped carrier
+  seed_values(0, 1, 100, 0, 0, 0, 0, 10'h3FF);
+  cell_command(0, 1, 1, 0, status);
+  check_equal(status, status_word(2, 1, 4), "seed of a stopped carrier");
+  enable_carriers(2'b11);
+
+  // seed, generation, state and identity rules
+  cell_command(0, 1, 1, 3, status);
+  check_equal(status, status_word(2, 1, 1), "seed with a wrong generation");
+  cell_command(0, 1, 1, 0, status);
+  check_equal(status, status_word(1, 1, 0), "seed accepted");
+  check(state_of(0, 1) == CELL_PENDING, "seeded entry pending");
+  cell_command(0, 1, 1, 0, status);
+  check_equal(status, status_word(2, 1, 2), "seed of an entry not free");
+  seed_values(0, 2, 100, 0, 0, 0, 0, 10'h3FF);
+  cell_command(0, 2, 1, 0, status);
+  check_equal(status, status_word(2, 1, 3), "seed of an identity in use");
+  seed_values(1, 2, 100, 0, 0, 0, 0, 10'h3FF);
+  cell_command(1, 2, 1, 0, status);
+  check_equal(status, status_word(1, 1, 0), "same identity on the other carrier");
+  cell_command(0, 3, 2, 0, status);
+  check_equal(status, status_word(2, 2, 2), "table-ready outside pending");
+  cell_command(0, 3, 3, 0, status);
+  check_equal(status, status_word(2, 3, 2), "drop of a free entry");
+  read_ok(car_reg(0, 16'h150), data);
+  check_equal(data, 6, "COMMAND_REJECTS of carrier 0");
+
+  // table-ready meets pending timeout: timeout first, table-ready rejected on generation
+  write_ok(car_reg(0, 16'h028), 32'h0100_0042);
+  tb_running[0]   = 1'b1;
+  wrap_request[0] = 1'b1;
+  cycles(3);
+  tb_running[0] = 1'b0;
+  check(state_of(0, 1) == CELL_FREE, "pending entry freed by a timeout of one frame");
+  tb_running[0] = 1'b1;
+  gen = gen_of(0, 2);
+  seed_values(0, 2, 101, 0, 0, 0, 0, 10'h3FF);
+  cell_command(0, 2, 1, gen, status);
+  check_equal(status, status_word(1, 1, 0), "seed for the timeout meeting");
+  held_write_begin(cell_reg(0, 2, 16'h20), (gen << 4) | 2);
+  wrap_on_command[0] = 1'b1;
+  held_write_release();
+  expect_status(0, 2, status_word(2, 2, 1), "table-ready meeting a timeout");
+  check(state_of(0, 2) == CELL_FREE, "entry free after the timeout meeting");
+  check_equal(gen_of(0, 2), (gen + 1) % 16, "generation advanced once");
+
+  // drop meets track to lost: entry free and the lost interrupt set
+  write_ok(20'h00020, 32'hFFF);
+  gen = gen_of(0, 4);
+  seed_to_track(0, 4, 120, 0, 0);
+  held_write_begin(cell_reg(0, 4, 16'h20), (gen << 4) | 3);
+  fork
+    held_write_release();
+    begin
+      while (!regs.regs_cells.acc_command_o) @(negedge clk);
+      tb_track_valid = 1'b1;
+      tb_track_carrier = 0;
+      tb_track_entry = 4;
+      tb_track_gen = gen;
+      tb_track_lock = LOCK_LOST;
+      @(negedge clk);
+      tb_track_valid = 1'b0;
+    end
+  join
+  expect_status(0, 4, status_word(1, 3, 0), "drop meeting track to lost accepted");
+  check(state_of(0, 4) == CELL_FREE, "entry free after drop and lost");
+  read_ok(20'h00028, data);
+  check_equal(data[5], 1, "CELL_LOST set by the meeting");
+  check_equal(data[6], 0, "no timeout");
+
+  // two timeouts in one cycle are applied in successive cycles
+  write_ok(20'h00020, 32'hFFF);
+  seed_values(1, 5, 200, 0, 0, 0, 0, 10'h3FF);
+  cell_command(1, 5, 1, gen_of(1, 5), status);
+  seed_values(1, 6, 201, 0, 0, 0, 0, 10'h3FF);
+  cell_command(1, 6, 1, gen_of(1, 6), status);
+  write_ok(car_reg(1, 16'h028), 32'h0100_0042);
+  tb_running[1]   = 1'b1;
+  wrap_request[1] = 1'b1;
+  cycles(6);
+  check(state_of(1, 5) == CELL_FREE && state_of(1, 6) == CELL_FREE, "both timed out");
+  read_ok(car_reg(1, 16'h14C), data);
+  check_equal(data, 3, "PENDING_TIMEOUTS of carrier 1, the identity-100 seed too");
+  read_ok(20'h00028, data);
+  check_equal(data[6], 1, "PENDING_TIMEOUT interrupt");
+
+  // soft reset: entries freed, generations advanced, commands rejected as stopped
+  gen = gen_of(1, 2);
+  write_ok(20'h00010, 32'h0201);
+  check(state_of(1, 2) == CELL_FREE, "soft reset frees the carrier's entries");
+  check_equal(gen_of(1, 2), (gen + 1) % 16, "soft reset advances the generation");
+  cell_command(1, 2, 3, gen_of(1, 2), status);
+  check_equal(status, status_word(2, 3, 4), "drop during soft reset");
+  read_ok(car_reg(1, 16'h150), data);
+  check_equal(data, 0, "counters held clear in soft reset");
+  write_ok(20'h00010, 32'h0003);
+  read_ok(car_reg(1, 16'h14C), data);
+  check_equal(data, 0, "PENDING_TIMEOUTS cleared by the soft reset");
+endtask
+
+// test: pending timeout after the programmed number of frame wraps
+task automatic test_pending_timeout();
+  logic [31:0] status;
+  logic [31:0] data;
+  int gen;
+  enable_carriers(2'b01);
+  write_ok(car_reg(0, 16'h028), 32'h0300_0042);
+  tb_running[0] = 1'b1;
+  gen = gen_of(0, 3);
+  seed_values(0, 3, 77, 0, 0, 0, 0, 10'h3FF);
+  cell_command(0, 3, 1, gen, status);
+  check_equal(status, status_word(1, 1, 0), "seed accepted");
+  for (int wrap = 1; wrap <= 3; wrap++) begin
+    wrap_request[0] = 1'b1;
+    cycles(6);
+    if (wrap < 3) check(state_of(0, 3) == CELL_PENDING, $sformatf("pending after %0d wraps", wrap));
+  end
+  check(state_of(0, 3) == CELL_FREE, "freed at the third wrap");
+  check_equal(gen_of(0, 3), (gen + 1) % 16, "generation advanced");
+  read_ok(car_reg(0, 16'h14C), data);
+  check_equal(data, 1, "PENDING_TIMEOUTS");
+  read_ok(20'h00028, data);
+  check_equal(data[6], 1, "PENDING_TIMEOUT interrupt");
+  check_equal(data[4], 0, "no CELL_PENDING interrupt for a seed");
+
+  // table-ready in time keeps the entry
+  gen = gen_of(0, 3);
+  cell_command(0, 3, 1, gen, status);
+  wrap_request[0] = 1'b1;
+  cycles(6);
+  wrap_request[0] = 1'b1;
+  cycles(6);
+  cell_command(0, 3, 2, gen, status);
+  check_equal(status, status_word(1, 2, 0), "table-ready prior the timeout");
+  repeat (4) begin
+    wrap_request[0] = 1'b1;
+    cycles(6);
+  end
+  check(state_of(0, 3) == CELL_TRACK, "tracked entry does not time out");
+  check(load_valid == 1'b0, "load taken by the loops");
+endtask
+
+// confirmation responder: answers cp and sss windows like the estimators would
+typedef struct {
+  hoh_job_t job;
+  longint   cycle;
+  longint   index;
+} job_log_t;
+job_log_t jobs_seen[$];
+hoh_loop_cmd_t loops_seen[$];
+int cp_timing_offset;
+bit cp_answer;
+bit sss_answer;
+logic [CONF_W-1:0] sss_confidence;
+logic [GROUP_ID_W-1:0] sss_group;
+bit sss_half;
+bit sss_tdd;
+bit sss_extended;
+logic signed [IFO_W-1:0] sss_ifo;
+logic signed [15:0] cp_residual;
+
+typedef struct packed {
+  logic [ENTRY_W-1:0] entry;
+  logic [GEN_W-1:0] gen;
+  logic [1:0] root;
+  logic signed [IFO_W-1:0] ifo;
+  logic [3:0] positions;
+} sss_req_t;
+sss_req_t sss_requests[$];
+
+always @(posedge clk) begin
+  if (rst_n && sss_req_valid && tb_sss_req_ready) begin
+    sss_requests.push_back('{sss_req_entry, sss_req_gen, sss_req_root, sss_req_ifo,
+                           sss_req_positions});
+  end
+  if (rst_n && job_valid && tb_job_ready) begin
+    job_log_t entry;
+    entry.job   = job;
+    entry.cycle = now;
+    entry.index = tb_index[job.carrier];
+    jobs_seen.push_back(entry);
+  end
+  if (rst_n && loop_valid && tb_loop_ready) loops_seen.push_back(loop_cmd);
+end
+
+// peaks of one search cycle on a carrier
+task automatic send_peaks(input int carrier, input hoh_peak_t peaks[$]);
+  @(negedge clk);
+  tb_peaks[carrier] = '0;
+  foreach (peaks[index]) tb_peaks[carrier][index] = peaks[index];
+  tb_peak_count[carrier]  = peaks.size();
+  tb_peaks_valid[carrier] = 1'b1;
+  @(negedge clk);
+  tb_peaks_valid[carrier] = 1'b0;
+endtask
+
+function automatic hoh_peak_t make_peak(input int root, input longint index, input int hypothesis);
+  hoh_peak_t peak;
+  peak = '0;
+  peak.root = root;
+  peak.index = index;
+  peak.hypothesis = hypothesis;
+  peak.metric = 24'h20000;
+  return peak;
+endfunction
+
+// model of the confirmation windows, from the architecture and interface manuals
+function automatic longint model_half_frame(hoh_bw_e bw);
+  return 75 * bw_fft_points(bw);
+endfunction
+
+function automatic longint model_symbol(hoh_bw_e bw);
+  return bw_fft_points(bw) + bw_fft_points(bw) * 9 / 128;
+endfunction
+
+function automatic longint model_sss_before(hoh_bw_e bw, int position);
+  longint points;
+  points = bw_fft_points(bw);
+  case (position)
+    0: return 3 * (points + points / 4);
+    1:
+    return points + (points + points * 10 / 128) + (points + points * 9 / 128) + points * 9 / 128;
+    2: return points + points / 4;
+    default: return points + points * 9 / 128;
+  endcase
+endfunction
+
+function automatic longint model_pss_in_frame(hoh_bw_e bw, bit tdd, bit extended_cp);
+  longint points;
+  longint slot;
+  points = bw_fft_points(bw);
+  slot   = points * 15 / 2;
+  if (!tdd && !extended_cp)
+    return points * 10 / 128 + points + 5 * (points * 9 / 128 + points) + points * 9 / 128;
+  if (!tdd) return 5 * (points / 4 + points) + points / 4;
+  if (!extended_cp)
+    return 2 * slot + points * 10 / 128 + points + points * 9 / 128 + points + points * 9 / 128;
+  return 2 * slot + 2 * (points / 4 + points) + points / 4;
+endfunction
+
+// rotator word of a frequency in 1/65,536 subcarrier: exact 2^16 / N, or 43,691 / 1,024 at
+// 1536 points as the control manual gives it
+function automatic longint word_of(input longint freq, input hoh_bw_e bw);
+  if (bw == BW_15M) return ((freq * 43691) >>> 10) & 32'hFFFF_FFFF;
+  return (freq * 65536 / bw_fft_points(bw)) & 32'hFFFF_FFFF;
+endfunction
+
+function automatic longint wrap48(input longint value);
+  return value & 48'hFFFF_FFFF_FFFF;
+endfunction
+
+function automatic longint signed48(input longint value);
+  longint masked;
+  masked = wrap48(value);
+  return masked[47] ? masked - (longint'(1) << 48) : masked;
+endfunction
+
+// runs one confirmation of a peak on carrier 0 and checks every window
+task automatic confirm_one(input int root, input longint peak_index, input int hypothesis,
+                           input bit pass, input int expect_entry);
+  hoh_bw_e bw;
+  longint points;
+  longint half;
+  longint spacing;
+  int symbols;
+  int first_job;
+  int first_loop;
+  longint first_cp;
+  longint timing;
+  longint reference;
+  longint pss;
+  int total;
+  int ifo;
+  int ffo;
+  int gen;
+  bw = tb_bw[0];
+  points = bw_fft_points(bw);
+  half = model_half_frame(bw);
+  spacing = model_symbol(bw);
+  symbols = regs_shadow[0][SHADOW_CONFIRM_CFG][7:4];
+  first_job = jobs_seen.size();
+  first_loop = loops_seen.size();
+  send_peaks(0, '{make_peak(root, peak_index, hypothesis)});
+  while (jobs_seen.size() < first_job + symbols) @(negedge clk);
+  gen = gen_of(0, expect_entry);
+  check(state_of(0, expect_entry) == CELL_CONFIRM, "entry in confirm");
+
+  // cp windows: one symbol apart, prior the earliest sss of the chosen occurrence
+  first_cp = jobs_seen[first_job].job.start_index;
+  check(
+      ((first_cp + (4 + symbols) * spacing + 5 * points / 16 - peak_index) % half + half) % half == 0,
+      "first cp window on a pss occurrence of the peak");
+  check(signed48(first_cp - jobs_seen[first_job].index) > 0, "first cp window ahead of the index");
+  check(signed48(first_cp - half - jobs_seen[first_job].index) < 64 + 8 * points,
+        "cp windows on the first occurrence with room");
+  for (int job_index = 0; job_index < symbols; job_index++) begin
+    hoh_job_t cp;
+    cp = jobs_seen[first_job+job_index].job;
+    check(cp.job_type == JOB_CP && cp.carrier == 0 && cp.entry == expect_entry && cp.gen == gen,
+          "cp job fields");
+    check_equal(cp.start_index, wrap48(first_cp + job_index * spacing), "cp window start");
+  end
+  check(loops_seen.size() >= first_loop + 1, "rotator set prior the cp windows");
+  check_equal(loops_seen[first_loop].freq_word, word_of(longint'(hypothesis) * 32768, bw),
+              "rotator at the hypothesis frequency");
+  check_equal(loops_seen[first_loop].effective_index, first_cp,
+              "rotator set from the first cp window");
+
+  // cp result: timing on the symbol of the last cp window
+  timing = first_cp + (symbols - 1) * spacing + 5 * points / 16 + cp_timing_offset;
+  @(negedge clk);
+  tb_cp_valid = 1'b1;
+  tb_cp = '0;
+  tb_cp.carrier = 0;
+  tb_cp.entry = expect_entry;
+  tb_cp.gen = gen;
+  tb_cp.valid = 1'b1;
+  tb_cp.timing = wrap48(timing);
+  tb_cp.residual = cp_residual;
+  @(negedge clk);
+  tb_cp_valid = 1'b0;
+  total = hypothesis * 32768 + cp_residual;
+  ifo = (total + 32768) >>> 16;
+  ffo = total - ifo * 65536;
+  reference = timing + 5 * spacing;
+
+  // sss and pss windows on a later occurrence
+  begin
+    int positions[$];
+    int hint_duplex;
+    int hint_prefix;
+    int fd_jobs;
+    hint_duplex = regs_shadow[0][SHADOW_CONFIRM_CFG][17:16];
+    hint_prefix = regs_shadow[0][SHADOW_CONFIRM_CFG][21:20];
+    for (int position = 0; position < 4; position++) begin
+      bit tdd;
+      bit extended;
+      tdd = position < 2;
+      extended = position == 0 || position == 2;
+      if ((hint_duplex == 1 && tdd) || (hint_duplex == 2 && !tdd) ||
+            (hint_prefix == 1 && extended) || (hint_prefix == 2 && !extended))
+        continue;
+      positions.push_back(position);
+    end
+    fd_jobs = 2 * positions.size() + 2;
+    while (jobs_seen.size() < first_job + symbols + fd_jobs) @(negedge clk);
+    begin
+      logic [3:0] mask;
+      mask = '0;
+      foreach (positions[index]) mask[3-positions[index]] = 1'b1;
+      check(sss_requests.size() > 0, "detection requested");
+      check(
+          sss_requests[$].entry == expect_entry && sss_requests[$].gen == gen &&
+              sss_requests[$].root == root && sss_requests[$].ifo == ifo &&
+              sss_requests[$].positions == mask,
+          "detection request fields");
+    end
+    pss = jobs_seen[first_job+symbols+fd_jobs-1].job.start_index;
+    check(((pss - reference) % half + half) % half == 0,
+          "pss window on an occurrence of the cp timing");
+    check(signed48(pss - reference) >= half, "pss window on a later occurrence");
+    check(signed48(pss - model_sss_before(bw, 0) - jobs_seen[first_job+symbols].index) > 0,
+          "earliest sss window ahead of the index");
+    foreach (positions[index]) begin
+      for (int antenna = 0; antenna < 2; antenna++) begin
+        hoh_job_t sss;
+        sss = jobs_seen[first_job+symbols+2*index+antenna].job;
+        check(sss.job_type == JOB_SSS && sss.antenna == antenna && sss.ifo == ifo && sss.gen == gen,
+              "sss job fields");
+        check_equal(sss.start_index, wrap48(pss - model_sss_before(bw, positions[index])),
+                    "sss window start");
+      end
+    end
+    check(
+        jobs_seen[first_job+symbols+fd_jobs-2].job.job_type == JOB_PSS &&
+            jobs_seen[first_job+symbols+fd_jobs-1].job.antenna == 1,
+        "pss windows on both antennas");
+    check_equal(loops_seen[first_loop+1].freq_word, word_of(ffo, bw),
+                "rotator at the fractional offset");
+  end
+
+  // detection
+  @(negedge clk);
+  tb_sss_valid = 1'b1;
+  tb_sss = '0;
+  tb_sss.carrier = 0;
+  tb_sss.entry = expect_entry;
+  tb_sss.gen = gen;
+  tb_sss.valid = 1'b1;
+  tb_sss.group = sss_group;
+  tb_sss.half_frame = sss_half;
+  tb_sss.tdd = sss_tdd;
+  tb_sss.extended_cp = sss_extended;
+  tb_sss.ifo = sss_ifo;
+  tb_sss.confidence = pass ? regs_shadow[0][SHADOW_SSS_THRESHOLD][15:0] : 
+        regs_shadow[0][SHADOW_SSS_THRESHOLD][15:0] - 1;
+  @(negedge clk);
+  tb_sss_valid = 1'b0;
+  cycles(12);
+  if (pass) begin
+    logic [31:0] data;
+    check(state_of(0, expect_entry) == CELL_PENDING, "confirmed entry pending");
+    read_ok(cell_reg(0, expect_entry, 16'h00), data);
+    check_equal(data[16:8], 3 * sss_group + root, "confirmed identity");
+    check_equal(data[18], sss_tdd, "confirmed duplex");
+    check_equal(data[17], sss_extended, "confirmed prefix");
+    read_ok(cell_reg(0, expect_entry, 16'h04), data);
+    check_equal(data, wrap48(
+                pss - model_pss_in_frame(bw, sss_tdd, sss_extended) - (sss_half ? half : 0)
+                ) & 32'hFFFF_FFFF, "confirmed frame start");
+    read_ok(cell_reg(0, expect_entry, 16'h0C), data);
+    check_equal(data, (sss_ifo * 65536 + ffo) & 32'hFFFF_FFFF, "confirmed frequency");
+  end else begin
+    check(state_of(0, expect_entry) == CELL_FREE, "rejected entry free");
+    check_equal(gen_of(0, expect_entry), (gen + 1) % 16, "rejected entry generation");
+  end
+endtask
+
+// test: one confirmation passing and one failing, windows checked
+task automatic test_confirm_flow();
+  logic [31:0] data;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_20M;
+  tb_run[0] = 1'b1;
+  index_load[0] = 48'h0000_1234_0000;
+  cycles(4);
+  sss_group = 61;
+  sss_half = 1'b1;
+  sss_tdd = 1'b1;
+  sss_extended = 1'b0;
+  sss_ifo = 2;
+  cp_residual = -16'sd1200;
+  cp_timing_offset = 3;
+  confirm_one(1, 48'h0000_1234_0000 + 5000, -3, 1'b1, 0);
+  read_ok(20'h00028, data);
+  check_equal(data[4], 1, "CELL_PENDING interrupt");
+  read_ok(car_reg(0, 16'h144), data);
+  check_equal(data, 1, "CONFIRM_STARTS");
+
+  // fdd-only hint, 15 MHz, a failing confirmation
+  write_ok(car_reg(0, 16'h028), 32'h1401_0062);
+  tb_bw[0] = BW_15M;
+  sss_tdd = 1'b0;
+  cp_residual = 16'sd20000;
+  confirm_one(2, 48'h0000_1234_0000 + 90000, 4, 1'b0, 1);
+  read_ok(car_reg(0, 16'h148), data);
+  check_equal(data, 1, "CONFIRM_REJECTS");
+endtask
+
+// test: peaks match every entry in use, also one pending past the next search cycle
+task automatic test_dr6_pending_match();
+  logic [31:0] data;
+  longint base;
+  longint half;
+  int starts;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_5M;
+  tb_run[0] = 1'b1;
+  base = 48'h0000_0200_0000;
+  index_load[0] = base;
+  half = model_half_frame(BW_5M);
+  cycles(4);
+  sss_group = 10;
+  sss_half = 1'b0;
+  sss_tdd = 1'b0;
+  sss_extended = 1'b0;
+  sss_ifo = 0;
+  cp_residual = 16'sd100;
+  cp_timing_offset = 0;
+  confirm_one(0, base + 3000, 0, 1'b1, 0);
+  check(state_of(0, 0) == CELL_PENDING, "first cell pending, table-ready held back");
+
+  // a seeded cell in pending and one in track
+  seed_values(0, 5, 301, base + 40000, 0, 1'b0, 1'b0, 10'h3FF);
+  begin
+    logic [31:0] status;
+    cell_command(0, 5, 1, gen_of(0, 5), status);
+    seed_values(0, 6, 302, base + 52000, 0, 1'b0, 1'b0, 10'h3FF);
+    cell_command(0, 6, 1, gen_of(0, 6), status);
+    cell_command(0, 6, 2, gen_of(0, 6), status);
+  end
+  cycles(400);
+
+  // next search cycle: the same cells again, a search sample (4 native samples) off, later
+  // occurrences, and one new peak as the control
+  read_ok(car_reg(0, 16'h144), data);
+  starts = data;
+  send_peaks(0,
+             '{
+                 make_peak(0, base + 3000 + 3 * half + 4, 0),
+                 make_peak(1, base + 40000 + model_pss_in_frame(BW_5M, 0, 0) + 7 * half - 8, 1),
+                 make_peak(2, base + 52000 + model_pss_in_frame(BW_5M, 0, 0) + 2 * half + 8, 0),
+                 make_peak(0, base + 3000 + 2 * half + 12, 0),
+                 make_peak(1, base + 3000 + half + 1000, 0)
+             });
+  cycles(1500);
+  read_ok(car_reg(0, 16'h144), data);
+  check_equal(data, starts + 2, "only unmatched peaks start confirmations");
+  check(state_of(0, 0) == CELL_PENDING, "pending entry kept");
+  check(state_of(0, 1) == CELL_CONFIRM && table_entries[1].root == 0,
+        "peak three search samples off starts a confirmation");
+  check(state_of(0, 2) == CELL_CONFIRM && table_entries[2].root == 1,
+        "peak of another position starts a confirmation");
+  check(state_of(0, 3) == CELL_FREE, "no third confirmation");
+endtask
+
+// test: confirmation jobs wait until the queue has room for all of them
+task automatic test_dr8_confirm_room();
+  int first;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_20M;
+  tb_run[0] = 1'b1;
+  index_load[0] = 48'h10_0000;
+  tb_confirm_room = 3;
+  cycles(4);
+  first = jobs_seen.size();
+  send_peaks(0, '{make_peak(0, 48'h10_0000 + 9000, 0)});
+  cycles(3000);
+  check(state_of(0, 0) == CELL_CONFIRM, "entry in confirm");
+  check_equal(jobs_seen.size(), first, "cp jobs queued without room for all four");
+  check(loops_seen.size() == 1, "rotator set prior the room check");
+  tb_confirm_room = 4;
+  cycles(100);
+  check_equal(jobs_seen.size(), first + 4, "cp jobs queued once room for all four");
+
+  // fd phase needs ten places with both hints open
+  @(negedge clk);
+  tb_cp_valid = 1'b1;
+  tb_cp = '0;
+  tb_cp.entry = 0;
+  tb_cp.gen = gen_of(0, 0);
+  tb_cp.valid = 1'b1;
+  tb_cp.timing = jobs_seen[first+3].job.start_index + 640;
+  @(negedge clk);
+  tb_cp_valid = 1'b0;
+  tb_confirm_room = 9;
+  cycles(3000);
+  check_equal(jobs_seen.size(), first + 4, "sss jobs queued without room for ten");
+  tb_confirm_room = 10;
+  cycles(300);
+  check_equal(jobs_seen.size(), first + 14, "sss and pss jobs queued with room for ten");
+
+  // at most CONFIRM_MAX confirmations start on one list
+  tb_confirm_room = 0;
+  send_peaks(0,
+             '{
+                 make_peak(0, 48'h10_0000 + 20000, 0),
+                 make_peak(1, 48'h10_0000 + 30000, 0),
+                 make_peak(2, 48'h10_0000 + 40000, 0)
+             });
+  cycles(1500);
+  check(state_of(0, 1) == CELL_CONFIRM && state_of(0, 2) == CELL_CONFIRM && state_of(0, 3
+        ) == CELL_FREE, "two confirmations from a list of three");
+endtask
+
+// record monitor
+typedef struct {
+  hoh_record_t record;
+  bit snapshot;
+  longint cycle;
+} rec_log_t;
+rec_log_t records_seen[$];
+
+always @(negedge clk) begin
+  if (rst_n && rec_valid) begin
+    rec_log_t entry;
+    entry.record = rec.record;
+    entry.snapshot = rec.snapshot;
+    entry.cycle = now;
+    records_seen.push_back(entry);
+  end
+end
+
+// last sample of the window of the last reference symbol, from the symbol lengths
+function automatic longint model_last(hoh_bw_e bw, bit extended_cp, int backoff, int slot);
+  longint points;
+  longint position;
+  int last_symbol;
+  int limit;
+  points = bw_fft_points(bw);
+  last_symbol = extended_cp ? 3 : 4;
+  position = slot * points * 15 / 2;
+  for (int symbol = 0; symbol <= last_symbol; symbol++) begin
+    longint prefix;
+    prefix = extended_cp ? points / 4 : (symbol == 0 ? points * 10 / 128 : points * 9 / 128);
+    position += prefix;
+    if (symbol < last_symbol) position += points;
+  end
+  limit = points * 9 / 128 / 2;
+  if (backoff > limit) backoff = limit;
+  return position - backoff + points - 1;
+endfunction
+
+// slots given a measurement, shared with the fork below
+int meas_slots[int];
+longint meas_frame[int];
+
+// test: records of tracked cells released exactly D after the tick of their last sample
+task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, input int backoff,
+                                   input int slots);
+  longint frame_start;
+  longint frame;
+  longint start_index;
+  int entry_a;
+  int entry_b;
+  int first;
+  enable_carriers(2'b01);
+  tb_bw[0] = bw;
+  write_ok(car_reg(0, 16'h030), backoff);
+  frame = 20 * bw_slot_samples(bw);
+  start_index = 48'hFFFF_FFFF_0000;
+  frame_start = wrap48(start_index - 3 * frame + 1234);
+  index_load[0] = start_index;
+  tb_pps_valid[0] = 2'b11;
+  tb_pps_index[0][0] = wrap48(start_index + 5 * frame);
+  tb_pps_index[0][1] = wrap48(start_index - 100);
+  tb_pps_phase[0][0] = 8'd7;
+  tb_pps_phase[0][1] = 8'd3;
+  tb_pps_count[0] = 32'd42;
+  tb_run[0] = 1'b1;
+  tb_running[0] = 1'b1;
+  cycles(4);
+  entry_a = 2;
+  entry_b = 6;
+  seed_to_track(0, entry_a, 55, frame_start, extended_cp);
+  seed_to_track(0, entry_b, 56, wrap48(frame_start - 1000 * frame), extended_cp);
+  first = records_seen.size();
+
+  // measurements for some slots, in time, with a track result for each
+  fork
+    begin
+      int sent;
+      sent = 0;
+      while (sent < slots / 2) begin
+        int slot;
+        longint target;
+        longint frame_now;
+        frame_now = frame_start + ((signed48(tb_index[0] - frame_start) / frame) * frame);
+        slot = (signed48(tb_index[0] - frame_now) / bw_slot_samples(bw) + 1) % 20;
+        if (slot == 0) frame_now += frame;
+        target = wrap48(frame_now + model_last(bw, extended_cp, backoff, slot));
+        while (signed48(tb_index[0] - target) < 0) @(negedge clk);
+        cycles(5000);
+        @(negedge clk);
+        tb_meas_valid = 1'b1;
+        tb_meas = '0;
+        tb_meas.carrier = 0;
+        tb_meas.entry = entry_a;
+        tb_meas.gen = gen_of(0, entry_a);
+        tb_meas.slot = slot;
+        tb_meas.rs_power = -16'sd1000 - slot;
+        tb_meas.noise = -16'sd3000;
+        tb_meas.sinr = 16'sd2000 - slot;
+        tb_meas.delay_spread = 16'd300 + slot;
+        tb_track_valid = 1'b1;
+        tb_track_carrier = 0;
+        tb_track_entry = entry_a;
+        tb_track_gen = gen_of(0, entry_a);
+        tb_track_slot = slot;
+        tb_track_frame_start = wrap48(frame_now);
+        tb_track_frame_frac = 8'd77;
+        tb_track_freq = 32'sd5000;
+        tb_track_word = 32'h1234;
+        tb_track_lock = LOCK_LOCKED;
+        tb_track_timing_valid = 1'b1;
+        tb_track_freq_valid = 1'b1;
+        tb_track_timing_error = 16'sd9;
+        tb_track_freq_error = -16'sd4;
+        meas_slots[slot] = 1;
+        meas_frame[slot] = wrap48(frame_now);
+        @(negedge clk);
+        tb_meas_valid  = 1'b0;
+        tb_track_valid = 1'b0;
+        sent++;
+        cycles(bw_slot_samples(bw) * bw_cycles_per_sample(bw) / 2);
+      end
+    end
+    begin
+      while (records_seen.size() < first + 2 * slots) @(negedge clk);
+    end
+  join_any
+  disable fork;
+  while (records_seen.size() < first + 2 * slots) @(negedge clk);
+
+  // every record against the model
+  begin
+    int last_slot[int];
+    for (int index = first; index < records_seen.size(); index++) begin
+      hoh_record_t record;
+      int entry;
+      longint expected_last;
+      longint frame_of;
+      longint tick;
+      longint latency;
+      longint pps_offset;
+      record = records_seen[index].record;
+      entry  = record.w0.entry;
+      check(entry == entry_a || entry == entry_b, "record of a tracked entry");
+      check_equal(record.w0.carrier, 0, "carrier");
+      check_equal(record.w0.cell_id, entry == entry_a ? 55 : 56, "identity");
+      check_equal(record.w0.bw, bw, "bandwidth");
+      check_equal(record.w0.extended_cp, extended_cp, "prefix");
+      check_equal(record.w0.seq_number,
+                  (records_seen[first].record.w0.seq_number + index - first) % 65536,
+                  "sequence number");
+      if (last_slot.exists(entry))
+        check_equal(record.w0.slot, (last_slot[entry] + 1) % 20, "next slot");
+      last_slot[entry] = record.w0.slot;
+
+      // last index and release cycle
+      frame_of = (entry == entry_a) ? frame_start : frame_start - 1000 * frame;
+      check_equal(signed48(record.w1.frame_start - frame_of) % frame, 0,
+                  "frame start on the cell's frames");
+      check_equal(wrap48(record.w7.last_index - record.w1.frame_start), model_last(
+                  bw, extended_cp, backoff, record.w0.slot), "last index of the slot");
+      if (tick_cycle[0].exists(record.w7.last_index)) begin
+        tick = tick_cycle[0][record.w7.last_index];
+        latency = records_seen[index].cycle - tick;
+        check_equal(latency, bw_record_latency(bw
+                    ) + (entry == entry_b && records_seen[index-1].cycle == records_seen[index
+                         ].cycle - 1 && records_seen[index-1].record.w0.entry == entry_a ? 1 : 0),
+                    $sformatf("release latency of entry %0d slot %0d", entry, record.w0.slot));
+      end else begin
+        check(0, "record of an index never ticked");
+      end
+
+      // flags and measurement fields
+      if (entry == entry_a && meas_slots.exists(record.w0.slot)) begin
+        check_equal(record.w0.flags[4:0], 5'b11000, "measured flags");
+        check_equal($unsigned(record.w5.rs_power), 16'(-1000 - record.w0.slot), "rs power");
+        check_equal($unsigned(record.w5.sinr), 16'(2000 - record.w0.slot), "sinr");
+        check_equal(record.w5.delay_spread, 300 + record.w0.slot, "delay spread");
+        check_equal($unsigned(record.w6.timing_error), 9, "timing error");
+        check_equal($unsigned(record.w6.freq_error), 16'hFFFC, "freq error");
+        check_equal(record.w1.frame_frac, 77, "frame fraction");
+        check_equal($unsigned(record.w4.freq_offset), 5000, "frequency offset");
+        check_equal(record.w4.freq_word, 32'h1234, "frequency word");
+        check_equal(record.w0.lock, LOCK_LOCKED, "lock");
+        check_equal(record.w1.frame_start, meas_frame[record.w0.slot], "measured frame start");
+      end else begin
+        check(
+            record.w0.lock == (entry == entry_a && meas_slots.size() > 0 ? LOCK_HOLDOVER :
+                                   LOCK_ACQUIRING) || record.w0.lock == LOCK_ACQUIRING,
+            "lock without measurement");
+        check_equal(record.w0.flags[4:0], 5'b00100, "no measurement flags");
+        check_equal($unsigned(record.w5.rs_power), 16'h8000, "power without measurement");
+        check_equal($unsigned(record.w5.noise), 16'h8000, "noise without measurement");
+        check_equal($unsigned(record.w5.sinr), 16'h8000, "sinr without measurement");
+        check_equal(record.w5.delay_spread, 0, "spread without measurement");
+        check_equal(record.w6, 0, "errors without measurement");
+      end
+
+      // pps: the later capture at or prior the frame start
+      if (signed48(record.w1.frame_start - tb_pps_index[0][0]) >= 0) begin
+        pps_offset = signed48(record.w1.frame_start - tb_pps_index[0][0]);
+        check_equal(record.w2.pps_count, 42, "pps count of the latest capture");
+        check_equal(record.w2.pps_phase, 7, "pps phase of the latest capture");
+      end else if (signed48(record.w1.frame_start - tb_pps_index[0][1]) >= 0) begin
+        pps_offset = signed48(record.w1.frame_start - tb_pps_index[0][1]);
+        check_equal(record.w2.pps_count, 41, "pps count of the earlier capture");
+        check_equal(record.w2.pps_phase, 3, "pps phase of the earlier capture");
+      end
+      if (signed48(record.w1.frame_start - tb_pps_index[0][1]) >= 0) begin
+        check_equal(record.w0.flags[REC_FLAG_PPS_VALID], 1, "pps valid");
+        check_equal(wrap48(record.w3.pps_offset), wrap48(pps_offset), "pps offset");
+      end else begin
+        check_equal(record.w0.flags[REC_FLAG_PPS_VALID], 0, "pps invalid");
+        check_equal(record.w2, 0, "pps fields without a capture");
+      end
+    end
+  end
+endtask
+
+// ring tests: records fed to the master, firmware reads them back
+hoh_rec_entry_t injected[$];
+int consumed;
+int ring_size;
+longint ring_base;
+
+function automatic hoh_rec_entry_t make_record(input int number, input bit snapshot);
+  hoh_rec_entry_t entry;
+  for (int word = 0; word < 8; word++) begin
+    entry.record[64*word+:64] = {$urandom, $urandom};
+  end
+  entry.record.w0.seq_number = number;
+  entry.snapshot = snapshot;
+  return entry;
+endfunction
+
+task automatic inject(input hoh_rec_entry_t entry);
+  @(negedge clk);
+  tb_rec_valid = 1'b1;
+  tb_rec = entry;
+  injected.push_back(entry);
+  @(negedge clk);
+  tb_rec_valid = 1'b0;
+endtask
+
+task automatic ring_setup(input int size, input longint base);
+  ring_size   = size;
+  ring_base   = base;
+  tb_rec_mode = 1'b1;
+  write_ok(20'h00100, base[31:0]);
+  write_ok(20'h00104, base[39:32]);
+  write_ok(20'h00108, size);
+  write_ok(20'h00114, 1);
+  consumed = 0;
+endtask
+
+// firmware: read every record between RING_RD and RING_WR and check it is the next one kept
+task automatic ring_drain(ref int next_expected, input bit check_order);
+  logic [31:0] wr;
+  logic [31:0] rd;
+  read_ok(20'h0010C, wr);
+  read_ok(20'h00110, rd);
+  while (rd != wr) begin
+    hoh_record_t record;
+    for (int word = 0; word < 8; word++) begin
+      longint address;
+      address = (ring_base + 64 * rd + 8 * word) >> 3;
+      check(memory.exists(address), "ring slot written");
+      record[64*word+:64] = memory[address];
+    end
+    while (next_expected < injected.size() &&
+             injected[next_expected].record.w0.seq_number != record.w0.seq_number) begin
+      next_expected++;
+    end
+    check(next_expected < injected.size(), "record found in the order written");
+    if (next_expected < injected.size()) begin
+      check(record == injected[next_expected].record, "record contents");
+      next_expected++;
+    end
+    consumed++;
+    rd = (rd + 1) % ring_size;
+    write_ok(20'h00110, rd);
+  end
+endtask
+
+task automatic drops(output int full, output int stop, output int queue);
+  logic [31:0] data;
+  read_ok(20'h00120, data);
+  full = data;
+  read_ok(20'h00124, data);
+  stop = data;
+  read_ok(20'h00128, data);
+  queue = data;
+endtask
+
+// test: random aw, w and b backpressure with a consumer keeping up
+task automatic test_ring_backpressure();
+  int next;
+  int full;
+  int stop;
+  int queue;
+  logic [31:0] data;
+  aw_stall = 60;
+  w_stall  = 50;
+  b_stall  = 12;
+  ring_setup(8, 40'h12_3456_7000);
+  next = 0;
+  for (int number = 0; number < 60; number++) begin
+    inject(make_record(number, 1'b0));
+    cycles($urandom_range(0, 120));
+    if (number % 3 == 2) ring_drain(next, 1'b1);
+  end
+  cycles(3000);
+  ring_drain(next, 1'b1);
+  drops(full, stop, queue);
+  check_equal(consumed + full + stop + queue, 60, "every record written or counted");
+  check_equal(stop + queue, 0, "no stop or queue drops");
+  read_ok(20'h00028, data);
+  check_equal(data[0], 1, "RECORD interrupt");
+  foreach (bursts[index]) begin
+    check(bursts[index].address >= ring_base && bursts[index].address < ring_base + 64 * 8,
+          "burst inside the ring");
+  end
+endtask
+
+// test: a full ring drops and counts, and never overwrites an unread slot
+task automatic test_ring_full();
+  int next;
+  int full;
+  int stop;
+  int queue;
+  logic [31:0] data;
+  aw_stall = 20;
+  w_stall  = 20;
+  b_stall  = 3;
+  ring_setup(4, 40'h00_8000_0000);
+  for (int number = 0; number < 10; number++) begin
+    inject(make_record(number, 1'b0));
+    cycles(60);
+  end
+  cycles(500);
+  read_ok(20'h0010C, data);
+  check_equal(data, 3, "RING_WR stops one short of RING_RD");
+  read_ok(20'h00118, data);
+  check_equal(data[4], 1, "RING_STATUS.FULL");
+  drops(full, stop, queue);
+  check_equal(full, 7, "RING_FULL_DROPS");
+  read_ok(20'h00028, data);
+  check_equal(data[1], 1, "RING_FULL interrupt");
+  next = 0;
+  ring_drain(next, 1'b1);
+  check_equal(consumed, 3, "the first three records kept");
+  for (int slot = 0; slot < 3; slot++) begin
+    check_equal(memory[(ring_base+64*slot)>>3], injected[slot].record.w0,
+                "unread slot not overwritten");
+  end
+
+  // queue overflow: 40 records in a burst while the master is held
+  aw_stall = 100;
+  for (int number = 10; number < 50; number++) begin
+    @(negedge clk);
+    tb_rec_valid = 1'b1;
+    tb_rec = make_record(number, 1'b0);
+    injected.push_back(tb_rec);
+  end
+  @(negedge clk);
+  tb_rec_valid = 1'b0;
+  drops(full, stop, queue);
+  check(queue >= 7, $sformatf("RING_QUEUE_DROPS %0d for 40 records into 32 places", queue));
+  aw_stall = 0;
+  cycles(2000);
+  ring_drain(next, 1'b1);
+  drops(full, stop, queue);
+  check_equal(consumed + full + stop + queue, 50, "every record written or counted");
+endtask
+
+// test: an error response stops the ring until the clear, then it resumes
+task automatic test_ring_error();
+  int next;
+  int full;
+  int stop;
+  int queue;
+  logic [31:0] data;
+  aw_stall = 30;
+  w_stall = 30;
+  b_stall = 5;
+  error_bursts = '{2};
+  ring_setup(16, 40'h00_0001_0000);
+  for (int number = 0; number < 6; number++) begin
+    inject(make_record(number, 1'b0));
+    cycles(80);
+  end
+  cycles(300);
+  read_ok(20'h0010C, data);
+  check_equal(data, 2, "RING_WR unchanged by the error");
+  read_ok(20'h00118, data);
+  check_equal(data[2:0], 3'b101, "STOPPED with SLVERR");
+  read_ok(20'h00028, data);
+  check_equal(data[2], 1, "DMA_ERROR interrupt");
+  drops(full, stop, queue);
+  check_equal(stop, 4, "the failed record and those taken while stopped");
+  check_equal(burst_count, 3, "nothing issued while stopped");
+  write_ok(20'h0011C, 1);
+  read_ok(20'h00118, data);
+  check_equal(data[0], 0, "STOPPED cleared");
+  for (int number = 6; number < 9; number++) begin
+    inject(make_record(number, 1'b0));
+    cycles(80);
+  end
+  cycles(300);
+  next = 0;
+  ring_drain(next, 1'b1);
+  check_equal(consumed, 5, "records prior the error and after the clear");
+  check(memory[(ring_base+64*2)>>3] == injected[6].record.w0, "slot 2 reused after the clear");
+
+  // disabling lets the outstanding burst finish and drops the rest
+  aw_stall = 0;
+  b_stall = 40;
+  error_bursts = '{};
+  inject(make_record(9, 1'b0));
+  cycles(6);
+  write_ok(20'h00114, 0);
+  inject(make_record(10, 1'b0));
+  cycles(200);
+  read_ok(20'h0010C, data);
+  check_equal(data, 6, "outstanding burst advanced RING_WR after the disable");
+  drops(full, stop, queue);
+  check_equal(stop, 5, "record dropped while disabled");
+endtask
+
+// test: a snapshot follows its record, prior any later record
+task automatic test_snapshot();
+  logic [31:0] data;
+  longint snap_base;
+  int record_burst;
+  aw_stall = 25;
+  w_stall  = 25;
+  b_stall  = 4;
+  ring_setup(8, 40'h00_0002_0000);
+  enable_carriers(2'b01);
+  snap_base = 40'h00_0003_0000;
+  write_ok(20'h00140, snap_base[31:0]);
+  write_ok(20'h00144, 0);
+  write_ok(20'h00148, 5);
+  write_ok(20'h0014C, 1);
+  read_ok(20'h00150, data);
+  check_equal(data, 1, "SNAP_STATUS.BUSY");
+  begin
+    logic [1:0] response;
+    axil_write(20'h00148, 3, 4'hF, response);
+    check(response == 2'b10, "SNAP_CTRL while busy accepted");
+  end
+  inject(make_record(0, 1'b0));
+  inject(make_record(1, 1'b1));
+  inject(make_record(2, 1'b0));
+  cycles(6000);
+  check_equal(bursts.size(), 20, "three records and seventeen snapshot bursts");
+  check_equal(bursts[1].address, ring_base + 64, "snapshot record");
+  for (int burst = 0; burst < 17; burst++) begin
+    check_equal(bursts[2+burst].address, snap_base + 64 * burst, "snapshot burst address");
+  end
+  check_equal(bursts[19].address, ring_base + 128, "later record after the snapshot");
+  check_equal(bursts[2].data[0], {
+              27'd0, injected[1].record.w0[36:32], 3'd0, injected[1].record.w0[28:0]},
+              "snapshot header word 0");
+  check_equal(bursts[2].data[1], injected[1].record.w1, "snapshot header word 1");
+  check_equal(bursts[2].data[2], 64'h5A00_0000_0000_0002,
+              "snapshot header word 2 from the estimator");
+  check_equal(bursts[18].data[7], 64'h5A00_0000_0000_0087, "last snapshot beat");
+  read_ok(20'h00150, data);
+  check_equal(data, 2, "SNAP_STATUS.DONE");
+  read_ok(20'h00028, data);
+  check_equal(data[3], 1, "SNAPSHOT interrupt");
+endtask
+
+// test: reset in the middle of traffic, then an access in the first cycle after it
+task automatic test_reset_traffic();
+  logic [31:0] data;
+  logic [ 1:0] response;
+  aw_stall = 40;
+  w_stall  = 40;
+  b_stall  = 6;
+  ring_setup(8, 40'h00_0004_0000);
+  fork
+    for (int number = 0; number < 20; number++) begin
+      inject(make_record(number, 1'b0));
+      cycles($urandom_range(5, 30));
+    end
+    begin
+      while (!(m_axi_wvalid && report_dma.beat_q == 3)) @(negedge clk);
+    end
+  join_any
+  disable fork;
+  tb_rec_valid = 1'b0;
+  @(negedge clk);
+  rst_n = 1'b0;
+  idle_inputs();
+  tb_rec_mode = 1'b1;
+  cycles(1);
+  check(!m_axi_awvalid && !m_axi_wvalid && !s_axil_bvalid && !s_axil_rvalid && !irq,
+        "outputs low in reset");
+  check(!s_axil_awready && !s_axil_wready && !s_axil_arready, "no transfer accepted in reset");
+  cycles(3);
+  bursts.delete();
+  burst_count = 0;
+  memory.delete();
+  s_axil_awvalid = 1'b1;
+  s_axil_awaddr = 20'h00024;
+  s_axil_wvalid = 1'b1;
+  s_axil_wdata = 32'h3;
+  s_axil_wstrb = 4'hF;
+  rst_n = 1'b1;
+  @(negedge clk);
+  check(regs.aw_valid_q && regs.w_valid_q, "write taken at the first edge after reset");
+  @(negedge clk);
+  s_axil_awvalid = 1'b0;
+  s_axil_wvalid  = 1'b0;
+  s_axil_bready  = 1'b1;
+  while (!s_axil_bvalid) @(negedge clk);
+  check(s_axil_bresp == 2'b00, "first write after reset");
+  @(negedge clk);
+  s_axil_bready = 1'b0;
+  read_ok(20'h00024, data);
+  check_equal(data, 3, "first write after reset applied");
+  read_ok(20'h0010C, data);
+  check_equal(data, 0, "RING_WR reset");
+  read_ok(20'h00114, data);
+  check_equal(data, 0, "RING_CTRL reset");
+  cycles(50);
+  check(bursts.size() == 0, "no burst after reset");
+
+  // traffic again
+  injected.delete();
+  ring_setup(8, 40'h00_0004_0000);
+  for (int number = 100; number < 110; number++) begin
+    inject(make_record(number, 1'b0));
+    cycles(40);
+  end
+  cycles(500);
+  begin
+    int next;
+    next = 0;
+    ring_drain(next, 1'b1);
+  end
+  check_equal(consumed, 7, "ring of eight holds seven");
+endtask
+
+// main
+initial begin
+  string name;
+  rst_n = 1'b0;
+  now = 0;
+  errors = 0;
+  checks = 0;
+  tb_rec_mode = 1'b0;
+  tb_rec_valid = 1'b0;
+  tb_rec = '0;
+  aw_stall = 0;
+  w_stall = 0;
+  b_stall = 0;
+  axil_stall = 3;
+  burst_count = 0;
+  if (!$value$plusargs("test=%s", test_name)) test_name = "ctrl_regs";
+  if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 4_000_000;
+  apply_reset(5);
+  cycles(2);
+  case (test_name)
+    "ctrl_regs": test_regs();
+    "ctrl_shadow": test_shadow();
+    "ctrl_irq": test_irq();
+    "ctrl_cmd_meet": test_cmd_meet();
+    "ctrl_pending_timeout": test_pending_timeout();
+    "ctrl_confirm_flow": test_confirm_flow();
+    "ctrl_dr6_pending_match": test_dr6_pending_match();
+    "ctrl_dr8_confirm_room": test_dr8_confirm_room();
+    "ctrl_record_20m": test_record_release(BW_20M, 1'b0, 20, 6);
+    "ctrl_record_1m4": test_record_release(BW_1M4, 1'b1, 0, 6);
+    "ctrl_record_15m": test_record_release(BW_15M, 1'b0, 200, 6);
+    "ctrl_ring_backpressure": test_ring_backpressure();
+    "ctrl_ring_full": test_ring_full();
+    "ctrl_ring_error": test_ring_error();
+    "ctrl_snapshot": test_snapshot();
+    "ctrl_reset_traffic": test_reset_traffic();
+    default: $fatal(1, "unknown test %s", test_name);
+  endcase
+  cycles(10);
+  if (errors != 0 || checks == 0) begin
+    $fatal(1, "%s: %0d of %0d checks failed", test_name, errors, checks);
+  end
+  $display("%s: %0d checks", test_name, checks);
+  $display("TEST PASSED");
+  $finish;
+end

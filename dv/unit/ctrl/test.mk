@@ -1,0 +1,55 @@
+CTRL_CASES := regs shadow irq cmd_meet \
+  pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
+  record_20m record_1m4 record_15m ring_backpressure \
+  ring_full ring_error snapshot reset_traffic
+
+TESTS += $(addprefix ctrl_,$(CTRL_CASES))
+LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
+
+test-ctrl_regs:
+	$(call sim_run,ctrl_regs,tb_ctrl,dv/unit/ctrl/tb.f,1,+test=ctrl_regs)
+
+test-ctrl_shadow:
+	$(call sim_run,ctrl_shadow,tb_ctrl,dv/unit/ctrl/tb.f,2,+test=ctrl_shadow)
+
+test-ctrl_irq:
+	$(call sim_run,ctrl_irq,tb_ctrl,dv/unit/ctrl/tb.f,3,+test=ctrl_irq)
+
+test-ctrl_cmd_meet:
+	$(call sim_run,ctrl_cmd_meet,tb_ctrl,dv/unit/ctrl/tb.f,4,+test=ctrl_cmd_meet)
+
+test-ctrl_pending_timeout:
+	$(call sim_run,ctrl_pending_timeout,tb_ctrl,dv/unit/ctrl/tb.f,5,+test=ctrl_pending_timeout)
+
+test-ctrl_confirm_flow:
+	$(call sim_run,ctrl_confirm_flow,tb_ctrl,dv/unit/ctrl/tb.f,6,+test=ctrl_confirm_flow)
+
+test-ctrl_dr6_pending_match:
+	$(call sim_run,ctrl_dr6_pending_match,tb_ctrl,dv/unit/ctrl/tb.f,7,+test=ctrl_dr6_pending_match)
+
+test-ctrl_dr8_confirm_room:
+	$(call sim_run,ctrl_dr8_confirm_room,tb_ctrl,dv/unit/ctrl/tb.f,8,+test=ctrl_dr8_confirm_room)
+
+test-ctrl_record_20m:
+	$(call sim_run,ctrl_record_20m,tb_ctrl,dv/unit/ctrl/tb.f,9,+test=ctrl_record_20m)
+
+test-ctrl_record_1m4:
+	$(call sim_run,ctrl_record_1m4,tb_ctrl,dv/unit/ctrl/tb.f,10,+test=ctrl_record_1m4)
+
+test-ctrl_record_15m:
+	$(call sim_run,ctrl_record_15m,tb_ctrl,dv/unit/ctrl/tb.f,11,+test=ctrl_record_15m)
+
+test-ctrl_ring_backpressure:
+	$(call sim_run,ctrl_ring_backpressure,tb_ctrl,dv/unit/ctrl/tb.f,12,+test=ctrl_ring_backpressure)
+
+test-ctrl_ring_full:
+	$(call sim_run,ctrl_ring_full,tb_ctrl,dv/unit/ctrl/tb.f,13,+test=ctrl_ring_full)
+
+test-ctrl_ring_error:
+	$(call sim_run,ctrl_ring_error,tb_ctrl,dv/unit/ctrl/tb.f,14,+test=ctrl_ring_error)
+
+test-ctrl_snapshot:
+	$(call sim_run,ctrl_snapshot,tb_ctrl,dv/unit/ctrl/tb.f,15,+test=ctrl_snapshot)
+
+test-ctrl_reset_traffic:
+	$(call sim_run,ctrl_reset_traffic,tb_ctrl,dv/unit/ctrl/tb.f,16,+test=ctrl_reset_traffic)

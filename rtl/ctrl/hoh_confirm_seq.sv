@@ -1,0 +1,601 @@
+module hoh_confirm_seq
+  import hoh_pkg::*;
+  import hoh_ctrl_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
+    parameter int unsigned NUM_ENTRIES = ENTRIES_PER_CARRIER_MAX,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
+    localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS),
+    localparam int unsigned ENTRY_BITS = $clog2(NUM_ENTRIES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       [NUM_CARRIERS-1:0]              carrier_active_i,
+    input hoh_bw_e    [NUM_CARRIERS-1:0]              carrier_bw_i,
+    input logic       [NUM_CARRIERS-1:0][INDEX_W-1:0] timebase_index_i,
+    input logic       [NUM_CARRIERS-1:0][        1:0] regs_confirm_max_i,
+    input logic       [NUM_CARRIERS-1:0][        3:0] regs_cp_symbols_i,
+    input logic       [NUM_CARRIERS-1:0][        1:0] regs_duplex_hint_i,
+    input logic       [NUM_CARRIERS-1:0][        1:0] regs_prefix_hint_i,
+    input logic       [NUM_CARRIERS-1:0][ CONF_W-1:0] regs_sss_threshold_i,
+    input logic       [NUM_CARRIERS-1:0][        9:0] regs_dl_mask_i,
+    input hoh_entry_t [   NUM_CELLS-1:0]              table_entries_i,
+
+    // new confirmations
+    input logic                       match_start_valid_i,
+    input logic      [CELL_IDX_W-1:0] match_start_cell_i,
+    input hoh_peak_t                  match_start_peak_i,
+
+    // jobs and rotator settings to the scheduler
+    output logic                             ctrl_job_valid_o,
+    input  logic                             ctrl_job_ready_i,
+    output hoh_job_t                         ctrl_job_o,
+    input  logic          [QUEUE_SLOT_W-1:0] ctrl_confirm_room_i,
+    output logic                             ctrl_loop_cmd_valid_o,
+    input  logic                             ctrl_loop_cmd_ready_i,
+    output hoh_loop_cmd_t                    ctrl_loop_cmd_o,
+
+    // detection request, taken before the sss windows are queued
+    output logic ctrl_sss_req_valid_o,
+    input logic sss_req_ready_i,
+    output logic [CARRIER_W-1:0] ctrl_sss_req_carrier_o,
+    output logic [ENTRY_W-1:0] ctrl_sss_req_entry_o,
+    output logic [GEN_W-1:0] ctrl_sss_req_gen_o,
+    output logic [1:0] ctrl_sss_req_root_o,
+    output logic signed [IFO_W-1:0] ctrl_sss_req_ifo_o,
+    output logic [3:0] ctrl_sss_req_positions_o,
+
+    // results
+    input logic            cp_result_valid_i,
+    input hoh_cp_result_t  cp_result_i,
+    input logic            sss_result_valid_i,
+    input hoh_sss_result_t sss_result_i,
+
+    // outcome through the command pipeline
+    output logic                     confirm_hw_valid_o,
+    input  logic                     table_hw_ready_i,
+    output hoh_hw_req_t              confirm_hw_o,
+    input  logic                     table_hw_done_i,
+    input  logic        [CELL_W-1:0] table_hw_cell_i
+);
+
+  localparam int unsigned OFFSET_W = 24;
+  localparam int unsigned HALF_W = INDEX_W / 2;
+  localparam int unsigned GUARD = 64;
+  localparam int unsigned FFO_W = 17;
+  localparam int unsigned WORD_W = 48;
+
+  typedef enum logic [3:0] {
+    PH_IDLE,
+    PH_PLAN_CP,
+    PH_ROT_CP,
+    PH_CP_JOBS,
+    PH_CP_WAIT,
+    PH_PLAN_FD,
+    PH_ROT_FD,
+    PH_FD_JOBS,
+    PH_SSS_WAIT,
+    PH_REPORT,
+    PH_REPORT_WAIT
+  } phase_e;
+
+  typedef enum logic [3:0] {
+    ENG_IDLE,
+    ENG_ADD_LO,
+    ENG_ADD_HI,
+    ENG_CHECK_LO,
+    ENG_CHECK_HI,
+    ENG_WORD_PARTS,
+    ENG_WORD_SUM,
+    ENG_ROT,
+    ENG_SSS_REQ,
+    ENG_JOB_ADD_LO,
+    ENG_JOB_ADD_HI,
+    ENG_JOB_PUSH,
+    ENG_REPORT
+  } engine_e;
+
+  function automatic int unsigned carrier_of(int unsigned index);
+    return index >> ENTRY_BITS;
+  endfunction
+
+  function automatic logic signed [OFFSET_W-1:0] points_of(hoh_bw_e bw);
+    return OFFSET_W'(bw_fft_points(bw));
+  endfunction
+
+  function automatic logic signed [OFFSET_W-1:0] half_frame(hoh_bw_e bw);
+    return OFFSET_W'(75 * bw_fft_points(bw));
+  endfunction
+
+  // normal symbol spacing, prefix of symbols 1 to 6 plus the useful part
+  function automatic logic signed [OFFSET_W-1:0] spacing(hoh_bw_e bw);
+    return OFFSET_W'(bw_fft_points(bw) + bw_cp_other(bw));
+  endfunction
+
+  // sss window start before the pss window, earliest position first
+  function automatic logic signed [OFFSET_W-1:0] sss_before(hoh_bw_e bw, logic [1:0] position);
+    int unsigned points;
+    points = bw_fft_points(bw);
+    case (position)
+      2'd0: return OFFSET_W'(points * 15 / 4);
+      2'd1: return OFFSET_W'(points * 412 / 128);
+      2'd2: return OFFSET_W'(points * 5 / 4);
+      default: return OFFSET_W'(points * 137 / 128);
+    endcase
+  endfunction
+
+  function automatic hoh_sss_pos_e sss_kind(logic [1:0] position);
+    case (position)
+      2'd0: return SSS_TDD_EXTENDED;
+      2'd1: return SSS_TDD_NORMAL;
+      2'd2: return SSS_FDD_EXTENDED;
+      default: return SSS_FDD_NORMAL;
+    endcase
+  endfunction
+
+  function automatic logic position_allowed(logic [1:0] position, logic [1:0] duplex_hint,
+                                            logic [1:0] prefix_hint);
+    logic tdd;
+    logic extended;
+    tdd = !position[1];
+    extended = position == 2'd0 || position == 2'd2;
+    return !(duplex_hint == 2'd1 && tdd) && !(duplex_hint == 2'd2 && !tdd) &&
+        !(prefix_hint == 2'd1 && extended) && !(prefix_hint == 2'd2 && !extended);
+  endfunction
+
+  // pss start within the radio frame
+  function automatic logic signed [OFFSET_W-1:0] pss_in_frame(hoh_bw_e bw, logic tdd,
+                                                              logic extended_cp);
+    int unsigned points;
+    points = bw_fft_points(bw);
+    if (!tdd) return OFFSET_W'(points * 13 / 2);
+    if (extended_cp) return OFFSET_W'(points * 71 / 4);
+    return OFFSET_W'(points * 2204 / 128);
+  endfunction
+
+  // per-entry context
+  phase_e [NUM_CELLS-1:0] phase_q;
+  logic [NUM_CELLS-1:0][GEN_W-1:0] gen_q;
+  logic [NUM_CELLS-1:0][1:0] root_q;
+  logic [NUM_CELLS-1:0][SEARCH_HYP_W-1:0] hyp_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] anchor_q;
+  logic [NUM_CELLS-1:0] extended_q;
+  logic [NUM_CELLS-1:0][FFO_W-1:0] ffo_q;
+  logic [NUM_CELLS-1:0][IFO_W-1:0] ifo_q;
+  hoh_sss_result_t [NUM_CELLS-1:0] sss_q;
+  logic [NUM_CELLS-1:0] pass_q;
+
+  // engine
+  engine_e engine_q;
+  logic [CELL_IDX_W-1:0] cell_q;
+  logic [CARRIER_W-1:0] carrier_q;
+  hoh_bw_e bw_q;
+  logic [INDEX_W-1:0] acc_q;
+  logic [HALF_W:0] lo_q;
+  logic signed [OFFSET_W-1:0] offset_q;
+  logic [INDEX_W-1:0] job_base_q;
+  logic [3:0] job_count_q;
+  logic [3:0] job_total_q;
+  logic [2:0] fd_slot_q;
+  hoh_job_t job_q;
+  logic signed [FREQ_W-1:0] word_freq_q;
+  logic signed [WORD_W-1:0] word_low_q;
+  logic signed [WORD_W-1:0] word_high_q;
+  logic [PHASE_W-1:0] word_q;
+  logic [INDEX_W-1:0] effective_q;
+  logic [NUM_CARRIERS-1:0][2:0] fd_busy;
+
+  // cells waiting for the engine, lowest first
+  logic [NUM_CELLS-1:0] wants;
+  logic wants_any;
+  logic [CELL_IDX_W-1:0] wants_cell;
+  always_comb begin
+    fd_busy = '0;
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      if (phase_q[index] inside {PH_ROT_FD, PH_FD_JOBS, PH_SSS_WAIT}) begin
+        fd_busy[carrier_of(index)] = fd_busy[carrier_of(index)] + 1'b1;
+      end
+    end
+    wants_any  = 1'b0;
+    wants_cell = '0;
+    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
+      wants[index] = phase_q[index] inside {PH_PLAN_CP, PH_ROT_CP, PH_CP_JOBS, PH_ROT_FD,
+                                            PH_FD_JOBS, PH_REPORT} ||
+          (phase_q[index] == PH_PLAN_FD &&
+           fd_busy[carrier_of(index)] < 3'(regs_confirm_max_i[carrier_of(index)]));
+      if (wants[index]) begin
+        wants_any  = 1'b1;
+        wants_cell = CELL_IDX_W'(index);
+      end
+    end
+  end
+
+  // fd jobs: allowed sss positions on both antennas, then the pss window
+  logic [2:0] fd_positions;
+  logic [3:0] fd_jobs;
+  always_comb begin
+    fd_positions = '0;
+    for (int position = 0; position < 4; position++) begin
+      if (position_allowed(
+              2'(position), regs_duplex_hint_i[carrier_q], regs_prefix_hint_i[carrier_q]
+          )) begin
+        fd_positions = fd_positions + 1'b1;
+      end
+    end
+    fd_jobs = {fd_positions, 1'b0} + 4'd2;
+  end
+
+  // the allowed position at or after fd_slot_q, as the job to issue next
+  logic [2:0] next_slot;
+  always_comb begin
+    next_slot = 3'd4;
+    for (int position = 3; position >= 0; position--) begin
+      if (position >= int'(fd_slot_q) && position_allowed(
+              2'(position), regs_duplex_hint_i[carrier_q], regs_prefix_hint_i[carrier_q]
+          )) begin
+        next_slot = 3'(position);
+      end
+    end
+  end
+
+  logic [INDEX_W-1:0] now_index;
+  assign now_index = timebase_index_i[carrier_q];
+
+  logic signed [FREQ_W-1:0] cp_total;
+  logic signed [ IFO_W-1:0] cp_ifo;
+  logic signed [FREQ_W-1:0] cp_ffo;
+  always_comb begin
+    cp_total = $signed(hyp_q[index_of_cp()]) * 32'sd32768 + FREQ_W'(cp_result_i.residual);
+    cp_ifo   = freq_ifo(cp_total);
+    cp_ffo   = cp_total - (FREQ_W'(cp_ifo) <<< 16);
+  end
+
+  function automatic logic [CELL_IDX_W-1:0] index_of_cp();
+    return CELL_IDX_W'((int'(cp_result_i.carrier) << ENTRY_BITS) |
+                       int'(cp_result_i.entry[ENTRY_BITS-1:0]));
+  endfunction
+
+  logic [CELL_IDX_W-1:0] sss_cell;
+  assign sss_cell = CELL_IDX_W'((int'(sss_result_i.carrier) << ENTRY_BITS) |
+                                int'(sss_result_i.entry[ENTRY_BITS-1:0]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '{default: PH_IDLE};
+      gen_q <= '0;
+      root_q <= '0;
+      hyp_q <= '0;
+      anchor_q <= '0;
+      extended_q <= '0;
+      ffo_q <= '0;
+      ifo_q <= '0;
+      sss_q <= '0;
+      pass_q <= '0;
+      engine_q <= ENG_IDLE;
+      cell_q <= '0;
+      carrier_q <= '0;
+      bw_q <= BW_1M4;
+      acc_q <= '0;
+      lo_q <= '0;
+      offset_q <= '0;
+      job_base_q <= '0;
+      job_count_q <= '0;
+      job_total_q <= '0;
+      fd_slot_q <= '0;
+      job_q <= '0;
+      word_freq_q <= '0;
+      word_low_q <= '0;
+      word_high_q <= '0;
+      word_q <= '0;
+      effective_q <= '0;
+    end else begin
+      // results
+      if (cp_result_valid_i && phase_q[index_of_cp()] == PH_CP_WAIT &&
+          gen_q[index_of_cp()] == cp_result_i.gen) begin
+        if (cp_result_i.valid) begin
+          anchor_q[index_of_cp()] <= cp_result_i.timing;
+          extended_q[index_of_cp()] <= cp_result_i.extended_cp;
+          ifo_q[index_of_cp()] <= cp_ifo;
+          ffo_q[index_of_cp()] <= FFO_W'(cp_ffo);
+          phase_q[index_of_cp()] <= PH_PLAN_FD;
+        end else begin
+          pass_q[index_of_cp()]  <= 1'b0;
+          phase_q[index_of_cp()] <= PH_REPORT;
+        end
+      end
+      if (sss_result_valid_i && phase_q[sss_cell] == PH_SSS_WAIT &&
+          gen_q[sss_cell] == sss_result_i.gen) begin
+        sss_q[sss_cell] <= sss_result_i;
+        pass_q[sss_cell] <= sss_result_i.valid &&
+            sss_result_i.confidence >= regs_sss_threshold_i[sss_result_i.carrier];
+        phase_q[sss_cell] <= PH_REPORT;
+      end
+
+      // engine
+      case (engine_q)
+        ENG_IDLE: begin
+          if (wants_any) begin
+            hoh_bw_e bw;
+            logic [CARRIER_W-1:0] carrier;
+            carrier = CARRIER_W'(carrier_of(int'(wants_cell)));
+            bw = carrier_bw_i[carrier];
+            cell_q <= wants_cell;
+            carrier_q <= carrier;
+            bw_q <= bw;
+            acc_q <= anchor_q[wants_cell];
+            case (phase_q[wants_cell])
+              PH_PLAN_CP: begin
+                // first cp window: (4 + K) symbols and 5N/16 before the pss
+                offset_q <= -(spacing(
+                    bw
+                ) * OFFSET_W'(4 + int'(regs_cp_symbols_i[carrier])) + (points_of(
+                    bw
+                ) >>> 2) + (points_of(
+                    bw
+                ) >>> 4));
+                engine_q <= ENG_ADD_LO;
+              end
+              PH_PLAN_FD: begin
+                // pss of the next occurrence, less the earliest sss window
+                offset_q <= OFFSET_W'(5) * (points_of(
+                    bw
+                ) + (extended_q[wants_cell] ? (points_of(
+                    bw
+                ) >> 2) : OFFSET_W'(bw_cp_other(
+                    bw
+                )))) + half_frame(
+                    bw
+                ) - sss_before(
+                    bw, 2'd0
+                );
+                engine_q <= ENG_ADD_LO;
+              end
+              PH_ROT_CP: begin
+                word_freq_q <= $signed(hyp_q[wants_cell]) * 32'sd32768;
+                effective_q <= anchor_q[wants_cell];
+                engine_q <= ENG_WORD_PARTS;
+              end
+              PH_ROT_FD: begin
+                word_freq_q <= FREQ_W'(ffo_q[wants_cell]);
+                effective_q <= anchor_q[wants_cell] - INDEX_W'(sss_before(bw, 2'd0));
+                engine_q <= ENG_WORD_PARTS;
+              end
+              PH_CP_JOBS: begin
+                job_total_q <= regs_cp_symbols_i[carrier];
+                job_count_q <= '0;
+                job_base_q  <= anchor_q[wants_cell];
+                if (32'(ctrl_confirm_room_i) >= 32'(regs_cp_symbols_i[carrier])) begin
+                  offset_q <= '0;
+                  engine_q <= ENG_JOB_ADD_LO;
+                end
+              end
+              PH_FD_JOBS: begin
+                job_total_q <= fd_jobs;
+                job_count_q <= '0;
+                fd_slot_q   <= '0;
+                job_base_q  <= anchor_q[wants_cell];
+                if (32'(ctrl_confirm_room_i) >= 32'(fd_jobs)) begin
+                  engine_q <= ENG_SSS_REQ;
+                end
+              end
+              PH_REPORT: begin
+                offset_q <= -(pss_in_frame(
+                    bw, sss_q[wants_cell].tdd, sss_q[wants_cell].extended_cp
+                ) + (sss_q[wants_cell].half_frame ? half_frame(
+                    bw
+                ) : '0));
+                engine_q <= pass_q[wants_cell] ? ENG_ADD_LO : ENG_REPORT;
+              end
+              default: engine_q <= ENG_IDLE;
+            endcase
+            if (phase_q[wants_cell] inside {PH_CP_JOBS, PH_FD_JOBS}) begin
+              offset_q <= '0;
+            end
+          end
+        end
+
+        // anchor plus offset over two cycles
+        ENG_ADD_LO: begin
+          lo_q <= {1'b0, acc_q[HALF_W-1:0]} + {1'b0, offset_q[HALF_W-1:0]};
+          engine_q <= ENG_ADD_HI;
+        end
+        ENG_ADD_HI: begin
+          acc_q <= {
+            acc_q[INDEX_W-1:HALF_W] + {HALF_W{offset_q[OFFSET_W-1]}} + HALF_W'(lo_q[HALF_W]),
+            lo_q[HALF_W-1:0]
+          };
+          engine_q <= (phase_q[cell_q] == PH_REPORT) ? ENG_REPORT : ENG_CHECK_LO;
+        end
+
+        // plans move by 5 ms until the first window lies ahead of the index
+        ENG_CHECK_LO: begin
+          lo_q <= {1'b0, acc_q[HALF_W-1:0]} - {1'b0, now_index[HALF_W-1:0]} - (HALF_W + 1)'(GUARD);
+          engine_q <= ENG_CHECK_HI;
+        end
+        ENG_CHECK_HI: begin
+          logic [HALF_W-1:0] high;
+          high = acc_q[INDEX_W-1:HALF_W] - now_index[INDEX_W-1:HALF_W] - HALF_W'(lo_q[HALF_W]);
+          if (high[HALF_W-1]) begin
+            offset_q <= half_frame(bw_q);
+            engine_q <= ENG_ADD_LO;
+          end else begin
+            if (phase_q[cell_q] == PH_PLAN_CP) begin
+              anchor_q[cell_q] <= acc_q;
+              phase_q[cell_q]  <= PH_ROT_CP;
+            end else begin
+              anchor_q[cell_q] <= acc_q + INDEX_W'(sss_before(bw_q, 2'd0));
+              phase_q[cell_q]  <= PH_ROT_FD;
+            end
+            engine_q <= ENG_IDLE;
+          end
+        end
+
+        // rotator word freq 2^16 / N, split in two partial products at 15 MHz
+        ENG_WORD_PARTS: begin
+          word_low_q <= WORD_W'(word_freq_q) * 48'sd171;
+          word_high_q <= WORD_W'(word_freq_q) * 48'sd170;
+          engine_q <= ENG_WORD_SUM;
+        end
+        ENG_WORD_SUM: begin
+          case (bw_q)
+            BW_1M4:  word_q <= word_freq_q <<< 9;
+            BW_3M:   word_q <= word_freq_q <<< 8;
+            BW_5M:   word_q <= word_freq_q <<< 7;
+            BW_10M:  word_q <= word_freq_q <<< 6;
+            BW_15M:  word_q <= PHASE_W'(((word_high_q <<< 8) + word_low_q) >>> 10);
+            default: word_q <= word_freq_q <<< 5;
+          endcase
+          engine_q <= ENG_ROT;
+        end
+        ENG_ROT: begin
+          if (ctrl_loop_cmd_ready_i) begin
+            phase_q[cell_q] <= (phase_q[cell_q] == PH_ROT_CP) ? PH_CP_JOBS : PH_FD_JOBS;
+            engine_q <= ENG_IDLE;
+          end
+        end
+
+        ENG_SSS_REQ: begin
+          if (sss_req_ready_i) engine_q <= ENG_JOB_ADD_LO;
+        end
+
+        // window start of the next job
+        ENG_JOB_ADD_LO: begin
+          logic signed [OFFSET_W-1:0] offset;
+          if (phase_q[cell_q] == PH_CP_JOBS) begin
+            offset = spacing(bw_q) * OFFSET_W'(job_count_q);
+          end else if (next_slot[2]) begin
+            offset = '0;
+          end else begin
+            offset = -sss_before(bw_q, next_slot[1:0]);
+          end
+          offset_q <= offset;
+          lo_q <= {1'b0, job_base_q[HALF_W-1:0]} + {1'b0, offset[HALF_W-1:0]};
+          engine_q <= ENG_JOB_ADD_HI;
+        end
+        ENG_JOB_ADD_HI: begin
+          hoh_job_t job;
+          job = '0;
+          job.carrier = carrier_q;
+          job.entry[ENTRY_BITS-1:0] = cell_q[ENTRY_BITS-1:0];
+          job.gen = gen_q[cell_q];
+          job.start_index = {
+            job_base_q[INDEX_W-1:HALF_W] + {HALF_W{offset_q[OFFSET_W-1]}} + HALF_W'(lo_q[HALF_W]),
+            lo_q[HALF_W-1:0]
+          };
+          job.size = bw_fft_size(bw_q);
+          job.ready_time = '0;
+          job.deadline = '1;
+          if (phase_q[cell_q] == PH_CP_JOBS) begin
+            job.job_type = JOB_CP;
+            job.symbol   = job_count_q;
+          end else begin
+            job.job_type = next_slot[2] ? JOB_PSS : JOB_SSS;
+            job.antenna = job_count_q[0];
+            job.ifo = ifo_q[cell_q];
+            job.position = next_slot[2] ? 2'd0 : sss_kind(next_slot[1:0]);
+            job.extended_cp = !next_slot[2] && (next_slot[1:0] == 2'd0 || next_slot[1:0] == 2'd2);
+          end
+          job_q <= job;
+          engine_q <= ENG_JOB_PUSH;
+        end
+        ENG_JOB_PUSH: begin
+          if (ctrl_job_ready_i) begin
+            job_count_q <= job_count_q + 1'b1;
+            if (phase_q[cell_q] == PH_FD_JOBS && job_count_q[0]) fd_slot_q <= next_slot + 1'b1;
+            if (job_count_q + 1'b1 == job_total_q) begin
+              phase_q[cell_q] <= (phase_q[cell_q] == PH_CP_JOBS) ? PH_CP_WAIT : PH_SSS_WAIT;
+              engine_q <= ENG_IDLE;
+            end else begin
+              engine_q <= ENG_JOB_ADD_LO;
+            end
+          end
+        end
+
+        ENG_REPORT: begin
+          if (table_hw_ready_i) begin
+            phase_q[cell_q] <= PH_REPORT_WAIT;
+            engine_q <= ENG_IDLE;
+          end
+        end
+        default: engine_q <= ENG_IDLE;
+      endcase
+
+      for (int index = 0; index < NUM_CELLS; index++) begin
+        if (phase_q[index] == PH_REPORT_WAIT && table_hw_done_i &&
+            table_hw_cell_i == CELL_W'(((index >> ENTRY_BITS) << ENTRY_W) | (index & (NUM_ENTRIES - 1)))) begin
+          phase_q[index] <= PH_IDLE;
+        end
+        if (match_start_valid_i && match_start_cell_i == CELL_IDX_W'(index)) begin
+          phase_q[index] <= PH_PLAN_CP;
+          gen_q[index] <= table_entries_i[index].gen;
+          root_q[index] <= match_start_peak_i.root;
+          hyp_q[index] <= match_start_peak_i.hypothesis;
+          anchor_q[index] <= match_start_peak_i.index;
+        end else if (phase_q[index] != PH_IDLE &&
+                     !(engine_q != ENG_IDLE && cell_q == CELL_IDX_W'(index)) &&
+                     (table_entries_i[index].state != CELL_CONFIRM ||
+                      table_entries_i[index].gen != gen_q[index] ||
+                      !carrier_active_i[carrier_of(
+                index
+            )])) begin
+          phase_q[index] <= PH_IDLE;
+        end
+      end
+    end
+  end
+
+  logic unused;
+  assign unused = ^{match_start_peak_i.position, match_start_peak_i.metric, cp_result_i.metric,
+                    cp_ffo[FREQ_W-1:FFO_W], sss_q, sss_result_i.confidence};
+
+  // outputs
+  always_comb begin
+    ctrl_sss_req_valid_o = engine_q == ENG_SSS_REQ;
+    ctrl_sss_req_carrier_o = carrier_q;
+    ctrl_sss_req_entry_o = '0;
+    ctrl_sss_req_entry_o[ENTRY_BITS-1:0] = cell_q[ENTRY_BITS-1:0];
+    ctrl_sss_req_gen_o = gen_q[cell_q];
+    ctrl_sss_req_root_o = root_q[cell_q];
+    ctrl_sss_req_ifo_o = ifo_q[cell_q];
+    ctrl_sss_req_positions_o = '0;
+    for (int position = 0; position < 4; position++) begin
+      if (position_allowed(
+              2'(position), regs_duplex_hint_i[carrier_q], regs_prefix_hint_i[carrier_q]
+          )) begin
+        ctrl_sss_req_positions_o[sss_kind(2'(position))] = 1'b1;
+      end
+    end
+  end
+
+  assign ctrl_job_valid_o = engine_q == ENG_JOB_PUSH;
+  assign ctrl_job_o = job_q;
+
+  always_comb begin
+    ctrl_loop_cmd_valid_o = engine_q == ENG_ROT;
+    ctrl_loop_cmd_o = '0;
+    ctrl_loop_cmd_o.carrier = carrier_q;
+    ctrl_loop_cmd_o.entry[ENTRY_BITS-1:0] = cell_q[ENTRY_BITS-1:0];
+    ctrl_loop_cmd_o.gen = gen_q[cell_q];
+    ctrl_loop_cmd_o.set_freq = 1'b1;
+    ctrl_loop_cmd_o.freq_word = word_q;
+    ctrl_loop_cmd_o.effective_index = effective_q;
+  end
+
+  always_comb begin
+    confirm_hw_valid_o = engine_q == ENG_REPORT;
+    confirm_hw_o = '0;
+    confirm_hw_o.op = pass_q[cell_q] ? HW_PASS : HW_FAIL;
+    confirm_hw_o.target = CELL_W'((int'(carrier_q) << ENTRY_W) | int'(cell_q[ENTRY_BITS-1:0]));
+    confirm_hw_o.gen = gen_q[cell_q];
+    confirm_hw_o.params.cell_id = {sss_q[cell_q].group, 1'b0} + CELL_ID_W'(sss_q[cell_q].group) +
+        CELL_ID_W'(root_q[cell_q]);
+    confirm_hw_o.params.extended_cp = sss_q[cell_q].extended_cp;
+    confirm_hw_o.params.tdd = sss_q[cell_q].tdd;
+    confirm_hw_o.params.dl_mask = sss_q[cell_q].tdd ? regs_dl_mask_i[carrier_q] : 10'h3ff;
+    confirm_hw_o.params.frame_start = acc_q;
+    confirm_hw_o.params.frame_frac = '0;
+    confirm_hw_o.params.freq = (FREQ_W'(sss_q[cell_q].ifo) <<< 16) + FREQ_W'(ffo_q[cell_q]);
+  end
+
+endmodule

@@ -1,0 +1,784 @@
+module hoh_record_asm
+  import hoh_pkg::*;
+  import hoh_sched_pkg::hoh_drop_t;
+  import hoh_ctrl_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
+    parameter int unsigned NUM_ENTRIES = ENTRIES_PER_CARRIER_MAX,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
+    localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS),
+    localparam int unsigned ENTRY_BITS = $clog2(NUM_ENTRIES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // carriers
+    input logic    [NUM_CARRIERS-1:0]                           carrier_active_i,
+    input hoh_bw_e [NUM_CARRIERS-1:0]                           carrier_bw_i,
+    input logic    [NUM_CARRIERS-1:0][        7:0]              regs_backoff_i,
+    input logic    [NUM_CARRIERS-1:0]                           timebase_tick_i,
+    input logic    [NUM_CARRIERS-1:0][INDEX_W-1:0]              timebase_index_i,
+    input logic    [NUM_CARRIERS-1:0][        1:0]              timebase_pps_valid_i,
+    input logic    [NUM_CARRIERS-1:0][        1:0][INDEX_W-1:0] timebase_pps_index_i,
+    input logic    [NUM_CARRIERS-1:0][        1:0][        7:0] timebase_pps_phase_i,
+    input logic    [NUM_CARRIERS-1:0][       31:0]              timebase_pps_count_i,
+
+    // cell_index table
+    input hoh_entry_t [NUM_CELLS-1:0] table_entries_i,
+
+    // slot results
+    input logic                        meas_valid_i,
+    input hoh_meas_t                   meas_i,
+    input logic                        track_valid_i,
+    input logic        [CARRIER_W-1:0] track_carrier_i,
+    input logic        [  ENTRY_W-1:0] track_entry_i,
+    input logic        [    GEN_W-1:0] track_gen_i,
+    input logic        [   SLOT_W-1:0] track_slot_i,
+    input logic        [  INDEX_W-1:0] track_frame_start_i,
+    input logic        [   FRAC_W-1:0] track_frame_frac_i,
+    input logic signed [   FREQ_W-1:0] track_freq_offset_i,
+    input logic        [  PHASE_W-1:0] track_freq_word_i,
+    input hoh_lock_e                   track_lock_i,
+    input logic                        track_timing_valid_i,
+    input logic                        track_freq_valid_i,
+    input logic signed [         15:0] track_timing_error_i,
+    input logic signed [         15:0] track_freq_error_i,
+    input logic                        sched_drop_valid_i,
+    input hoh_drop_t                   sched_drop_i,
+    input logic                        chest_snap_capture_valid_i,
+    input logic        [CARRIER_W-1:0] chest_snap_capture_carrier_i,
+    input logic        [  ENTRY_W-1:0] chest_snap_capture_entry_i,
+    input logic        [    GEN_W-1:0] chest_snap_capture_gen_i,
+    input logic        [   SLOT_W-1:0] chest_snap_capture_slot_i,
+
+    // released records
+    output logic                       asm_dma_rec_valid_o,
+    output hoh_rec_entry_t             asm_dma_rec_o,
+    output logic           [SEQ_W-1:0] asm_regs_seq_next_o
+);
+
+  localparam int unsigned HALF_W = INDEX_W / 2;
+  localparam int unsigned OFFSET_W = 20;
+  localparam logic [SLOT_W-1:0] SLOT_WRAP = SLOT_W'(20);
+  localparam logic signed [DB_W-1:0] DB_NONE = 16'sh8000;
+
+  function automatic int unsigned carrier_of(int unsigned index);
+    return index >> ENTRY_BITS;
+  endfunction
+
+  function automatic logic [CELL_IDX_W-1:0] index_of(logic [CARRIER_W-1:0] carrier,
+                                                     logic [ENTRY_W-1:0] entry);
+    return CELL_IDX_W'((int'(carrier) << ENTRY_BITS) | int'(entry[ENTRY_BITS-1:0]));
+  endfunction
+
+  function automatic logic [7:0] backoff_of(hoh_bw_e bw, logic [7:0] backoff);
+    return (backoff > backoff_limit(bw)) ? backoff_limit(bw) : backoff;
+  endfunction
+
+  // cycle counter
+  logic [CYCLE_W-1:0] now_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now_q <= '0;
+    else now_q <= now_q + 1'b1;
+  end
+
+  logic [NUM_CARRIERS-1:0] stop;
+  assign stop = ~carrier_active_i;
+
+  // per-cell_index slot schedule
+  logic [NUM_CELLS-1:0] armed_q;
+  logic [NUM_CELLS-1:0] skipping_q;
+  logic [NUM_CELLS-1:0][GEN_W-1:0] arm_gen_q;
+  logic [NUM_CELLS-1:0][SLOT_W-1:0] slot_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] frame_base_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] base_next_q;
+  logic [NUM_CELLS-1:0] base_update_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] target_q;
+  logic [NUM_CELLS-1:0] target_valid_q;
+  logic [NUM_CELLS-1:0] retarget_req_q;
+  logic [NUM_CELLS-1:0] retarget_busy_q;
+
+  // released slots waiting for their cycle
+  logic [NUM_CELLS-1:0] rel_pending_q;
+  logic [NUM_CELLS-1:0][CYCLE_W-1:0] rel_cycle_q;
+  logic [NUM_CELLS-1:0][SLOT_W-1:0] rel_slot_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] rel_frame_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] rel_last_q;
+  logic [NUM_CELLS-1:0][GEN_W-1:0] rel_gen_q;
+
+  // slot results held until the release
+  typedef struct packed {
+    logic [SLOT_W-1:0]        slot;
+    logic [GEN_W-1:0]         gen;
+    logic [INDEX_W-1:0]       frame_start;
+    logic [FRAC_W-1:0]        frame_frac;
+    logic signed [FREQ_W-1:0] freq_offset;
+    logic [PHASE_W-1:0]       freq_word;
+    hoh_lock_e                lock;
+    logic                     timing_valid;
+    logic                     freq_valid;
+    logic signed [15:0]       timing_error;
+    logic signed [15:0]       freq_error;
+  } track_hold_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    logic [GEN_W-1:0]       gen;
+    logic                   invalid;
+    logic                   dropped;
+    logic signed [DB_W-1:0] rs_power;
+    logic signed [DB_W-1:0] noise;
+    logic signed [DB_W-1:0] sinr;
+    logic [15:0]            delay_spread;
+  } meas_hold_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [GEN_W-1:0]  gen;
+  } tag_t;
+
+  track_hold_t [NUM_CELLS-1:0] track_q;
+  meas_hold_t [NUM_CELLS-1:0] meas_q;
+  tag_t [NUM_CELLS-1:0] drop_tag_q;
+  tag_t [NUM_CELLS-1:0] snap_tag_q;
+  logic [NUM_CELLS-1:0] have_track_q;
+  logic [NUM_CELLS-1:0] have_meas_q;
+  logic [NUM_CELLS-1:0] have_drop_q;
+  logic [NUM_CELLS-1:0] have_snap_q;
+  logic [NUM_CELLS-1:0][PHASE_W-1:0] word_q;
+
+  // arming: frame base of the frame around the current index
+  logic [NUM_CELLS-1:0] arm_wanted;
+  logic arm_any;
+  logic [CELL_IDX_W-1:0] arm_cell;
+
+  always_comb begin
+    arm_any  = 1'b0;
+    arm_cell = '0;
+    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
+      arm_wanted[index] = !armed_q[index] && carrier_active_i[carrier_of(index)] &&
+          table_entries_i[index].state inside {CELL_TRACK, CELL_LOST};
+      if (arm_wanted[index]) begin
+        arm_any  = 1'b1;
+        arm_cell = CELL_IDX_W'(index);
+      end
+    end
+  end
+
+  logic norm_busy;
+  logic norm_write;
+  logic [CELL_IDX_W-1:0] norm_cell;
+  logic [INDEX_W-1:0] norm_base;
+
+  hoh_frame_base #(
+      .TAG_W(CELL_IDX_W)
+  ) frame_base (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (arm_any && !norm_busy),
+      .tag_i        (arm_cell),
+      .index_i      (timebase_index_i[carrier_of(int'(arm_cell))]),
+      .frame_start_i(table_entries_i[arm_cell].params.frame_start),
+      .frame_i      (frame_samples(carrier_bw_i[carrier_of(int'(arm_cell))])),
+      .busy_o       (norm_busy),
+      .done_o       (norm_write),
+      .tag_o        (norm_cell),
+      .base_o       (norm_base)
+  );
+
+  // retarget: last index of the slot held in slot_q, which may be 20 for the next frame
+  logic [NUM_CELLS-1:0] retarget_pick;
+  logic retarget_any;
+  logic [CELL_IDX_W-1:0] retarget_cell;
+
+  always_comb begin
+    retarget_any  = 1'b0;
+    retarget_cell = '0;
+    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
+      retarget_pick[index] = retarget_req_q[index] && !retarget_busy_q[index];
+      if (retarget_pick[index]) begin
+        retarget_any  = 1'b1;
+        retarget_cell = CELL_IDX_W'(index);
+      end
+    end
+  end
+
+  logic [3:0] rt_valid_q;
+  logic [3:0][CELL_IDX_W-1:0] rt_cell_q;
+  logic [SLOT_W-1:0] rt1_slot_q;
+  logic [13:0] rt1_slot_samples_q;
+  logic [13:0] rt1_last_q;
+  logic [INDEX_W-1:0] rt1_base_q;
+  logic rt1_wrap_q;
+  logic [FRAME_W-1:0] rt1_frame_q;
+  logic [OFFSET_W-1:0] rt2_product_q;
+  logic [13:0] rt2_last_q;
+  logic [HALF_W:0] rt2_base_lo_q;
+  logic [HALF_W-1:0] rt2_base_hi_q;
+  logic [SLOT_W-1:0] rt2_slot_q;
+  logic [OFFSET_W-1:0] rt3_offset_q;
+  logic [INDEX_W-1:0] rt3_base_q;
+  logic [SLOT_W-1:0] rt3_slot_q;
+  logic [HALF_W:0] rt4_target_lo_q;
+  logic [INDEX_W-1:0] rt4_base_q;
+  logic [SLOT_W-1:0] rt4_slot_q;
+  logic rt_write;
+  logic [INDEX_W-1:0] rt_target;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_valid_q <= '0;
+      rt_cell_q <= '0;
+      rt1_slot_q <= '0;
+      rt1_slot_samples_q <= '0;
+      rt1_last_q <= '0;
+      rt1_base_q <= '0;
+      rt1_wrap_q <= 1'b0;
+      rt1_frame_q <= '0;
+      rt2_product_q <= '0;
+      rt2_last_q <= '0;
+      rt2_base_lo_q <= '0;
+      rt2_base_hi_q <= '0;
+      rt2_slot_q <= '0;
+      rt3_offset_q <= '0;
+      rt3_base_q <= '0;
+      rt3_slot_q <= '0;
+      rt4_target_lo_q <= '0;
+      rt4_base_q <= '0;
+      rt4_slot_q <= '0;
+    end else begin
+      hoh_bw_e bw;
+      bw = carrier_bw_i[carrier_of(int'(retarget_cell))];
+      rt_valid_q <= {rt_valid_q[2:0], retarget_any};
+      rt_cell_q <= {rt_cell_q[2:0], retarget_cell};
+
+      rt1_wrap_q <= slot_q[retarget_cell] == SLOT_WRAP;
+      rt1_slot_q <= (slot_q[retarget_cell] == SLOT_WRAP) ? '0 : slot_q[retarget_cell];
+      rt1_slot_samples_q <= 14'(bw_slot_samples(bw));
+      rt1_last_q <= slot_last_offset(
+          bw,
+          table_entries_i[retarget_cell].params.extended_cp,
+          backoff_of(
+              bw, regs_backoff_i[carrier_of(int'(retarget_cell))])
+      );
+      rt1_base_q <= base_update_q[retarget_cell] ? base_next_q[retarget_cell] :
+          frame_base_q[retarget_cell];
+      rt1_frame_q <= frame_samples(bw);
+
+      rt2_product_q <= OFFSET_W'(rt1_slot_q) * OFFSET_W'(rt1_slot_samples_q);
+      rt2_last_q <= rt1_last_q;
+      rt2_base_lo_q <= {1'b0, rt1_base_q[HALF_W-1:0]} + (rt1_wrap_q ? (HALF_W + 1)'(rt1_frame_q) : '0);
+      rt2_base_hi_q <= rt1_base_q[INDEX_W-1:HALF_W];
+      rt2_slot_q <= rt1_slot_q;
+
+      rt3_offset_q <= rt2_product_q + OFFSET_W'(rt2_last_q);
+      rt3_base_q <= {rt2_base_hi_q + HALF_W'(rt2_base_lo_q[HALF_W]), rt2_base_lo_q[HALF_W-1:0]};
+      rt3_slot_q <= rt2_slot_q;
+
+      rt4_target_lo_q <= {1'b0, rt3_base_q[HALF_W-1:0]} + (HALF_W + 1)'(rt3_offset_q);
+      rt4_base_q <= rt3_base_q;
+      rt4_slot_q <= rt3_slot_q;
+    end
+  end
+
+  assign rt_write = rt_valid_q[3];
+  assign rt_target = {
+    rt4_base_q[INDEX_W-1:HALF_W] + HALF_W'(rt4_target_lo_q[HALF_W]), rt4_target_lo_q[HALF_W-1:0]
+  };
+
+  // tick compare, the 48-bit distance split over two cycles
+  logic [NUM_CELLS-1:0][HALF_W:0] cmp_lo_q;
+  logic [NUM_CELLS-1:0][HALF_W-1:0] cmp_target_hi_q;
+  logic [NUM_CELLS-1:0][HALF_W-1:0] cmp_index_hi_q;
+  logic [NUM_CELLS-1:0] cmp1_valid_q;
+  logic [NUM_CELLS-1:0] cmp2_valid_q;
+  logic [NUM_CELLS-1:0] cmp2_ahead_q;
+  logic [NUM_CELLS-1:0] cmp2_exact_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_lo_q <= '0;
+      cmp_target_hi_q <= '0;
+      cmp_index_hi_q <= '0;
+      cmp1_valid_q <= '0;
+      cmp2_valid_q <= '0;
+      cmp2_ahead_q <= '0;
+      cmp2_exact_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CELLS; index++) begin
+        logic [INDEX_W-1:0] index_now;
+        logic [ HALF_W-1:0] high;
+        index_now = timebase_index_i[carrier_of(index)];
+        cmp_lo_q[index] <= {1'b0, index_now[HALF_W-1:0]} - {1'b0, target_q[index][HALF_W-1:0]};
+        cmp_target_hi_q[index] <= target_q[index][INDEX_W-1:HALF_W];
+        cmp_index_hi_q[index] <= index_now[INDEX_W-1:HALF_W];
+        cmp1_valid_q[index] <= timebase_tick_i[carrier_of(
+            index
+        )] && target_valid_q[index] && armed_q[index];
+        high = cmp_index_hi_q[index] - cmp_target_hi_q[index] - HALF_W'(cmp_lo_q[index][HALF_W]);
+        cmp2_valid_q[index] <= cmp1_valid_q[index] && target_valid_q[index];
+        cmp2_ahead_q[index] <= high[HALF_W-1];
+        cmp2_exact_q[index] <= high == '0 && cmp_lo_q[index][HALF_W-1:0] == '0;
+      end
+    end
+  end
+
+  logic [NUM_CELLS-1:0] fire;
+  logic [NUM_CELLS-1:0] skip;
+  logic [NUM_CELLS-1:0] settle;
+  always_comb begin
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      logic reached;
+      reached = cmp2_valid_q[index] && target_valid_q[index] && armed_q[index] &&
+          !cmp2_ahead_q[index];
+      fire[index] = reached && (cmp2_exact_q[index] || !skipping_q[index]);
+      skip[index] = reached && !cmp2_exact_q[index] && skipping_q[index];
+      settle[index] = cmp2_valid_q[index] && target_valid_q[index] && armed_q[index] &&
+          cmp2_ahead_q[index] && skipping_q[index];
+    end
+  end
+
+  // release selection in ascending cell_index order
+  logic [NUM_CELLS-1:0] due;
+  logic [NUM_CELLS-1:0] waiting_q;
+  logic [NUM_CELLS-1:0] batch_q;
+  logic [NUM_CELLS-1:0] candidates;
+  logic select_valid;
+  logic [CELL_IDX_W-1:0] select_cell;
+
+  always_comb begin
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      due[index] = rel_pending_q[index] && rel_cycle_q[index] == now_q;
+    end
+    candidates   = (batch_q != '0) ? batch_q : (waiting_q | due);
+    select_valid = 1'b0;
+    select_cell  = '0;
+    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
+      if (candidates[index] && !stop[carrier_of(index)]) begin
+        select_valid = 1'b1;
+        select_cell  = CELL_IDX_W'(index);
+      end
+    end
+  end
+
+  // track updates move the base of the next slot
+  logic [CELL_IDX_W-1:0] track_cell;
+  logic [CELL_IDX_W-1:0] meas_cell;
+  logic [CELL_IDX_W-1:0] drop_cell;
+  logic [CELL_IDX_W-1:0] snap_cell;
+  assign track_cell = index_of(track_carrier_i, track_entry_i);
+  assign meas_cell  = index_of(meas_i.carrier, meas_i.entry);
+  assign drop_cell  = index_of(sched_drop_i.carrier, sched_drop_i.entry);
+  assign snap_cell  = index_of(chest_snap_capture_carrier_i, chest_snap_capture_entry_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= '0;
+      skipping_q <= '0;
+      arm_gen_q <= '0;
+      slot_q <= '0;
+      frame_base_q <= '0;
+      base_next_q <= '0;
+      base_update_q <= '0;
+      target_q <= '0;
+      target_valid_q <= '0;
+      retarget_req_q <= '0;
+      retarget_busy_q <= '0;
+      rel_pending_q <= '0;
+      rel_cycle_q <= '0;
+      rel_slot_q <= '0;
+      rel_frame_q <= '0;
+      rel_last_q <= '0;
+      rel_gen_q <= '0;
+      waiting_q <= '0;
+      batch_q <= '0;
+    end else begin
+      if (batch_q != '0) waiting_q <= waiting_q | due;
+      else waiting_q <= '0;
+      batch_q <= candidates & ~(select_valid ? (NUM_CELLS'(1) << select_cell) : '0);
+
+      for (int index = 0; index < NUM_CELLS; index++) begin
+        if (select_valid && select_cell == CELL_IDX_W'(index)) rel_pending_q[index] <= 1'b0;
+
+        // retarget bookkeeping
+        if (retarget_any && retarget_cell == CELL_IDX_W'(index)) begin
+          retarget_req_q[index]  <= 1'b0;
+          retarget_busy_q[index] <= 1'b1;
+          base_update_q[index]   <= 1'b0;
+        end
+        if (rt_write && rt_cell_q[3] == CELL_IDX_W'(index)) begin
+          retarget_busy_q[index] <= 1'b0;
+          frame_base_q[index] <= rt4_base_q;
+          slot_q[index] <= rt4_slot_q;
+          target_q[index] <= rt_target;
+          target_valid_q[index] <= !retarget_req_q[index];
+        end
+
+        // slot reached
+        if (fire[index] || skip[index]) begin
+          target_valid_q[index] <= 1'b0;
+          retarget_req_q[index] <= 1'b1;
+          slot_q[index] <= slot_q[index] + 1'b1;
+        end
+        if (fire[index] || settle[index]) skipping_q[index] <= 1'b0;
+        if (fire[index]) begin
+          rel_pending_q[index] <= 1'b1;
+          rel_cycle_q[index] <= now_q + bw_record_latency(
+              carrier_bw_i[carrier_of(index)]
+          ) - (ASM_LEAD + 2);
+          rel_slot_q[index] <= slot_q[index];
+          rel_frame_q[index] <= frame_base_q[index];
+          rel_last_q[index] <= target_q[index];
+          rel_gen_q[index] <= arm_gen_q[index];
+        end
+
+        // next slot follows the loop's frame start
+        if (track_valid_i && track_cell == CELL_IDX_W'(index) && armed_q[index] &&
+            track_gen_i == arm_gen_q[index] && !skipping_q[index] && !fire[index] &&
+            track_slot_i + 1'b1 == (slot_q[index] == '0 ? SLOT_WRAP : slot_q[index])) begin
+          base_next_q[index]   <= track_frame_start_i;
+          base_update_q[index] <= 1'b1;
+          // slot 0 of the next frame lies one frame after the loop's frame start
+          if (slot_q[index] == '0) slot_q[index] <= SLOT_WRAP;
+          target_valid_q[index] <= 1'b0;
+          retarget_req_q[index] <= 1'b1;
+        end
+
+        // arming
+        if (norm_write && norm_cell == CELL_IDX_W'(index)) begin
+          armed_q[index] <= 1'b1;
+          skipping_q[index] <= 1'b1;
+          arm_gen_q[index] <= table_entries_i[index].gen;
+          frame_base_q[index] <= norm_base;
+          base_update_q[index] <= 1'b0;
+          slot_q[index] <= '0;
+          target_valid_q[index] <= 1'b0;
+          retarget_req_q[index] <= 1'b1;
+        end
+
+        // disarm when the entry leaves tracking or its carrier stops
+        if (armed_q[index] && (table_entries_i[index].gen != arm_gen_q[index] ||
+                               !(table_entries_i[index].state inside {CELL_TRACK, CELL_LOST}))) begin
+          armed_q[index] <= 1'b0;
+          target_valid_q[index] <= 1'b0;
+          retarget_req_q[index] <= 1'b0;
+        end
+        if (stop[carrier_of(index)]) begin
+          armed_q[index] <= 1'b0;
+          target_valid_q[index] <= 1'b0;
+          retarget_req_q[index] <= 1'b0;
+          rel_pending_q[index] <= 1'b0;
+          waiting_q[index] <= 1'b0;
+          batch_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // slot results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_q <= '0;
+      meas_q <= '0;
+      drop_tag_q <= '0;
+      snap_tag_q <= '0;
+      have_track_q <= '0;
+      have_meas_q <= '0;
+      have_drop_q <= '0;
+      have_snap_q <= '0;
+      word_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CELLS; index++) begin
+        if (select_valid && select_cell == CELL_IDX_W'(index)) begin
+          have_track_q[index] <= 1'b0;
+          have_meas_q[index]  <= 1'b0;
+          have_drop_q[index]  <= 1'b0;
+          have_snap_q[index]  <= 1'b0;
+        end
+        if (track_valid_i && track_cell == CELL_IDX_W'(index)) begin
+          have_track_q[index] <= 1'b1;
+          track_q[index] <= '{
+              slot: track_slot_i,
+              gen: track_gen_i,
+              frame_start: track_frame_start_i,
+              frame_frac: track_frame_frac_i,
+              freq_offset: track_freq_offset_i,
+              freq_word: track_freq_word_i,
+              lock: track_lock_i,
+              timing_valid: track_timing_valid_i,
+              freq_valid: track_freq_valid_i,
+              timing_error: track_timing_error_i,
+              freq_error: track_freq_error_i
+          };
+          word_q[index] <= track_freq_word_i;
+        end
+        if (meas_valid_i && meas_cell == CELL_IDX_W'(index)) begin
+          have_meas_q[index] <= 1'b1;
+          meas_q[index] <= '{
+              slot: meas_i.slot,
+              gen: meas_i.gen,
+              invalid: meas_i.invalid,
+              dropped: meas_i.dropped,
+              rs_power: meas_i.rs_power,
+              noise: meas_i.noise,
+              sinr: meas_i.sinr,
+              delay_spread: meas_i.delay_spread
+          };
+        end
+        if (sched_drop_valid_i && drop_cell == CELL_IDX_W'(index)) begin
+          have_drop_q[index] <= 1'b1;
+          drop_tag_q[index]  <= '{slot: sched_drop_i.slot, gen: sched_drop_i.gen};
+        end
+        if (chest_snap_capture_valid_i && snap_cell == CELL_IDX_W'(index)) begin
+          have_snap_q[index] <= 1'b1;
+          snap_tag_q[index]  <= '{slot: chest_snap_capture_slot_i, gen: chest_snap_capture_gen_i};
+        end
+        if (stop[carrier_of(index)]) begin
+          have_track_q[index] <= 1'b0;
+          have_meas_q[index]  <= 1'b0;
+          have_drop_q[index]  <= 1'b0;
+          have_snap_q[index]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // assembly, ASM_LEAD stages from the selection to the release cycle
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0]    cell_index;
+    logic [CARRIER_W-1:0]     carrier;
+    logic [ENTRY_W-1:0]       entry;
+    logic [GEN_W-1:0]         gen;
+    hoh_bw_e                  bw;
+    logic [SLOT_W-1:0]        slot;
+    logic [INDEX_W-1:0]       last_index;
+    logic [CELL_ID_W-1:0]     cell_id;
+    logic                     extended_cp;
+    logic                     tdd;
+    hoh_lock_e                lock;
+    logic                     invalid;
+    logic                     deadline;
+    logic                     no_meas;
+    logic                     timing_valid;
+    logic                     freq_valid;
+    logic                     snapshot;
+    logic [INDEX_W-1:0]       frame_start;
+    logic [FRAC_W-1:0]        frame_frac;
+    logic signed [FREQ_W-1:0] freq_offset;
+    logic [PHASE_W-1:0]       freq_word;
+    logic signed [DB_W-1:0]   rs_power;
+    logic signed [DB_W-1:0]   noise;
+    logic signed [DB_W-1:0]   sinr;
+    logic [15:0]              delay_spread;
+    logic signed [15:0]       timing_error;
+    logic signed [15:0]       freq_error;
+    logic [1:0]               pps_valid;
+    logic [1:0][INDEX_W-1:0]  pps_index;
+    logic [1:0][7:0]          pps_phase;
+    logic [31:0]              pps_count;
+  } asm_t;
+
+  hoh_entry_t select_entry;
+  assign select_entry = table_entries_i[select_cell];
+
+  asm_t asm1_q;
+  logic asm1_valid_q;
+  asm_t asm2_q;
+  logic asm2_valid_q;
+  logic [1:0][HALF_W:0] pps_lo_q;
+  logic asm3_valid_q;
+  asm_t asm3_q;
+  logic [1:0] pps_behind_q;
+  logic [1:0][INDEX_W-1:0] pps_diff_q;
+  logic asm4_valid_q;
+  hoh_rec_entry_t asm4_q;
+  logic [GEN_W-1:0] asm4_gen_q;
+  logic [CELL_IDX_W-1:0] asm4_cell_q;
+  logic [ASM_LEAD-5:0] out_valid_q;
+  hoh_rec_entry_t [ASM_LEAD-5:0] out_q;
+  logic [ASM_LEAD-5:0][GEN_W-1:0] out_gen_q;
+  logic [ASM_LEAD-5:0][CELL_IDX_W-1:0] out_cell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asm1_q <= '0;
+      asm1_valid_q <= 1'b0;
+      asm2_q <= '0;
+      asm2_valid_q <= 1'b0;
+      pps_lo_q <= '0;
+      asm3_valid_q <= 1'b0;
+      asm3_q <= '0;
+      pps_behind_q <= '0;
+      pps_diff_q <= '0;
+      asm4_valid_q <= 1'b0;
+      asm4_q <= '0;
+      asm4_gen_q <= '0;
+      asm4_cell_q <= '0;
+      out_valid_q <= '0;
+      out_q <= '0;
+      out_gen_q <= '0;
+      out_cell_q <= '0;
+    end else begin
+      logic [CELL_IDX_W-1:0] cell_index;
+      logic [CARRIER_W-1:0] carrier;
+      logic track_ok;
+      logic meas_ok;
+      logic drop_ok;
+      logic snap_ok;
+      logic no_meas;
+      cell_index = select_cell;
+      carrier = CARRIER_W'(carrier_of(int'(cell_index)));
+      track_ok = have_track_q[cell_index] && track_q[cell_index].slot == rel_slot_q[cell_index] &&
+          track_q[cell_index].gen == rel_gen_q[cell_index];
+      meas_ok = have_meas_q[cell_index] && meas_q[cell_index].slot == rel_slot_q[cell_index] &&
+          meas_q[cell_index].gen == rel_gen_q[cell_index];
+      drop_ok = have_drop_q[cell_index] && drop_tag_q[cell_index].slot == rel_slot_q[cell_index] &&
+          drop_tag_q[cell_index].gen == rel_gen_q[cell_index];
+      snap_ok = have_snap_q[cell_index] && snap_tag_q[cell_index].slot == rel_slot_q[cell_index] &&
+          snap_tag_q[cell_index].gen == rel_gen_q[cell_index];
+      no_meas = !meas_ok || meas_q[cell_index].invalid || meas_q[cell_index].dropped || drop_ok;
+
+      // stage 1: gather
+      asm1_valid_q <= select_valid;
+      asm1_q.cell_index <= cell_index;
+      asm1_q.carrier <= carrier;
+      asm1_q.entry <= '0;
+      asm1_q.entry[ENTRY_BITS-1:0] <= cell_index[ENTRY_BITS-1:0];
+      asm1_q.gen <= rel_gen_q[cell_index];
+      asm1_q.bw <= carrier_bw_i[carrier];
+      asm1_q.slot <= rel_slot_q[cell_index];
+      asm1_q.last_index <= rel_last_q[cell_index];
+      asm1_q.cell_id <= select_entry.params.cell_id;
+      asm1_q.extended_cp <= select_entry.params.extended_cp;
+      asm1_q.tdd <= select_entry.params.tdd;
+      asm1_q.lock <= track_ok ? track_q[cell_index].lock :
+          (no_meas && select_entry.lock == LOCK_LOCKED) ? LOCK_HOLDOVER : select_entry.lock;
+      asm1_q.invalid <= meas_ok && meas_q[cell_index].invalid;
+      asm1_q.deadline <= drop_ok;
+      asm1_q.no_meas <= no_meas;
+      asm1_q.timing_valid <= !no_meas && track_ok && track_q[cell_index].timing_valid;
+      asm1_q.freq_valid <= !no_meas && track_ok && track_q[cell_index].freq_valid;
+      asm1_q.snapshot <= snap_ok;
+      asm1_q.frame_start <= track_ok ? track_q[cell_index].frame_start : rel_frame_q[cell_index];
+      asm1_q.frame_frac <= track_ok ? track_q[cell_index].frame_frac : select_entry.params.frame_frac;
+      asm1_q.freq_offset <= track_ok ? track_q[cell_index].freq_offset : select_entry.params.freq;
+      asm1_q.freq_word <= track_ok ? track_q[cell_index].freq_word : word_q[cell_index];
+      asm1_q.rs_power <= no_meas ? DB_NONE : meas_q[cell_index].rs_power;
+      asm1_q.noise <= no_meas ? DB_NONE : meas_q[cell_index].noise;
+      asm1_q.sinr <= no_meas ? DB_NONE : meas_q[cell_index].sinr;
+      asm1_q.delay_spread <= no_meas ? '0 : meas_q[cell_index].delay_spread;
+      asm1_q.timing_error <= track_q[cell_index].timing_error;
+      asm1_q.freq_error <= track_q[cell_index].freq_error;
+      asm1_q.pps_valid <= timebase_pps_valid_i[carrier];
+      asm1_q.pps_index <= timebase_pps_index_i[carrier];
+      asm1_q.pps_phase <= timebase_pps_phase_i[carrier];
+      asm1_q.pps_count <= timebase_pps_count_i[carrier];
+
+      // stage 2: pps distance, low halves
+      asm2_valid_q <= asm1_valid_q;
+      asm2_q <= asm1_q;
+      if (!asm1_q.timing_valid) asm2_q.timing_error <= '0;
+      if (!asm1_q.freq_valid) asm2_q.freq_error <= '0;
+      for (int capture = 0; capture < 2; capture++) begin
+        pps_lo_q[capture] <= {1'b0, asm1_q.frame_start[HALF_W-1:0]} -
+            {1'b0, asm1_q.pps_index[capture][HALF_W-1:0]};
+      end
+
+      // stage 3: high halves and signs
+      asm3_valid_q <= asm2_valid_q;
+      asm3_q <= asm2_q;
+      for (int capture = 0; capture < 2; capture++) begin
+        logic [HALF_W-1:0] high;
+        high = asm2_q.frame_start[INDEX_W-1:HALF_W] -
+            asm2_q.pps_index[capture][INDEX_W-1:HALF_W] - HALF_W'(pps_lo_q[capture][HALF_W]);
+        pps_behind_q[capture] <= asm2_q.pps_valid[capture] && !high[HALF_W-1];
+        pps_diff_q[capture]   <= {high, pps_lo_q[capture][HALF_W-1:0]};
+      end
+
+      // stage 4: the record
+      asm4_valid_q <= asm3_valid_q;
+      asm4_gen_q <= asm3_q.gen;
+      asm4_cell_q <= asm3_q.cell_index;
+      asm4_q <= '0;
+      asm4_q.snapshot <= asm3_q.snapshot;
+      asm4_q.record.w0.cell_id <= asm3_q.cell_id;
+      asm4_q.record.w0.carrier <= asm3_q.carrier;
+      asm4_q.record.w0.entry <= asm3_q.entry;
+      asm4_q.record.w0.slot <= asm3_q.slot;
+      asm4_q.record.w0.lock <= asm3_q.lock;
+      asm4_q.record.w0.extended_cp <= asm3_q.extended_cp;
+      asm4_q.record.w0.tdd <= asm3_q.tdd;
+      asm4_q.record.w0.bw <= asm3_q.bw;
+      asm4_q.record.w0.flags <= {
+        2'b00,
+        pps_behind_q[0] || pps_behind_q[1],
+        asm3_q.freq_valid,
+        asm3_q.timing_valid,
+        asm3_q.no_meas,
+        asm3_q.deadline,
+        asm3_q.invalid
+      };
+      asm4_q.record.w1.frame_start <= asm3_q.frame_start;
+      asm4_q.record.w1.frame_frac <= asm3_q.frame_frac;
+      if (pps_behind_q[0]) begin
+        asm4_q.record.w2.pps_count  <= asm3_q.pps_count;
+        asm4_q.record.w2.pps_phase  <= asm3_q.pps_phase[0];
+        asm4_q.record.w3.pps_offset <= pps_diff_q[0];
+      end else if (pps_behind_q[1]) begin
+        asm4_q.record.w2.pps_count  <= asm3_q.pps_count - 1'b1;
+        asm4_q.record.w2.pps_phase  <= asm3_q.pps_phase[1];
+        asm4_q.record.w3.pps_offset <= pps_diff_q[1];
+      end
+      asm4_q.record.w4.freq_offset <= asm3_q.freq_offset;
+      asm4_q.record.w4.freq_word <= asm3_q.freq_word;
+      asm4_q.record.w5.rs_power <= asm3_q.rs_power;
+      asm4_q.record.w5.noise <= asm3_q.noise;
+      asm4_q.record.w5.sinr <= asm3_q.sinr;
+      asm4_q.record.w5.delay_spread <= asm3_q.delay_spread;
+      asm4_q.record.w6.timing_error <= asm3_q.timing_error;
+      asm4_q.record.w6.freq_error <= asm3_q.freq_error;
+      asm4_q.record.w7.last_index <= asm3_q.last_index;
+
+      // delay to the release cycle
+      out_valid_q <= {out_valid_q[ASM_LEAD-6:0], asm4_valid_q};
+      out_q <= {out_q[ASM_LEAD-6:0], asm4_q};
+      out_gen_q <= {out_gen_q[ASM_LEAD-6:0], asm4_gen_q};
+      out_cell_q <= {out_cell_q[ASM_LEAD-6:0], asm4_cell_q};
+
+      for (int capture = 0; capture < 2; capture++) begin
+        if (stop[carrier_of(int'(out_cell_q[capture]))]) out_valid_q[capture+1] <= 1'b0;
+      end
+    end
+  end
+
+  logic unused;
+  assign unused = ^{meas_i.timing_valid, meas_i.timing_error, meas_i.freq_valid, meas_i.freq_angle,
+                    meas_i.freq_span, sched_drop_i.job_type, sched_drop_i.antenna,
+                    sched_drop_i.symbol, sched_drop_i.grid_valid, sched_drop_i.grid,
+                    asm3_q.pps_valid, asm3_q.pps_index, asm3_q.pps_phase, select_entry.state, select_entry.gen,
+                    select_entry.root, select_entry.ifo, select_entry.params.dl_mask,
+                    select_entry.params.frame_start};
+
+  // release: a record of a dropped generation or stopped carrier is discarded here
+  logic [SEQ_W-1:0] seq_q;
+  logic [CELL_IDX_W-1:0] release_cell;
+  assign release_cell = out_cell_q[ASM_LEAD-5];
+  assign asm_dma_rec_valid_o = out_valid_q[ASM_LEAD-5] &&
+      table_entries_i[release_cell].gen == out_gen_q[ASM_LEAD-5] &&
+      !stop[carrier_of(
+      int'(release_cell)
+  )];
+
+  always_comb begin
+    asm_dma_rec_o = out_q[ASM_LEAD-5];
+    asm_dma_rec_o.record.w0.seq_number = seq_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_q <= '0;
+    else if (asm_dma_rec_valid_o) seq_q <= seq_q + 1'b1;
+  end
+
+  assign asm_regs_seq_next_o = seq_q;
+
+endmodule

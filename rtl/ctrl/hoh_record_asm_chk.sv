@@ -1,0 +1,66 @@
+// a checker reads only the parts of the bound module's buses that its properties need
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+module hoh_record_asm_chk
+  import hoh_pkg::*;
+  import hoh_ctrl_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
+    parameter int unsigned NUM_ENTRIES = ENTRIES_PER_CARRIER_MAX,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
+    localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS),
+    localparam int unsigned ENTRY_BITS = $clog2(NUM_ENTRIES)
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input hoh_bw_e [NUM_CARRIERS-1:0]              carrier_bw_i,
+    input logic    [NUM_CARRIERS-1:0]              timebase_tick_i,
+    input logic    [     CYCLE_W-1:0]              now_q,
+    input logic    [   NUM_CELLS-1:0]              fire,
+    input logic    [   NUM_CELLS-1:0]              cmp2_exact_q,
+    input logic    [   NUM_CELLS-1:0]              due,
+    input logic                                    select_valid,
+    input logic    [  CELL_IDX_W-1:0]              select_cell,
+    input logic    [   NUM_CELLS-1:0]              rel_pending_q,
+    input logic    [   NUM_CELLS-1:0][CYCLE_W-1:0] rel_cycle_q,
+    input logic                                    asm_dma_rec_valid_o,
+    input logic    [  CELL_IDX_W-1:0]              release_cell
+);
+
+  for (genvar index = 0; index < NUM_CELLS; index++) begin : g_cell
+    // an exact slot end is found two cycles after its tick, and its release set D later
+    fire_after_tick_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fire[index] && cmp2_exact_q[index] |->
+                     $past(
+        timebase_tick_i[index>>ENTRY_BITS], 2
+    ));
+
+    release_cycle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fire[index] && cmp2_exact_q[index] |=>
+                     rel_pending_q[index] && rel_cycle_q[index] ==
+                     $past(
+        now_q
+    ) + bw_record_latency(
+        $past(carrier_bw_i[index>>ENTRY_BITS])
+    ) - (ASM_LEAD + 2));
+  end
+
+  // the release cycle: a record selected at its due cycle leaves exactly ASM_LEAD later, which
+  // makes the record valid exactly D after the tick
+  release_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   select_valid && due[select_cell] |-> ##ASM_LEAD
+                   release_cell == $past(
+      select_cell, ASM_LEAD
+  ));
+
+endmodule
+
+bind hoh_record_asm hoh_record_asm_chk #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NUM_ENTRIES (NUM_ENTRIES)
+) u_chk (.*);
+/* verilator lint_on UNUSEDPARAM */
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,806 @@
+module hoh_regs
+  import hoh_pkg::*;
+  import hoh_ctrl_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
+    parameter int unsigned NUM_ENTRIES = ENTRIES_PER_CARRIER_MAX,
+    parameter bit RECEIVER = 1'b0,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
+    localparam int unsigned ENTRY_BITS = $clog2(NUM_ENTRIES),
+    localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS),
+    localparam int unsigned WORD_W = AXIL_DATA_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // axi4-lite slave
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [     WORD_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [            1:0] s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [     WORD_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+
+    // carrier control and settings
+    output logic    [NUM_CARRIERS-1:0]                          regs_enable_o,
+    output logic    [NUM_CARRIERS-1:0]                          regs_soft_reset_o,
+    output logic    [NUM_CARRIERS-1:0]                          regs_active_o,
+    output hoh_bw_e [NUM_CARRIERS-1:0]                          regs_bw_o,
+    output logic    [NUM_CARRIERS-1:0][INDEX_W-1:0]             regs_preload_o,
+    output logic    [NUM_CARRIERS-1:0][SHADOWS-1:0][WORD_W-1:0] regs_shadow_o,
+
+    // carrier state and counters
+    input logic pssgen_replica_ready_i,
+    input logic [NUM_CARRIERS-1:0] timebase_start_i,
+    input logic [NUM_CARRIERS-1:0] timebase_running_i,
+    input logic [NUM_CARRIERS-1:0] timebase_frame_wrap_i,
+    input logic [NUM_CARRIERS-1:0][INDEX_W-1:0] timebase_index_i,
+    input logic [NUM_CARRIERS-1:0] timebase_pps_i,
+    input logic [NUM_CARRIERS-1:0][1:0] timebase_pps_valid_i,
+    input logic [NUM_CARRIERS-1:0][1:0][INDEX_W-1:0] timebase_pps_index_i,
+    input logic [NUM_CARRIERS-1:0][1:0][7:0] timebase_pps_phase_i,
+    input logic [NUM_CARRIERS-1:0][31:0] timebase_pps_count_i,
+    input logic [NUM_CARRIERS-1:0] search_running_i,
+    input logic [NUM_CARRIERS-1:0][3:0] search_half_frames_i,
+    input logic [NUM_CARRIERS-1:0][NUM_ANTENNAS-1:0][3:0][COUNT_W-1:0] ingress_counts_i,
+    input logic [NUM_CARRIERS-1:0] sched_deadline_drop_i,
+    input logic sched_irq_drop_i,
+    input logic sched_fft_busy_i,
+    input logic eq_drop_i,
+
+    // cell table
+    input  hoh_entry_t      [   NUM_CELLS-1:0] table_entries_i,
+    input  logic            [   NUM_CELLS-1:0] table_freed_i,
+    input  logic            [NUM_CARRIERS-1:0] table_confirm_start_i,
+    input  logic            [NUM_CARRIERS-1:0] table_confirm_reject_i,
+    input  logic            [NUM_CARRIERS-1:0] table_pending_timeout_i,
+    input  logic            [NUM_CARRIERS-1:0] table_command_reject_i,
+    input  logic                               table_irq_pending_i,
+    input  logic                               table_irq_lost_i,
+    input  logic                               table_irq_timeout_i,
+    output logic                               regs_cmd_valid_o,
+    input  logic                               table_cmd_ready_i,
+    output hoh_fw_cmd_t                        regs_cmd_o,
+    input  logic                               table_cmd_done_i,
+    input  logic            [      CELL_W-1:0] table_cmd_cell_i,
+    input  hoh_cmd_status_t                    table_cmd_status_i,
+
+    // table windows
+    output logic              regs_sss_tbl_en_o,
+    output logic              regs_sss_tbl_we_o,
+    output logic              regs_sss_tbl_sign_o,
+    output logic [       9:0] regs_sss_tbl_addr_o,
+    output logic [WORD_W-1:0] regs_sss_tbl_wdata_o,
+    input  logic              sss_regs_tbl_ready_i,
+    input  logic              sss_regs_tbl_done_i,
+    input  logic [WORD_W-1:0] sss_regs_tbl_rdata_i,
+    output logic              regs_pilot_en_o,
+    output logic              regs_pilot_we_o,
+    output logic [CELL_W-1:0] regs_pilot_cell_o,
+    output logic [       9:0] regs_pilot_addr_o,
+    output logic [WORD_W-1:0] regs_pilot_wdata_o,
+    input  logic              chest_regs_pilot_rd_valid_i,
+    input  logic [WORD_W-1:0] chest_regs_pilot_rdata_i,
+
+    // ring, snapshot and records
+    output hoh_ring_cfg_t                  regs_dma_cfg_o,
+    output logic                           regs_dma_start_o,
+    output logic                           regs_dma_clear_o,
+    input  hoh_ring_status_t               dma_regs_status_i,
+    input  logic             [COUNT_W-1:0] dma_regs_full_drops_i,
+    input  logic             [COUNT_W-1:0] dma_regs_stop_drops_i,
+    input  logic             [COUNT_W-1:0] dma_regs_queue_drops_i,
+    input  logic                           dma_irq_record_i,
+    input  logic                           dma_irq_ring_full_i,
+    input  logic                           dma_irq_error_i,
+    input  logic                           dma_snap_done_i,
+    input  logic                           dma_snap_cancel_i,
+    input  logic             [  SEQ_W-1:0] asm_regs_seq_next_i,
+    input  logic                           asm_dma_rec_valid_i,
+    input  logic                           asm_dma_rec_snapshot_i,
+    output logic                           regs_snap_req_o,
+    output logic                           regs_snap_cancel_o,
+    output logic             [ CELL_W-1:0] regs_snap_cell_o,
+
+    // interrupt
+    output logic irq_o
+);
+
+  localparam logic [IRQ_W-1:0] SOURCE_MASK = RECEIVER ? 12'hDFF : 12'hBFF;
+  localparam logic [WORD_W-1:0] BUILD_VALUE = {
+    14'd0,
+    RECEIVER,
+    RECEIVER,
+    4'd0,
+    4'(NUM_ENTRIES),
+    2'd0,
+    2'(NUM_CARRIERS),
+    1'b0,
+    3'(NUM_CARRIERS * NUM_ANTENNAS)
+  };
+  localparam logic [WORD_W-1:0] FFT_WINDOW_RESET = 32'd3_379_200;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [3:0] TABLE_WAIT = 4'd12;
+
+  // channel holding registers
+  logic aw_valid_q;
+  logic [AXIL_ADDR_W-1:0] aw_addr_q;
+  logic w_valid_q;
+  logic [WORD_W-1:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic ar_valid_q;
+  logic [AXIL_ADDR_W-1:0] ar_addr_q;
+  logic b_valid_q;
+  logic [1:0] b_resp_q;
+  logic r_valid_q;
+  logic [WORD_W-1:0] r_data_q;
+  logic [1:0] r_resp_q;
+
+  assign s_axil_awready = rst_n && !aw_valid_q;
+  assign s_axil_wready  = rst_n && !w_valid_q;
+  assign s_axil_arready = rst_n && !ar_valid_q;
+  assign s_axil_bvalid  = b_valid_q;
+  assign s_axil_bresp   = b_resp_q;
+  assign s_axil_rvalid  = r_valid_q;
+  assign s_axil_rdata   = r_data_q;
+  assign s_axil_rresp   = r_resp_q;
+
+  // access engine, one access per cycle, the write first
+  typedef enum logic [1:0] {
+    ACC_IDLE,
+    ACC_TABLE,
+    ACC_COMMAND,
+    ACC_COMMAND_DONE
+  } acc_state_e;
+
+  acc_state_e acc_state_q;
+  logic [3:0] wait_q;
+  logic tbl_offer_q;
+  logic tbl_write_q;
+  logic tbl_pilot_q;
+  logic tbl_sign_q;
+  logic [9:0] tbl_addr_q;
+  logic [CELL_W-1:0] tbl_cell_q;
+  logic [WORD_W-1:0] tbl_wdata_q;
+  logic tbl_answer;
+  logic [WORD_W-1:0] tbl_rdata;
+
+  logic do_write;
+  logic do_read;
+  logic acc_valid;
+  logic acc_write;
+  logic [AXIL_ADDR_W-1:0] acc_addr;
+  logic [WORD_W-1:0] acc_wdata;
+
+  assign do_write = acc_state_q == ACC_IDLE && aw_valid_q && w_valid_q && !b_valid_q;
+  assign do_read = acc_state_q == ACC_IDLE && ar_valid_q && !r_valid_q && !do_write;
+  assign acc_valid = do_write || do_read;
+  assign acc_write = do_write;
+  assign acc_addr = do_write ? {aw_addr_q[AXIL_ADDR_W-1:2], 2'b00} :
+      {ar_addr_q[AXIL_ADDR_W-1:2], 2'b00};
+  assign acc_wdata = w_data_q;
+
+  // regions
+  logic in_global;
+  logic in_carrier;
+  logic in_cell;
+  logic in_sss;
+  logic in_sign;
+  logic in_pilot;
+  logic [1:0] carrier_sel;
+  logic [CELL_W-1:0] cell_sel;
+  logic cell_present;
+  logic any_active;
+
+  always_comb begin
+    in_global = acc_addr[19:12] == 8'h00;
+    in_carrier = acc_addr[19:14] == 6'd0 && acc_addr[13:12] != 2'd0 &&
+        32'(acc_addr[13:12]) <= NUM_CARRIERS;
+    carrier_sel = acc_addr[13:12] - 2'd1;
+    in_cell = acc_addr[19:10] == 10'h010;
+    in_sss = acc_addr[19:12] == 8'h08 && acc_addr[11:2] < 10'd672;
+    in_sign = acc_addr[19:12] == 8'h09 && acc_addr[11:2] < 10'd6;
+    in_pilot = acc_addr[19:16] == 4'h1 && acc_addr[11:2] < 10'd1000;
+    cell_sel = in_pilot ? acc_addr[15:12] : acc_addr[9:6];
+    cell_present = 32'(cell_sel[CELL_W-1:ENTRY_W]) < NUM_CARRIERS &&
+        32'(cell_sel[ENTRY_W-1:0]) < NUM_ENTRIES;
+    any_active = |regs_active_o;
+  end
+
+  // global registers
+  logic [NUM_CARRIERS-1:0] enable_q;
+  logic [NUM_CARRIERS-1:0] soft_reset_q;
+  logic [WORD_W-1:0] fft_window_q;
+  logic [WORD_W-1:0] fft_cycles_q;
+  logic [WORD_W-1:0] fft_count_q;
+  logic [WORD_W-1:0] fft_busy_q;
+  logic [WORD_W-1:0] fft_peak_q;
+  logic [WORD_W-1:0] fft_windows_q;
+  logic [AXI_ADDR_W-7:0] ring_base_q;
+  logic [RING_PTR_W-1:0] ring_size_q;
+  logic [RING_PTR_W-1:0] ring_rd_q;
+  logic ring_enable_q;
+  logic [AXI_ADDR_W-7:0] snap_addr_q;
+  logic [CELL_W-1:0] snap_cell_q;
+  logic snap_busy_q;
+  logic snap_done_q;
+  logic snap_cancelled_q;
+  logic snap_released_q;
+  logic replica_ready_q;
+
+  logic [IRQ_W-1:0] irq_raw;
+  logic [IRQ_W-1:0] irq_enable;
+  logic [IRQ_W-1:0] irq_status;
+  logic [NUM_CELLS-1:0] pending_map;
+  logic [NUM_CELLS-1:0] lost_map;
+  logic [15:0] pending_word;
+  logic [15:0] lost_word;
+
+  // index of a cell number within the table, and the reverse
+  function automatic logic [CELL_W-1:0] number_of(int unsigned index);
+    return CELL_W'(((index >> ENTRY_BITS) << ENTRY_W) | (index & (NUM_ENTRIES - 1)));
+  endfunction
+
+  function automatic logic [CELL_IDX_W-1:0] index_of(logic [CELL_W-1:0] number);
+    return CELL_IDX_W'((int'(number[CELL_W-1:ENTRY_W]) << ENTRY_BITS) |
+                       int'(number[ENTRY_BITS-1:0]));
+  endfunction
+
+  always_comb begin
+    pending_word = '0;
+    lost_word = '0;
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      pending_map[index] = table_entries_i[index].state == CELL_PENDING;
+      lost_map[index] = table_entries_i[index].state == CELL_LOST;
+      pending_word[number_of(index)] = pending_map[index];
+      lost_word[number_of(index)] = lost_map[index];
+    end
+  end
+
+  logic global_known;
+  logic global_writable;
+  logic global_error;
+  logic [WORD_W-1:0] global_rdata;
+
+  always_comb begin
+    logic [1:0] running;
+    running = '0;
+    running[NUM_CARRIERS-1:0] = timebase_running_i;
+    global_known = 1'b1;
+    global_writable = 1'b0;
+    global_error = 1'b0;
+    global_rdata = '0;
+    case (acc_addr[11:0])
+      12'h000: global_rdata = 32'h0000_0100;
+      12'h004: global_rdata = BUILD_VALUE;
+      12'h008: global_rdata = {26'd0, running[1:0], 3'd0, replica_ready_q};
+      12'h010: begin
+        global_rdata = WORD_W'(enable_q) | (WORD_W'(soft_reset_q) << 8);
+        global_writable = 1'b1;
+      end
+      12'h020: begin
+        global_rdata = WORD_W'(irq_status);
+        global_writable = 1'b1;
+      end
+      12'h024: begin
+        global_rdata = WORD_W'(irq_enable);
+        global_writable = 1'b1;
+      end
+      12'h028: global_rdata = WORD_W'(irq_raw);
+      12'h030: global_rdata = {16'd0, pending_word};
+      12'h034: global_rdata = {16'd0, lost_word};
+      12'h040: begin
+        global_rdata = fft_window_q;
+        global_writable = 1'b1;
+        global_error = acc_wdata < 32'd1024;
+      end
+      12'h044: global_rdata = fft_busy_q;
+      12'h048: global_rdata = fft_peak_q;
+      12'h04C: global_rdata = fft_windows_q;
+      12'h050: global_rdata = {16'd0, asm_regs_seq_next_i};
+      12'h100: begin
+        global_rdata = {ring_base_q[25:0], 6'd0};
+        global_writable = 1'b1;
+        global_error = ring_enable_q;
+      end
+      12'h104: begin
+        global_rdata = {24'd0, ring_base_q[33:26]};
+        global_writable = 1'b1;
+        global_error = ring_enable_q;
+      end
+      12'h108: begin
+        global_rdata = {16'd0, ring_size_q};
+        global_writable = 1'b1;
+        global_error = ring_enable_q || acc_wdata[15:0] < 16'd2;
+      end
+      12'h10C: global_rdata = {16'd0, dma_regs_status_i.wr};
+      12'h110: begin
+        global_rdata = {16'd0, ring_rd_q};
+        global_writable = 1'b1;
+        global_error = acc_wdata[15:0] >= ring_size_q;
+      end
+      12'h114: begin
+        global_rdata = {31'd0, ring_enable_q};
+        global_writable = 1'b1;
+        global_error = acc_wdata[0] && !ring_enable_q && dma_regs_status_i.busy;
+      end
+      12'h118:
+      global_rdata = {
+        27'd0,
+        dma_regs_status_i.full,
+        dma_regs_status_i.busy,
+        dma_regs_status_i.bresp,
+        dma_regs_status_i.stopped
+      };
+      12'h11C: global_writable = 1'b1;
+      12'h120: global_rdata = dma_regs_full_drops_i;
+      12'h124: global_rdata = dma_regs_stop_drops_i;
+      12'h128: global_rdata = dma_regs_queue_drops_i;
+      12'h140: begin
+        global_rdata = {snap_addr_q[25:0], 6'd0};
+        global_writable = 1'b1;
+        global_error = snap_busy_q;
+      end
+      12'h144: begin
+        global_rdata = {24'd0, snap_addr_q[33:26]};
+        global_writable = 1'b1;
+        global_error = snap_busy_q;
+      end
+      12'h148: begin
+        global_rdata = {28'd0, snap_cell_q};
+        global_writable = 1'b1;
+        global_error = snap_busy_q || 32'(acc_wdata[3]) >= NUM_CARRIERS ||
+            32'(acc_wdata[2:0]) >= NUM_ENTRIES;
+      end
+      12'h14C: begin
+        global_writable = 1'b1;
+        global_error = snap_busy_q;
+      end
+      12'h150: global_rdata = {29'd0, snap_cancelled_q, snap_done_q, snap_busy_q};
+      default: global_known = 1'b0;
+    endcase
+  end
+
+  // carrier blocks
+  logic [NUM_CARRIERS-1:0][3:0] confirming;
+  logic [NUM_CARRIERS-1:0] carrier_error;
+  logic [NUM_CARRIERS-1:0][WORD_W-1:0] carrier_rdata;
+
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
+    hoh_regs_carrier #(
+        .RECEIVER(RECEIVER)
+    ) regs_carrier (
+        .clk(clk),
+        .rst_n(rst_n),
+        .acc_valid_i            (acc_valid && in_carrier && carrier_sel == 2'(carrier) &&
+                                 (!acc_write || w_strb_q == 4'hF)),
+        .acc_write_i(acc_write),
+        .acc_offset_i(acc_addr[11:0]),
+        .acc_wdata_i(acc_wdata),
+        .acc_error_o(carrier_error[carrier]),
+        .acc_rdata_o(carrier_rdata[carrier]),
+        .soft_reset_i(soft_reset_q[carrier]),
+        .enable_i(enable_q[carrier]),
+        .timebase_start_i(timebase_start_i[carrier]),
+        .timebase_running_i(timebase_running_i[carrier]),
+        .timebase_frame_wrap_i(timebase_frame_wrap_i[carrier]),
+        .timebase_index_i(timebase_index_i[carrier]),
+        .timebase_pps_valid_i(timebase_pps_valid_i[carrier]),
+        .timebase_pps_index_i(timebase_pps_index_i[carrier]),
+        .timebase_pps_phase_i(timebase_pps_phase_i[carrier]),
+        .timebase_pps_count_i(timebase_pps_count_i[carrier]),
+        .search_running_i(search_running_i[carrier]),
+        .search_half_frames_i(search_half_frames_i[carrier]),
+        .table_confirming_i(confirming[carrier]),
+        .ingress_counts_i(ingress_counts_i[carrier]),
+        .sched_deadline_drop_i(sched_deadline_drop_i[carrier]),
+        .table_confirm_start_i(table_confirm_start_i[carrier]),
+        .table_confirm_reject_i(table_confirm_reject_i[carrier]),
+        .table_pending_timeout_i(table_pending_timeout_i[carrier]),
+        .table_command_reject_i(table_command_reject_i[carrier]),
+        .eq_drop_i(eq_drop_i && carrier == 0),
+        .regs_bw_o(regs_bw_o[carrier]),
+        .regs_preload_o(regs_preload_o[carrier]),
+        .regs_active_o(regs_shadow_o[carrier])
+    );
+  end
+
+  always_comb begin
+    confirming = '0;
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      if (table_entries_i[index].state == CELL_CONFIRM) begin
+        confirming[index>>ENTRY_BITS] = confirming[index>>ENTRY_BITS] + 1'b1;
+      end
+    end
+  end
+
+  // cell block
+  logic cell_error;
+  logic cell_command;
+  logic [WORD_W-1:0] cell_rdata;
+  hoh_fw_cmd_t cell_cmd;
+  hoh_fw_cmd_t cmd_q;
+
+  hoh_regs_cells #(
+      .NUM_CARRIERS (NUM_CARRIERS),
+      .NUM_ENTRIES  (NUM_ENTRIES),
+      .SERVING_ENTRY(RECEIVER)
+  ) regs_cells (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .acc_valid_i       (acc_valid && in_cell && (!acc_write || w_strb_q == 4'hF)),
+      .acc_write_i       (acc_write),
+      .acc_cell_i        (acc_addr[9:6]),
+      .acc_offset_i      (acc_addr[5:0]),
+      .acc_wdata_i       (acc_wdata),
+      .acc_error_o       (cell_error),
+      .acc_command_o     (cell_command),
+      .acc_rdata_o       (cell_rdata),
+      .table_entries_i   (table_entries_i),
+      .table_cmd_done_i  (table_cmd_done_i),
+      .table_cmd_cell_i  (table_cmd_cell_i),
+      .table_cmd_status_i(table_cmd_status_i),
+      .regs_cmd_o        (cell_cmd)
+  );
+
+  // table windows
+  logic table_ok;
+  logic pilot_state_ok;
+  hoh_cell_state_e pilot_state;
+  always_comb begin
+    pilot_state = cell_present ? table_entries_i[index_of(cell_sel)].state : CELL_TRACK;
+    pilot_state_ok = cell_present && (pilot_state == CELL_FREE || pilot_state == CELL_PENDING);
+    table_ok = ((in_sss || in_sign) && !any_active) || (in_pilot && pilot_state_ok);
+  end
+
+  // response of the access
+  logic acc_error;
+  logic [WORD_W-1:0] acc_rdata;
+  logic strobe_error;
+  always_comb begin
+    strobe_error = acc_write && w_strb_q != 4'hF;
+    acc_rdata = '0;
+    acc_error = 1'b1;
+    if (in_global) begin
+      acc_error = !global_known || (acc_write && (!global_writable || global_error));
+      acc_rdata = (acc_write || !global_known) ? '0 : global_rdata;
+    end else if (in_carrier) begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (carrier_sel == 2'(carrier)) begin
+          acc_error = carrier_error[carrier];
+          acc_rdata = carrier_rdata[carrier];
+        end
+      end
+    end else if (in_cell) begin
+      acc_error = cell_error;
+      acc_rdata = cell_rdata;
+    end else if (in_sss || in_sign || in_pilot) begin
+      acc_error = !table_ok;
+    end
+    if (strobe_error) acc_error = 1'b1;
+    if (acc_error) acc_rdata = '0;
+  end
+
+  logic global_write;
+  assign global_write = do_write && in_global && !acc_error;
+
+  // engine and channels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      aw_addr_q <= '0;
+      w_valid_q <= 1'b0;
+      w_data_q <= '0;
+      w_strb_q <= '0;
+      ar_valid_q <= 1'b0;
+      ar_addr_q <= '0;
+      b_valid_q <= 1'b0;
+      b_resp_q <= OKAY;
+      r_valid_q <= 1'b0;
+      r_data_q <= '0;
+      r_resp_q <= OKAY;
+      acc_state_q <= ACC_IDLE;
+      cmd_q <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_valid_q <= 1'b1;
+        aw_addr_q  <= s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_valid_q <= 1'b1;
+        w_data_q  <= s_axil_wdata;
+        w_strb_q  <= s_axil_wstrb;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_valid_q <= 1'b1;
+        ar_addr_q  <= s_axil_araddr;
+      end
+      if (s_axil_bvalid && s_axil_bready) b_valid_q <= 1'b0;
+      if (s_axil_rvalid && s_axil_rready) r_valid_q <= 1'b0;
+
+      case (acc_state_q)
+        ACC_IDLE: begin
+          if (do_write) begin
+            aw_valid_q <= 1'b0;
+            w_valid_q  <= 1'b0;
+            if (!acc_error && cell_command) begin
+              cmd_q <= cell_cmd;
+              acc_state_q <= ACC_COMMAND;
+            end else if (!acc_error && (in_sss || in_sign || in_pilot)) begin
+              acc_state_q <= ACC_TABLE;
+            end else begin
+              b_valid_q <= 1'b1;
+              b_resp_q  <= acc_error ? SLVERR : OKAY;
+            end
+          end else if (do_read) begin
+            ar_valid_q <= 1'b0;
+            if (!acc_error && (in_sss || in_sign || in_pilot)) begin
+              acc_state_q <= ACC_TABLE;
+            end else begin
+              r_valid_q <= 1'b1;
+              r_data_q  <= acc_rdata;
+              r_resp_q  <= acc_error ? SLVERR : OKAY;
+            end
+          end
+        end
+        // a table that does not answer within TABLE_WAIT cycles gets SLVERR
+        ACC_TABLE: begin
+          if (tbl_answer || wait_q == TABLE_WAIT) begin
+            acc_state_q <= ACC_IDLE;
+            if (tbl_write_q) begin
+              b_valid_q <= 1'b1;
+              b_resp_q  <= tbl_answer ? OKAY : SLVERR;
+            end else begin
+              r_valid_q <= 1'b1;
+              r_data_q  <= tbl_answer ? tbl_rdata : '0;
+              r_resp_q  <= tbl_answer ? OKAY : SLVERR;
+            end
+          end
+        end
+        ACC_COMMAND: begin
+          if (table_cmd_ready_i) acc_state_q <= ACC_COMMAND_DONE;
+        end
+        ACC_COMMAND_DONE: begin
+          if (table_cmd_done_i) begin
+            b_valid_q <= 1'b1;
+            b_resp_q <= OKAY;
+            acc_state_q <= ACC_IDLE;
+          end
+        end
+        default: acc_state_q <= ACC_IDLE;
+      endcase
+    end
+  end
+
+  assign regs_cmd_valid_o = acc_state_q == ACC_COMMAND;
+  assign regs_cmd_o = cmd_q;
+
+  // table accesses: the sss tables take valid and ready and answer with done, the pilot tables
+  // take a one-cycle request and answer reads with a valid
+  logic table_access;
+  assign table_access = acc_valid && !acc_error && (in_sss || in_sign || in_pilot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_offer_q <= 1'b0;
+      tbl_write_q <= 1'b0;
+      tbl_pilot_q <= 1'b0;
+      tbl_sign_q <= 1'b0;
+      tbl_addr_q <= '0;
+      tbl_cell_q <= '0;
+      tbl_wdata_q <= '0;
+      wait_q <= '0;
+    end else if (table_access) begin
+      tbl_offer_q <= 1'b1;
+      tbl_write_q <= acc_write;
+      tbl_pilot_q <= in_pilot;
+      tbl_sign_q <= in_sign;
+      tbl_addr_q <= acc_addr[11:2];
+      tbl_cell_q <= cell_sel;
+      tbl_wdata_q <= (in_pilot || !acc_addr[2]) ? acc_wdata : {2'b00, acc_wdata[29:0]};
+      wait_q <= '0;
+    end else if (acc_state_q == ACC_TABLE) begin
+      if (tbl_pilot_q || sss_regs_tbl_ready_i) tbl_offer_q <= 1'b0;
+      if (wait_q != TABLE_WAIT) wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (tbl_pilot_q) begin
+      tbl_answer = tbl_write_q ? tbl_offer_q : chest_regs_pilot_rd_valid_i;
+      tbl_rdata  = chest_regs_pilot_rdata_i;
+    end else begin
+      tbl_answer = sss_regs_tbl_done_i && !tbl_offer_q;
+      tbl_rdata  = sss_regs_tbl_rdata_i;
+    end
+  end
+
+  assign regs_sss_tbl_en_o = acc_state_q == ACC_TABLE && tbl_offer_q && !tbl_pilot_q;
+  assign regs_sss_tbl_we_o = tbl_write_q;
+  assign regs_sss_tbl_sign_o = tbl_sign_q;
+  assign regs_sss_tbl_addr_o = tbl_addr_q;
+  assign regs_sss_tbl_wdata_o = tbl_wdata_q;
+  assign regs_pilot_en_o = acc_state_q == ACC_TABLE && tbl_offer_q && tbl_pilot_q;
+  assign regs_pilot_we_o = tbl_write_q;
+  assign regs_pilot_cell_o = tbl_cell_q;
+  assign regs_pilot_addr_o = tbl_addr_q;
+  assign regs_pilot_wdata_o = tbl_wdata_q;
+
+  // global register state
+  logic ring_start;
+  logic ring_clear;
+  logic snap_request;
+  logic snap_cancel_early;
+  logic irq_clear;
+  logic irq_enable_write;
+  logic fft_restart;
+
+  assign ring_start = global_write && acc_addr[11:0] == 12'h114 && acc_wdata[0] && !ring_enable_q;
+  assign ring_clear = global_write && acc_addr[11:0] == 12'h11C && acc_wdata[0];
+  assign snap_request = global_write && acc_addr[11:0] == 12'h14C && acc_wdata[0];
+  assign irq_clear = global_write && acc_addr[11:0] == 12'h020;
+  assign irq_enable_write = global_write && acc_addr[11:0] == 12'h024;
+  assign fft_restart = global_write && acc_addr[11:0] == 12'h040;
+
+  // snap_cell_q always names a present cell, SNAP_CTRL refuses the others
+  always_comb begin
+    logic carrier_stopped;
+    carrier_stopped = !regs_active_o[snap_cell_q[CELL_W-1:ENTRY_W]];
+    snap_cancel_early = snap_busy_q && !snap_released_q &&
+        (table_freed_i[index_of(snap_cell_q)] || carrier_stopped);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= '0;
+      soft_reset_q <= '0;
+      ring_base_q <= '0;
+      ring_size_q <= 16'd16;
+      ring_rd_q <= '0;
+      ring_enable_q <= 1'b0;
+      snap_addr_q <= '0;
+      snap_cell_q <= '0;
+      snap_busy_q <= 1'b0;
+      snap_done_q <= 1'b0;
+      snap_cancelled_q <= 1'b0;
+      snap_released_q <= 1'b0;
+      replica_ready_q <= 1'b0;
+    end else begin
+      replica_ready_q <= pssgen_replica_ready_i;
+      if (global_write) begin
+        case (acc_addr[11:0])
+          12'h010: begin
+            enable_q <= acc_wdata[NUM_CARRIERS-1:0];
+            soft_reset_q <= acc_wdata[8+:NUM_CARRIERS];
+          end
+          12'h100: ring_base_q[25:0] <= acc_wdata[31:6];
+          12'h104: ring_base_q[33:26] <= acc_wdata[7:0];
+          12'h108: ring_size_q <= acc_wdata[15:0];
+          12'h110: ring_rd_q <= acc_wdata[15:0];
+          12'h114: ring_enable_q <= acc_wdata[0];
+          12'h140: snap_addr_q[25:0] <= acc_wdata[31:6];
+          12'h144: snap_addr_q[33:26] <= acc_wdata[7:0];
+          12'h148: snap_cell_q <= acc_wdata[3:0];
+          default: ;
+        endcase
+      end
+      if (ring_start) ring_rd_q <= '0;
+
+      if (snap_request) begin
+        snap_busy_q <= 1'b1;
+        snap_done_q <= 1'b0;
+        snap_cancelled_q <= 1'b0;
+        snap_released_q <= 1'b0;
+      end else if (snap_busy_q) begin
+        if (asm_dma_rec_valid_i && asm_dma_rec_snapshot_i) snap_released_q <= 1'b1;
+        if (dma_snap_done_i) begin
+          snap_busy_q <= 1'b0;
+          snap_done_q <= 1'b1;
+        end else if (dma_snap_cancel_i || snap_cancel_early) begin
+          snap_busy_q <= 1'b0;
+          snap_cancelled_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign regs_snap_req_o = snap_request;
+  assign regs_snap_cancel_o = snap_busy_q && !snap_request && !dma_snap_done_i &&
+      !dma_snap_cancel_i && snap_cancel_early;
+  assign regs_snap_cell_o = snap_cell_q;
+
+  // fft occupancy windows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_window_q <= FFT_WINDOW_RESET;
+      fft_cycles_q <= '0;
+      fft_count_q <= '0;
+      fft_busy_q <= '0;
+      fft_peak_q <= '0;
+      fft_windows_q <= '0;
+    end else if (fft_restart) begin
+      fft_window_q <= acc_wdata;
+      fft_cycles_q <= '0;
+      fft_count_q  <= '0;
+    end else if (fft_cycles_q == fft_window_q - 1'b1) begin
+      logic [WORD_W-1:0] total;
+      total = fft_count_q + WORD_W'(sched_fft_busy_i);
+      fft_cycles_q <= '0;
+      fft_count_q  <= '0;
+      fft_busy_q   <= total;
+      if (total > fft_peak_q) fft_peak_q <= total;
+      fft_windows_q <= fft_windows_q + 1'b1;
+    end else begin
+      fft_cycles_q <= fft_cycles_q + 1'b1;
+      fft_count_q  <= fft_count_q + WORD_W'(sched_fft_busy_i);
+    end
+  end
+
+  // interrupts
+  logic [IRQ_W-1:0] irq_event;
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_RECORD] = dma_irq_record_i;
+    irq_event[IRQ_RING_FULL] = dma_irq_ring_full_i;
+    irq_event[IRQ_DMA_ERROR] = dma_irq_error_i;
+    irq_event[IRQ_SNAPSHOT] = snap_busy_q && !snap_request &&
+        (dma_snap_done_i || dma_snap_cancel_i || snap_cancel_early);
+    irq_event[IRQ_CELL_PENDING] = table_irq_pending_i;
+    irq_event[IRQ_CELL_LOST] = table_irq_lost_i;
+    irq_event[IRQ_PENDING_TIMEOUT] = table_irq_timeout_i;
+    irq_event[IRQ_DEADLINE_DROP] = sched_irq_drop_i;
+    irq_event[IRQ_PPS0] = timebase_pps_i[0];
+    if (NUM_CARRIERS > 1) irq_event[IRQ_PPS1] = timebase_pps_i[NUM_CARRIERS-1];
+    irq_event[IRQ_EQ_DROP] = eq_drop_i;
+    irq_event[IRQ_REPLICA_READY] = pssgen_replica_ready_i && !replica_ready_q;
+  end
+
+  hoh_irq #(
+      .SOURCE_MASK(SOURCE_MASK)
+  ) irq (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .irq_event_i            (irq_event),
+      .regs_irq_clear_valid_i (irq_clear),
+      .regs_irq_clear_mask_i  (acc_wdata[IRQ_W-1:0]),
+      .regs_irq_enable_valid_i(irq_enable_write),
+      .regs_irq_enable_i      (acc_wdata[IRQ_W-1:0]),
+      .irq_raw_o              (irq_raw),
+      .irq_enable_o           (irq_enable),
+      .irq_status_o           (irq_status),
+      .irq_o                  (irq_o)
+  );
+
+  // outputs
+  assign regs_enable_o = enable_q;
+  assign regs_soft_reset_o = soft_reset_q;
+  assign regs_active_o = enable_q & ~soft_reset_q;
+  assign regs_dma_cfg_o = '{
+          base: ring_base_q,
+          size: ring_size_q,
+          rd: ring_rd_q,
+          enable: ring_enable_q,
+          snap_addr: snap_addr_q
+      };
+  assign regs_dma_start_o = ring_start;
+  assign regs_dma_clear_o = ring_clear;
+
+  logic unused;
+  assign unused = ^{s_axil_awprot, s_axil_arprot, aw_addr_q[1:0], ar_addr_q[1:0], pending_map,
+                    lost_map};
+
+endmodule

@@ -4,7 +4,8 @@
 The reference is a floating-point NumPy implementation of the ML timing metric of the thesis
 "Long Term Evolution - Orthogonal Frequency Division Multiplexing Time and Frequency
 Synchronization Techniques", section 4.4.1, with the averaging, job and prefix rules of
-doc/cp_corr.rst. It never uses the design.
+doc/cp_corr.rst. The result metric is computed apart in integers, from the pair terms rounded as
+the fixed-point table of doc/cp_corr.rst gives them. It never uses the design.
 """
 import argparse
 import pathlib
@@ -15,6 +16,9 @@ import numpy as np
 BANDWIDTHS = {0: (128, 6), 1: (256, 15), 2: (512, 25), 3: (1024, 50), 4: (1536, 75), 5: (2048, 100)}
 NUM_CARRIERS = 2
 ENTRIES = 8
+# right shift of the pair terms, log2(N / 4) + 4 bits
+TERM_SHIFT = {0: 9, 1: 10, 2: 11, 3: 12, 4: 13, 5: 13}
+METRIC_MAX = 2 ** 24 - 1
 
 
 def lengths(bw):
@@ -84,6 +88,33 @@ def job_terms(early, late, length, candidates):
     return product_sum[d + length] - product_sum[d], energy_sum[d + length] - energy_sum[d]
 
 
+def fixed_job_terms(early, late, bw, length, candidates):
+    """integer gamma and phi sums of the rounded pair terms, in the accumulator scale"""
+    shift = TERM_SHIFT[bw]
+    er, ei = early.real.astype(np.int64), early.imag.astype(np.int64)
+    lr, li = late.real.astype(np.int64), late.imag.astype(np.int64)
+    half = 1 << (shift - 1)
+    product_re = (er * lr + ei * li + half) >> shift
+    product_im = (ei * lr - er * li + half) >> shift
+    # the half-sum of the energies rounded right by the same shift
+    energy = (er * er + ei * ei + lr * lr + li * li + (1 << shift)) >> (shift + 1)
+    d = np.arange(candidates)
+    sums = []
+    for term in (product_re, product_im, energy):
+        running = np.concatenate(([0], np.cumsum(term)))
+        sums.append(running[d + length] - running[d])
+    return sums
+
+
+def metric_codes(fixed_terms, rho_code):
+    """result metric of every position: (|gamma| - rho phi) / 2 over 128, clamped"""
+    gamma_re = sum(terms[0] for terms in fixed_terms)
+    gamma_im = sum(terms[1] for terms in fixed_terms)
+    energy = sum(terms[2] for terms in fixed_terms)
+    metric = (np.hypot(gamma_re.astype(float), gamma_im.astype(float)) - rho_code * energy / 2.0 ** 15) / 2.0
+    return np.clip(np.floor(metric / 128.0), 0, METRIC_MAX).astype(np.int64)
+
+
 def reference_result(bw, jobs_terms, last_start, rho_code, bias_code):
     """timing, residual and prefix of an average, and every timing within the tolerance"""
     rho = rho_code / 2.0 ** 15
@@ -92,6 +123,7 @@ def reference_result(bw, jobs_terms, last_start, rho_code, bias_code):
     for extended, length in zip((False, True), lengths(bw)):
         gamma = sum(terms[extended][0] for terms in jobs_terms)
         energy = sum(terms[extended][1] for terms in jobs_terms)
+        codes = metric_codes([terms[extended][2] for terms in jobs_terms], rho_code)
         metric = np.abs(gamma) - rho * energy
         best = int(np.argmax(metric))
         # the design rounds each pair's terms; positions this close to the best are accepted
@@ -104,6 +136,7 @@ def reference_result(bw, jobs_terms, last_start, rho_code, bias_code):
             "length": length,
             "near": near,
             "residual": {d: -np.angle(gamma[d]) / (2 * np.pi) for d in near},
+            "codes": codes,
         }
     margin = outcome[True]["metric"] - outcome[False]["metric"] + bias * outcome[True]["energy"]
     extended = bool(margin > 0)
@@ -111,11 +144,11 @@ def reference_result(bw, jobs_terms, last_start, rho_code, bias_code):
     chosen = outcome[extended]
     accept = []
     for d in chosen["near"]:
-        accept.append((last_start + d + chosen["length"], chosen["residual"][d]))
+        accept.append((last_start + d + chosen["length"], chosen["residual"][d], int(chosen["codes"][d])))
     if not certain:
         other = outcome[not extended]
         for d in other["near"]:
-            accept.append((last_start + d + other["length"], other["residual"][d]))
+            accept.append((last_start + d + other["length"], other["residual"][d], int(other["codes"][d])))
     return extended, certain, accept
 
 
@@ -211,7 +244,8 @@ class Writer:
         bw = self.bw[scenario.carrier]
         n = BANDWIDTHS[bw][0]
         candidates = n * 5 // 4
-        terms = {extended: job_terms(early, late, length, candidates)
+        terms = {extended: job_terms(early, late, length, candidates) +
+                 (fixed_job_terms(early, late, bw, length, candidates),)
                  for extended, length in zip((False, True), lengths(bw))}
         context = self.contexts[key]
         context["terms"].append(terms)
@@ -222,8 +256,8 @@ class Writer:
             self.results += 1
             self.expect.write(f"1 {scenario.carrier} {scenario.entry} {gen} {int(extended)} {int(certain)} "
                               f"{len(accept)}\n")
-            for timing, residual in accept:
-                self.expect.write(f"2 {timing} {int(round(residual * 2 ** 20))}\n")
+            for timing, residual, code in accept:
+                self.expect.write(f"2 {timing} {int(round(residual * 2 ** 20))} {code}\n")
             self.truth.write(f"{scenario.snr_db} {int(scenario.extended)} {truth_start} "
                              f"{scenario.offset} {n}\n")
 
@@ -306,7 +340,18 @@ def case_invalid(rng, writer):
         writer.job(d, gap=0)
 
 
-CASES = {"snr": case_snr, "half": case_half, "average": case_average, "invalid": case_invalid}
+def case_metric(rng, writer):
+    # A strong cell against the rho of 10 dB keeps the metric well above zero, so that its energy
+    # part shows in the result.
+    for extended in (True, False):
+        writer.config(5, 5, 14, 14, 10)
+        scenario = Scenario(rng, 0, 6, 5, extended, 30, float(rng.uniform(-0.4, 0.4)), 14)
+        for _ in range(14):
+            writer.job(scenario, gap=0)
+
+
+CASES = {"snr": case_snr, "half": case_half, "average": case_average, "invalid": case_invalid,
+         "metric": case_metric}
 
 
 def main():

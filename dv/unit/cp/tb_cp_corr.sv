@@ -4,6 +4,9 @@ module tb_cp_corr;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned NUM_ENTRIES = NUM_CARRIERS_MAX * ENTRIES_PER_CARRIER_MAX;
   localparam int RESIDUAL_TOLERANCE = 128;
+  // The design's metric is within a few accumulator units of the exact one, which is far less than
+  // the step of 128, so the code can only fall on either side of one step boundary.
+  localparam int METRIC_TOLERANCE = 1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -211,10 +214,14 @@ module tb_cp_corr;
         int carrier, entry, gen, extended, certain, accepted;
         hoh_cp_result_t got;
         bit matched;
+        bit metric_matched;
+        int expected_metric;
         int snr, true_extended, points;
         longint true_timing;
         real true_offset, residual;
         matched = 1'b0;
+        metric_matched = 1'b0;
+        expected_metric = -1;
         items = $fscanf(fd, "%d %d %d %d %d %d", carrier, entry, gen, extended, certain, accepted);
         if (items != 6) $fatal(1, "TEST FAILED: unreadable expected result");
         items = $fscanf(truth_fd, "%d %d %d %f %d", snr, true_extended, true_timing, true_offset,
@@ -238,14 +245,20 @@ module tb_cp_corr;
           longint timing;
           int expected_residual;
           int difference;
-          items = $fscanf(fd, "%d %d %d", code, timing, expected_residual);
-          if (items != 3) $fatal(1, "TEST FAILED: unreadable accepted timing");
+          int metric;
+          items = $fscanf(fd, "%d %d %d %d", code, timing, expected_residual, metric);
+          if (items != 4) $fatal(1, "TEST FAILED: unreadable accepted timing");
           difference = (int'(got.residual) * 16 - expected_residual) % (1 << 20);
           if (difference >= (1 << 19)) difference -= 1 << 20;
           if (difference < -(1 << 19)) difference += 1 << 20;
           if (got.timing == INDEX_W'(timing) && difference <= RESIDUAL_TOLERANCE &&
-              difference >= -RESIDUAL_TOLERANCE)
+              difference >= -RESIDUAL_TOLERANCE) begin
             matched = 1'b1;
+            expected_metric = metric;
+            if (int'(got.metric) - metric <= METRIC_TOLERANCE &&
+                metric - int'(got.metric) <= METRIC_TOLERANCE)
+              metric_matched = 1'b1;
+          end
         end
         if (!matched)
           fail($sformatf(
@@ -254,6 +267,10 @@ module tb_cp_corr;
                got.timing,
                got.residual,
                accepted
+               ));
+        else if (!metric_matched)
+          fail($sformatf(
+               "result %0d metric %0d, expected %0d", results_checked, got.metric, expected_metric
                ));
         residual = real'(got.residual) / 65536.0 - true_offset;
         if (residual > 0.5) residual -= 1.0;
@@ -264,9 +281,10 @@ module tb_cp_corr;
                           longint'(got.timing) - true_timing < -2 || got.extended_cp != true_extended[0]))
           fail($sformatf("result %0d far from the planted timing or offset", results_checked));
         $display(
-            "cp result %0d: N %0d, %0d dB, prefix %0d (true %0d), timing error %0d, residual %f, error %f",
+            "cp result %0d: N %0d, %0d dB, prefix %0d (true %0d), timing error %0d, residual %f, error %f, metric %0d (expected %0d)",
             results_checked, points, snr, got.extended_cp, true_extended,
-            longint'(got.timing) - true_timing, real'(got.residual) / 65536.0, residual);
+            longint'(got.timing) - true_timing, real'(got.residual) / 65536.0, residual,
+            got.metric, expected_metric);
         results_checked++;
       end
     end

@@ -1,4 +1,4 @@
-CP_CASES := snr half average invalid
+CP_CASES := snr half average invalid metric
 TESTS += $(addprefix cp_,$(CP_CASES))
 LINT_TOPS += hoh_cp_corr
 

@@ -4,6 +4,10 @@ module tb_post_fft;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam real TOLERANCE = 2.0;
   localparam real MIN_SNR_DB = 75.0;
+  // Rounding the phase to the 16-bit angle leaves no mean rotation, and its spread averages out
+  // over the elements of a case to well below this bound of a quarter angle step (2^-18 turn).
+  localparam real PI = 3.14159265358979;
+  localparam real BIAS_LIMIT = 2.0 * PI / 262144.0;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -36,6 +40,7 @@ module tb_post_fft;
   int elements_checked = 0;
   longint cycle = 0;
   real error_power = 0.0;
+  real error_cross = 0.0;
   real signal_power = 0.0;
   real worst = 0.0;
   int latency = -1;
@@ -254,6 +259,7 @@ module tb_post_fft;
               if (d_re != 0.0 || d_im != 0.0) fail($sformatf("tap %0d changed", k));
             end else begin
               error_power += d_re * d_re + d_im * d_im;
+              error_cross += e_re * d_im - e_im * d_re;
               signal_power += e_re * e_re + e_im * e_im;
               if (distance > worst) worst = distance;
               if (distance > TOLERANCE)
@@ -283,10 +289,16 @@ module tb_post_fft;
     end
     if (signal_power > 0.0) begin
       real snr;
-      snr = 10.0 * $ln(signal_power / (error_power + 1e-30)) / $ln(10.0);
-      $display("post: %0d jobs, %0d elements, worst error %f LSB, SNR %f dB, latency %0d cycles",
-               jobs_checked, elements_checked, worst, snr, latency);
+      real bias;
+      snr  = 10.0 * $ln(signal_power / (error_power + 1e-30)) / $ln(10.0);
+      // mean phase error, weighted by element power
+      bias = error_cross / signal_power;
+      $display(
+          "post: %0d jobs, %0d elements, worst error %f LSB, SNR %f dB, phase bias %e rad, latency %0d cycles",
+          jobs_checked, elements_checked, worst, snr, bias, latency);
       if (snr < MIN_SNR_DB) fail($sformatf("SNR %f dB below %f dB", snr, MIN_SNR_DB));
+      if (bias > BIAS_LIMIT || bias < -BIAS_LIMIT)
+        fail($sformatf("phase bias %e rad beyond %e rad", bias, BIAS_LIMIT));
     end else begin
       $display("post: %0d jobs, %0d elements, latency %0d cycles", jobs_checked, elements_checked,
                latency);

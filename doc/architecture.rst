@@ -161,6 +161,13 @@ frequency-domain window on a later occurrence, in this order:
    frequency. For both prefix lengths the CP correlator averages the
    correlation and energy terms over the symbols at each candidate position and
    returns the integer timing and the residual offset from a CORDIC angle.
+   The windows are placed one normal-prefix symbol (N + 9N/128 samples)
+   apart. Where they cross a slot start, the longer prefix of symbol 0 puts
+   the later windows N/128 samples later in their symbols than the earlier
+   ones, so the averaged peak spreads over N/128 + 1 positions and the timing
+   can come out up to N/128 samples early, still inside the prefix. For an
+   extended-prefix cell the windows drift against the symbols, which is a
+   limit of the specification (see the control manual).
 2. The total offset e (hypothesis plus residual, in subcarriers) is split into
    IFO = round(e) and FFO = e - IFO. The rotator takes FFO and the post-FFT
    shift takes IFO. At e exactly on a half subcarrier either split is valid,
@@ -171,7 +178,12 @@ frequency-domain window on a later occurrence, in this order:
    and one on each side) are held in the detector.
 4. The PSS window of the same occurrence on both antennas. The 62 PSS elements
    are correlated at shifts IFO - 1, IFO and IFO + 1, and the best shift is
-   kept together with the PSS channel estimate.
+   kept together with the PSS channel estimate. The element bus never carries
+   k = 0 and carries PSS elements only for abs(k) <= 31. At the shifts
+   IFO - 1 and IFO + 1 the SSS element that falls on DC and the PSS elements
+   that fall on DC or on k = -32 or +32 are therefore taken as zero, where a
+   complete check would need 65 SSS bins. The SSS detector manual gives the
+   loss, and the reference model must apply the same zeros.
 5. Detection. For each held position, z(k) = Y_sss(k) conj(H_pss(k)) at the
    chosen shift is summed over antennas and correlated with each of the 336
    candidates multiplied element by element by the detected root's signs. The
@@ -308,13 +320,29 @@ with no idle cycle. The 1536-point size runs three interleaved 512-point
 transforms read at stride 3 and a radix-3 combine at the output. A ping-pong
 reorder buffer gives natural order and tracks the block maximum, and on readout
 each bin is shifted to a 16-bit mantissa with the block exponent beside it. The
-output never stalls, so every consumer accepts two elements per cycle.
+output never stalls, so every consumer accepts two elements per cycle. The tag
+of a job is taken from its first input beat, with ``tag.invalid`` ORed over all
+of the job's beats, and is the same on every output beat.
 
 ``hoh_post_fft`` relabels bin b as k = b - IFO wrapped to [-N/2, N/2), applies
 the common phase exp(-j 2 pi IFO n0 / N) for the window start n0 and the ramp
-for backoff and fractional timing, which moves CIR tap 0 onto the cell's
-timing, and emits ``hoh_elem_beat_t``. Inverse jobs pass through as
-``ELEM_TAP`` elements with k = tap index.
+of ``tag.ramp_step``, and emits ``hoh_elem_beat_t``. The ramp is the phase step
+per subcarrier in 2^-32 turn that the scheduler sets from the backoff and the
+frame fraction, and it moves CIR tap 0 onto the cell's timing. Inverse jobs
+pass through as ``ELEM_TAP`` elements with k = tap index. Every consumer of the
+element bus relies on these rules:
+
+- Elements leave in FFT bin order, lane 0 with bin 2j and lane 1 with bin
+  2j + 1 on beat j, so k does not rise monotonically within a job (the
+  post-FFT manual gives the order) and a consumer must place elements by k,
+  not by arrival.
+- Every beat of a job is sent, ``first`` on beat 0 and ``last`` on beat
+  N/2 - 1, with ``lane_valid`` marking the lanes that carry an extracted
+  element. A beat may carry none.
+- Forward elements are halved after the rotation, so their exponent is the
+  FFT exponent + 1. Inverse elements keep the FFT's mantissas and exponent.
+  A consumer that combines elements of different jobs aligns them by this
+  exponent.
 
 Rotator
 ~~~~~~~
@@ -370,6 +398,32 @@ Exponents of different jobs are aligned before values are combined.
   the sequential divider and square root.
 - Power, noise and SINR go through the dB converter in 1/256 dB, so SINR is a
   subtraction.
+
+The estimator hands the loops one ``hoh_meas_t`` per tracked cell and slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Meaning
+   * - ``invalid``, ``dropped``
+     - A window of the slot read an invalid sample, or a job of the slot was
+       dropped.
+   * - ``timing_valid``, ``timing_error``
+     - A first path was found, and its position minus the cell's timing,
+       signed, 1/256 sample.
+   * - ``freq_valid``, ``freq_angle``
+     - A frequency statistic was formed, and its angle, signed, 2^-16 turn.
+   * - ``freq_span``
+     - Mean spacing of the symbol pairs behind the statistic, in units of
+       N/128 samples (1/128 of the useful symbol).
+   * - ``rs_power``, ``noise``, ``sinr``, ``delay_spread``
+     - The record fields of the slot.
+
+A slot is measured when ``timing_valid`` is set and ``invalid`` and
+``dropped`` are clear. Every other slot has no measurement, and both loops
+coast. The frequency loop also needs ``freq_valid``.
 
 ``hoh_track_loop`` keeps per-cell state in a register file. The delay loop
 filters the first-path error into the cell's timing (index and 8-bit

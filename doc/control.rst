@@ -219,7 +219,8 @@ Report DMA
 ----------
 
 A released record goes straight to the master when the queue is empty and the
-master is idle, so ``m_axi_awvalid`` rises in the release cycle. Otherwise it
+master is idle in the sense of the interface manual, so ``m_axi_awvalid``
+rises in the release cycle. Otherwise it
 enters the 32-record queue (``hoh_fifo``, RAM based), and a record that finds
 the queue full is counted in ``RING_QUEUE_DROPS``. The master takes one record
 at a time and applies the ring rules of the interface manual. It issues AW
@@ -460,12 +461,10 @@ test also runs in Verilator with assertions.
 Limitations
 -----------
 
-- CP windows are spaced by the normal-prefix symbol, so for an extended
-  prefix cell only the first window lines up with the correlator's average,
-  and a window across a slot boundary is off by N/128 samples.
+- CP windows are spaced by the normal-prefix symbol (architecture manual),
+  so for an extended prefix cell only the first window lines up with the
+  correlator's average.
 - A slot target found passed at its tick is released late and not flagged.
 - The position of a tracked entry used for peak matching is taken when it
   enters use and does not follow the loops.
-- A snapshot request is cancelled when its carrier is stopped, not only on a
-  soft reset.
 - The receiver parameters are elaborated by lint only, and no test runs them.

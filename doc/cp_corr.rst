@@ -124,7 +124,9 @@ Configuration
      - Current generation of every entry
 
 The bandwidth, symbol count, rho and b are taken at a job's first pair, so a
-change applies from the next job.
+change applies from the next job. Rho and b come from ``CP_CFG`` (interface
+manual), whose reset value matches rho to 0 dB and b to that rho by the
+formula above.
 
 Fixed point
 -----------

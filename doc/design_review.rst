@@ -28,7 +28,8 @@ part of the architecture and interface manuals. A covering test marked
        chosen occurrence. SSS windows are transformed as they complete and 64
        elements each are held. The PSS window of the same occurrence then
        gives the IFO check and the channel.
-     - ``top_confirm_tdd_fdd`` (planned)
+     - ``ctrl_confirm_flow`` (unit level, window placement),
+       ``top_confirm_tdd_fdd`` (planned)
    * - DR2
      - Three cells of one site, identities 30, 31 and 32. The SSS is scrambled
        by codes that depend on N2, so one table of 336 sequences matches one
@@ -37,8 +38,8 @@ part of the architecture and interface manuals. A covering test marked
      - The candidate table holds the N2 = 0 sequences and a 3 x 62 sign table
        turns them into each root's. The detector applies the detected root's
        signs.
-     - ``top_three_roots`` (planned), with the model building its SSS from the
-       standard's definition
+     - ``sss_dr2_three_roots`` (unit level, standard SSS from the model's
+       generator), ``top_three_roots`` (planned)
    * - DR3
      - Two aligned cells. A's forward jobs take every staging grid, EDF then
        picks B, which cannot start, and the FFT idles until B is dropped. With
@@ -47,8 +48,9 @@ part of the architecture and interface manuals. A covering test marked
      - high
      - A job is eligible only with its downstream buffers reserved, taken in
        the cycle it starts. Drops and stale jobs release their reservations.
-     - ``top_load_aligned`` (planned), ``sched_reservations`` (planned), formal
-       progress property ``sched_progress`` (planned)
+     - ``sched_dr3_aligned_16_cells``, ``sched_sr1_invalid_grid_release``,
+       ``sched_gen_discard`` (unit level), ``top_load_aligned`` (planned),
+       formal progress property ``sched_progress`` (planned)
    * - DR4
      - Carrier 0 is soft reset while a CIR job of entry 2 is in the FFT and
        another holds a grid. The grid and PDP buffer are never freed, and a
@@ -57,7 +59,8 @@ part of the architecture and interface manuals. A covering test marked
      - Generation numbers in every job, tag, result and loop command. Stale
        results are discarded and free what they held. A soft reset releases
        its carrier's reservations.
-     - ``top_soft_reset_phases`` (planned)
+     - ``sched_gen_discard``, ``sched_sr2_late_release``, ``loop_reset``
+       (unit level), ``top_soft_reset_phases`` (planned)
    * - DR5
      - TDD cell with downlink subframes 0 and 5. The previous reference
        symbol for slot 10 is 129,472 samples earlier, so the frequency angle is
@@ -67,14 +70,17 @@ part of the architecture and interface manuals. A covering test marked
      - Only consecutive valid reference symbols at most four symbols apart
        form a pair. The stored symbol goes stale across masked subframes,
        invalid or dropped windows and soft reset.
-     - ``top_tdd_fll_residual`` (planned), ``chan_est_fll_pairs`` (planned)
+     - ``loop_ramp``, ``loop_holdover`` (unit level, the frequency loop
+       coasts without a frequency measurement), ``chan_est_fll_pairs``
+       (planned), ``top_tdd_fll_residual`` (planned)
    * - DR6
      - A cell reaches PENDING at 16 ms and firmware is still writing its pilot
        table when the next peak list arrives at 20 ms. Matching against
        tracked cells only lets a second entry confirm the same cell.
      - medium
      - Peaks and identities are matched against every entry that is not FREE.
-     - ``top_pending_delay`` (planned)
+     - ``ctrl_dr6_pending_match`` (unit level), ``top_pending_delay``
+       (planned)
    * - DR7
      - Noise only, two half-frames per cycle, an overflow burst in the first
        half-frame. Skipped positions keep the previous cycle's sum or reset
@@ -82,7 +88,8 @@ part of the architecture and interface manuals. A covering test marked
      - medium
      - The first half-frame writes zero where the window overlaps an invalid
        sample.
-     - ``top_search_gap_noise`` (planned), ``pss_search_gaps`` (planned)
+     - ``search_dr7_invalid_first_half_frame`` (unit level),
+       ``top_search_gap_noise`` (planned)
    * - DR8
      - Start-up among 16 aligned cells. All free entries confirm at one PSS
        occurrence, 160 jobs against 64 places and about 98,000 cycles of work
@@ -91,22 +98,25 @@ part of the architecture and interface manuals. A covering test marked
      - At most ``CONFIRM_MAX`` (1 or 2) confirmations start per carrier per
        occurrence, and their jobs are queued only when the queue has room for
        all of them.
-     - ``top_startup_aligned_search`` (planned)
+     - ``ctrl_dr8_confirm_room`` (unit level),
+       ``top_startup_aligned_search`` (planned)
    * - DR9
      - The targets need about 170 million simulated cycles, several hours at
        a few thousand cycles a second.
      - medium
      - Simulator speed is measured first. Timing, frequency and load tests
        seed their cells. CI runs one seed per target and the full sets run in
-       parallel under ``make measure``.
-     - ``fft_speed`` and the "Simulator speed" table of the test plan
-       (planned)
+       parallel under ``make measure`` (planned).
+     - ``test-fft_sqnr``, ``test-fft_mixed`` and ``test-tb_framework_speed``
+       in the "Simulator speed" table of the test plan. Top-level figures
+       are planned.
    * - DR10
      - Record latency counted from the write of the last sample moves by 0 to
        3 cycles with reader traffic and by the beat jitter.
      - low
      - D\ :sub:`bw` is counted from the nominal tick of the last sample index.
-     - ``top_latency_all_bw`` (planned)
+     - ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m`` (unit
+       level), ``top_latency_all_bw`` (planned)
    * - DR11
      - A 1.4 MHz cell. An 8-bit fraction of a native sample is 1/16 of the
        resolution of 1/256 of a 30.72 Msps sample.
@@ -123,7 +133,7 @@ part of the architecture and interface manuals. A covering test marked
      - The invalid job still hands its grids to the channel estimator, which
        releases them on the result, counts the CIRs as finished, releases the
        PDP buffer and marks the slot unmeasured.
-     - ``sched_invalid_window`` (planned), ``top_gap_window`` (planned)
+     - ``sched_sr1_invalid_grid_release``, ``top_gap_window`` (planned)
    * - SR2
      - Carrier 0 is soft reset and its grid is given to carrier 1. The late
        release of carrier 0's job then frees carrier 1's grid, which is
@@ -131,8 +141,8 @@ part of the architecture and interface manuals. A covering test marked
      - high
      - Each reservation stores its owner (carrier, entry, generation, job) and
        a release is honoured only when it names the current owner.
-     - ``sched_soft_reset_release`` (planned), ``top_soft_reset_phases``
-       (planned), formal ownership property ``sched_owner`` (planned)
+     - ``sched_sr2_late_release``, formal ownership proof ``sched_owner``,
+       ``top_soft_reset_phases`` (planned)
    * - SR3
      - Confirmation jobs fill all 64 queue places. A forward job holding
        grids cannot enqueue its CIR jobs and the confirmation jobs wait for
@@ -140,7 +150,7 @@ part of the architecture and interface manuals. A covering test marked
      - high
      - The queue keeps a place for every CIR job whose grid is reserved, and
        32 places are never used by confirm or CP jobs.
-     - ``sched_queue_places`` (planned), ``top_startup_aligned_search``
+     - ``sched_sr3_confirm_fill``, ``top_startup_aligned_search``
        (planned)
    * - SR4
      - Aligned 16-cell burst at 20 MHz with four grids. Each grid pair takes
@@ -151,7 +161,9 @@ part of the architecture and interface manuals. A covering test marked
      - Eight staging grids and one fixed FFT latency for every size and
        direction. The burst is 49,152 cycles with no idle input and the last
        forward job starts by cycle 47,163 against a limit of 66,875.
-     - ``top_load_aligned`` (planned), ``fft_mixed``, ``fft_latency``
+     - ``sched_dr3_aligned_16_cells`` (eight grids, FFT model of fixed
+       latency), ``fft_latency``, ``fft_mixed``, ``top_load_aligned``
+       (planned)
    * - SR5
      - Receiver data symbols whose following reference symbol is masked,
        invalid or dropped wait for an estimate that never comes, so they are

@@ -261,8 +261,9 @@ no R signals) on either top.
 
 A burst never crosses a 4 KB boundary, because it is 64 bytes long and 64-byte
 aligned. The master has at most one burst outstanding. It drives the W beats
-of a burst only after that burst's AW handshake, and it issues the next AW only
-after the B handshake of the previous burst. ``awvalid`` and ``wvalid`` stay
+of a burst only after that burst's AW handshake, and it raises ``awvalid`` of
+the next burst no earlier than 4 cycles after the B handshake of the previous
+burst. ``awvalid`` and ``wvalid`` stay
 high with stable payload until accepted.
 
 Equalized element stream (receiver)
@@ -429,11 +430,15 @@ start, in cycle t0, receives index ``CAR_PRELOAD`` and fixes the tick phase.
 The period of that index is taken to have begun at cycle t0 - h, so later
 beats are expected mid-period. Periods then follow back to back. A beat
 receives the index of the tick period in which it is accepted, where period n
-is the cycles c with tick(n) <= c < tick(n + 1). A beat may therefore arrive up
-to floor(P/2) - 1 cycles either side of its nominal mid-period cycle (87, 43,
-21, 10, 6 and 4 cycles) and keep its index. Beats accepted on antenna 1 before
-the first beat of antenna 0 are discarded and counted in
-``STREAM_DISCARDS``.
+is the cycles c with tick(n) <= c < tick(n + 1). The period is the rule, so a
+beat keeps its index from h cycles before to P - 1 - h cycles after its
+nominal mid-period cycle. The jitter tolerance guaranteed at every bandwidth
+is floor(P/2) - 1 cycles either side (87, 43, 21, 10, 6 and 4 cycles), which
+leaves one spare cycle at the early end of every period and at both ends of
+the odd periods (11 and 15 cycles). Beats accepted on antenna 1 before the
+first beat of antenna 0 are discarded and counted in ``STREAM_DISCARDS``. An
+antenna 1 beat accepted in cycle t0 itself is kept and receives index
+``CAR_PRELOAD``.
 
 Indices count modulo 2^48. The 10 ms frame counter of the carrier starts at the
 period of index ``CAR_PRELOAD`` and wraps after every frame of samples (table
@@ -485,7 +490,9 @@ capture also takes the carrier's PPS count, which is cleared when the carrier
 starts and advanced by one at each captured edge, so the first capture has
 count 1. The latest capture and the one before it are readable
 (``PPS0_*`` and ``PPS1_*``), at most 8 cycles after k, and ``IRQ.PPS<c>`` is
-raised. Edges before the carrier's first beat are ignored.
+raised. ``PPS1_COUNT`` is therefore ``PPS0_COUNT`` - 1, and it reads zero
+until the carrier has made two captures. Edges before the carrier's first beat
+are ignored.
 
 The time of sample n is taken as tick(n). The PPS-relative time of a frame
 start in the record is then
@@ -592,7 +599,7 @@ Global registers
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - One enable per interrupt bit.
+     - [11:0] one enable per interrupt bit.
    * - 0x028
      - ``IRQ_RAW``
      - RO
@@ -617,7 +624,7 @@ Global registers
      - ``FFT_BUSY``
      - RO
      - 0
-     - FFT input busy cycles in the last completed window.
+     - Busy cycles of the FFT in the last completed window.
    * - 0x048
      - ``FFT_BUSY_PEAK``
      - RO
@@ -633,6 +640,12 @@ Global registers
      - RO
      - 0
      - [15:0] sequence number of the next record.
+   * - 0x060
+     - ``CP_CFG``
+     - RW
+     - 0x27B3_4000
+     - [15:0] ``RHO``, U1.15, 1 to 32,768. [31:16] ``PREFIX_BIAS``, U0.16.
+       Settings of the CP correlator (reset: rho 0.5, for 0 dB).
    * - 0x100
      - ``RING_BASE_LO``
      - RW
@@ -721,10 +734,18 @@ reset only. ``RING_BASE_*`` and ``RING_SIZE`` give SLVERR when written while
 ``RING_CTRL.ENABLE`` is 1. ``RING_CTRL.ENABLE`` written from 0 to 1 sets
 ``RING_WR`` and ``RING_RD`` to 0, and gives SLVERR while ``RING_STATUS.BUSY``
 is 1. ``SNAP_ADDR_*``, ``SNAP_CTRL`` and ``SNAP_REQ`` give SLVERR while
-``SNAP_STATUS.BUSY`` is 1. ``FFT_BUSY`` counts the cycles in which an FFT input
-beat is presented. Windows run back to back from the end of reset, and a write
-to ``FFT_WINDOW`` ends the current window without updating ``FFT_BUSY`` and
-starts a new one.
+``SNAP_STATUS.BUSY`` is 1. ``FFT_BUSY`` counts the cycles in which the FFT
+holds data of a job, from the job's first input beat to its last output beat
+(``fft_busy_o`` of the FFT manual). Windows run back to back from the end of
+reset, and a write to ``FFT_WINDOW`` ends the current window without updating
+``FFT_BUSY`` and starts a new one.
+
+``CP_CFG`` holds the correlator's rho = SNR / (SNR + 1) and the prefix bias b
+that goes with it, both defined in the CP correlator manual. The correlator
+reads them at the first pair of every ``JOB_CP`` job, so a write applies from
+the next job and never splits one job. The reset value is matched to 0 dB,
+the acquisition SNR of the specification, and firmware can write the pair for
+another SNR.
 
 Carrier registers
 ~~~~~~~~~~~~~~~~~
@@ -813,6 +834,12 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
      - 0x0000_0021
      - [9:0] downlink subframe mask given to TDD cells found by search,
        bit i for subframe i.
+   * - 0x038
+     - ``SSS_CFG``
+     - RW/S
+     - 0x0000_0001
+     - [0] ``SMOOTH``, smoothing of the PSS channel estimate over seven
+       subcarriers in SSS detection.
    * - 0x040
      - ``DLL_ACQ``
      - RW/S
@@ -943,9 +970,18 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
      - Cell commands rejected.
 
 On the scanner ``EQ_CTRL`` and ``EQ_DROPS`` give SLVERR. The effective backoff is the smaller of ``BACKOFF`` and 4, 9, 18, 36, 54 or 72
-samples at 1.4 to 20 MHz (half the shortest normal prefix). FDD cells found by
-search use mask ``0x3FF``. The confirmation and search fields are defined in
+samples at 1.4 to 20 MHz (half the shortest normal prefix). A TDD cell found
+by search takes the active copy of ``DL_MASK`` at the end of its confirmation
+and keeps that mask (``CELL_STATUS.DL_MASK``) until it is freed, whatever later
+writes do. FDD cells found by search use mask ``0x3FF``. ``SSS_CFG.SMOOTH`` is
+read when a detection starts. The confirmation and search fields are defined in
 the architecture manual together with the metric and confidence formats.
+
+The carrier counters (``STREAM_*``, ``DEADLINE_DROPS`` to ``COMMAND_REJECTS``,
+``EQ_DROPS`` and ``CAR_FRAMES``) saturate at ``0xFFFF_FFFF``. They are cleared
+by soft reset and held at zero while ``SOFT_RESET`` is 1, so a command rejected
+then (carrier stopped) is not counted. A command rejected while the carrier is
+only disabled is counted.
 
 Cell registers
 ~~~~~~~~~~~~~~
@@ -1053,13 +1089,19 @@ n = 0 to 61:
      - [31:0] elements 0 to 31, element n in bit n.
    * - +4
      - [29:0] elements 32 to 61, element n in bit n - 32. [31:30] reserved,
-       must be written zero.
+       ignored on write and read as zero.
 
 A bit of 0 is +1 and a bit of 1 is -1. Element n sits on logical subcarrier
 n - 31 for n < 31 and n - 30 for n >= 31. The tables are RAM and are not
 initialized by reset. They can be read and written only while no carrier is
 active (every carrier has ``ENABLE`` = 0 or ``SOFT_RESET`` = 1). Any access
 while a carrier is active gives SLVERR.
+
+A table access (SSS, sign or pilot table) is passed to the unit that holds the
+table. If that unit has not answered 12 cycles after the access is performed,
+the access ends with SLVERR, read data zero, and a write may or may not have
+taken effect. This does not happen in normal operation, and the response still
+comes within the 16 cycles of the AXI4-Lite slave.
 
 Pilot tables
 ~~~~~~~~~~~~
@@ -1160,6 +1202,13 @@ differs from the entry's current one.
    * - LOST to TRACK
      - Lock declared again.
      - unchanged
+
+The pending timeout counts the frame wraps of the entry's carrier after the
+cycle in which the entry entered PENDING, using the active copy of
+``PENDING_TIMEOUT`` at each wrap, and the entry is freed at the wrap that
+reaches it. The time before the first counted wrap is a partial frame, so an
+entry stays in PENDING for more than ``PENDING_TIMEOUT`` - 1 and at most
+``PENDING_TIMEOUT`` frames, plus the 2 cycles of the command pipeline.
 
 When a hardware transition and a firmware command reach the same entry in the
 same cycle, the hardware transition is applied first and the command one cycle
@@ -1263,7 +1312,8 @@ words, word 0 at the lowest address, each little endian (``hoh_record_t``).
      - [55:48]
      - ``frame_frac``
      - Fraction of frame start, 1/256 of the carrier's own sample (1/256 of
-       a 30.72 Msps sample at 20 MHz).
+       a 30.72 Msps sample at 20 MHz). The frame starts at ``frame_start`` +
+       ``frame_frac``/256 samples, after the index.
    * - 2
      - [31:0]
      - ``pps_count``
@@ -1295,7 +1345,7 @@ words, word 0 at the lowest address, each little endian (``hoh_record_t``).
    * - 5
      - [47:32]
      - ``sinr``
-     - ``rs_power`` - ``noise``, signed, 1/256 dB.
+     - ``rs_power`` - ``noise``, signed, 1/256 dB, saturated (below).
    * - 5
      - [63:48]
      - ``delay_spread``
@@ -1317,12 +1367,20 @@ words, word 0 at the lowest address, each little endian (``hoh_record_t``).
 
 All other bits are reserved and zero. ``frame_start``, ``frame_frac``,
 ``freq_offset`` and ``freq_word`` are the values after the loop update from
-this slot's measurement. Sample means the carrier's own sample throughout.
+this slot's measurement. When the slot has no loop result, they are the
+entry's last frame start, fraction and offset (as in ``CELL_TIMING`` and
+``CELL_FREQ``) and the last ``freq_word`` the loops reported for the entry.
+Sample means the carrier's own sample throughout.
+
 Powers are referred to the input scale. ``rs_power`` is the mean of
 ``abs(H(k))**2`` over the pilots of both ports and both antennas, where H(k) is the LS
 estimate against unit pilots and the transform is scaled by 1/sqrt(N), in
-LSB^2. ``noise`` is the noise power per element in the same unit. A zero
-linear value is coded ``0x8000``.
+LSB^2. The LS estimates carry the noise of their pilots, so ``rs_power`` is
+signal plus noise per element, and ``sinr`` reads (S + N) / N. ``noise`` is
+the noise power per element in the same unit. A zero linear value is coded
+``0x8000``. ``sinr`` is ``0x8000`` when ``rs_power`` is ``0x8000``, and
+otherwise the difference saturated to -32,767 to +32,767 (a ``noise`` of
+``0x8000`` therefore gives +32,767).
 
 .. list-table:: Flag bits (``flags``)
    :header-rows: 1
@@ -1402,9 +1460,14 @@ Record latency
 symbol (symbol 4, or 3 with extended prefix), which is the same on both
 antennas. The record is released exactly D\ :sub:`bw` cycles after the nominal
 tick of ``last_index``, also when the slot has no measurement. When the record
-queue is empty and no burst is outstanding, ``m_axi_awvalid`` of the record's
-burst rises in that cycle. Otherwise the record waits in the queue and is
-written in release order. Both variants use the same values.
+queue is empty and the master is idle, ``m_axi_awvalid`` of the record's burst
+rises in that cycle. The master is idle when it has no burst outstanding and no
+snapshot to write, and its last B handshake, in cycle b, lies at least 4
+cycles back, because the next burst address settles in cycles b + 1 to b + 3.
+Otherwise the record waits in the queue and is written in release order, so a
+record released in cycles b to b + 3 behind an empty queue raises
+``awvalid`` at b + 4.
+Both variants use the same values.
 
 .. list-table:: Record latency
    :header-rows: 1
@@ -1469,10 +1532,19 @@ snapshot is written right after the slot's record, before any later record, by
 the same master as 17 bursts of 64 bytes at increasing addresses from
 ``SNAP_ADDR``. Then ``DONE`` is set, ``BUSY`` cleared and ``IRQ.SNAPSHOT``
 raised. The snapshot is written whether or not the ring is full. It is
-cancelled (``CANCELLED``, ``IRQ.SNAPSHOT``) if the cell is freed or its
-carrier soft reset before the capture, or if the ring is disabled or stopped
-when the bursts would start, or if one of its bursts gets an error response,
-which also stops the ring as in step 5 above.
+cancelled, with ``CANCELLED`` set, ``BUSY`` cleared and ``IRQ.SNAPSHOT``
+raised, in these cases:
+
+- The cell is freed, or its carrier is not active (``ENABLE`` 0 or
+  ``SOFT_RESET`` 1), before the slot's record is released. A request for a
+  cell of a carrier that is not active is therefore cancelled at once.
+- The ring is disabled or stopped when the master takes the slot's record, or
+  when the first snapshot burst would start.
+- The record's burst or one of the snapshot bursts gets an error response,
+  which also stops the ring as in step 5 above.
+
+Once the record is released, freeing the cell or stopping its carrier no
+longer cancels the snapshot.
 
 .. list-table:: Snapshot layout
    :header-rows: 1
@@ -1482,7 +1554,9 @@ which also stops the ring as in step 5 above.
      - Contents
    * - 0 to 7
      - Header word 0: ``seq_number``, ``cell_id``, ``carrier``, ``entry`` and
-       ``slot`` at their record word 0 positions, other bits zero.
+       ``slot`` of the slot's record at their record word 0 positions, other
+       bits zero. The record's ``seq_number`` is used also when the record
+       was dropped because the ring was full.
    * - 8 to 15
      - Header word 1: as record word 1 of the slot.
    * - 16 to 23
@@ -1505,9 +1579,10 @@ Interrupts
 
 ``irq_o`` is high while any bit of ``IRQ_RAW`` and ``IRQ_ENABLE`` are both set.
 An event sets its bit in ``IRQ_RAW`` whatever the enable. Bits of sources
-absent from the variant are never set. An event and a W1C
-clear of the same bit in the same cycle leave the bit set. Several events in
-one cycle set all their bits.
+absent from the variant are never set in ``IRQ_RAW``, while their
+``IRQ_ENABLE`` bits can be written and read back and have no effect. An event
+and a W1C clear of the same bit in the same cycle leave the bit set. Several
+events in one cycle set all their bits.
 
 .. list-table::
    :header-rows: 1
@@ -1606,6 +1681,8 @@ the table says the order is free, either outcome is correct.
      - Outcome
    * - RW/S write in the cycle of a frame wrap
      - Wrap loads the old value, the write applies at the next wrap.
+   * - ``CP_CFG`` write while a ``JOB_CP`` job runs
+     - The job keeps the values read at its first pair.
    * - ``RING_RD`` write and ``RING_WR`` advance
      - Both take effect. The full test uses the old ``RING_RD``.
    * - W1C clear and event on one bit

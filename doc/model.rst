@@ -280,6 +280,41 @@ Each is a single constant or function in the named module.
        bias). MRC SINR ignores port 1. The noise is the latest slot
        measurement of the cell.
 
+Agreement with the design
+-------------------------
+
+The model's findings below are settled in the interface and architecture
+manuals. The table gives the rule and where the model stands against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Point
+     - Rule of the manuals
+     - Model
+   * - PSS check at IFO - 1 and IFO + 1
+     - A complete check needs 65 SSS bins. The design takes the SSS element
+       that falls on DC, and the PSS elements on DC and on k = -32 or +32, as
+       zero (architecture manual, confirmation step 4).
+     - ``sss.pss_check`` and ``sss.detect`` use the bins they are given. The
+       SSS unit testbench zeroes those bins, while the chain in ``confirm``
+       passes whole spectra and so keeps them.
+   * - ``rs_power`` and ``sinr``
+     - ``rs_power`` is the mean LS power, signal plus noise, so ``sinr`` reads
+       (S + N) / N (interface manual, Records).
+     - Same, except that ``sinr`` saturates at -32,768 rather than -32,767
+       and is zero rather than ``0x8000`` when both powers are ``0x8000``.
+   * - ``sinr`` and ``delay_spread`` of a slot without a measurement
+     - ``sinr`` is ``0x8000`` and ``delay_spread`` zero.
+     - ``sinr`` is zero (Assumptions above), which differs.
+   * - CP windows across a slot start
+     - Windows one normal-prefix symbol apart, so those after the slot start
+       sit N/128 samples later in their symbols (architecture manual,
+       confirmation step 1).
+     - Windows stepped back by whole other-prefix symbols (CP positions
+       above).
+
 Self-check
 ----------
 

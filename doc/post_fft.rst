@@ -28,9 +28,9 @@ scheduler sets S = (B + F) 2^32 / N. The total phase is formed modulo 2^32
 exactly for every power-of-2 size. At 1536 points C is rounded to the nearest
 2^-32 turn, an error below 2^-29 turn.
 
-Elements leave in the order the bins came, so for IFO > 0 the elements of
-positive k come first and the wrap to k = -N/2 falls inside the job. Lane 0
-always carries bin 2j and lane 1 bin 2j + 1. Every beat of a job is sent, with
+Elements leave in the order the bins came, so k runs from -IFO up to
+N/2 - 1 and then from -N/2 up to -IFO - 1, with the wrap to k = -N/2 inside
+the job. Lane 0 always carries bin 2j and lane 1 bin 2j + 1. Every beat of a job is sent, with
 ``first`` on beat 0, ``last`` on beat N/2 - 1 and ``lane_valid`` set on the
 lanes that carry an extracted element. A beat without elements has
 ``lane_valid`` = 0. Consumers select by ``tag.job_type`` and ``elem.kind`` and

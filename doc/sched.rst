@@ -383,8 +383,8 @@ has been rotated, with ``first`` on pair 0 and ``last`` on the last pair.
 
 The tag's ``invalid`` flag on a beat is the OR of the invalid flags of every
 sample read for the job up to and including that beat, so it is final on the
-``last`` beat (or pair), and the FFT must carry the flag of the last input
-beat to its output. A lane read without ``rd_valid`` is counted as invalid.
+``last`` beat (or pair). The FFT ORs the flag over every beat of a job, so
+it carries the final value to its output. A lane read without ``rd_valid`` is counted as invalid.
 
 Rotator
 -------

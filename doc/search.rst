@@ -229,7 +229,7 @@ where L is the bit length of E, and kept in 18 bits. The replica energy is below
 2^23, so the shifted correlation fits 16 bits and its squared magnitude 28 bits.
 With C_a the correlation of antenna a, the half-frame metric is
 
-    m = round(2^16 (|C_0|^2 + |C_1|^2) / (E 2^23)), saturated to 16 bits
+    m = round(2^16 (abs(C_0)^2 + abs(C_1)^2) / (E 2^23)), saturated to 16 bits
 
 which is below 1.0 (0xFFFF) for any input. The maximum over the nine hypotheses
 is normalized once per root. The maximum's leading-one mantissa (16 bits) is

@@ -83,8 +83,8 @@ the other two roots' PSS, multiplied element by element, spread into noise
 that swamps the coherent SSS sum. Summing H over seven neighbouring elements
 averages that cross term while the channel, which is nearly flat over seven
 subcarriers for the delay spreads of interest, is kept. Smoothing is selected
-per request by ``cfg_smooth_i``, and its reset value should be on. The
-register bit that drives it is not yet in the interface manual.
+per request by ``cfg_smooth_i``, which is driven from ``SSS_CFG.SMOOTH`` of
+the request's carrier (on after reset).
 
 Ports
 -----

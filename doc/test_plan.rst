@@ -3,16 +3,16 @@ Test plan
 
 Verification is written from the interface and architecture manuals. One
 floating-point reference model of the chain, a class-based constrained-random
-testbench with a scoreboard, four unit testbenches and a set of small unit
-tests check the design. Expected values always come from the model, from NumPy
-or SciPy, or from the planted truth, never from the design. Every result is
-reported with the make target that produced it.
+testbench with a scoreboard and the unit testbenches in ``dv/unit`` check the
+design. Expected values always come from the model, from NumPy or SciPy, or
+from the planted truth, never from the design. Every result is reported with
+the make target that produced it.
 
 Every test is a make target ``test-<name>``. A test passes only when its log
 holds ``TEST PASSED`` and no error. ``make test`` runs all of them on fixed
 seeds with assertions on and fails when a test fails that is not listed in
-``dv/known_issues.txt``. ``make measure`` runs the full seeded sets of the targets in
-parallel, and its run time is given in the README once measured. A testbench
+``dv/known_issues.txt``. A ``make measure`` target that runs the full seeded sets
+of the targets in parallel is planned and does not exist yet. A testbench
 fails through ``$fatal`` or ``$error`` on any mismatch and has a cycle
 watchdog that fails it.
 
@@ -32,44 +32,26 @@ fixes a rounding or saturation that is visible at a port, the model uses it.
 
 The generator and the model run before the simulation. A scenario is drawn by
 the testbench in a first pass (``+scenario_only``), written to
-``build/top/<test>/scenario.json``, turned into sample files, tables and
+``scenario.json`` in the run folder (``build/tb/<test>``), turned into sample files, tables and
 expected records by the model, and then run in a second pass with the same
 seed.
 
 Top-level testbench
 -------------------
 
-The top-level testbench and every ``top_*`` test below are planned. The
-testbench (``dv/tb``) instantiates ``hoh_scanner_top`` or
-``hoh_receiver_top`` and these classes:
+The framework of the top-level testbench is in ``dv/tb`` and is described in
+the testbench manual. It instantiates ``hoh_scanner_top`` or
+``hoh_receiver_top`` and is checked without the design by
+``tb_framework_selftest``. Protocol checkers (AXI4-Lite, AXI4 write,
+AXI4-Stream) are bound to the ports in every test of the framework.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Class
-     - Function
-   * - ``hoh_sample_driver``
-     - One per stream. Drives beats from the sample file with random jitter
-       within the tolerance, gaps, overruns, overflow flags and ``tvalid``
-       patterns. Records the cycle of every accepted beat.
-   * - ``hoh_pps_driver``
-     - Drives ``pps_i`` away from clock edges at planted cycles.
-   * - ``hoh_axil_master``
-     - Firmware model. Register access with random delays, the seed, table
-       and table-ready sequences, ring service, interrupt handling.
-   * - ``hoh_axi_memory``
-     - AXI4 write slave with random ready and response delays and error
-       injection. Checks the burst format of the interface manual.
-   * - ``hoh_eq_sink``
-     - Receiver element sink with random backpressure.
-   * - ``hoh_scenario`` and subclasses
-     - Constrained-random scenarios (below).
-   * - ``hoh_scoreboard``
-     - Compares records, snapshots and elements with the model and the truth.
-
-Protocol checkers (AXI4-Lite, AXI4 write, AXI4-Stream) are bound to the
-ports in every top-level test.
+Of the tests against the tops only ``top_smoke`` exists. It is a directed test
+of the scanner top outside the framework: outputs in reset and the reset
+release, an access in the first cycle after reset, reset values, SLVERR cases,
+the replicas and their interrupt, and a 1.4 MHz carrier with ``tready``, a PPS
+capture and the index count. Every other ``top_*`` test in this plan is
+planned, and where a unit test already checks the same rule it is named
+beside it.
 
 Scenarios
 ~~~~~~~~~
@@ -105,89 +87,103 @@ It also checks snapshots tap by tap against the model, the equalized elements
 against the model, and every counter and interrupt against the events the
 drivers planted.
 
-Unit testbenches
-----------------
+Unit tests
+----------
 
-Tests marked planned do not exist yet. The others exist in ``dv/unit``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Checks
-   * - ``fft_sqnr``
-     - Full-scale random input at every size and direction against
-       ``numpy.fft``. SQNR at least 65 dB.
-   * - ``fft_mixed``
-     - Back-to-back jobs of random sizes and directions with no gap. Tags,
-       exponents, no output stall.
-   * - ``fft_latency``
-     - One fixed latency for every size and direction.
-   * - ``fft_exponent``, ``fft_tag``, ``fft_reset``
-     - Block exponent, tag and invalid flag passed through, reset in
-       mid-job.
-   * - ``fft_speed`` (planned)
-     - Simulator cycles per second on the FFT testbench.
-   * - ``sched_edf_deadlines`` (planned)
-     - Random jobs. Earliest deadline first, ties to the lower place, drop at
-       deadline, no overlapping beats.
-   * - ``sched_reservations`` (planned)
-     - Grids and PDP buffers reserved at start, released on result, drop and
-       stale generation.
-   * - ``sched_soft_reset_release`` (planned)
-     - Late release from a soft-reset carrier does not free the other
-       carrier's grid.
-   * - ``sched_queue_places`` (planned)
-     - Confirmation jobs fill their 32 places. CIR and forward jobs still
-       enqueue and start.
-   * - ``sched_invalid_window`` (planned)
-     - Invalid symbol-4 window. Grids and PDP buffer come back, slot
-       unmeasured.
-   * - ``sched_rotator_phase`` (planned)
-     - Phase of every sample equals fw n + offset modulo 2^32 in any serving
-       order, across index wrap and parameter changes.
-   * - ``sched_loop_cmd`` (planned)
-     - Loop command accepted only when no window uses the old set, effective
-       exactly at m.
-   * - ``pss_search_roots`` (planned)
-     - Three roots, nine hypotheses, peak list against the model.
-   * - ``pss_search_gaps`` (planned)
-     - Gaps and overflow bursts in the first half-frame. No stale sums.
-   * - ``chan_est_first_path`` (planned)
-     - Planted CIRs. First path, fraction within 1/64 sample, delay spread,
-       power, noise.
-   * - ``chan_est_fll_pairs`` (planned)
-     - Pairs only from consecutive valid reference symbols.
-
-Small unit tests of the other units:
+Every test below exists in ``dv/unit`` and runs as ``make test-<name>``,
+unless it is marked planned. The unit manuals describe each test's stimulus
+and give its measured results.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 18 44 38
 
-   * - Test
+   * - Unit
+     - Tests
      - Checks
-   * - ``frontend_tick``, ``frontend_frame``
-     - Tick phase from the first beat, 15 MHz pattern, frame wrap.
-   * - ``frontend_jitter``
-     - Beats up to the jitter tolerance keep their index.
-   * - ``frontend_faults``
-     - Gap, overrun and overflow words and counters.
-   * - ``frontend_pps``, ``frontend_wrap``
-     - PPS index and phase with the delay removed, index wrap.
-   * - ``frontend_reset``, ``frontend_soft_reset``
-     - Reset and soft reset in mid-traffic.
-   * - ``frontend_capture``
-     - Capture store banks, read latency, write buffer.
-   * - ``lib_*``
+   * - Library
+     - ``lib_ram_sp``, ``lib_ram_1r1w``, ``lib_fifo``, ``lib_sync_2ff``,
+       ``lib_reset_sync``, ``lib_cordic``, ``lib_divider``, ``lib_sqrt``,
+       ``lib_db_conv``
      - RAM wrappers, FIFO, synchronizers, CORDIC, divider, square root, dB
-       converter.
-   * - planned
-     - ``decim_response``, ``pss_gen_replicas``, ``cp_corr_ml``,
-       ``post_fft_shift``, ``sss_detect_candidates``, ``track_loop_steps``,
-       ``cell_ctrl_commands``, ``regs_access``, ``report_dma_ring``,
-       ``irq_w1c``, ``equalizer_mmse``.
+       converter
+   * - Front end
+     - ``frontend_tick``, ``frontend_frame``, ``frontend_jitter``,
+       ``frontend_faults``, ``frontend_pps``, ``frontend_wrap``,
+       ``frontend_reset``, ``frontend_soft_reset``, ``frontend_capture``
+     - Tick phase, 15 MHz pattern, frame wrap, jitter limit, gap, overrun
+       and overflow words and counters, PPS index and phase, index wrap,
+       reset and soft reset in mid-traffic, capture banks and read latency
+   * - Search
+     - ``search_decim_response``, ``search_pss_gen_replicas``,
+       ``search_pss_planted``, ``search_noise_only``,
+       ``search_dr7_invalid_first_half_frame``, ``search_soft_reset``,
+       ``search_pss_wrap``
+     - Decimator response, replicas, metric, hypotheses and peak list
+       against the model, invalid windows in the first half-frame, soft
+       reset, cells at the half-frame wrap
+   * - FFT
+     - ``fft_sqnr``, ``fft_mixed``, ``fft_exponent``, ``fft_latency``,
+       ``fft_tag``, ``fft_reset``
+     - SQNR against ``numpy.fft``, back-to-back mixed jobs, block exponent,
+       one latency, tag and invalid flag, reset in mid-job
+   * - Scheduler
+     - ``sched_edf_deadlines``, ``sched_drop_deadline``,
+       ``sched_dr3_aligned_16_cells``, ``sched_sr3_confirm_fill``,
+       ``sched_sr1_invalid_grid_release``, ``sched_sr2_late_release``,
+       ``sched_invalid_propagation``, ``sched_gen_discard``,
+       ``sched_reset_mid_traffic``, ``sched_loop_cmd``,
+       ``sched_serving_extended``, ``sched_timing_cmd``,
+       ``sched_rotator_phase_exact``, ``sched_rotator_sfdr``
+     - EDF order and drops against a reference, aligned 16-cell burst,
+       queue places, reservations and their release, invalid flag, stale
+       jobs, loop and timing commands at m, exact rotator phase, spurs
+   * - Post-FFT
+     - ``post_shift``, ``post_half``, ``post_pilots``, ``post_inverse``,
+       ``post_mixed``
+     - Relabelling, common phase and ramp, both splits of a half
+       subcarrier, pilot extraction, inverse pass-through, mixed jobs
+   * - CP correlator
+     - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``,
+       ``cp_metric``
+     - Timing, prefix and residual against a NumPy reference and the
+       planted truth, averaging contexts, invalid and stale jobs, result
+       metric
+   * - SSS detector
+     - ``sss_all_candidates``, ``sss_noise``, ``sss_reset``,
+       ``sss_dr2_three_roots``
+     - Every candidate against the model, noise only, cut detections, three
+       time-aligned roots with and without smoothing
+   * - Channel estimator
+     - ``chan_est_first_path`` (planned), ``chan_est_fll_pairs`` (planned)
+     - First path within 1/64 sample, delay spread, power and noise, pairs
+       only from consecutive valid reference symbols
+   * - Tracking loops
+     - ``loop_step``, ``loop_ramp``, ``loop_lock``, ``loop_holdover``,
+       ``loop_hold``, ``loop_reset``
+     - Loop steps and ramps against the model, lock and loss, slots without
+       a measurement, refused commands, stale measurements and soft reset
+   * - Equalizer
+     - ``equalizer_mmse`` (planned)
+     - MMSE and MRC against the model
+   * - Control
+     - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
+       ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
+       ``ctrl_dr6_pending_match``, ``ctrl_dr8_confirm_room``,
+       ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
+       ``ctrl_ring_backpressure``, ``ctrl_ring_full``, ``ctrl_ring_error``,
+       ``ctrl_snapshot``, ``ctrl_reset_traffic``
+     - Register map, shadows, interrupts, command meetings, pending
+       timeout, confirmation windows, record release and fields, ring,
+       snapshot, reset during a burst
+   * - Model and framework
+     - ``model_selfcheck``, ``tb_framework_selftest``,
+       ``tb_framework_speed``
+     - The model on its own waveforms, the testbench framework without the
+       design, framework speed
+   * - Scanner top
+     - ``top_smoke``
+     - See above
 
 Targets
 -------
@@ -236,29 +232,36 @@ Targets
      - ``top_eq_evm``
      - ``measure-eq``
 
-``make test`` runs one seed of each target test. The full sets run under
-``make measure``, which depends on every ``measure-*`` target.
+``make test`` will run one seed of each target test. The full sets are planned
+under ``make measure``, which will depend on every ``measure-*`` target. None of
+these targets exists yet.
 
 Corner cases
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 40 28 32
 
    * - Case
-     - Test
+     - Top-level test (planned)
+     - Unit tests
    * - Offset exactly half a subcarrier
      - ``top_offset_half``
+     - ``cp_half``, ``post_half``
    * - Two cells on one root, three samples apart, 6 dB apart
      - ``top_same_root_close``
+     - none
    * - Extended-prefix TDD cell on one carrier, normal-prefix FDD cell on the
        other
      - ``top_mixed_carriers``
+     - none
    * - Gap inside an FFT window
      - ``top_gap_window``
+     - ``sched_invalid_propagation``, ``sched_sr1_invalid_grid_release``
    * - Sample index wrap with PPS in the cycle a window closes
      - ``top_wrap_pps``
+     - ``frontend_wrap``
 
 Bring-up
 --------
@@ -270,40 +273,60 @@ Its records are checked against the model with loose tolerances.
 Interface tests
 ---------------
 
+The top-level tests are planned. The unit tests beside them check the same
+rules at the ports of the control or front-end units.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 48 30
 
    * - Test
      - Checks
+     - Unit tests
    * - ``top_axil_errors``
-     - Every SLVERR case of the register map, byte strobes, group reads.
+     - Every SLVERR case of the register map, byte strobes, group reads,
+       ``CP_CFG`` and ``SSS_CFG`` reset values and ranges.
+     - ``ctrl_regs`` (without ``CP_CFG`` and ``SSS_CFG``)
    * - ``top_shadow_wrap``
      - RW/S writes before, in and after the wrap cycle.
+     - ``ctrl_shadow``
    * - ``top_cmd_races``
      - Every row of the command meeting table, commands timed against
-       hardware transitions.
+       hardware transitions, a rejection during soft reset not counted.
+     - ``ctrl_cmd_meet``, ``ctrl_pending_timeout``
    * - ``top_ring_full``
      - Full ring, drops, counters, interrupt, ``RING_RD`` write in the full
        test cycle.
+     - ``ctrl_ring_full``
    * - ``top_dma_error``
      - Error responses, stop, records while stopped, clear and resume.
+     - ``ctrl_ring_error``
    * - ``top_snapshot``
-     - Snapshot format and order with records, cancellation cases.
+     - Snapshot format and order with records, header sequence number of a
+       dropped record, every cancellation case.
+     - ``ctrl_snapshot``
    * - ``top_pps_capture``
-     - Capture index and phase at every phase of a period, both carriers.
+     - Capture index and phase at every phase of a period, both carriers,
+       ``PPS1_COUNT``.
+     - ``frontend_pps``
    * - ``top_sample_jitter``
-     - Jitter up to the tolerance, overrun beyond it.
+     - Jitter up to the tolerance, beats up to the period bound, overrun
+       beyond it, an antenna 1 beat in cycle t0.
+     - ``frontend_jitter``, ``frontend_faults``
    * - ``top_irq``
-     - Every source, enable, W1C against a same-cycle event.
+     - Every source, enable, W1C against a same-cycle event, enables of
+       absent sources.
+     - ``ctrl_irq``
    * - ``top_latency_all_bw``
-     - D\ :sub:`bw` at every bandwidth with reader traffic and jitter.
+     - D\ :sub:`bw` at every bandwidth with reader traffic and jitter, and
+       records released in the 4 cycles after a B handshake.
+     - ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``
 
 Design-review tests
 -------------------
 
-Every row of the design review names its covering test, and each of those
-tests is in this plan. Tests that appear only there are
+Every row of the design review names its covering tests, and each of those
+tests is in this plan. Planned top-level tests that appear only there are
 ``top_confirm_tdd_fdd``, ``top_three_roots``, ``top_load_aligned``,
 ``top_soft_reset_phases``, ``top_tdd_fll_residual``, ``top_pending_delay``,
 ``top_search_gap_noise``, ``top_startup_aligned_search`` and
@@ -314,23 +337,30 @@ Reset tests
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 48 30
 
    * - Test
      - Checks
-   * - ``top_reset_traffic``
+     - Unit tests
+   * - ``top_reset_traffic`` (planned)
      - ``rst_n`` asserted in mid-traffic on every port. All ready and valid
        outputs low in reset. An AXI4-Lite access in the first cycle after
        reset ends completes normally.
-   * - ``top_soft_reset_each``
+     - ``top_smoke`` (reset from idle), ``frontend_reset``, ``fft_reset``,
+       ``sched_reset_mid_traffic``, ``ctrl_reset_traffic``
+   * - ``top_soft_reset_each`` (planned)
      - Each carrier's soft reset alone in mid-traffic, the other carrier's
        records unchanged against the model, a seed and a register access in
        the first cycle after it ends.
-   * - ``top_disable_each``
+     - ``frontend_soft_reset``, ``search_soft_reset``, ``sss_reset``,
+       ``loop_reset``, ``sched_sr2_late_release``
+   * - ``top_disable_each`` (planned)
      - ``ENABLE`` cleared and set in mid-traffic, counters kept.
-   * - ``top_random_init``
+     - none
+   * - ``top_random_init`` (planned)
      - Start from a random register state. Every control output known after
        reset.
+     - none
 
 Coverage
 --------
@@ -377,6 +407,9 @@ in the result.
      - ``RING_WR`` advances only after OKAY, never onto ``RING_RD``, and no
        burst targets an unread slot.
 
+``rot_phase`` and ``sched_owner`` exist in ``dv/formal/sched``, and the
+scheduler manual gives their kind and depth. The other three are planned.
+
 Mutants
 -------
 
@@ -391,11 +424,15 @@ them.
 Simulator speed
 ---------------
 
-The plan's run times depend on these figures, which have not been measured.
+The figures below are simulated cycles per second, measured by the make
+targets named, with the vectors already written. The FFT figures include the
+simulator's compile and the reading of the vector files, and the FFT manual
+gives each run. The framework figures are for the testbench alone, without
+the design, so they bound the top-level tests from above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 30 16 20 34
 
    * - Testbench
      - Simulator
@@ -403,21 +440,30 @@ The plan's run times depend on these figures, which have not been measured.
      - Make target
    * - FFT unit testbench
      - main simulator
-     - not yet measured
-     - ``test-fft_speed``
+     - 14,600 to 18,600
+     - ``test-fft_sqnr``, ``test-fft_mixed``
    * - FFT unit testbench
      - Verilator
-     - not yet measured
-     - ``coverage``
-   * - Scanner, one cell at 1.4 MHz
+     - 48,000 to 81,000
+     - ``test-fft_sqnr``, ``test-fft_mixed`` with ``SIMULATOR=verilator``
+   * - Framework, no design
      - main simulator
+     - 166,000 to 185,000
+     - ``test-tb_framework_speed``
+   * - Framework, no design
+     - Verilator
+     - 15,000 to 16,400
+     - ``test-tb_framework_speed`` with ``SIMULATOR=verilator``
+   * - Scanner and receiver tops
+     - both
      - not yet measured
-     - ``test-top_smoke_1m4``
-   * - Scanner, 16 cells at 20 MHz
-     - main simulator
-     - not yet measured
-     - ``test-top_load_full``
-   * - Receiver, serving cell at 20 MHz
-     - main simulator
-     - not yet measured
-     - ``test-top_eq_evm``
+     - none yet
+
+The plan is sized from the FFT testbench, the largest design measured so far.
+A 1.4 MHz acquisition trial of 25 ms is 8.4 million cycles, about 8 to 10
+minutes in the main simulator at that speed, and the tops hold far more logic
+than the FFT.
+One seed per target therefore stays in ``make test``, and the full seeded sets
+(eight acquisition trials, eight noise runs, 60 records after lock for the
+timing and frequency targets, two frames of full load) must run in parallel
+under the planned ``make measure``, outside the per-landing test.

@@ -177,11 +177,12 @@ any other burst fails. For each record it checks:
 - sequence numbers, and at the end that the missing numbers and error
   responses equal the three drop counters
 - the release time: ``m_axi_awvalid`` never rises before the nominal tick of
-  ``last_index`` plus D\ :sub:`bw`, and rises exactly then when the previous
-  B handshake came before that cycle
+  ``last_index`` plus D\ :sub:`bw`, and rises exactly then when the record
+  queue is empty and the master is idle as the interface manual defines it
+  (no burst or snapshot outstanding, last B handshake at least 4 cycles back)
 - no unknown bits, reserved bits zero, slot range, the flag rules, and
-  ``sinr`` = ``rs_power`` - ``noise``, where a difference beyond 16 bits must
-  be saturated
+  ``sinr`` against ``rs_power`` - ``noise`` with the saturation rule of the
+  interface manual
 - the model's record with the same carrier, identity and ``last_index``
 - identity and frame type against the truth, and from the first ``LOCKED``
   record of a cell on, frame start and frequency against the truth
@@ -260,7 +261,8 @@ and held until taken, which fixes t0. The plan adds:
    * - ``jitter_mode``
      - ``JITTER_RANDOM`` moves a share of the beats uniformly within the
        tolerance, ``JITTER_EDGE`` moves them to exactly plus or minus the
-       tolerance (87, 43, 21, 10, 6 or 4 cycles).
+       tolerance. The tolerance is the floor(P/2) - 1 cycles of the interface
+       manual, not the wider period bound.
    * - ``forced_jitter``
      - A given offset for one sample, for example h + 1 to land in the next
        period.
@@ -294,30 +296,12 @@ strobe, latency, scenario and model checks can fail.
 ``tb_framework_speed`` runs the same testbench with one million cycles of
 plain traffic (two sample drivers at 20 MHz with jitter, back-to-back register
 reads, the memory and the sink) and prints the simulated cycles per second.
-
-.. list-table:: Simulator speed of the framework alone
-   :header-rows: 1
-   :widths: 30 20 25 25
-
-   * - Testbench
-     - Simulator
-     - Cycles per second
-     - Make target
-   * - Framework traffic
-     - main simulator
-     - 180,000
-     - ``test-tb_framework_speed``
-   * - Framework traffic
-     - Verilator
-     - 15,000
-     - ``test-tb_framework_speed SIMULATOR=verilator``
-
-The design is absent from these figures, which are upper bounds for the
-top-level tests.
+Its figures are in the "Simulator speed" table of the test plan. The design is
+absent from them, so they are upper bounds for the top-level tests.
 
 Status
 ------
 
-The top-level tests have not run, because the tops do not exist yet. The
-harnesses and every framework class are compiled in both simulators against
-port stubs that are not part of the project.
+The framework's top-level tests have no make target yet, so none of them has
+run against the tops. The harnesses and every framework class were compiled in
+both simulators against port stubs that are not part of the project.

@@ -33,14 +33,13 @@ The frequency loop error is the angle of the frequency statistic over
 
   e = round(angle x 128 / span)
 
-with ``freq_angle`` in 2^-16 turn and ``freq_span`` in N/128 samples (1/128
-of the useful symbol), which gives e in 1/65,536 subcarrier saturated to 16
+with ``freq_angle`` and ``freq_span`` in the units of ``hoh_meas_t`` given in
+the architecture manual, which gives e in 1/65,536 subcarrier saturated to 16
 bits. The divide runs on ``hoh_divider``. A span of zero leaves the slot
 without a frequency measurement.
 
-A slot is measured when ``timing_valid`` is set and ``invalid`` and
-``dropped`` are clear. The frequency loop updates only in a measured slot
-with ``freq_valid``, and otherwise coasts.
+A slot is measured by the rule of the architecture manual. The frequency loop
+updates only in a measured slot with ``freq_valid``, and otherwise coasts.
 
 Formats
 -------

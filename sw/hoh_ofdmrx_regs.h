@@ -37,6 +37,7 @@
 #define HOH_FFT_BUSY_PEAK            0x048u
 #define HOH_FFT_WINDOWS              0x04Cu
 #define HOH_SEQ_NEXT                 0x050u
+#define HOH_CP_CFG                   0x060u
 #define HOH_RING_BASE_LO             0x100u
 #define HOH_RING_BASE_HI             0x104u
 #define HOH_RING_SIZE                0x108u
@@ -102,6 +103,14 @@
 
 #define HOH_SEQ_NEXT_MASK            0xFFFFu
 
+#define HOH_CP_CFG_RHO_SHIFT         0
+#define HOH_CP_CFG_RHO_MASK          0xFFFFu
+#define HOH_CP_CFG_RHO_MIN           1u
+#define HOH_CP_CFG_RHO_MAX           32768u
+#define HOH_CP_CFG_BIAS_SHIFT        16
+#define HOH_CP_CFG_BIAS_MASK         0xFFFFu
+#define HOH_CP_CFG_RESET             0x27B34000u
+
 #define HOH_RING_BASE_LO_MASK        0xFFFFFFC0u
 #define HOH_RING_BASE_HI_MASK        0xFFu
 #define HOH_RING_SIZE_MASK           0xFFFFu
@@ -139,6 +148,7 @@
 #define HOH_SSS_THRESHOLD            0x02Cu
 #define HOH_BACKOFF                  0x030u
 #define HOH_DL_MASK                  0x034u
+#define HOH_SSS_CFG                  0x038u
 #define HOH_DLL_ACQ                  0x040u
 #define HOH_DLL_TRK                  0x044u
 #define HOH_FLL_ACQ                  0x048u
@@ -216,6 +226,8 @@
 #define HOH_BACKOFF_MASK             0xFFu
 #define HOH_DL_MASK_MASK             0x3FFu
 #define HOH_DL_MASK_RESET            0x021u
+#define HOH_SSS_CFG_SMOOTH           (1u << 0)
+#define HOH_SSS_CFG_RESET            0x00000001u
 
 #define HOH_GAIN_KP_SHIFT            0
 #define HOH_GAIN_KP_MASK             0xFFFFu

@@ -16,6 +16,7 @@ Hoheria-OFDMRX
    post_fft
    cp_corr
    sss_detect
+   chan_est
    track_loop
    control
    testbench

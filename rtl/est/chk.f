@@ -1,3 +1,4 @@
 rtl/est/hoh_cp_corr_chk.sv
 rtl/est/hoh_track_loop_chk.sv
 rtl/est/hoh_sss_detect_chk.sv
+rtl/est/hoh_chan_est_chk.sv

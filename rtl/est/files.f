@@ -9,3 +9,16 @@ rtl/est/hoh_sss_rom_pkg.sv
 rtl/est/hoh_sss_pss.sv
 rtl/est/hoh_sss_sweep.sv
 rtl/est/hoh_sss_detect.sv
+rtl/est/hoh_chan_pkg.sv
+rtl/est/hoh_chan_tables_pkg.sv
+rtl/est/hoh_chan_acc.sv
+rtl/est/hoh_chan_ls.sv
+rtl/est/hoh_chan_store.sv
+rtl/est/hoh_chan_expand.sv
+rtl/est/hoh_chan_grid.sv
+rtl/est/hoh_chan_pdp.sv
+rtl/est/hoh_chan_slot.sv
+rtl/est/hoh_chan_spread.sv
+rtl/est/hoh_chan_path.sv
+rtl/est/hoh_chan_snap.sv
+rtl/est/hoh_chan_est.sv

@@ -1,0 +1,343 @@
+Channel estimator
+=================
+
+``hoh_chan_est`` turns the pilot elements of a tracked cell's reference symbols
+into one measurement per cell and slot (``hoh_meas_t``). It forms least-squares
+estimates at the pilots, keeps each cell's previous reference symbol for the
+frequency statistic, builds four CIR grids per slot for the shared IFFT, and
+reduces the four impulse responses to first path, power, noise, SINR and RMS
+delay spread. It also captures a 64-tap snapshot on request. The estimator
+never stalls the element bus.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``hoh_chan_ls``
+     - Pilot selection, pilot number m, pilot tables (16 x 1,000 x 32 bits),
+       conjugate multiply by the QPSK pilot
+   * - ``hoh_chan_store``
+     - Previous-symbol store (16 cells x 4 x 200 complex), pair rule, stale
+       marking, neighbour reads, frequency statistic and pilot power per job
+   * - ``hoh_chan_expand``
+     - Frequency interpolation of one port onto the CIR grid (two instances)
+   * - ``hoh_chan_grid``
+     - Eight staging grids, CIR job queue, staging reader to the FFT, grid
+       releases
+   * - ``hoh_chan_pdp``
+     - Four PDP buffers, exponent-aligned accumulation of the four CIRs
+   * - ``hoh_chan_slot``
+     - Per cell and slot bookkeeping of results, drops and CIRs, hand-over to
+       the measurement stage, PDP release of stale results
+   * - ``hoh_chan_path``, ``hoh_chan_spread``
+     - Noise, peak, first path with bias correction, delay spread, dB
+       conversion, frequency angle, measurement output
+   * - ``hoh_chan_snap``
+     - Snapshot capture and the 64-bit word stream
+   * - ``hoh_chan_acc``
+     - Wide accumulator with a registered carry between its halves
+
+The constant tables (grid gain, level offsets, bias correction) are in
+``hoh_chan_tables_pkg``, which ``rtl/est/gen_chan_tables.py`` writes.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk``, ``rst_n``, ``soft_reset_i[c]``
+     - in
+     - Clock, reset, per-carrier soft reset
+   * - ``cell_cfg_i[cell]``
+     - in
+     - Cell table view: generation, identity (v_shift), prefix, state
+   * - ``carrier_bw_i``, ``carrier_index_i``, ``carrier_tick_i``
+     - in
+     - Bandwidth code, sample index and tick of each carrier (CIR deadline)
+   * - ``carrier_firstpath_cfg_i``, ``carrier_noise_cfg_i``
+     - in
+     - Active ``FIRSTPATH_CFG`` [15:0] and ``NOISE_CFG`` [7:0]
+   * - ``post_elem_valid_i``, ``post_elem_beat_i``
+     - in
+     - Element bus of the post-FFT unit
+   * - ``regs_pilot_*``
+     - in/out
+     - Pilot table port: write or read valid, cell, word address, data; read
+       data two cycles after the request
+   * - ``regs_snap_request_i``, ``regs_snap_cell_i``
+     - in
+     - Snapshot request pulse and cell
+   * - ``sched_drop_valid_i``, ``sched_drop_i``
+     - in
+     - Jobs dropped by the scheduler (``hoh_drop_t``)
+   * - ``chest_job_valid_o``, ``chest_job_ready_i``, ``chest_job_o``
+     - out/in
+     - ``JOB_CIR`` jobs to the scheduler
+   * - ``sched_chest_start_i``, ``sched_chest_job_i``, ``chest_ready_o``
+     - in/out
+     - Staging reader start and its ready
+   * - ``chest_fft_valid_o``, ``chest_fft_o``
+     - out
+     - FFT input of the CIR jobs
+   * - ``chest_grid_release_*``, ``chest_pdp_release_*``
+     - out
+     - Releases with grid or buffer index and owner (``hoh_owner_t``)
+   * - ``chest_meas_valid_o``, ``chest_meas_o``
+     - out
+     - One-cycle measurement pulse (``hoh_meas_t``)
+   * - ``chest_snap_valid_o``, ``chest_snap_ready_i``, ``chest_snap_data_o``,
+       ``chest_snap_last_o``, ``chest_snap_cancel_o``
+     - out/in
+     - Snapshot words to the report DMA, last word, cancel pulse
+
+Least-squares estimates
+-----------------------
+
+Pilot elements (``ELEM_PILOT``) of ``JOB_TRACK`` and ``JOB_DATA`` jobs at the
+reference symbols (symbols 0 and 4, or 0 and 3 with extended prefix) are used.
+The post-FFT unit puts at most one pilot on a beat. The pilot number is
+m = floor(re/6), where re is the resource-element index of k (k + 6 N_RB below
+DC, k + 6 N_RB - 1 above it). The 2-bit code is read from the pilot table at
+the bit position of the interface manual. The estimate is
+(Y (s0 - j s1)) / 2 with s0 = 1 - 2 b0 and s1 = 1 - 2 b1, stored as 16-bit I
+and Q with the job's exponent plus one. A firmware access and a hardware read
+of one cell's table never meet, because firmware reaches a table only in FREE
+or PENDING and the hardware only in TRACK and LOST (asserted).
+
+Previous symbol and frequency statistic
+---------------------------------------
+
+Each cell, antenna and port has 200 stored estimates of the previous reference
+symbol with a status word: valid, generation, slot, which reference symbol,
+exponent and the low 24 bits of the window start. A new job pairs with the
+stored symbol when it is valid, of the same generation and the consecutive
+reference symbol of the cell (the second of the same slot, or the first of the
+next slot). The pair spans three or four symbols. A symbol that is masked,
+invalid, dropped or soft reset therefore breaks the chain, and the stored
+symbol of both antennas is marked stale when a window is invalid or dropped.
+
+The previous symbol lies three subcarriers from the current pilots, so the
+current pilot at resource element x uses the stored pilots at x - 3 and x + 3.
+Each stored value is read once: the upper neighbour of one pilot is the lower
+neighbour of the next, and is kept in a register. The post-FFT order wraps from
+the top of the band to the bottom, so the first pilot of the job also saves its
+lower neighbour, which the last pilot before the wrap needs after it has been
+overwritten. The current value is written back in the cycle of its last read.
+Values of the two symbols are shifted to the larger exponent before any sum.
+
+The statistic of one job is the sum of H_cur conj((H_prev(x - 3) + H_prev(x + 3)) / 2)
+over both ports, with one neighbour alone at the band edges. A symbol
+contributes only when both antennas paired. The slot's statistic is the sum of
+its symbols' statistics, and its span is their mean window distance in units
+of N/128 samples, so the frequency error is
+
+    freq_angle / 65,536 x 128 / freq_span subcarriers
+
+with ``freq_angle`` in 2^-16 turn from the CORDIC. ``freq_valid`` is set only
+for a measured slot with at least one pair.
+
+CIR grids
+---------
+
+At the slot's last reference symbol each pilot of a port is interpolated with
+the stored first symbol, whose pilots lie between, so the union of the two
+symbols has one pilot every three resource elements. Interpolation is linear in
+the resource-element index with DC half way between k = -1 and k = 1, and flat
+beyond the outer pilots. Grid point q has k = qD with D and M from
+``bw_cir_step`` and ``bw_cir_points``, and points with |k| > 6 N_RB are zero.
+Weights are in sixths of the pilot spacing. A per-bandwidth gain from the table
+scales the grid to the LS estimate against unit pilots with the unitary
+transform, so the grid exponent is the aligned LS exponent less the table
+shift. Grid point q is stored at index q mod M, even and odd points in separate
+banks, in the grids that the forward job reserved (``tag.grid`` for port 0, the
+next grid for port 1). When both ports of a job are written, two ``JOB_CIR``
+jobs are queued with the forward job's owner fields and PDP buffer, size M,
+inverse, and deadline
+
+    tick(last_index) + D_bw - (16 + 2,304 + M/2 + 1,024)
+
+The tick of the window's last sample is recovered from the carrier index and
+the cycles since its last tick.
+
+On a start pulse the staging reader drives the grid on ``chest_fft_o``, natural
+order, two points per beat, the first beat exactly 16 cycles after the pulse and
+no gap until ``last``. The grid is released after its last beat. A second start
+may arrive while a grid streams.
+
+A forward symbol-4 job that is invalid, stale, or lacks its first reference
+symbol builds no grid. Its two grids are released with its owner when its
+result ends, and its CIRs are counted as finished.
+
+Power delay profile and measurement
+-----------------------------------
+
+The |h|^2 of the four CIRs of a slot (power divided by 8, 32-bit words) is
+accumulated in the slot's PDP buffer. Each CIR's exponent is 2 (e_FFT + e_grid)
+plus 3, and the buffer keeps the larger exponent, shifting the stored or the
+new values as each tap is read, added and written back. Results of a stale
+generation never reach a buffer.
+
+When all four CIRs of a slot are in, with every window valid, the measurement
+stage makes two passes over the buffer:
+
+1. Over all M taps, the noise sum over taps M/2 to 7M/8 - 1 and the strongest
+   tap of the window -M/8 to M/2 - 1 (first of equal values in window order).
+2. Over the window, the first path and the delay-spread moments.
+
+With P the peak, n the mean tap of the noise region and the register fields
+of the carrier, the thresholds are
+
+    first path:   max(PEAK_FRACTION / 256 x P, NOISE_MULTIPLE / 16 x n)
+    delay spread: SPREAD_MULTIPLE / 16 x n
+
+The first path is the earliest window tap at or before the strongest tap that
+exceeds the first-path threshold, moved on to the first local maximum. The
+fraction is the parabola vertex through the powers of the three taps around it,
+0.5 (R - L) / (2C - L - R), clipped to half a tap, then corrected by the
+65-entry bias table of the bandwidth (raw offsets -1/2 to 1/2 in steps of 1/64,
+linear between entries, 1/4096 sample). The table is made from a noise-free
+single path through the same interpolation and CIR. ``timing_error`` is the
+corrected position in 1/256 sample relative to tap 0, saturated.
+
+The delay spread uses the window taps above its threshold with 20-bit weights,
+mean and mean square from two sequential dividers, the variance and the
+sequential square root, in 1/256 sample.
+
+RS power is the mean |H|^2 of the LS estimates over both symbols, ports and
+antennas, and noise is the mean noise-region tap over the mean gain that the
+interpolation gives white pilot noise in that region (from the bandwidth and
+v_shift). Both are converted by ``hoh_db_conv`` after a table shift and less a
+table offset, in 1/256 dB, and SINR is their difference. An unmeasured slot
+reports ``0x8000`` for power and noise and zero SINR and spread.
+
+Releases, drops and resets
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Event
+     - Outcome
+   * - Forward result invalid
+     - Stored symbols of both antennas stale. Grids released at the end of
+       the result, no CIR. Slot reported with ``invalid``.
+   * - Forward job dropped (``sched_drop``)
+     - Stored symbols stale. Slot reported with ``dropped``.
+   * - CIR job dropped
+     - Counted as finished. Slot reported with ``dropped``.
+   * - Result of a stale generation
+     - Discarded, grids released with its owner, and the slot's PDP buffer
+       released once (by its first symbol-4 result).
+   * - Soft reset of a carrier
+     - Its stored symbols, slots and queued CIR jobs are dropped. The
+       scheduler frees its reservations, and later releases that name the
+       old owner are ignored there.
+   * - All CIRs of a slot accounted
+     - PDP buffer released with the slot's owner after the measurement.
+
+Measurements are emitted for every slot of which a symbol-4 job reached the
+estimator or was dropped. A slot without forward jobs (masked subframe) gives
+none, and the record logic reports it as unmeasured.
+
+Snapshot
+--------
+
+A request arms the capture for one cell. The first slot all four of whose CIR
+results arrive after the request is captured (4 x M taps with their
+exponents). When its measurement has a first path, 136 words follow on the
+stream: header words 0 to 7 and 32 words per CIR, tap j of CIR q = 2a + p in
+word 8 + 32q + j/2 (even taps in bits [31:0]), taps ``first_tap`` + j modulo M
+with ``first_tap`` = floor(first path) - 8. Header word 2 holds ``first_tap``,
+M and the four exponents (tap exponent e_FFT + e_grid - log2 M, so the taps
+are the CIR of the unit-pilot grid). Header word 0 carries cell identity,
+carrier, entry and slot. Word 0's ``seq_number`` and word 1 are the record's
+and must be filled by the report DMA. A slot without a first path re-arms the
+capture. A soft reset or a freed cell cancels it.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 44
+
+   * - Path
+     - Cycles
+   * - Element beat to LS estimate
+     - 7
+   * - Last beat of a symbol-4 result to its two CIR jobs queued
+     - 29 (57 at 1.4 MHz), budget 64
+   * - Last beat of the fourth CIR to ``chest_meas_valid_o`` (M = 512)
+     - 629 (367 at M = 128), budget 1,024 with post-FFT and loops
+   * - Start pulse to first FFT input beat
+     - 16
+
+The figures are the worst over the test cases below.
+
+Verification
+------------
+
+The testbench ``dv/unit/chanest/tb_chan_est.sv`` drives pilot beats as the
+post-FFT unit gives them, keeps the grid and PDP reservations as the scheduler
+does, computes each inverse transform in real arithmetic with a block exponent,
+and returns ``ELEM_TAP`` beats. ``dv/unit/chanest/gen_vectors.py`` writes the
+pilot elements and the reference model's expected values (``hoh_model.chanest``
+and ``hoh_model.loops``). The testbench also compares every CIR grid with the
+model's interpolation, checks every release, and has a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Make target
+     - Case
+   * - ``test-chanest_first_path``
+     - 20 MHz, single path at eight fractional delays, no noise
+   * - ``test-chanest_three_path``
+     - 20 MHz, three paths, first 3 dB below the strongest, no noise
+   * - ``test-chanest_accuracy``
+     - 20 MHz, three paths, 10 dB
+   * - ``test-chanest_narrow``
+     - 1.4 MHz, two paths, 15 dB
+   * - ``test-chanest_fll``
+     - 10 MHz, residual 0.012 subcarrier, 20 dB
+   * - ``test-chanest_dr5_stale_pairs``
+     - TDD mask (subframes 0, 1, 4, 5), a dropped and an invalid window
+   * - ``test-chanest_sr1_invalid_release``
+     - Invalid symbol-4 and symbol-0 windows, grid release and unmeasured slots
+   * - ``test-chanest_gen_discard``
+     - Two slots of a stale generation
+   * - ``test-chanest_reset_mid``
+     - Reset and soft reset during a forward job, pilot access in the first
+       cycle after reset
+   * - ``test-chanest_snapshot``
+     - Snapshot words against the model's CIR
+
+Measured against the model (worst over all cases, simulator run of the targets
+above): first path 1/256 sample, RS power 1/256 dB, noise 1/256 dB, delay
+spread 6/256 sample, frequency angle 1/65,536 turn, snapshot taps 1e-4 of the
+peak. The first path against the planted delay on noise-free single paths is
+6/4096 sample (``test-chanest_first_path``, bound 1/64). The tolerances the
+testbench applies are those of the model manual's scoreboard table, with 100
+units of 2^-16 turn for the angle.
+
+Limits
+------
+
+- The store (12,800 words) is not a power of two deep, so the RAM wrapper's
+  row select can address past its last macro row; synthesis warns about it.
+- Taps are searched one pass after another, so one slot's measurement takes
+  about 630 cycles at M = 512 and slots are measured one at a time.
+- The second moment of the delay spread is joined from its two halves by one
+  add of 56 bits in a stage.

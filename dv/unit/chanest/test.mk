@@ -1,0 +1,14 @@
+CHANEST_CASES := first_path three_path accuracy narrow fll dr5_stale_pairs sr1_invalid_release \
+  gen_discard reset_mid snapshot
+
+TESTS += $(addprefix chanest_,$(CHANEST_CASES))
+LINT_TOPS += hoh_chan_est
+
+build/chanest/%.txt: dv/unit/chanest/gen_vectors.py $(wildcard dv/model/hoh_model/*.py)
+	@mkdir -p $(@D)
+	PYTHONPATH=dv/model $(PYTHON) $< --case $* --out $@
+
+$(addprefix test-chanest_,$(CHANEST_CASES)): test-chanest_%: build/chanest/%.txt
+	$(call sim_run,chanest_$*,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/$*.txt)
+
+.SECONDARY: $(addprefix build/chanest/,$(addsuffix .txt,$(CHANEST_CASES)))

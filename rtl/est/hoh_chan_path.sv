@@ -1,0 +1,861 @@
+// the shared tag, job and element structs are read only in part here
+/* verilator lint_off UNUSEDSIGNAL */
+module hoh_chan_path
+  import hoh_pkg::*;
+  import hoh_sched_pkg::hoh_owner_t;
+  import hoh_chan_pkg::*;
+  import hoh_chan_tables_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 2,
+    parameter int unsigned NUM_ENTRIES = 8,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CARRIERS-1:0] soft_reset_i,
+    input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
+    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
+    input hoh_chan_thresholds_t [NUM_CARRIERS-1:0] carrier_thresholds_i,
+
+    input  logic           slot_valid_i,
+    output logic           slot_ready_o,
+    input  hoh_chan_slot_t slot_i,
+
+    output logic                                        path_read_valid_o,
+    output logic      [      PDP_W-1:0]                 path_read_pdp_o,
+    output logic      [BANK_ADDR_W-1:0]                 path_read_address_o,
+    input  logic      [            1:0][PDP_WORD_W-1:0] pdp_read_data_i,
+    input  hoh_xexp_t [    NUM_PDP-1:0]                 pdp_exponent_i,
+
+    output logic                   pdp_clear_valid_o,
+    output logic       [PDP_W-1:0] pdp_clear_pdp_o,
+    output logic                   chest_pdp_release_valid_o,
+    output logic       [PDP_W-1:0] chest_pdp_release_pdp_o,
+    output hoh_owner_t             chest_pdp_release_owner_o,
+
+    output logic      chest_meas_valid_o,
+    output hoh_meas_t chest_meas_o,
+
+    // first tap of the slot for the snapshot
+    output logic                  path_first_valid_o,
+    output logic                  path_first_found_o,
+    output logic signed [TAP_W:0] path_first_tap_o
+);
+
+  typedef enum logic [3:0] {
+    PATH_IDLE,
+    PATH_PEAK,
+    PATH_MEAN,
+    PATH_LIMITS,
+    PATH_SEARCH,
+    PATH_RATIOS,
+    PATH_ROOT,
+    PATH_LEVELS,
+    PATH_ANGLE,
+    PATH_REPORT
+  } path_state_e;
+
+  localparam int unsigned NOISE_W = 48;
+  localparam int unsigned MOMENT_W = 48;
+  localparam int unsigned DRAIN = 6;
+
+  path_state_e                            state_q;
+  hoh_chan_slot_t                         slot_q;
+  hoh_bw_e                                bw_q;
+  logic                 [        TAP_W:0] points_q;
+  hoh_chan_thresholds_t                   limits_q;
+  logic                 [  BANK_ADDR_W:0] address_count_q;
+  logic                 [BANK_ADDR_W-1:0] address_q;
+  logic                 [            3:0] drain_q;
+  logic                 [            3:0] step_q;
+
+  // signed tap of an address lane in window order
+  function automatic logic signed [TAP_W:0] signed_tap(logic [TAP_W-1:0] tap,
+                                                       logic [TAP_W:0] points);
+    logic [TAP_W:0] wide;
+    wide = {1'b0, tap};
+    if (wide >= (points >> 1)) return $signed(wide - points);
+    return $signed(wide);
+  endfunction
+
+  // pdp reads, data registered two cycles after the request
+  logic                                   read_q;
+  logic                                   data_valid_q;
+  logic [BANK_ADDR_W-1:0]                 read_address_q;
+  logic [BANK_ADDR_W-1:0]                 data_address_q;
+  logic [            1:0][PDP_WORD_W-1:0] data_q;
+  logic                                   reading;
+
+  assign reading = (state_q == PATH_PEAK || state_q == PATH_SEARCH) && address_count_q != '0;
+  assign path_read_valid_o = reading;
+  assign path_read_pdp_o = slot_q.pdp;
+  assign path_read_address_o = address_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+      data_valid_q <= 1'b0;
+      read_address_q <= '0;
+      data_address_q <= '0;
+      data_q <= '0;
+    end else begin
+      read_q <= reading;
+      read_address_q <= address_q;
+      data_valid_q <= read_q;
+      if (read_q) begin
+        data_q <= pdp_read_data_i;
+        data_address_q <= read_address_q;
+      end
+    end
+  end
+
+  // noise sum and peak
+  logic                         noise_clear;
+  logic                         pair_valid_q;
+  logic signed [          33:0] pair_noise_q;
+  logic signed [   NOISE_W-1:0] noise_sum;
+  logic        [PDP_WORD_W-1:0] peak_q;
+  logic signed [       TAP_W:0] strongest_q;
+  logic                         peak_seen_q;
+
+  assign noise_clear = state_q == PATH_IDLE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= 1'b0;
+      pair_noise_q <= '0;
+      peak_q <= '0;
+      strongest_q <= '0;
+      peak_seen_q <= 1'b0;
+    end else if (state_q == PATH_IDLE) begin
+      pair_valid_q <= 1'b0;
+      peak_q <= '0;
+      strongest_q <= '0;
+      peak_seen_q <= 1'b0;
+    end else begin
+      pair_valid_q <= data_valid_q && state_q == PATH_PEAK;
+      if (data_valid_q && state_q == PATH_PEAK) begin
+        logic [PDP_WORD_W-1:0] best;
+        logic signed [TAP_W:0] best_tap;
+        logic best_seen;
+        logic [TAP_W:0] noise_low;
+        logic [TAP_W:0] noise_high;
+        logic [1:0] in_noise;
+        noise_low  = points_q >> 1;
+        noise_high = points_q - (points_q >> 3);
+        pair_noise_q <= '0;
+        best = peak_q;
+        best_tap = strongest_q;
+        best_seen = peak_seen_q;
+        for (int lane = 0; lane < 2; lane++) begin
+          logic [TAP_W:0] tap;
+          tap = {1'b0, data_address_q, lane[0]};
+          in_noise[lane] = tap >= noise_low && tap < noise_high;
+          if (!in_noise[lane] && (!best_seen || data_q[lane] > best)) begin
+            best = data_q[lane];
+            best_tap = signed_tap(TAP_W'(tap), points_q);
+            best_seen = 1'b1;
+          end
+        end
+        pair_noise_q <= (in_noise[0] ? 34'(data_q[0]) : '0) + (in_noise[1] ? 34'(data_q[1]) : '0);
+        peak_q <= best;
+        strongest_q <= best_tap;
+        peak_seen_q <= best_seen;
+      end
+    end
+  end
+
+  hoh_chan_acc #(
+      .WIDTH(NOISE_W),
+      .IN_W (34)
+  ) u_noise (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(noise_clear),
+      .add_i  (pair_valid_q),
+      .value_i(pair_noise_q),
+      .sum_o  (noise_sum)
+  );
+
+  // noise mean per tap
+  logic                  unused_mean_busy;
+  logic                  unused_mean_zero;
+  logic [           1:0] unused_busy;
+  logic [          49:0] unused_angle_out;
+  logic                  unused_angle_tag;
+  logic [          15:0] unused_wide;
+  logic                  mean_start;
+  logic                  mean_done;
+  logic [          39:0] mean_quotient;
+  logic [PDP_WORD_W-1:0] mean_q;
+
+  hoh_divider #(
+      .NUM_W(40),
+      .DEN_W(10),
+      .QUO_W(40)
+  ) u_mean (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (mean_start),
+      .numerator_i  (noise_sum[39:0]),
+      .denominator_i((points_q >> 2) + (points_q >> 3)),
+      .busy_o       (unused_mean_busy),
+      .done_o       (mean_done),
+      .quotient_o   (mean_quotient),
+      .by_zero_o    (unused_mean_zero)
+  );
+
+  // thresholds
+  logic [PDP_WORD_W-1:0]       path_limit_q;
+  logic [PDP_WORD_W-1:0]       spread_limit_q;
+  logic [           4:0]       weight_shift_q;
+  logic [           1:0][23:0] limit_part_q;
+  logic [          23:0]       peak_part_q;
+
+  function automatic logic [PDP_WORD_W-1:0] saturate_word(logic [47:0] value);
+    return value > 48'(32'hffff_ffff) ? 32'hffff_ffff : value[31:0];
+  endfunction
+
+  // first-path search and moments
+  typedef enum logic [1:0] {
+    FIRST_SEARCH,
+    FIRST_CLIMB,
+    FIRST_DONE
+  } first_state_e;
+
+  first_state_e                               first_state_q;
+  logic signed  [       TAP_W:0]              first_tap_q;
+  logic         [PDP_WORD_W-1:0]              left_q;
+  logic         [PDP_WORD_W-1:0]              centre_q;
+  logic         [PDP_WORD_W-1:0]              right_q;
+  logic         [PDP_WORD_W-1:0]              previous_q;
+  logic signed  [       TAP_W:0]              search_tap_q;
+
+  logic         [           1:0]              m1_valid_q;
+  logic         [           1:0][       19:0] m1_weight_q;
+  logic signed  [           1:0][    TAP_W:0] m1_tap_q;
+  logic         [           1:0][2*TAP_W+1:0] m1_square_q;
+  logic         [           1:0]              m2_valid_q;
+  logic         [           1:0][       19:0] m2_weight_q;
+  logic         [           1:0][ TAP_W+21:0] m2_first_q;
+  logic         [           1:0][       31:0] m2_second_low_q;
+  logic         [           1:0][       19:0] m2_second_high_q;
+  logic                                       m3_valid_q;
+  logic signed  [          33:0]              m3_weight_q;
+  logic signed  [          33:0]              m3_first_q;
+  logic signed  [          33:0]              m3_second_low_q;
+  logic signed  [          33:0]              m3_second_high_q;
+  logic signed  [  MOMENT_W-1:0]              weight_sum;
+  logic signed  [  MOMENT_W-1:0]              first_sum;
+  logic signed  [  MOMENT_W-1:0]              second_low_sum;
+  logic signed  [  MOMENT_W-1:0]              second_high_sum;
+  logic         [  MOMENT_W+7:0]              second_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_state_q <= FIRST_SEARCH;
+      first_tap_q <= '0;
+      left_q <= '0;
+      centre_q <= '0;
+      right_q <= '0;
+      previous_q <= '0;
+      search_tap_q <= '0;
+      m1_valid_q <= '0;
+      m1_weight_q <= '0;
+      m1_tap_q <= '0;
+      m1_square_q <= '0;
+    end else if (state_q == PATH_LIMITS) begin
+      first_state_q <= FIRST_SEARCH;
+      previous_q <= '0;
+      search_tap_q <= -$signed((points_q >> 3) + (TAP_W + 1)'(2));
+      m1_valid_q <= '0;
+    end else begin
+      m1_valid_q <= '0;
+      if (data_valid_q && state_q == PATH_SEARCH) begin
+        first_state_e state;
+        logic signed [TAP_W:0] tap;
+        logic signed [TAP_W:0] candidate;
+        logic signed [TAP_W:0] window_low;
+        logic signed [TAP_W:0] window_high;
+        logic [PDP_WORD_W-1:0] left;
+        logic [PDP_WORD_W-1:0] centre;
+        logic [PDP_WORD_W-1:0] right;
+        logic [PDP_WORD_W-1:0] previous;
+        state = first_state_q;
+        candidate = first_tap_q;
+        left = left_q;
+        centre = centre_q;
+        right = right_q;
+        previous = previous_q;
+        window_low = -$signed(points_q >> 3);
+        window_high = $signed(points_q >> 1) - (TAP_W + 1)'(1);
+        for (int lane = 0; lane < 2; lane++) begin
+          logic [PDP_WORD_W-1:0] power;
+          logic in_window;
+          tap = search_tap_q + (TAP_W + 1)'(lane);
+          power = data_q[lane];
+          in_window = tap >= window_low && tap <= window_high;
+          case (state)
+            FIRST_SEARCH: begin
+              if (in_window && tap <= strongest_q && power > path_limit_q) begin
+                state = FIRST_CLIMB;
+                candidate = tap;
+                left = previous;
+                centre = power;
+              end
+            end
+            FIRST_CLIMB: begin
+              if (power > centre) begin
+                candidate = tap;
+                left = centre;
+                centre = power;
+              end else begin
+                right = power;
+                state = FIRST_DONE;
+              end
+            end
+            default: ;
+          endcase
+          previous = power;
+          m1_valid_q[lane] <= in_window && power > spread_limit_q;
+          m1_weight_q[lane] <= 20'(power >> weight_shift_q);
+          m1_tap_q[lane] <= tap;
+          m1_square_q[lane] <= (2 * TAP_W + 2)'(tap * tap);
+        end
+        first_state_q <= state;
+        first_tap_q <= candidate;
+        left_q <= left;
+        centre_q <= centre;
+        right_q <= right;
+        previous_q <= previous;
+        search_tap_q <= search_tap_q + (TAP_W + 1)'(2);
+      end
+    end
+  end
+
+  // weighted moments
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m2_valid_q <= '0;
+      m2_weight_q <= '0;
+      m2_first_q <= '0;
+      m2_second_low_q <= '0;
+      m2_second_high_q <= '0;
+      m3_valid_q <= 1'b0;
+      m3_weight_q <= '0;
+      m3_first_q <= '0;
+      m3_second_low_q <= '0;
+      m3_second_high_q <= '0;
+    end else begin
+      m2_valid_q <= m1_valid_q;
+      for (int lane = 0; lane < 2; lane++) begin
+        m2_weight_q[lane] <= m1_weight_q[lane];
+        m2_first_q[lane] <= (TAP_W + 22)'($signed(
+            {1'b0, m1_weight_q[lane]}
+        ) * $signed(
+            m1_tap_q[lane]
+        ));
+        m2_second_low_q[lane] <= 32'(m1_weight_q[lane][15:0]) * 32'(m1_square_q[lane][15:0]);
+        m2_second_high_q[lane] <= 20'(m1_weight_q[lane][19:16]) * 20'(m1_square_q[lane][15:0]);
+      end
+      m3_valid_q <= |m2_valid_q;
+      m3_weight_q <= (m2_valid_q[0] ? 34'(m2_weight_q[0]) : '0) +
+          (m2_valid_q[1] ? 34'(m2_weight_q[1]) : '0);
+      m3_first_q <= (m2_valid_q[0] ? 34'($signed(
+          m2_first_q[0]
+      )) : '0) + (m2_valid_q[1] ? 34'($signed(
+          m2_first_q[1]
+      )) : '0);
+      m3_second_low_q <= (m2_valid_q[0] ? 34'(m2_second_low_q[0]) : '0) +
+          (m2_valid_q[1] ? 34'(m2_second_low_q[1]) : '0);
+      m3_second_high_q <= (m2_valid_q[0] ? 34'(m2_second_high_q[0]) : '0) +
+          (m2_valid_q[1] ? 34'(m2_second_high_q[1]) : '0);
+    end
+  end
+
+  hoh_chan_acc #(
+      .WIDTH(MOMENT_W),
+      .IN_W (34)
+  ) u_weight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(state_q == PATH_LIMITS),
+      .add_i  (m3_valid_q),
+      .value_i(m3_weight_q),
+      .sum_o  (weight_sum)
+  );
+
+  hoh_chan_acc #(
+      .WIDTH(MOMENT_W),
+      .IN_W (34)
+  ) u_first (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(state_q == PATH_LIMITS),
+      .add_i  (m3_valid_q),
+      .value_i(m3_first_q),
+      .sum_o  (first_sum)
+  );
+
+  hoh_chan_acc #(
+      .WIDTH(MOMENT_W),
+      .IN_W (34)
+  ) u_second_low (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(state_q == PATH_LIMITS),
+      .add_i  (m3_valid_q),
+      .value_i(m3_second_low_q),
+      .sum_o  (second_low_sum)
+  );
+
+  hoh_chan_acc #(
+      .WIDTH(MOMENT_W),
+      .IN_W (34)
+  ) u_second_high (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(state_q == PATH_LIMITS),
+      .add_i  (m3_valid_q),
+      .value_i(m3_second_high_q),
+      .sum_o  (second_high_sum)
+  );
+
+  // The two parts of the second moment are joined while the search drains, low half first.
+  logic [24:0] second_join_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_join_low_q <= '0;
+      second_sum <= '0;
+    end else begin
+      second_join_low_q <= {1'b0, second_low_sum[23:0]} + {1'b0, second_high_sum[7:0], 16'h0000};
+      second_sum <= {
+        (MOMENT_W + 8 - 24)'(second_low_sum[MOMENT_W-1:24]) +
+                     (MOMENT_W + 8 - 24)'(second_high_sum[MOMENT_W-1:8]) +
+                     (MOMENT_W + 8 - 24)'(second_join_low_q[24]),
+        second_join_low_q[23:0]
+      };
+    end
+  end
+
+  // three-tap fraction and the two moments, all by sequential dividers
+  logic                  ratio_start;
+  logic                  fraction_done;
+  logic [          12:0] fraction_quotient;
+  logic [          27:0] mean_tap_quotient;
+  logic [          35:0] square_quotient;
+  logic                  fraction_done_q;
+  logic                  spread_done_q;
+  logic [  PDP_WORD_W:0] fraction_numerator;
+  logic [PDP_WORD_W+2:0] fraction_denominator;
+  logic                  fraction_up;
+
+  always_comb begin
+    logic [PDP_WORD_W+2:0] twice;
+    fraction_up = right_q > left_q;
+    fraction_numerator = fraction_up ? (PDP_WORD_W + 1)'(right_q - left_q) :
+        (PDP_WORD_W + 1)'(left_q - right_q);
+    twice = (PDP_WORD_W + 3)'(centre_q) << 1;
+    fraction_denominator = (twice - (PDP_WORD_W + 3)'(left_q) - (PDP_WORD_W + 3)'(right_q)) << 1;
+  end
+
+  hoh_divider #(
+      .NUM_W(PDP_WORD_W + 1),
+      .DEN_W(PDP_WORD_W + 3),
+      .QUO_W(13),
+      .FRAC (12)
+  ) u_fraction (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (ratio_start),
+      .numerator_i  (fraction_numerator),
+      .denominator_i(fraction_denominator),
+      .busy_o       (unused_busy[0]),
+      .done_o       (fraction_done),
+      .quotient_o   (fraction_quotient),
+      .by_zero_o    (unused_busy[1])
+  );
+
+  logic [MOMENT_W-1:0] first_magnitude;
+  logic [        15:0] spread_q;
+  logic                spread_done;
+  logic [        15:0] spread;
+
+  assign first_magnitude = first_sum[MOMENT_W-1] ? -first_sum : first_sum;
+  assign unused_wide = {noise_sum[47:40], second_sum[55:48]} ^ {first_magnitude[47:40], 8'd0};
+
+  hoh_chan_spread u_spread (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_i          (ratio_start),
+      .weight_sum_i     (weight_sum[29:0]),
+      .first_magnitude_i(first_magnitude[39:0]),
+      .second_sum_i     (second_sum[47:0]),
+      .spread_valid_o   (spread_done),
+      .spread_o         (spread)
+  );
+
+  // bias-corrected first path, 1/4096 sample
+  logic signed [TAP_W+13:0] timing_q;
+  logic signed [      15:0] timing_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_q <= '0;
+      timing_code_q <= '0;
+    end else begin
+      logic signed [13:0] raw;
+      logic [12:0] position;
+      logic [6:0] index;
+      logic [5:0] fraction;
+      logic signed [15:0] low_entry;
+      logic signed [15:0] high_entry;
+      logic signed [23:0] slope;
+      logic signed [TAP_W+15:0] rounded;
+      if (fraction_denominator == '0) raw = '0;
+      else if (fraction_up) raw = $signed({1'b0, fraction_quotient});
+      else raw = -$signed({1'b0, fraction_quotient});
+      position = 13'(raw + 14'sd2048);
+      index = position[12:6];
+      fraction = position[5:0];
+      low_entry = chan_bias(bw_q, index);
+      high_entry = index == 7'd64 ? low_entry : chan_bias(bw_q, index + 7'd1);
+      slope = (24'(high_entry) - 24'(low_entry)) * $signed({18'd0, fraction});
+      timing_q <= ((TAP_W + 14)'(first_tap_q) <<< 12) + (TAP_W + 14)'(raw) +
+          (TAP_W + 14)'(low_entry) + (TAP_W + 14)'(slope >>> 6);
+      rounded = ((TAP_W + 16)'(timing_q) + (TAP_W + 16)'(8)) >>> 4;
+      if (rounded > 32767) timing_code_q <= 16'sd32767;
+      else if (rounded < -32768) timing_code_q <= -16'sd32768;
+      else timing_code_q <= 16'(rounded);
+    end
+  end
+
+  // power and noise levels
+  logic               level_valid;
+  logic        [39:0] level_value;
+  logic signed [ 7:0] level_exponent;
+  logic               db_valid;
+  logic signed [15:0] db_value;
+  logic signed [15:0] power_db_q;
+  logic signed [15:0] noise_db_q;
+  logic               power_db_seen_q;
+
+  hoh_db_conv #(
+      .IN_W(40)
+  ) u_db (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid_i   (level_valid),
+      .in_value_i   (level_value),
+      .in_exponent_i(level_exponent),
+      .out_valid_o  (db_valid),
+      .out_db_o     (db_value)
+  );
+
+  function automatic logic signed [15:0] db_less(logic signed [15:0] value,
+                                                 logic signed [15:0] offset);
+    logic signed [16:0] difference;
+    if (value == -16'sd32768) return value;
+    difference = 17'(value) - 17'(offset);
+    if (difference < -17'sd32767) return -16'sd32767;
+    if (difference > 17'sd32767) return 16'sd32767;
+    return 16'(difference);
+  endfunction
+
+  // frequency statistic angle
+  logic               angle_start;
+  logic               angle_valid;
+  logic signed [15:0] angle;
+  logic signed [23:0] angle_x;
+  logic signed [23:0] angle_y;
+  logic signed [15:0] angle_q;
+
+  always_comb begin
+    logic [ACC_W-1:0] magnitude_re;
+    logic [ACC_W-1:0] magnitude_im;
+    logic [ACC_W-1:0] larger;
+    logic [3:0] shift;
+    magnitude_re = slot_q.fll_re[ACC_W-1] ? -slot_q.fll_re : slot_q.fll_re;
+    magnitude_im = slot_q.fll_im[ACC_W-1] ? -slot_q.fll_im : slot_q.fll_im;
+    larger = magnitude_re > magnitude_im ? magnitude_re : magnitude_im;
+    shift = '0;
+    for (int bit_index = 22; bit_index < ACC_W; bit_index++) begin
+      if (larger[bit_index]) shift = 4'(bit_index - 21);
+    end
+    angle_x = 24'(slot_q.fll_re >>> shift);
+    angle_y = 24'(slot_q.fll_im >>> shift);
+  end
+
+  hoh_cordic #(
+      .IN_W   (24),
+      .ANGLE_W(16),
+      .TAG_W  (1)
+  ) u_angle (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (angle_start),
+      .in_vector_i(1'b1),
+      .in_x_i     (angle_x),
+      .in_y_i     (angle_y),
+      .in_angle_i ('0),
+      .in_tag_i   ('0),
+      .out_valid_o(angle_valid),
+      .out_x_o    (unused_angle_out[24:0]),
+      .out_y_o    (unused_angle_out[49:25]),
+      .out_angle_o(angle),
+      .out_tag_o  (unused_angle_tag)
+  );
+
+  // control
+  logic [2:0] v_shift;
+  logic       stale_now;
+
+  always_comb begin
+    logic [CELL_ID_W-1:0] cell_id;
+    logic [CELL_ID_W+15:0] scaled;
+    logic [CELL_ID_W-1:0] sixth;
+    int unsigned cell_index;
+    cell_index = slot_q.carrier * NUM_ENTRIES + 32'(slot_q.entry);
+    cell_id = cell_cfg_i[cell_index].cell_id;
+    scaled = (CELL_ID_W + 16)'(cell_id) * (CELL_ID_W + 16)'(10923);
+    sixth = CELL_ID_W'(scaled >> 16);
+    v_shift = 3'(cell_id - (sixth << 2) - (sixth << 1));
+    stale_now = cell_cfg_i[cell_index].gen != slot_q.gen || soft_reset_i[slot_q.carrier];
+  end
+
+  assign slot_ready_o = state_q == PATH_IDLE;
+  assign mean_start   = state_q == PATH_MEAN && step_q == '0;
+  assign ratio_start  = state_q == PATH_RATIOS && step_q == '0;
+  assign angle_start  = state_q == PATH_ANGLE && step_q == '0 && slot_q.freq_valid;
+
+  always_comb begin
+    level_valid = 1'b0;
+    level_value = '0;
+    level_exponent = '0;
+    if (state_q == PATH_LEVELS && step_q == '0) begin
+      level_valid = slot_q.measured || slot_q.power != '0;
+      level_value = 40'(slot_q.power);
+      level_exponent = slot_q.power_exponent - chan_power_shift(bw_q);
+    end else if (state_q == PATH_LEVELS && step_q == 4'd1) begin
+      level_valid = slot_q.measured;
+      level_value = noise_sum[39:0];
+      level_exponent = pdp_exponent_i[slot_q.pdp] - chan_noise_shift(bw_q);
+    end
+  end
+
+  logic report;
+  logic release_pdp;
+
+  assign report = state_q == PATH_REPORT;
+  assign release_pdp = report && slot_q.pdp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PATH_IDLE;
+      slot_q <= '0;
+      bw_q <= BW_1M4;
+      points_q <= '0;
+      limits_q <= '0;
+      address_count_q <= '0;
+      address_q <= '0;
+      drain_q <= '0;
+      step_q <= '0;
+      mean_q <= '0;
+      path_limit_q <= '0;
+      spread_limit_q <= '0;
+      weight_shift_q <= '0;
+      limit_part_q <= '0;
+      peak_part_q <= '0;
+      fraction_done_q <= 1'b0;
+      spread_done_q <= 1'b0;
+      spread_q <= '0;
+      power_db_q <= '0;
+      noise_db_q <= '0;
+      power_db_seen_q <= 1'b0;
+      angle_q <= '0;
+    end else begin
+      case (state_q)
+        PATH_IDLE: begin
+          if (slot_valid_i) begin
+            hoh_bw_e bw;
+            bw = carrier_bw_i[slot_i.carrier];
+            slot_q <= slot_i;
+            bw_q <= bw;
+            points_q <= (TAP_W + 1)'(bw_cir_points(bw));
+            limits_q <= carrier_thresholds_i[slot_i.carrier];
+            step_q <= '0;
+            power_db_seen_q <= 1'b0;
+            spread_q <= '0;
+            angle_q <= '0;
+            if (slot_i.discard) begin
+              state_q <= PATH_REPORT;
+            end else if (!slot_i.measured) begin
+              state_q <= PATH_LEVELS;
+            end else begin
+              address_q <= BANK_ADDR_W'(bw_cir_points(bw) * 7 / 16);
+              address_count_q <= (BANK_ADDR_W + 1)'(bw_cir_points(bw) / 2);
+              drain_q <= 4'(DRAIN);
+              state_q <= PATH_PEAK;
+            end
+          end
+        end
+        PATH_PEAK: begin
+          if (address_count_q != '0) begin
+            address_q <= (address_q + 1'b1) & BANK_ADDR_W'((points_q >> 1) - 1'b1);
+            address_count_q <= address_count_q - 1'b1;
+          end else begin
+            drain_q <= drain_q - 4'd1;
+            if (drain_q == '0) state_q <= PATH_MEAN;
+          end
+        end
+        PATH_MEAN: begin
+          step_q <= 4'd1;
+          if (mean_done) begin
+            mean_q  <= saturate_word(48'(mean_quotient));
+            step_q  <= '0;
+            state_q <= PATH_LIMITS;
+          end
+        end
+        PATH_LIMITS: begin
+          logic [31:0] largest;
+          step_q <= step_q + 4'd1;
+          case (step_q)
+            4'd0: begin
+              limit_part_q[1] <= 24'(mean_q[31:16]) * 24'(limits_q.noise_multiple);
+              limit_part_q[0] <= 24'(mean_q[15:0]) * 24'(limits_q.noise_multiple);
+              peak_part_q <= 24'(peak_q[31:16]) * 24'(limits_q.peak_fraction);
+            end
+            4'd1: begin
+              logic [47:0] noise_limit;
+              logic [47:0] peak_limit;
+              noise_limit = ((48'(limit_part_q[1]) << 16) + 48'(limit_part_q[0])) >> 4;
+              peak_limit = (48'(peak_part_q) << 8) +
+                  48'((24'(peak_q[15:0]) * 24'(limits_q.peak_fraction)) >> 8);
+              path_limit_q <= saturate_word(noise_limit > peak_limit ? noise_limit : peak_limit);
+              limit_part_q[1] <= 24'(mean_q[31:16]) * 24'(limits_q.spread_multiple);
+              limit_part_q[0] <= 24'(mean_q[15:0]) * 24'(limits_q.spread_multiple);
+            end
+            default: begin
+              spread_limit_q <= saturate_word(
+                  ((48'(limit_part_q[1]) << 16) + 48'(limit_part_q[0])) >> 4
+              );
+              largest = peak_q;
+              weight_shift_q <= '0;
+              for (int bit_index = 20; bit_index < 32; bit_index++) begin
+                if (largest[bit_index]) weight_shift_q <= 5'(bit_index - 19);
+              end
+              address_q <= BANK_ADDR_W'(bw_cir_points(bw_q) * 7 / 16 - 1);
+              address_count_q <= (BANK_ADDR_W + 1)'(bw_cir_points(bw_q) * 5 / 16 + 2);
+              drain_q <= 4'(DRAIN + 2);
+              step_q <= '0;
+              state_q <= PATH_SEARCH;
+            end
+          endcase
+        end
+        PATH_SEARCH: begin
+          if (address_count_q != '0) begin
+            address_q <= (address_q + 1'b1) & BANK_ADDR_W'((points_q >> 1) - 1'b1);
+            address_count_q <= address_count_q - 1'b1;
+          end else begin
+            drain_q <= drain_q - 4'd1;
+            if (drain_q == '0) begin
+              step_q <= '0;
+              fraction_done_q <= 1'b0;
+              spread_done_q <= 1'b0;
+              state_q <= PATH_RATIOS;
+            end
+          end
+        end
+        PATH_RATIOS: begin
+          step_q <= 4'd1;
+          if (fraction_done) fraction_done_q <= 1'b1;
+          if (spread_done) begin
+            spread_done_q <= 1'b1;
+            spread_q <= spread;
+          end
+          if ((fraction_done_q || fraction_done) && (spread_done_q || spread_done)) begin
+            step_q  <= '0;
+            state_q <= PATH_LEVELS;
+          end
+        end
+        PATH_LEVELS: begin
+          if (step_q != 4'd15) step_q <= step_q + 4'd1;
+          if (db_valid && !power_db_seen_q) begin
+            power_db_q <= db_less(db_value, chan_power_offset(bw_q));
+            power_db_seen_q <= 1'b1;
+          end else if (db_valid) begin
+            noise_db_q <= db_less(db_value, chan_noise_offset(bw_q, v_shift));
+          end
+          if (step_q == 4'd12) begin
+            step_q  <= '0;
+            state_q <= PATH_ANGLE;
+          end
+        end
+        PATH_ANGLE: begin
+          step_q <= 4'd1;
+          if (!slot_q.freq_valid) begin
+            state_q <= PATH_REPORT;
+          end else if (angle_valid) begin
+            angle_q <= angle;
+            state_q <= PATH_REPORT;
+          end
+        end
+        default: begin
+          state_q <= PATH_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // measurement out, buffer back to the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_meas_valid_o <= 1'b0;
+      chest_meas_o <= '0;
+      chest_pdp_release_valid_o <= 1'b0;
+      chest_pdp_release_pdp_o <= '0;
+      chest_pdp_release_owner_o <= '0;
+      pdp_clear_valid_o <= 1'b0;
+      pdp_clear_pdp_o <= '0;
+      path_first_valid_o <= 1'b0;
+      path_first_found_o <= 1'b0;
+      path_first_tap_o <= '0;
+    end else begin
+      logic found;
+      found = slot_q.measured && first_state_q != FIRST_SEARCH;
+      chest_meas_valid_o <= report && !slot_q.discard && !stale_now;
+      path_first_valid_o <= report && !slot_q.discard && !stale_now;
+      chest_pdp_release_valid_o <= release_pdp;
+      pdp_clear_valid_o <= release_pdp;
+      if (report) begin
+        chest_meas_o.carrier <= slot_q.carrier;
+        chest_meas_o.entry <= slot_q.entry;
+        chest_meas_o.gen <= slot_q.gen;
+        chest_meas_o.slot <= slot_q.slot;
+        chest_meas_o.invalid <= slot_q.invalid;
+        chest_meas_o.dropped <= slot_q.dropped;
+        chest_meas_o.timing_valid <= found;
+        chest_meas_o.timing_error <= found ? timing_code_q : '0;
+        chest_meas_o.freq_valid <= slot_q.freq_valid;
+        chest_meas_o.freq_angle <= slot_q.freq_valid ? angle_q : '0;
+        chest_meas_o.freq_span <= slot_q.freq_valid ? slot_q.span : '0;
+        chest_meas_o.rs_power <= slot_q.measured ? power_db_q : -16'sd32768;
+        chest_meas_o.noise <= slot_q.measured ? noise_db_q : -16'sd32768;
+        chest_meas_o.sinr <= slot_q.measured ? db_less(power_db_q, noise_db_q) : '0;
+        chest_meas_o.delay_spread <= slot_q.measured ? spread_q : '0;
+        chest_pdp_release_pdp_o <= slot_q.pdp;
+        chest_pdp_release_owner_o.carrier <= slot_q.carrier;
+        chest_pdp_release_owner_o.entry <= slot_q.entry;
+        chest_pdp_release_owner_o.gen <= slot_q.gen;
+        chest_pdp_release_owner_o.slot <= slot_q.slot;
+        chest_pdp_release_owner_o.antenna <= 1'b0;
+        pdp_clear_pdp_o <= slot_q.pdp;
+        path_first_found_o <= found;
+        path_first_tap_o <= (TAP_W + 1)'(timing_q >>> 12);
+      end
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,474 @@
+// the shared tag, job and element structs are read only in part here
+/* verilator lint_off UNUSEDSIGNAL */
+module hoh_chan_slot
+  import hoh_pkg::*;
+  import hoh_sched_pkg::hoh_drop_t;
+  import hoh_chan_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 2,
+    parameter int unsigned NUM_ENTRIES = 8,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CARRIERS-1:0] soft_reset_i,
+    input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
+
+    input logic               store_summary_valid_i,
+    input hoh_chan_summary_t  store_summary_i,
+    input logic               pdp_done_valid_i,
+    input hoh_chan_cir_done_t pdp_done_i,
+    input logic               sched_drop_valid_i,
+    input hoh_drop_t          sched_drop_i,
+
+    output logic           slot_valid_o,
+    input  logic           slot_ready_i,
+    output hoh_chan_slot_t slot_o,
+    output logic           slot_overflow_o,
+    output logic           slot_overwrite_o
+);
+
+  localparam int unsigned NUM_CONTEXTS = 2 * NUM_CELLS;
+  localparam int unsigned CONTEXT_W = $clog2(NUM_CONTEXTS);
+  localparam int unsigned EVENT_DEPTH = 4;
+
+  typedef enum logic [1:0] {
+    EVENT_SUMMARY,
+    EVENT_CIR,
+    EVENT_DROP_FORWARD,
+    EVENT_DROP_CIR
+  } event_kind_e;
+
+  typedef struct packed {
+    event_kind_e       kind;
+    hoh_chan_summary_t summary;
+    logic              bad;
+  } event_t;
+
+  // one event a cycle from three queues
+  logic [2:0][$clog2(EVENT_DEPTH+1)-1:0] unused_level;
+  event_t [2:0] event_in;
+  logic [2:0] event_push;
+  logic [2:0] event_ready;
+  logic [2:0] event_valid;
+  logic [2:0] event_pop;
+  event_t [2:0] event_head;
+
+  always_comb begin
+    event_in = '0;
+    event_push[0] = store_summary_valid_i;
+    event_in[0].kind = EVENT_SUMMARY;
+    event_in[0].summary = store_summary_i;
+
+    event_push[1] = pdp_done_valid_i;
+    event_in[1].kind = EVENT_CIR;
+    event_in[1].summary.job.carrier = pdp_done_i.carrier;
+    event_in[1].summary.job.entry = pdp_done_i.entry;
+    event_in[1].summary.job.gen = pdp_done_i.gen;
+    event_in[1].summary.job.slot = pdp_done_i.slot;
+    event_in[1].bad = pdp_done_i.bad;
+
+    event_push[2] = sched_drop_valid_i && (sched_drop_i.job_type == JOB_CIR ||
+        ((sched_drop_i.job_type inside {JOB_TRACK, JOB_DATA}) &&
+         is_reference_symbol(
+      cell_cfg_i[sched_drop_i.carrier*NUM_ENTRIES+32'(sched_drop_i.entry)].extended_cp,
+      sched_drop_i.symbol
+    )));
+    event_in[2].kind = sched_drop_i.job_type == JOB_CIR ? EVENT_DROP_CIR : EVENT_DROP_FORWARD;
+    event_in[2].summary.job.carrier = sched_drop_i.carrier;
+    event_in[2].summary.job.antenna = sched_drop_i.antenna;
+    event_in[2].summary.job.entry = sched_drop_i.entry;
+    event_in[2].summary.job.gen = sched_drop_i.gen;
+    event_in[2].summary.job.slot = sched_drop_i.slot;
+    event_in[2].summary.job.second = sched_drop_i.symbol != '0;
+    event_in[2].bad = 1'b1;
+  end
+
+  for (genvar source = 0; source < 3; source++) begin : g_events
+    hoh_fifo #(
+        .WIDTH($bits(event_t)),
+        .DEPTH(EVENT_DEPTH)
+    ) u_events (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear_i    (1'b0),
+        .in_valid_i (event_push[source]),
+        .in_ready_o (event_ready[source]),
+        .in_data_i  (event_in[source]),
+        .out_valid_o(event_valid[source]),
+        .out_ready_i(event_pop[source]),
+        .out_data_o (event_head[source]),
+        .level_o    (unused_level[source])
+    );
+  end
+
+  logic   event_take;
+  event_t event_now;
+  logic   stale_release;
+  logic   output_free;
+
+  always_comb begin
+    event_pop = '0;
+    event_now = event_head[0];
+    if (event_valid[2]) begin
+      event_now = event_head[2];
+    end else if (event_valid[1]) begin
+      event_now = event_head[1];
+    end
+    // a stale symbol-4 result hands its pdp buffer back, and waits for the output to do so
+    event_take = (|event_valid) && (!stale_release || output_free);
+    if (event_take) begin
+      if (event_valid[2]) event_pop[2] = 1'b1;
+      else if (event_valid[1]) event_pop[1] = 1'b1;
+      else event_pop[0] = 1'b1;
+    end
+  end
+
+  // contexts, one per cell_index and slot parity
+  logic      [NUM_CONTEXTS-1:0]                               active_q;
+  logic      [NUM_CONTEXTS-1:0]                               sent_q;
+  logic      [NUM_CONTEXTS-1:0][ GEN_W-1:0]                   gen_q;
+  logic      [NUM_CONTEXTS-1:0][SLOT_W-1:0]                   slot_q;
+  logic      [NUM_CONTEXTS-1:0][       3:0]                   seen_q;
+  logic      [NUM_CONTEXTS-1:0]                               invalid_q;
+  logic      [NUM_CONTEXTS-1:0]                               dropped_q;
+  logic      [NUM_CONTEXTS-1:0][       1:0]                   built_q;
+  logic      [NUM_CONTEXTS-1:0]                               pdp_valid_q;
+  logic      [NUM_CONTEXTS-1:0][ PDP_W-1:0]                   pdp_q;
+  logic      [NUM_CONTEXTS-1:0][       2:0]                   cirs_q;
+  logic      [NUM_CONTEXTS-1:0]                               cir_bad_q;
+  logic      [NUM_CONTEXTS-1:0][       1:0][       ACC_W-1:0] fll_re_q;
+  logic      [NUM_CONTEXTS-1:0][       1:0][       ACC_W-1:0] fll_im_q;
+  hoh_xexp_t [NUM_CONTEXTS-1:0][       1:0]                   fll_exponent_q;
+  logic      [NUM_CONTEXTS-1:0][       1:0][             1:0] fll_count_q;
+  logic      [NUM_CONTEXTS-1:0][       1:0][SPAN_UNITS_W-1:0] span_q;
+  logic      [NUM_CONTEXTS-1:0][ ACC_W-1:0]                   power_q;
+  hoh_xexp_t [NUM_CONTEXTS-1:0]                               power_exponent_q;
+  logic      [NUM_CONTEXTS-1:0]                               power_seen_q;
+
+  function automatic logic [CONTEXT_W-1:0] context_of(
+      logic [CARRIER_W-1:0] carrier, logic [ENTRY_W-1:0] entry, logic [SLOT_W-1:0] slot);
+    return CONTEXT_W'((carrier * NUM_ENTRIES + 32'(entry)) * 2 + 32'(slot[0]));
+  endfunction
+
+  // aligned sum of two values with exponents
+  function automatic logic [ACC_W+XEXP_W-1:0] aligned_add(logic [ACC_W-1:0] a, hoh_xexp_t a_exp,
+                                                          logic [ACC_W-1:0] b, hoh_xexp_t b_exp,
+                                                          logic is_signed);
+    logic [ACC_W-1:0] sum;
+    hoh_xexp_t exponent;
+    hoh_xexp_t difference;
+    logic [4:0] shift;
+    if (a_exp >= b_exp) begin
+      difference = a_exp - b_exp;
+      shift = difference > 31 ? 5'd31 : 5'(difference);
+      if (is_signed) sum = a + unsigned'($signed(b) >>> shift);
+      else sum = a + (b >> shift);
+      exponent = a_exp;
+    end else begin
+      difference = b_exp - a_exp;
+      shift = difference > 31 ? 5'd31 : 5'(difference);
+      if (is_signed) sum = b + unsigned'($signed(a) >>> shift);
+      else sum = b + (a >> shift);
+      exponent = b_exp;
+    end
+    return {exponent, sum};
+  endfunction
+
+  // event applied to its ctx
+  logic [CONTEXT_W-1:0] event_context;
+  logic                 event_stale;
+  logic                 event_fresh;
+  logic [NUM_CELLS-1:0] cell_stale;
+
+  always_comb begin
+    hoh_chan_job_t job;
+    job = event_now.summary.job;
+    event_context = context_of(job.carrier, job.entry, job.slot);
+    event_stale = job.gen != cell_cfg_i[job.carrier * NUM_ENTRIES + 32'(job.entry)].gen ||
+        soft_reset_i[job.carrier];
+    event_fresh = !active_q[event_context] || gen_q[event_context] != job.gen ||
+        slot_q[event_context] != job.slot;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      cell_stale[cell_index] = soft_reset_i[cell_index/NUM_ENTRIES];
+    end
+  end
+
+  // one release per stale slot, although both antennas carry the buffer
+  logic [        NUM_CELLS-1:0]             memo_valid_q;
+  logic [        NUM_CELLS-1:0][SLOT_W-1:0] memo_slot_q;
+  logic [        NUM_CELLS-1:0][ GEN_W-1:0] memo_gen_q;
+  logic [$clog2(NUM_CELLS)-1:0]             event_cell;
+
+  always_comb begin
+    hoh_chan_job_t job;
+    job = event_now.summary.job;
+    event_cell = ($clog2(NUM_CELLS))'(job.carrier * NUM_ENTRIES + 32'(job.entry));
+    stale_release = (|event_valid) && event_stale && event_now.kind == EVENT_SUMMARY &&
+        job.second && job.pdp_valid &&
+        !(memo_valid_q[event_cell] && memo_slot_q[event_cell] == job.slot &&
+          memo_gen_q[event_cell] == job.gen);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      memo_valid_q <= '0;
+      memo_slot_q  <= '0;
+      memo_gen_q   <= '0;
+    end else if (event_take && stale_release) begin
+      memo_valid_q[event_cell] <= 1'b1;
+      memo_slot_q[event_cell]  <= event_now.summary.job.slot;
+      memo_gen_q[event_cell]   <= event_now.summary.job.gen;
+    end
+  end
+
+  assign slot_overwrite_o = event_take && !event_stale && event_fresh && active_q[event_context] &&
+      !sent_q[event_context] && !(event_now.kind inside {EVENT_CIR, EVENT_DROP_CIR});
+  assign slot_overflow_o = |(event_push & ~event_ready);
+
+  // hand-over choice
+  logic [NUM_CONTEXTS-1:0] complete;
+  logic [NUM_CONTEXTS-1:0] stale;
+  logic                    handover;
+  logic [   CONTEXT_W-1:0] handover_context;
+  logic                    handover_discard;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
+      int unsigned cell_index;
+      cell_index = ctx / 2;
+      stale[ctx] = active_q[ctx] && !sent_q[ctx] && gen_q[ctx] != cell_cfg_i[cell_index].gen;
+      complete[ctx] = active_q[ctx] && !sent_q[ctx] && seen_q[ctx][2] &&
+          seen_q[ctx][3] &&
+          cirs_q[ctx] == 3'(2 * (32'(built_q[ctx][0]) + 32'(built_q[ctx][1])));
+    end
+    handover = 1'b0;
+    handover_context = '0;
+    handover_discard = 1'b0;
+    for (int ctx = NUM_CONTEXTS - 1; ctx >= 0; ctx--) begin
+      if (complete[ctx] || stale[ctx]) begin
+        handover = 1'b1;
+        handover_context = CONTEXT_W'(ctx);
+        handover_discard = stale[ctx];
+      end
+    end
+  end
+
+  logic handover_go;
+
+  assign output_free = !handover && (!slot_valid_o || slot_ready_i);
+  assign handover_go = handover && (!slot_valid_o || slot_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      sent_q <= '0;
+      gen_q <= '0;
+      slot_q <= '0;
+      seen_q <= '0;
+      invalid_q <= '0;
+      dropped_q <= '0;
+      built_q <= '0;
+      pdp_valid_q <= '0;
+      pdp_q <= '0;
+      cirs_q <= '0;
+      cir_bad_q <= '0;
+      fll_re_q <= '0;
+      fll_im_q <= '0;
+      fll_exponent_q <= '0;
+      fll_count_q <= '0;
+      span_q <= '0;
+      power_q <= '0;
+      power_exponent_q <= '0;
+      power_seen_q <= '0;
+    end else begin
+      // a cir result or drop never opens a slot, so a late one after a reset is ignored
+      if (event_take && !event_stale && !(event_fresh && (event_now.kind inside {EVENT_CIR,
+                                                                             EVENT_DROP_CIR}))) begin
+        hoh_chan_summary_t summary;
+        logic [CONTEXT_W-1:0] ctx;
+        logic [1:0] index;
+        logic symbol;
+        summary = event_now.summary;
+        ctx = event_context;
+        symbol = summary.job.second;
+        index = {summary.job.second, summary.job.antenna};
+        if (event_fresh) begin
+          active_q[ctx] <= 1'b1;
+          sent_q[ctx] <= 1'b0;
+          gen_q[ctx] <= summary.job.gen;
+          slot_q[ctx] <= summary.job.slot;
+          seen_q[ctx] <= '0;
+          invalid_q[ctx] <= 1'b0;
+          dropped_q[ctx] <= 1'b0;
+          built_q[ctx] <= '0;
+          pdp_valid_q[ctx] <= 1'b0;
+          cirs_q[ctx] <= '0;
+          cir_bad_q[ctx] <= 1'b0;
+          fll_count_q[ctx] <= '0;
+          power_seen_q[ctx] <= 1'b0;
+        end
+        case (event_now.kind)
+          EVENT_SUMMARY: begin
+            seen_q[ctx][index] <= 1'b1;
+            if (event_fresh) seen_q[ctx] <= 4'(1) << index;
+            if (summary.job.invalid) invalid_q[ctx] <= 1'b1;
+            if (symbol) built_q[ctx][summary.job.antenna] <= summary.built;
+            if (summary.job.pdp_valid) begin
+              pdp_valid_q[ctx] <= 1'b1;
+              pdp_q[ctx] <= summary.job.pdp;
+            end
+            if (summary.paired) begin
+              if (event_fresh || fll_count_q[ctx][symbol] == '0) begin
+                fll_re_q[ctx][symbol] <= summary.fll_re;
+                fll_im_q[ctx][symbol] <= summary.fll_im;
+                fll_exponent_q[ctx][symbol] <= summary.fll_exponent;
+              end else begin
+                logic [ACC_W+XEXP_W-1:0] sum_re;
+                logic [ACC_W+XEXP_W-1:0] sum_im;
+                sum_re = aligned_add(
+                  fll_re_q[ctx][symbol],
+                  fll_exponent_q[ctx][symbol],
+                  summary.fll_re,
+                  summary.fll_exponent,
+                  1'b1
+                );
+                sum_im = aligned_add(
+                  fll_im_q[ctx][symbol],
+                  fll_exponent_q[ctx][symbol],
+                  summary.fll_im,
+                  summary.fll_exponent,
+                  1'b1
+                );
+                fll_re_q[ctx][symbol] <= sum_re[ACC_W-1:0];
+                fll_im_q[ctx][symbol] <= sum_im[ACC_W-1:0];
+                fll_exponent_q[ctx][symbol] <= sum_re[ACC_W+:XEXP_W];
+              end
+              fll_count_q[ctx][symbol] <= (event_fresh ? 2'd0 : fll_count_q[ctx][symbol]) + 2'd1;
+              span_q[ctx][symbol] <= summary.span;
+            end
+            if (!summary.job.invalid) begin
+              if (event_fresh || !power_seen_q[ctx]) begin
+                power_q[ctx] <= summary.power;
+                power_exponent_q[ctx] <= summary.power_exponent;
+              end else begin
+                logic [ACC_W+XEXP_W-1:0] sum;
+                sum = aligned_add(power_q[ctx], power_exponent_q[ctx], summary.power,
+                                  summary.power_exponent, 1'b0);
+                power_q[ctx] <= sum[ACC_W-1:0];
+                power_exponent_q[ctx] <= sum[ACC_W+:XEXP_W];
+              end
+              power_seen_q[ctx] <= 1'b1;
+            end
+          end
+          EVENT_CIR: begin
+            cirs_q[ctx] <= (event_fresh ? 3'd0 : cirs_q[ctx]) + 3'd1;
+            if (event_now.bad) cir_bad_q[ctx] <= 1'b1;
+          end
+          EVENT_DROP_FORWARD: begin
+            seen_q[ctx][index] <= 1'b1;
+            if (event_fresh) seen_q[ctx] <= 4'(1) << index;
+            dropped_q[ctx] <= 1'b1;
+            if (symbol) built_q[ctx][summary.job.antenna] <= 1'b0;
+          end
+          default: begin
+            cirs_q[ctx] <= (event_fresh ? 3'd0 : cirs_q[ctx]) + 3'd1;
+            cir_bad_q[ctx] <= 1'b1;
+            dropped_q[ctx] <= 1'b1;
+          end
+        endcase
+      end
+
+      if (handover_go) sent_q[handover_context] <= 1'b1;
+
+      for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
+        if (cell_stale[ctx/2]) active_q[ctx] <= 1'b0;
+      end
+    end
+  end
+
+  // hand-over: the symbols' frequency sums are combined here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_o <= 1'b0;
+      slot_o <= '0;
+    end else begin
+      if (handover_go) begin
+        logic [CONTEXT_W-1:0] ctx;
+        logic [1:0] use_symbol;
+        logic [ACC_W+XEXP_W-1:0] sum_re;
+        logic [ACC_W+XEXP_W-1:0] sum_im;
+        logic measured;
+        ctx = handover_context;
+        use_symbol[0] = fll_count_q[ctx][0] == 2'd2;
+        use_symbol[1] = fll_count_q[ctx][1] == 2'd2;
+        measured = seen_q[ctx] == 4'hf && !invalid_q[ctx] && !dropped_q[ctx] &&
+            built_q[ctx] == 2'b11 && !cir_bad_q[ctx] && pdp_valid_q[ctx];
+        sum_re = aligned_add(
+          $signed(
+              fll_re_q[ctx][0]
+          ) >>> 1,
+          fll_exponent_q[ctx][0],
+          $signed(
+              fll_re_q[ctx][1]
+          ) >>> 1,
+          fll_exponent_q[ctx][1],
+          1'b1
+        );
+        sum_im = aligned_add(
+          $signed(
+              fll_im_q[ctx][0]
+          ) >>> 1,
+          fll_exponent_q[ctx][0],
+          $signed(
+              fll_im_q[ctx][1]
+          ) >>> 1,
+          fll_exponent_q[ctx][1],
+          1'b1
+        );
+        slot_valid_o <= 1'b1;
+        slot_o.carrier <= CARRIER_W'(32'(ctx) / (2 * NUM_ENTRIES));
+        slot_o.entry <= ENTRY_W'((32'(ctx) / 2) % NUM_ENTRIES);
+        slot_o.gen <= gen_q[ctx];
+        slot_o.slot <= slot_q[ctx];
+        slot_o.discard <= handover_discard;
+        slot_o.measured <= measured;
+        slot_o.invalid <= invalid_q[ctx] || seen_q[ctx] != 4'hf;
+        slot_o.dropped <= dropped_q[ctx] || cir_bad_q[ctx];
+        slot_o.pdp_valid <= pdp_valid_q[ctx];
+        slot_o.pdp <= pdp_q[ctx];
+        slot_o.freq_valid <= measured && (|use_symbol);
+        if (use_symbol == 2'b11) begin
+          slot_o.fll_re <= sum_re[ACC_W-1:0];
+          slot_o.fll_im <= sum_im[ACC_W-1:0];
+          slot_o.span <= SPAN_UNITS_W'(((SPAN_UNITS_W + 1)'(span_q[ctx][0]) +
+                                        (SPAN_UNITS_W + 1)'(span_q[ctx][1])) >> 1);
+        end else if (use_symbol[1]) begin
+          slot_o.fll_re <= fll_re_q[ctx][1];
+          slot_o.fll_im <= fll_im_q[ctx][1];
+          slot_o.span   <= span_q[ctx][1];
+        end else begin
+          slot_o.fll_re <= fll_re_q[ctx][0];
+          slot_o.fll_im <= fll_im_q[ctx][0];
+          slot_o.span   <= span_q[ctx][0];
+        end
+        slot_o.power <= power_q[ctx];
+        slot_o.power_exponent <= power_exponent_q[ctx];
+      end else if (event_take && stale_release) begin
+        slot_valid_o <= 1'b1;
+        slot_o <= '0;
+        slot_o.carrier <= event_now.summary.job.carrier;
+        slot_o.entry <= event_now.summary.job.entry;
+        slot_o.gen <= event_now.summary.job.gen;
+        slot_o.slot <= event_now.summary.job.slot;
+        slot_o.discard <= 1'b1;
+        slot_o.pdp_valid <= 1'b1;
+        slot_o.pdp <= event_now.summary.job.pdp;
+      end else if (slot_ready_i) begin
+        slot_valid_o <= 1'b0;
+      end
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,626 @@
+module hoh_chan_store
+  import hoh_pkg::*;
+  import hoh_sched_pkg::hoh_drop_t;
+  import hoh_chan_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 2,
+    parameter int unsigned NUM_ENTRIES = 8,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
+    localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CARRIERS-1:0] soft_reset_i,
+    input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
+    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
+
+    input logic         ls_valid_i,
+    input hoh_chan_ls_t ls_i,
+
+    input logic      sched_drop_valid_i,
+    input hoh_drop_t sched_drop_i,
+
+    // pilots with their neighbours, for the grids of a built job
+    output logic           [1:0] store_item_valid_o,
+    output hoh_chan_item_t       store_item_o,
+
+    output logic              store_summary_valid_o,
+    output hoh_chan_summary_t store_summary_o,
+    output logic              store_overflow_o
+);
+
+  localparam int unsigned STORE_DEPTH = NUM_CELLS * 4 * PILOTS_MAX;
+  localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int unsigned PILOT_QUEUE_DEPTH = 16;
+  localparam int unsigned DRAIN_CYCLES = 7;
+
+  typedef enum logic [2:0] {
+    STORE_IDLE,
+    STORE_SETUP,
+    STORE_RUN,
+    STORE_DRAIN,
+    STORE_SUMMARY
+  } store_state_e;
+
+  // pilot queue in front of the single read port
+  logic         [$clog2(PILOT_QUEUE_DEPTH+1)-1:0] unused_level;
+  logic                                           queue_in_valid;
+  logic                                           queue_in_ready;
+  logic                                           queue_out_valid;
+  logic                                           queue_pop;
+  hoh_chan_ls_t                                   head;
+
+  assign queue_in_valid = ls_valid_i && (ls_i.first || ls_i.last || ls_i.pilot_valid);
+
+  hoh_fifo #(
+      .WIDTH($bits(hoh_chan_ls_t)),
+      .DEPTH(PILOT_QUEUE_DEPTH)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_i    (1'b0),
+      .in_valid_i (queue_in_valid),
+      .in_ready_o (queue_in_ready),
+      .in_data_i  (ls_i),
+      .out_valid_o(queue_out_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (head),
+      .level_o    (unused_level)
+  );
+
+  assign store_overflow_o = queue_in_valid && !queue_in_ready;
+
+  logic unused_drop;
+
+  assign unused_drop = ^{sched_drop_i.antenna, sched_drop_i.gen, sched_drop_i.slot,
+                         sched_drop_i.grid_valid, sched_drop_i.grid};
+
+  // status of the stored symbol of each cell_index and antenna
+  logic          [NUM_CELLS*2-1:0]              status_valid_q;
+  logic          [NUM_CELLS*2-1:0][  GEN_W-1:0] status_gen_q;
+  logic          [NUM_CELLS*2-1:0][ SLOT_W-1:0] status_slot_q;
+  logic          [NUM_CELLS*2-1:0]              status_second_q;
+  hoh_xexp_t     [NUM_CELLS*2-1:0]              status_exponent_q;
+  logic          [NUM_CELLS*2-1:0][STAMP_W-1:0] status_start_q;
+
+  // job being processed
+  store_state_e                                 state_q;
+  hoh_chan_job_t                                job_q;
+  logic          [   CELL_IDX_W:0]              job_status_q;
+  logic          [ CELL_IDX_W-1:0]              job_cell_q;
+  logic                                         job_active_q;
+  logic                                         job_paired_q;
+  logic                                         job_built_q;
+  logic                                         job_stale_q;
+  hoh_xexp_t                                    job_common_q;
+  logic          [            4:0]              shift_current_q;
+  logic          [            4:0]              shift_previous_q;
+  logic          [    STAMP_W-1:0]              job_span_q;
+  logic          [    PILOT_W-1:0]              job_pilots_q;
+  logic          [            2:0]              drain_q;
+  logic                                         read_second_q;
+  logic                                         late_stale;
+
+  // a soft reset or a new generation during the job also discards it
+  assign late_stale = job_stale_q || job_q.gen != cell_cfg_i[job_cell_q].gen ||
+      soft_reset_i[job_q.carrier];
+
+  // neighbour registers per port
+  logic      [        1:0]              held_valid_q;
+  logic      [        1:0][PILOT_W-1:0] held_index_q;
+  hoh_cplx_t [        1:0]              held_value_q;
+  logic      [        1:0]              junction_valid_q;
+  logic      [        1:0][PILOT_W-1:0] junction_index_q;
+  hoh_cplx_t [        1:0]              junction_value_q;
+  logic      [        1:0]              seen_q;
+
+  // head pilot decode
+  logic                                 head_pilot;
+  logic                                 port;
+  logic      [  PILOT_W:0]              lower_index;
+  logic      [  PILOT_W:0]              upper_index;
+  logic                                 lower_exists;
+  logic                                 upper_exists;
+  logic                                 lower_from_held;
+  logic                                 lower_from_junction;
+  logic                                 upper_from_junction;
+  logic                                 lower_read;
+  logic                                 upper_read;
+  logic                                 issue;
+  logic                                 issue_last;
+  logic                                 issue_upper;
+  logic      [PILOT_W-1:0]              read_index;
+
+  always_comb begin
+    logic below;
+    head_pilot = queue_out_valid && state_q == STORE_RUN && head.pilot_valid && job_active_q;
+    port = head.pilot.port;
+    below = head.pilot.offset < 3'd3;
+    lower_index = {1'b0, head.pilot.m} - (PILOT_W + 1)'(below);
+    upper_index = lower_index + (PILOT_W + 1)'(1);
+    lower_exists = !lower_index[PILOT_W];
+    upper_exists = upper_index < (PILOT_W + 1)'(job_pilots_q);
+    lower_from_held = held_valid_q[port] && {1'b0, held_index_q[port]} == lower_index;
+    lower_from_junction = junction_valid_q[port] && {1'b0, junction_index_q[port]} == lower_index;
+    upper_from_junction = junction_valid_q[port] && {1'b0, junction_index_q[port]} == upper_index;
+    lower_read = job_paired_q && lower_exists && !lower_from_held && !lower_from_junction;
+    upper_read = job_paired_q && upper_exists && !upper_from_junction;
+    issue = head_pilot;
+    issue_upper = !lower_read || read_second_q;
+    issue_last = issue && issue_upper;
+    read_index = issue_upper ? upper_index[PILOT_W-1:0] : lower_index[PILOT_W-1:0];
+  end
+
+  // queue pops
+  always_comb begin
+    queue_pop = 1'b0;
+    if (queue_out_valid) begin
+      case (state_q)
+        STORE_IDLE: queue_pop = !head.first;
+        STORE_RUN: begin
+          if (head.pilot_valid && job_active_q) queue_pop = issue_last && !head.last;
+          else queue_pop = !head.last;
+        end
+        STORE_SUMMARY: queue_pop = 1'b1;
+        default: queue_pop = 1'b0;
+      endcase
+    end
+  end
+
+  // store ram
+  logic      [STORE_ADDR_W-1:0] block_base;
+  logic      [STORE_ADDR_W-1:0] read_address;
+  logic      [STORE_ADDR_W-1:0] write_address;
+  logic                         store_write;
+  hoh_cplx_t                    store_read_data;
+
+  always_comb begin
+    logic [STORE_ADDR_W-1:0] block;
+    block = STORE_ADDR_W'({job_cell_q, job_q.antenna, port});
+    block_base = (block << 7) + (block << 6) + (block << 3);
+    read_address = block_base + STORE_ADDR_W'(read_index);
+    write_address = block_base + STORE_ADDR_W'(head.pilot.m);
+    store_write = issue_last && !job_stale_q && !job_q.invalid;
+  end
+
+  hoh_ram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH($bits(hoh_cplx_t))
+  ) u_store (
+      .clk      (clk),
+      .wr_en_i  (store_write),
+      .wr_addr_i(write_address),
+      .wr_data_i(head.pilot.value),
+      .rd_en_i  (issue && (issue_upper ? upper_read : 1'b1)),
+      .rd_addr_i(read_address),
+      .rd_data_o(store_read_data)
+  );
+
+  // job setup and bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= STORE_IDLE;
+      job_q <= '0;
+      job_status_q <= '0;
+      job_cell_q <= '0;
+      job_active_q <= 1'b0;
+      job_paired_q <= 1'b0;
+      job_built_q <= 1'b0;
+      job_stale_q <= 1'b0;
+      job_common_q <= '0;
+      shift_current_q <= '0;
+      shift_previous_q <= '0;
+      job_span_q <= '0;
+      job_pilots_q <= '0;
+      drain_q <= '0;
+      read_second_q <= 1'b0;
+      held_valid_q <= '0;
+      held_index_q <= '0;
+      junction_valid_q <= '0;
+      junction_index_q <= '0;
+      seen_q <= '0;
+      status_valid_q <= '0;
+      status_gen_q <= '0;
+      status_slot_q <= '0;
+      status_second_q <= '0;
+      status_exponent_q <= '0;
+      status_start_q <= '0;
+    end else begin
+      case (state_q)
+        STORE_IDLE: begin
+          if (queue_out_valid && head.first) begin
+            job_q <= head.job;
+            job_cell_q <= CELL_IDX_W'(head.job.carrier * NUM_ENTRIES + 32'(head.job.entry));
+            job_status_q <= (CELL_IDX_W + 1)'((head.job.carrier * NUM_ENTRIES +
+                                               32'(head.job.entry)) * 2 + 32'(head.job.antenna));
+            state_q <= STORE_SETUP;
+          end
+        end
+        STORE_SETUP: begin
+          logic consecutive;
+          logic previous_ok;
+          logic stale;
+          logic [SLOT_W-1:0] next_slot;
+          hoh_xexp_t previous;
+          next_slot = status_slot_q[job_status_q] == SLOT_W'(19) ? '0 :
+              status_slot_q[job_status_q] + SLOT_W'(1);
+          consecutive = job_q.second ?
+              (!status_second_q[job_status_q] && status_slot_q[job_status_q] == job_q.slot) :
+              (status_second_q[job_status_q] && next_slot == job_q.slot);
+          previous_ok = status_valid_q[job_status_q] && status_gen_q[job_status_q] == job_q.gen &&
+              consecutive;
+          stale = job_q.gen != cell_cfg_i[job_cell_q].gen || soft_reset_i[job_q.carrier];
+          previous = status_exponent_q[job_status_q];
+          job_stale_q <= stale;
+          job_active_q <= !stale && !job_q.invalid;
+          job_paired_q <= previous_ok && !stale && !job_q.invalid;
+          job_built_q <= previous_ok && !stale && !job_q.invalid && job_q.second &&
+              job_q.grid_valid;
+          if (previous_ok && previous > job_q.exponent) begin
+            job_common_q <= previous;
+            shift_current_q <= previous - job_q.exponent > 8'sd15 ? 5'd15 :
+                5'(previous - job_q.exponent);
+            shift_previous_q <= '0;
+          end else begin
+            job_common_q <= job_q.exponent;
+            shift_current_q <= '0;
+            shift_previous_q <= previous_ok ?
+                (job_q.exponent - previous > 8'sd15 ? 5'd15 : 5'(job_q.exponent - previous)) : '0;
+          end
+          job_span_q <= job_q.start_index - status_start_q[job_status_q];
+          job_pilots_q <= chan_pilots(carrier_bw_i[job_q.carrier]);
+          held_valid_q <= '0;
+          junction_valid_q <= '0;
+          seen_q <= '0;
+          read_second_q <= 1'b0;
+          state_q <= STORE_RUN;
+        end
+        STORE_RUN: begin
+          if (issue) begin
+            read_second_q <= !issue_upper;
+            if (issue_last) begin
+              held_valid_q[port] <= upper_exists;
+              held_index_q[port] <= upper_index[PILOT_W-1:0];
+              seen_q[port] <= 1'b1;
+              if (!seen_q[port] && lower_exists && !lower_from_held) begin
+                junction_valid_q[port] <= 1'b1;
+                junction_index_q[port] <= lower_index[PILOT_W-1:0];
+              end
+            end
+          end
+          if (queue_out_valid && head.last && !(head.pilot_valid && job_active_q && !issue_last))
+          begin
+            drain_q <= 3'(DRAIN_CYCLES);
+            state_q <= STORE_DRAIN;
+          end
+        end
+        STORE_DRAIN: begin
+          drain_q <= drain_q - 3'd1;
+          if (drain_q == '0) state_q <= STORE_SUMMARY;
+        end
+        default: begin
+          // the stored symbol of both antennas goes stale with an invalid window
+          if (job_q.invalid && !late_stale) begin
+            status_valid_q[job_status_q&~(CELL_IDX_W+1)'(1)] <= 1'b0;
+            status_valid_q[job_status_q|(CELL_IDX_W+1)'(1)]  <= 1'b0;
+          end else if (!late_stale) begin
+            status_valid_q[job_status_q] <= 1'b1;
+            status_gen_q[job_status_q] <= job_q.gen;
+            status_slot_q[job_status_q] <= job_q.slot;
+            status_second_q[job_status_q] <= job_q.second;
+            status_exponent_q[job_status_q] <= job_q.exponent;
+            status_start_q[job_status_q] <= job_q.start_index;
+          end
+          state_q <= STORE_IDLE;
+        end
+      endcase
+
+      // dropped reference windows and soft reset make the stored symbols stale
+      if (sched_drop_valid_i && (sched_drop_i.job_type inside {JOB_TRACK, JOB_DATA}) &&
+          is_reference_symbol(
+              cell_cfg_i[sched_drop_i.carrier*NUM_ENTRIES+32'(sched_drop_i.entry)].extended_cp,
+              sched_drop_i.symbol
+          )) begin
+        status_valid_q[(CELL_IDX_W + 1)'((sched_drop_i.carrier * NUM_ENTRIES +
+                                          32'(sched_drop_i.entry)) * 2)] <= 1'b0;
+        status_valid_q[(CELL_IDX_W + 1)'((sched_drop_i.carrier * NUM_ENTRIES +
+                                          32'(sched_drop_i.entry)) * 2 + 1)] <= 1'b0;
+      end
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+        if (soft_reset_i[cell_index/NUM_ENTRIES]) begin
+          status_valid_q[2*cell_index]   <= 1'b0;
+          status_valid_q[2*cell_index+1] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // read returns
+  typedef struct packed {
+    logic                     upper;
+    logic                     last;
+    logic                     port;
+    logic                     lower_from_held;
+    logic                     lower_from_junction;
+    logic                     upper_from_junction;
+    logic                     lower_valid;
+    logic                     upper_valid;
+    logic                     junction_capture;
+    logic                     lowest;
+    logic                     highest;
+    logic signed [SUBC_W-1:0] k;
+    hoh_cplx_t                current;
+  } read_tag_t;
+
+  logic      r0_valid_q;
+  read_tag_t r0_q;
+  logic      r1_valid_q;
+  read_tag_t r1_q;
+  hoh_cplx_t r1_data_q;
+  hoh_cplx_t lower_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r0_valid_q <= 1'b0;
+      r1_valid_q <= 1'b0;
+    end else begin
+      r0_valid_q <= issue;
+      r1_valid_q <= r0_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      r0_q.upper <= issue_upper;
+      r0_q.last <= issue_last;
+      r0_q.port <= port;
+      r0_q.lower_from_held <= lower_from_held;
+      r0_q.lower_from_junction <= lower_from_junction;
+      r0_q.upper_from_junction <= upper_from_junction;
+      r0_q.lower_valid <= job_paired_q && lower_exists;
+      r0_q.upper_valid <= job_paired_q && upper_exists;
+      r0_q.junction_capture <= !seen_q[port] && lower_read;
+      r0_q.lowest <= head.pilot.m == '0;
+      r0_q.highest <= head.pilot.m == job_pilots_q - PILOT_W'(1);
+      r0_q.k <= head.pilot.k;
+      r0_q.current <= head.pilot.value;
+    end
+    if (r0_valid_q) begin
+      r1_q <= r0_q;
+      r1_data_q <= store_read_data;
+    end
+  end
+
+  // assemble the pilot with its neighbours
+  logic           item_valid;
+  hoh_chan_item_t item;
+
+  always_comb begin
+    item = '0;
+    item_valid = r1_valid_q && r1_q.last;
+    item.lower_valid = r1_q.lower_valid;
+    item.upper_valid = r1_q.upper_valid;
+    item.lowest = r1_q.lowest;
+    item.highest = r1_q.highest;
+    item.carrier = job_q.carrier;
+    item.grid = job_q.grid | GRID_W'(r1_q.port);
+    item.k = r1_q.k;
+    item.current = r1_q.current;
+    if (r1_q.lower_from_held) item.lower = held_value_q[r1_q.port];
+    else if (r1_q.lower_from_junction) item.lower = junction_value_q[r1_q.port];
+    else item.lower = r1_q.upper ? lower_hold_q : r1_data_q;
+    if (r1_q.upper_from_junction) item.upper = junction_value_q[r1_q.port];
+    else item.upper = r1_data_q;
+    // missing neighbours read as zero, never as whatever the store holds
+    if (!r1_q.lower_valid) item.lower = '0;
+    if (!r1_q.upper_valid) item.upper = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_value_q <= '0;
+      junction_value_q <= '0;
+      lower_hold_q <= '0;
+    end else if (r1_valid_q) begin
+      if (!r1_q.upper) lower_hold_q <= r1_data_q;
+      if (r1_q.junction_capture && !r1_q.upper) junction_value_q[r1_q.port] <= r1_data_q;
+      if (r1_q.last && r1_q.upper_valid) held_value_q[r1_q.port] <= item.upper;
+    end
+  end
+
+  // exponent alignment
+  function automatic hoh_cplx_t scale_down(hoh_cplx_t value, logic [4:0] shift);
+    hoh_cplx_t result;
+    result.re = value.re >>> shift;
+    result.im = value.im >>> shift;
+    return result;
+  endfunction
+
+  logic           a_valid_q;
+  logic           a_port_q;
+  hoh_chan_item_t a_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q <= 1'b0;
+      a_port_q <= 1'b0;
+      a_q <= '0;
+    end else begin
+      a_valid_q <= item_valid;
+      if (item_valid) begin
+        a_port_q <= r1_q.port;
+        a_q <= item;
+        a_q.current <= scale_down(item.current, shift_current_q);
+        a_q.lower <= scale_down(item.lower, shift_previous_q);
+        a_q.upper <= scale_down(item.upper, shift_previous_q);
+      end
+    end
+  end
+
+  // previous symbol at the current pilot, then the products
+  logic      b_valid_q;
+  hoh_cplx_t b_current_q;
+  hoh_cplx_t b_previous_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_current_q <= '0;
+      b_previous_q <= '0;
+    end else begin
+      b_valid_q <= a_valid_q;
+      if (a_valid_q) begin
+        logic signed [SAMPLE_W:0] sum_re;
+        logic signed [SAMPLE_W:0] sum_im;
+        sum_re = (SAMPLE_W + 1)'(a_q.lower.re) + (SAMPLE_W + 1)'(a_q.upper.re);
+        sum_im = (SAMPLE_W + 1)'(a_q.lower.im) + (SAMPLE_W + 1)'(a_q.upper.im);
+        b_current_q <= a_q.current;
+        if (a_q.lower_valid && a_q.upper_valid) begin
+          b_previous_q.re <= SAMPLE_W'(sum_re >>> 1);
+          b_previous_q.im <= SAMPLE_W'(sum_im >>> 1);
+        end else if (a_q.lower_valid) begin
+          b_previous_q <= a_q.lower;
+        end else begin
+          b_previous_q <= a_q.upper;
+        end
+      end
+    end
+  end
+
+  logic                         c_valid_q;
+  logic signed [2*SAMPLE_W-1:0] c_rr_q;
+  logic signed [2*SAMPLE_W-1:0] c_ii_q;
+  logic signed [2*SAMPLE_W-1:0] c_ir_q;
+  logic signed [2*SAMPLE_W-1:0] c_ri_q;
+  logic signed [2*SAMPLE_W-1:0] c_pr_q;
+  logic signed [2*SAMPLE_W-1:0] c_pi_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+      c_rr_q <= '0;
+      c_ii_q <= '0;
+      c_ir_q <= '0;
+      c_ri_q <= '0;
+      c_pr_q <= '0;
+      c_pi_q <= '0;
+    end else begin
+      c_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        c_rr_q <= b_current_q.re * b_previous_q.re;
+        c_ii_q <= b_current_q.im * b_previous_q.im;
+        c_ir_q <= b_current_q.im * b_previous_q.re;
+        c_ri_q <= b_current_q.re * b_previous_q.im;
+        c_pr_q <= b_current_q.re * b_current_q.re;
+        c_pi_q <= b_current_q.im * b_current_q.im;
+      end
+    end
+  end
+
+  logic                    d_valid_q;
+  logic signed [ACC_W-1:0] d_re_q;
+  logic signed [ACC_W-1:0] d_im_q;
+  logic        [ACC_W-1:0] d_power_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+      d_re_q <= '0;
+      d_im_q <= '0;
+      d_power_q <= '0;
+    end else begin
+      d_valid_q <= c_valid_q;
+      if (c_valid_q) begin
+        logic signed [2*SAMPLE_W:0] product_re;
+        logic signed [2*SAMPLE_W:0] product_im;
+        logic [2*SAMPLE_W:0] power;
+        product_re = (2 * SAMPLE_W + 1)'(c_rr_q) + (2 * SAMPLE_W + 1)'(c_ii_q);
+        product_im = (2 * SAMPLE_W + 1)'(c_ir_q) - (2 * SAMPLE_W + 1)'(c_ri_q);
+        power = (2 * SAMPLE_W + 1)'(unsigned'(c_pr_q)) + (2 * SAMPLE_W + 1)'(unsigned'(c_pi_q));
+        d_re_q <= ACC_W'(product_re >>> PRODUCT_SHIFT);
+        d_im_q <= ACC_W'(product_im >>> PRODUCT_SHIFT);
+        d_power_q <= ACC_W'(power >> PRODUCT_SHIFT);
+      end
+    end
+  end
+
+  // job sums
+  logic signed [ACC_W-1:0] fll_re_q;
+  logic signed [ACC_W-1:0] fll_im_q;
+  logic        [ACC_W-1:0] power_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fll_re_q <= '0;
+      fll_im_q <= '0;
+      power_q  <= '0;
+    end else if (state_q == STORE_SETUP) begin
+      fll_re_q <= '0;
+      fll_im_q <= '0;
+      power_q  <= '0;
+    end else if (d_valid_q) begin
+      fll_re_q <= fll_re_q + d_re_q;
+      fll_im_q <= fll_im_q + d_im_q;
+      power_q  <= power_q + d_power_q;
+    end
+  end
+
+  // items and markers for the grids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_item_valid_o <= '0;
+      store_item_o <= '0;
+    end else begin
+      store_item_valid_o <= '0;
+      if (a_valid_q && job_built_q && !late_stale) begin
+        store_item_valid_o[a_port_q] <= 1'b1;
+        store_item_o <= a_q;
+      end else if (state_q == STORE_SUMMARY && job_built_q && !late_stale) begin
+        store_item_valid_o <= 2'b11;
+        store_item_o <= '0;
+        store_item_o.marker <= 1'b1;
+        store_item_o.carrier <= job_q.carrier;
+      end
+    end
+  end
+
+  // summary once the last pilot has left the pipeline
+  function automatic logic [SPAN_UNITS_W-1:0] span_units(hoh_bw_e bw, logic [STAMP_W-1:0] span);
+    logic [STAMP_W+15:0] scaled;
+    case (bw)
+      BW_1M4:  return SPAN_UNITS_W'(span);
+      BW_3M:   return SPAN_UNITS_W'(span >> 1);
+      BW_5M:   return SPAN_UNITS_W'(span >> 2);
+      BW_10M:  return SPAN_UNITS_W'(span >> 3);
+      BW_15M: begin
+        // span / 12, exact for the symbol distances that occur
+        scaled = (STAMP_W + 16)'(span) * (STAMP_W + 16)'(5462);
+        return SPAN_UNITS_W'(scaled >> 16);
+      end
+      default: return SPAN_UNITS_W'(span >> 4);
+    endcase
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_summary_valid_o <= 1'b0;
+      store_summary_o <= '0;
+    end else begin
+      store_summary_valid_o <= state_q == STORE_SUMMARY;
+      if (state_q == STORE_SUMMARY) begin
+        store_summary_o.job <= job_q;
+        store_summary_o.stale <= late_stale;
+        store_summary_o.paired <= job_paired_q && !late_stale;
+        store_summary_o.built <= job_built_q && !late_stale;
+        store_summary_o.fll_re <= fll_re_q;
+        store_summary_o.fll_im <= fll_im_q;
+        store_summary_o.fll_exponent <= (job_common_q <<< 1) + XEXP_W'(PRODUCT_SHIFT);
+        store_summary_o.span <= span_units(carrier_bw_i[job_q.carrier], job_span_q);
+        store_summary_o.power <= power_q;
+        store_summary_o.power_exponent <= (job_common_q <<< 1) + XEXP_W'(PRODUCT_SHIFT);
+        store_summary_o.grid_exponent <= job_common_q;
+      end
+    end
+  end
+
+endmodule

@@ -200,8 +200,8 @@ filled as follows.
      - No measurement, or an invalid or dropped window, or a deadline drop.
    * - frame start, fraction, frequency, word, lock, errors
      - The loop result of the slot. Without it the frame of the schedule,
-       the entry's fraction and frequency, the last word and the entry's lock,
-       HOLDOVER for a locked entry.
+       the entry's fraction and frequency, the coasting word and the entry's
+       lock, HOLDOVER for a locked entry.
    * - ``TIMING_VALID``, ``FREQ_VALID``
      - The loop result's flags, cleared with ``NO_MEAS``.
    * - PPS fields
@@ -210,6 +210,12 @@ filled as follows.
        capture is the latest count less one.
    * - ``seq_number``
      - The block counter in the release cycle.
+
+The coasting word of an entry is the word of its latest loop result. Until
+the first result of the entry's current generation it is the word offered on
+the load port (``ctrl_load_freq_word_o``), which the assembler takes while the
+load is offered. Loop results and loads of an older generation are ignored, so
+a new occupant never reports the word of the entry it replaced.
 
 In the release cycle the record is discarded when its entry's generation has
 changed or its carrier has stopped. A drop applied in the release cycle itself
@@ -243,6 +249,12 @@ reads, and performs one access per cycle, the write first. A register read
 answers two cycles after its AR handshake, a write two cycles after its later
 handshake. A ``CELL_CMD`` write answers after the command's status is written,
 four cycles after the access when no hardware request is waiting.
+
+``CP_CFG`` is not shadowed and reaches the CP correlator as written
+(``regs_cp_rho_o``, ``regs_cp_prefix_bias_o``). ``SSS_CFG.SMOOTH`` has a
+written and an active copy like the other RW/S fields, and the active copy of
+every carrier is given on ``regs_sss_smooth_o``. It is kept out of
+``regs_shadow_o`` so that the 16 shadowed words keep their 4-bit index.
 
 An access to the SSS tables is offered to the detector with valid and ready
 and answered by its done pulse. An access to a pilot table is a one-cycle
@@ -342,6 +354,12 @@ Port names follow the units they connect to at the core. Widths are those of
        ``regs_bw_o``, ``regs_preload_o``, ``regs_shadow_o``
      - out
      - Carrier control and settings.
+   * - ``regs_sss_smooth_o``
+     - out
+     - Active ``SSS_CFG.SMOOTH`` of every carrier, for the SSS detector.
+   * - ``regs_cp_rho_o``, ``regs_cp_prefix_bias_o``
+     - out
+     - ``CP_CFG.RHO`` and ``CP_CFG.PREFIX_BIAS``, for the CP correlator.
    * - ``timebase_*``, ``search_*``, ``ingress_counts_i``, ``sched_*``,
        ``pssgen_replica_ready_i``, ``eq_drop_i``
      - in
@@ -429,7 +447,8 @@ test also runs in Verilator with assertions.
        cycle, an access in the first cycle after reset.
    * - ``test-ctrl_shadow``
      - Shadows following while stopped, loaded at the wrap, a write in the wrap
-       cycle, the other carrier's wrap.
+       cycle, the other carrier's wrap, also for ``SSS_CFG.SMOOTH`` at its
+       port. ``CP_CFG`` reaching its ports without a wrap.
    * - ``test-ctrl_irq``
      - W1C, enables, two events in one cycle, event and clear in one cycle.
    * - ``test-ctrl_cmd_meet``
@@ -448,8 +467,13 @@ test also runs in Verilator with assertions.
        confirmations per list.
    * - ``test-ctrl_record_20m``, ``_1m4``, ``_15m``
      - Release exactly D\ :sub:`bw` after the tick, ascending order in one
-       cycle, last index, slots in sequence, measured and unmeasured fields,
-       PPS selection.
+       cycle, first slot after table-ready, last index, slots in sequence,
+       measured and unmeasured fields, coasting word before and after the
+       first loop result and after a new occupant, PPS selection.
+   * - ``test-ctrl_record_borrow``
+     - The same at 20 MHz with the frame base 5,000 samples below a multiple
+       of 2\ :sup:`24` and the index above it, so that the split subtractions
+       of the frame base and the targets borrow and carry across the halves.
    * - ``test-ctrl_ring_backpressure``, ``_full``, ``_error``
      - Random AW, W and B backpressure, full ring and queue drops, error
        stop, clear and disable.

@@ -346,6 +346,11 @@ module hoh_cell_ctrl
       .chest_snap_capture_entry_i  (chest_snap_capture_entry_i),
       .chest_snap_capture_gen_i    (chest_snap_capture_gen_i),
       .chest_snap_capture_slot_i   (chest_snap_capture_slot_i),
+      .ctrl_load_valid_i           (ctrl_load_valid_o),
+      .ctrl_load_carrier_i         (ctrl_load_carrier_o),
+      .ctrl_load_entry_i           (ctrl_load_entry_o),
+      .ctrl_load_gen_i             (ctrl_load_gen_o),
+      .ctrl_load_freq_word_i       (ctrl_load_freq_word_o),
       .asm_dma_rec_valid_o         (asm_dma_rec_valid_o),
       .asm_dma_rec_o               (asm_dma_rec_o),
       .asm_regs_seq_next_o         (asm_regs_seq_next_o)

@@ -51,6 +51,13 @@ module hoh_record_asm
     input logic        [    GEN_W-1:0] chest_snap_capture_gen_i,
     input logic        [   SLOT_W-1:0] chest_snap_capture_slot_i,
 
+    // initial load of the loops
+    input logic                 ctrl_load_valid_i,
+    input logic [CARRIER_W-1:0] ctrl_load_carrier_i,
+    input logic [  ENTRY_W-1:0] ctrl_load_entry_i,
+    input logic [    GEN_W-1:0] ctrl_load_gen_i,
+    input logic [  PHASE_W-1:0] ctrl_load_freq_word_i,
+
     // released records
     output logic                       asm_dma_rec_valid_o,
     output hoh_rec_entry_t             asm_dma_rec_o,
@@ -366,10 +373,12 @@ module hoh_record_asm
   logic [CELL_IDX_W-1:0] meas_cell;
   logic [CELL_IDX_W-1:0] drop_cell;
   logic [CELL_IDX_W-1:0] snap_cell;
+  logic [CELL_IDX_W-1:0] load_cell;
   assign track_cell = index_of(track_carrier_i, track_entry_i);
   assign meas_cell  = index_of(meas_i.carrier, meas_i.entry);
   assign drop_cell  = index_of(sched_drop_i.carrier, sched_drop_i.entry);
   assign snap_cell  = index_of(chest_snap_capture_carrier_i, chest_snap_capture_entry_i);
+  assign load_cell  = index_of(ctrl_load_carrier_i, ctrl_load_entry_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,6 +519,16 @@ module hoh_record_asm
               timing_error: track_timing_error_i,
               freq_error: track_freq_error_i
           };
+        end
+
+        // the coasting word starts from the word the entry is loaded with, and a late result
+        // of the previous occupant must not replace it
+        if (ctrl_load_valid_i && load_cell == CELL_IDX_W'(index) &&
+            ctrl_load_gen_i == table_entries_i[index].gen) begin
+          word_q[index] <= ctrl_load_freq_word_i;
+        end
+        if (track_valid_i && track_cell == CELL_IDX_W'(index) &&
+            track_gen_i == table_entries_i[index].gen) begin
           word_q[index] <= track_freq_word_i;
         end
         if (meas_valid_i && meas_cell == CELL_IDX_W'(index)) begin

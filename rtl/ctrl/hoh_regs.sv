@@ -41,6 +41,9 @@ module hoh_regs
     output hoh_bw_e [NUM_CARRIERS-1:0]                          regs_bw_o,
     output logic    [NUM_CARRIERS-1:0][INDEX_W-1:0]             regs_preload_o,
     output logic    [NUM_CARRIERS-1:0][SHADOWS-1:0][WORD_W-1:0] regs_shadow_o,
+    output logic    [NUM_CARRIERS-1:0]                          regs_sss_smooth_o,
+    output logic    [            15:0]                          regs_cp_rho_o,
+    output logic    [            15:0]                          regs_cp_prefix_bias_o,
 
     // carrier state and counters
     input logic pssgen_replica_ready_i,
@@ -132,6 +135,8 @@ module hoh_regs
     3'(NUM_CARRIERS * NUM_ANTENNAS)
   };
   localparam logic [WORD_W-1:0] FFT_WINDOW_RESET = 32'd3_379_200;
+  localparam logic [WORD_W-1:0] CP_CFG_RESET = 32'h27B3_4000;
+  localparam logic [15:0] RHO_MAX = 16'd32768;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [3:0] TABLE_WAIT = 4'd12;
@@ -230,6 +235,7 @@ module hoh_regs
   logic [WORD_W-1:0] fft_busy_q;
   logic [WORD_W-1:0] fft_peak_q;
   logic [WORD_W-1:0] fft_windows_q;
+  logic [WORD_W-1:0] cp_cfg_q;
   logic [AXI_ADDR_W-7:0] ring_base_q;
   logic [RING_PTR_W-1:0] ring_size_q;
   logic [RING_PTR_W-1:0] ring_rd_q;
@@ -312,6 +318,11 @@ module hoh_regs
       12'h048: global_rdata = fft_peak_q;
       12'h04C: global_rdata = fft_windows_q;
       12'h050: global_rdata = {16'd0, asm_regs_seq_next_i};
+      12'h060: begin
+        global_rdata = cp_cfg_q;
+        global_writable = 1'b1;
+        global_error = acc_wdata[15:0] == '0 || acc_wdata[15:0] > RHO_MAX;
+      end
       12'h100: begin
         global_rdata = {ring_base_q[25:0], 6'd0};
         global_writable = 1'b1;
@@ -415,7 +426,8 @@ module hoh_regs
         .eq_drop_i(eq_drop_i && carrier == 0),
         .regs_bw_o(regs_bw_o[carrier]),
         .regs_preload_o(regs_preload_o[carrier]),
-        .regs_active_o(regs_shadow_o[carrier])
+        .regs_active_o(regs_shadow_o[carrier]),
+        .regs_sss_smooth_o(regs_sss_smooth_o[carrier])
     );
   end
 
@@ -679,6 +691,7 @@ module hoh_regs
       snap_cancelled_q <= 1'b0;
       snap_released_q <= 1'b0;
       replica_ready_q <= 1'b0;
+      cp_cfg_q <= CP_CFG_RESET;
     end else begin
       replica_ready_q <= pssgen_replica_ready_i;
       if (global_write) begin
@@ -687,6 +700,7 @@ module hoh_regs
             enable_q <= acc_wdata[NUM_CARRIERS-1:0];
             soft_reset_q <= acc_wdata[8+:NUM_CARRIERS];
           end
+          12'h060: cp_cfg_q <= acc_wdata;
           12'h100: ring_base_q[25:0] <= acc_wdata[31:6];
           12'h104: ring_base_q[33:26] <= acc_wdata[7:0];
           12'h108: ring_size_q <= acc_wdata[15:0];
@@ -796,6 +810,8 @@ module hoh_regs
           enable: ring_enable_q,
           snap_addr: snap_addr_q
       };
+  assign regs_cp_rho_o = cp_cfg_q[15:0];
+  assign regs_cp_prefix_bias_o = cp_cfg_q[31:16];
   assign regs_dma_start_o = ring_start;
   assign regs_dma_clear_o = ring_clear;
 

@@ -43,7 +43,8 @@ module hoh_regs_carrier
     // settings
     output hoh_bw_e                           regs_bw_o,
     output logic    [INDEX_W-1:0]             regs_preload_o,
-    output logic    [SHADOWS-1:0][WORD_W-1:0] regs_active_o
+    output logic    [SHADOWS-1:0][WORD_W-1:0] regs_active_o,
+    output logic                              regs_sss_smooth_o
 );
 
   localparam int unsigned COUNTERS = 7;
@@ -127,6 +128,8 @@ module hoh_regs_carrier
 
   logic [SHADOWS-1:0][WORD_W-1:0] written_q;
   logic [SHADOWS-1:0][WORD_W-1:0] active_q;
+  logic smooth_written_q;
+  logic smooth_active_q;
   logic [2:0] bw_q;
   logic [INDEX_W-1:0] preload_q;
   logic [COUNTERS-1:0][COUNT_W-1:0] count_q;
@@ -186,6 +189,7 @@ module hoh_regs_carrier
         12'h010: rdata = timebase_index_i[31:0];
         12'h014: rdata = {16'd0, index_hold_q};
         12'h018: rdata = frames_q;
+        12'h038: rdata = {31'd0, smooth_written_q};
         12'h080: rdata = pps_word[0];
         12'h084: rdata = pps_hold_q[0];
         12'h088: rdata = pps_hold_q[1];
@@ -217,7 +221,7 @@ module hoh_regs_carrier
 
   // writes to read-only registers and out of range values are refused
   logic writable;
-  assign writable = shadow_valid || acc_offset_i inside {12'h000, 12'h004, 12'h008};
+  assign writable = shadow_valid || acc_offset_i inside {12'h000, 12'h004, 12'h008, 12'h038};
   assign acc_error_o = !known || (acc_write_i && (!writable || range_error));
   assign acc_rdata_o = (acc_write_i || !known) ? '0 : rdata;
 
@@ -230,14 +234,20 @@ module hoh_regs_carrier
       preload_q <= '0;
       written_q <= SHADOW_RESET;
       active_q <= SHADOW_RESET;
+      smooth_written_q <= 1'b1;
+      smooth_active_q <= 1'b1;
     end else begin
       if (accept && acc_offset_i == 12'h000) bw_q <= acc_wdata_i[2:0];
       if (accept && acc_offset_i == 12'h004) preload_q[31:0] <= acc_wdata_i;
       if (accept && acc_offset_i == 12'h008) preload_q[INDEX_W-1:32] <= acc_wdata_i[15:0];
       if (accept && shadow_valid) written_q[shadow] <= acc_wdata_i & SHADOW_MASK[shadow];
+      if (accept && acc_offset_i == 12'h038) smooth_written_q <= acc_wdata_i[0];
 
       // a write in the wrap cycle is not taken by that wrap
-      if (!timebase_running_i || timebase_frame_wrap_i) active_q <= written_q;
+      if (!timebase_running_i || timebase_frame_wrap_i) begin
+        active_q <= written_q;
+        smooth_active_q <= smooth_written_q;
+      end
     end
   end
 
@@ -295,5 +305,6 @@ module hoh_regs_carrier
   assign regs_bw_o = hoh_bw_e'(bw_q);
   assign regs_preload_o = preload_q;
   assign regs_active_o = active_q;
+  assign regs_sss_smooth_o = smooth_active_q;
 
 endmodule

@@ -146,6 +146,9 @@ module tb_ctrl;
   hoh_bw_e [NUM_CARRIERS-1:0] regs_bw;
   logic [NUM_CARRIERS-1:0][INDEX_W-1:0] regs_preload;
   logic [NUM_CARRIERS-1:0][SHADOWS-1:0][31:0] regs_shadow;
+  logic [NUM_CARRIERS-1:0] regs_sss_smooth;
+  logic [15:0] regs_cp_rho;
+  logic [15:0] regs_cp_prefix_bias;
   hoh_entry_t [NUM_CELLS-1:0] table_entries;
   logic [NUM_CELLS-1:0] table_freed;
   logic [NUM_CARRIERS-1:0] table_confirm_start;
@@ -247,6 +250,9 @@ module tb_ctrl;
       .regs_bw_o                  (regs_bw),
       .regs_preload_o             (regs_preload),
       .regs_shadow_o              (regs_shadow),
+      .regs_sss_smooth_o          (regs_sss_smooth),
+      .regs_cp_rho_o              (regs_cp_rho),
+      .regs_cp_prefix_bias_o      (regs_cp_prefix_bias),
       .pssgen_replica_ready_i     (tb_replica_ready),
       .timebase_start_i           (tb_start),
       .timebase_running_i         (tb_running),

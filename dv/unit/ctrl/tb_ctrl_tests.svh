@@ -48,6 +48,7 @@ function automatic void build_map();
   add_reg(20'h00048, "FFT_BUSY_PEAK", ACCESS_RO, 32'h0, '0, '0);
   add_reg(20'h0004C, "FFT_WINDOWS", ACCESS_RO, 32'h0, '0, '0);
   add_reg(20'h00050, "SEQ_NEXT", ACCESS_RO, 32'h0, '0, '0);
+  add_reg(20'h00060, "CP_CFG", ACCESS_RW, 32'h27B3_4000, 32'hFFFF_FFFF, '0);
   add_reg(20'h00100, "RING_BASE_LO", ACCESS_RW, 32'h0, 32'hFFFF_FFC0, '0);
   add_reg(20'h00104, "RING_BASE_HI", ACCESS_RW, 32'h0, 32'hFF, '0);
   add_reg(20'h00108, "RING_SIZE", ACCESS_RW, 32'd16, 32'hFFFF, '0);
@@ -80,6 +81,7 @@ function automatic void build_map();
     add_reg(base + 20'h02C, "SSS_THRESHOLD", ACCESS_RWS, 32'h300, 32'hFFFF, '0);
     add_reg(base + 20'h030, "BACKOFF", ACCESS_RWS, 32'h0, 32'hFF, '0);
     add_reg(base + 20'h034, "DL_MASK", ACCESS_RWS, 32'h21, 32'h3FF, '0);
+    add_reg(base + 20'h038, "SSS_CFG", ACCESS_RWS, 32'h1, 32'h1, '0);
     add_reg(base + 20'h040, "DLL_ACQ", ACCESS_RWS, 32'h0400_4000, 32'hFFFF_FFFF, '0);
     add_reg(base + 20'h044, "DLL_TRK", ACCESS_RWS, 32'h0080_1000, 32'hFFFF_FFFF, '0);
     add_reg(base + 20'h048, "FLL_ACQ", ACCESS_RWS, 32'h0800_4000, 32'hFFFF_FFFF, '0);
@@ -125,6 +127,7 @@ function automatic logic [31:0] legal_value(input reg_t entry);
     "CTRL": value = 32'h0;
     "FFT_WINDOW": value = 32'd1024 + ($urandom % 100000);
     "RING_SIZE": value = 32'd2 + ($urandom % 65534);
+    "CP_CFG": value = (value & 32'hFFFF_0000) | (1 + $urandom % 32768);
     "RING_RD": value = $urandom % 16;
     "RING_CTRL": value = 32'h0;
     "SNAP_CTRL": value = $urandom % 16;
@@ -165,6 +168,9 @@ task automatic test_regs();
   check_equal(s_axil_rdata, 32'h100, "VERSION in the first access after reset");
   @(negedge clk);
   s_axil_rready = 1'b0;
+  check_equal(regs_cp_rho, 16'h4000, "rho after reset");
+  check_equal(regs_cp_prefix_bias, 16'h27B3, "prefix bias after reset");
+  check_equal(regs_sss_smooth, 2'b11, "smoothing after reset");
 
   // reset values
   foreach (map[index]) begin
@@ -204,6 +210,18 @@ task automatic test_regs();
     check_equal(data, written[index], {map[index].name, " read back"});
   end
 
+  // the correlator and detector settings at their ports, carriers stopped so shadows follow
+  foreach (written[index]) begin
+    if (map[index].name == "CP_CFG") begin
+      check_equal(regs_cp_rho, written[index][15:0], "rho port");
+      check_equal(regs_cp_prefix_bias, written[index][31:16], "prefix bias port");
+    end
+    if (map[index].name == "SSS_CFG") begin
+      check_equal(regs_sss_smooth[map[index].address[13:12]-1], written[index][0],
+                  "smoothing port");
+    end
+  end
+
   // field ranges refuse the whole write
   begin
     int checked;
@@ -239,6 +257,12 @@ task automatic test_regs();
     bad_value.push_back(32'd1023);
     bad_address.push_back(20'h00108);
     bad_value.push_back(32'd1);
+    bad_address.push_back(20'h00060);
+    bad_value.push_back(32'h1234_0000);
+    bad_address.push_back(20'h00060);
+    bad_value.push_back(32'h0000_8001);
+    bad_address.push_back(20'h00060);
+    bad_value.push_back(32'hFFFF_FFFF);
     bad_address.push_back(20'h04018);
     bad_value.push_back(32'h0020_0000);
     bad_address.push_back(20'h04018);
@@ -256,6 +280,14 @@ task automatic test_regs();
       axil_read(address, data, response);
       if (address != 20'h04020) check_equal(data, prior, "refused write changed the register");
     end
+
+    // rho at both ends of its range
+    write_ok(20'h00060, 32'hFFFF_0001);
+    check_equal(regs_cp_rho, 16'd1, "smallest rho");
+    check_equal(regs_cp_prefix_bias, 16'hFFFF, "largest prefix bias");
+    write_ok(20'h00060, 32'h0000_8000);
+    check_equal(regs_cp_rho, 16'd32768, "largest rho");
+    check_equal(regs_cp_prefix_bias, 16'h0, "smallest prefix bias");
 
     // ring read pointer beyond the ring size
     write_ok(20'h00108, 32'd8);
@@ -351,6 +383,12 @@ task automatic test_shadow();
   write_ok(car_reg(0, 16'h02C), 32'h111);
   cycles(2);
   check_equal(regs_shadow[0][SHADOW_SSS_THRESHOLD], 32'h111, "active follows while stopped");
+  write_ok(car_reg(1, 16'h038), 32'h0);
+  cycles(2);
+  check_equal(regs_sss_smooth, 2'b01, "smoothing follows while stopped");
+  write_ok(car_reg(1, 16'h038), 32'h1);
+  cycles(2);
+  check_equal(regs_sss_smooth, 2'b11, "smoothing follows back while stopped");
   tb_running[0] = 1'b1;
   write_ok(car_reg(0, 16'h02C), 32'h222);
   cycles(5);
@@ -382,6 +420,34 @@ task automatic test_shadow();
   wrap_request[1] = 1'b1;
   cycles(3);
   check_equal(regs_shadow[1][SHADOW_BACKOFF], 32'h55, "own wrap applied");
+
+  // smoothing takes its carrier's wrap only
+  write_ok(car_reg(0, 16'h038), 32'h0);
+  cycles(5);
+  check_equal(regs_sss_smooth, 2'b11, "smoothing held while running");
+  axil_read(car_reg(0, 16'h038), data, response);
+  check_equal(data, 32'h0, "smoothing written copy reads back at once");
+  wrap_request[1] = 1'b1;
+  cycles(3);
+  check_equal(regs_sss_smooth, 2'b11, "smoothing loaded at the other carrier's wrap");
+  wrap_request[0] = 1'b1;
+  cycles(3);
+  check_equal(regs_sss_smooth, 2'b10, "smoothing loaded at its own wrap");
+
+  // a smoothing write in the wrap cycle applies at the next wrap
+  wrap_on_write[1] = 1'b1;
+  axil_write(car_reg(1, 16'h038), 32'h0, 4'hF, response);
+  check(!wrap_on_write[1], "wrap placed in the smoothing write cycle");
+  cycles(3);
+  check_equal(regs_sss_smooth[1], 1'b1, "smoothing write in the wrap cycle taken");
+  wrap_request[1] = 1'b1;
+  cycles(3);
+  check_equal(regs_sss_smooth[1], 1'b0, "smoothing applied at the next wrap");
+
+  // CP_CFG is not shadowed, so a write reaches the correlator without a wrap
+  write_ok(20'h00060, 32'h1111_2222);
+  check_equal(regs_cp_rho, 16'h2222, "rho applied at once while running");
+  check_equal(regs_cp_prefix_bias, 16'h1111, "prefix bias applied at once while running");
 endtask
 
 // test: interrupt status, enables, raw bits and meetings
@@ -526,9 +592,10 @@ task automatic expect_status(input int carrier, input int entry, input logic [31
 endtask
 
 task automatic seed_to_track(input int carrier, input int entry, input int cell_id,
-                             input longint frame_start, input bit extended_cp);
+                             input longint frame_start, input bit extended_cp,
+                             input int freq = 0);
   logic [31:0] status;
-  seed_values(carrier, entry, cell_id, frame_start, 0, extended_cp, 1'b0, 10'h3FF);
+  seed_values(carrier, entry, cell_id, frame_start, freq, extended_cp, 1'b0, 10'h3FF);
   cell_command(carrier, entry, 1, gen_of(carrier, entry), status);
   check_equal(status, status_word(1, 1, 0), "seed accepted");
   cell_command(carrier, entry, 2, gen_of(carrier, entry), status);
@@ -796,6 +863,13 @@ function automatic longint signed48(input longint value);
   longint masked;
   masked = wrap48(value);
   return masked[47] ? masked - (longint'(1) << 48) : masked;
+endfunction
+
+// word the loops are loaded with: that of the fractional part left by the integer split
+function automatic longint load_word_of(input longint freq, input hoh_bw_e bw);
+  longint ifo;
+  ifo = (freq + 32768) >>> 16;
+  return word_of(freq - (ifo <<< 16), bw);
 endfunction
 
 // runs one confirmation of a peak on carrier 0 and checks every window
@@ -1134,25 +1208,62 @@ function automatic longint model_last(hoh_bw_e bw, bit extended_cp, int backoff,
   return position - backoff + points - 1;
 endfunction
 
+// first slot end at or after an index, on the frames of a cell
+function automatic longint first_slot_end(input hoh_bw_e bw, input bit extended_cp,
+                                          input int backoff, input longint frame_of,
+                                          input longint from);
+  longint frame;
+  longint base;
+  frame = 20 * bw_slot_samples(bw);
+  base  = wrap48(from - (((signed48(from - frame_of) % frame) + frame) % frame));
+  for (int slot = 0; slot <= 20; slot++) begin
+    longint slot_end;
+    slot_end = wrap48(base + model_last(bw, extended_cp, backoff, slot));
+    if (signed48(slot_end - from) >= 0) return slot_end;
+  end
+  return -1;
+endfunction
+
+// wait for records, up to a cycle limit, so that a schedule gone astray fails a check
+task automatic wait_records(input int from, input int count, input int entry,
+                            input longint limit);
+  longint stop_cycle;
+  int seen;
+  stop_cycle = now + limit;
+  do begin
+    @(negedge clk);
+    seen = 0;
+    for (int index = from; index < records_seen.size(); index++) begin
+      if (entry < 0 || records_seen[index].record.w0.entry == entry) seen++;
+    end
+  end while (seen < count && now < stop_cycle);
+endtask
+
 // slots given a measurement, shared with the fork below
 int meas_slots[int];
 longint meas_frame[int];
 
 // test: records of tracked cells released exactly D after the tick of their last sample
 task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, input int backoff,
-                                   input int slots);
+                                   input int slots, input longint start_index = 48'hFFFF_FFFF_0000,
+                                   input longint frame_offset = 1234,
+                                   input bit expect_crossing = 1'b0);
   longint frame_start;
   longint frame;
-  longint start_index;
+  longint slot_cycles;
+  longint wait_end;
+  longint ready_index[int];
+  longint seed_freq[int];
   int entry_a;
   int entry_b;
   int first;
+  int crossings;
   enable_carriers(2'b01);
   tb_bw[0] = bw;
   write_ok(car_reg(0, 16'h030), backoff);
   frame = 20 * bw_slot_samples(bw);
-  start_index = 48'hFFFF_FFFF_0000;
-  frame_start = wrap48(start_index - 3 * frame + 1234);
+  slot_cycles = bw_slot_samples(bw) * bw_cycles_per_sample(bw);
+  frame_start = wrap48(start_index - 3 * frame + frame_offset);
   index_load[0] = start_index;
   tb_pps_valid[0] = 2'b11;
   tb_pps_index[0][0] = wrap48(start_index + 5 * frame);
@@ -1165,11 +1276,17 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
   cycles(4);
   entry_a = 2;
   entry_b = 6;
-  seed_to_track(0, entry_a, 55, frame_start, extended_cp);
-  seed_to_track(0, entry_b, 56, wrap48(frame_start - 1000 * frame), extended_cp);
+  seed_freq[entry_a] = -65536 - 12345;
+  seed_freq[entry_b] = 3 * 65536 + 20000;
+  seed_to_track(0, entry_a, 55, frame_start, extended_cp, seed_freq[entry_a]);
+  ready_index[entry_a] = tb_index[0];
+  seed_to_track(0, entry_b, 56, wrap48(frame_start - 1000 * frame), extended_cp,
+                seed_freq[entry_b]);
+  ready_index[entry_b] = tb_index[0];
   first = records_seen.size();
 
   // measurements for some slots, in time, with a track result for each
+  wait_end = now + (slots + 4) * slot_cycles;
   fork
     begin
       int sent;
@@ -1219,15 +1336,19 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
       end
     end
     begin
-      while (records_seen.size() < first + 2 * slots) @(negedge clk);
+      wait_records(first, 2 * slots, -1, (slots + 4) * slot_cycles);
     end
   join_any
   disable fork;
-  while (records_seen.size() < first + 2 * slots) @(negedge clk);
+  wait_records(first, 2 * slots, -1, wait_end - now);
+  check(records_seen.size() >= first + 2 * slots, $sformatf(
+        "%0d of %0d records released", records_seen.size() - first, 2 * slots));
 
   // every record against the model
+  crossings = 0;
   begin
     int last_slot[int];
+    bit measured_before[int];
     for (int index = first; index < records_seen.size(); index++) begin
       hoh_record_t record;
       int entry;
@@ -1246,12 +1367,24 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
       check_equal(record.w0.seq_number,
                   (records_seen[first].record.w0.seq_number + index - first) % 65536,
                   "sequence number");
+      frame_of = (entry == entry_a) ? frame_start : frame_start - 1000 * frame;
+
+      // the first slot is the first one ending after table-ready, give or take the arming time
+      if (!last_slot.exists(entry)) begin
+        longint slot_end;
+        slot_end = first_slot_end(bw, extended_cp, backoff, frame_of, ready_index[entry] - 64);
+        check(record.w7.last_index == slot_end ||
+                  (signed48(slot_end - ready_index[entry]) < 64 &&
+                   record.w7.last_index == wrap48(slot_end + bw_slot_samples(bw))),
+              $sformatf("first slot of entry %0d ends at 0x%0h, model 0x%0h", entry,
+                        record.w7.last_index, slot_end));
+      end
       if (last_slot.exists(entry))
         check_equal(record.w0.slot, (last_slot[entry] + 1) % 20, "next slot");
       last_slot[entry] = record.w0.slot;
+      if (record.w1.frame_start[23:0] > record.w7.last_index[23:0]) crossings++;
 
       // last index and release cycle
-      frame_of = (entry == entry_a) ? frame_start : frame_start - 1000 * frame;
       check_equal(signed48(record.w1.frame_start - frame_of) % frame, 0,
                   "frame start on the cell's frames");
       check_equal(wrap48(record.w7.last_index - record.w1.frame_start), model_last(
@@ -1280,7 +1413,13 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
         check_equal(record.w4.freq_word, 32'h1234, "frequency word");
         check_equal(record.w0.lock, LOCK_LOCKED, "lock");
         check_equal(record.w1.frame_start, meas_frame[record.w0.slot], "measured frame start");
+        measured_before[entry] = 1'b1;
       end else begin
+        // coasting: the last loop word, or the loaded word before the first loop result
+        check_equal(record.w4.freq_word, measured_before.exists(entry) ? 32'h1234 :
+                        load_word_of(seed_freq[entry], bw), "coasting frequency word");
+        check_equal($unsigned(record.w4.freq_offset), measured_before.exists(entry) ? 5000 :
+                        $unsigned(32'(seed_freq[entry])), "coasting frequency offset");
         check(
             record.w0.lock == (entry == entry_a && meas_slots.size() > 0 ? LOCK_HOLDOVER :
                                    LOCK_ACQUIRING) || record.w0.lock == LOCK_ACQUIRING,
@@ -1311,6 +1450,35 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
         check_equal(record.w2, 0, "pps fields without a capture");
       end
     end
+  end
+  if (expect_crossing) check(crossings > 0, "no record with its frame start below a 2^24 step");
+
+  // a new occupant of entry a coasts on its own loaded word, not on the last one of entry a
+  begin
+    logic [31:0] status;
+    longint new_freq;
+    int count;
+    new_freq = 2 * 65536 - 7000;
+    cell_command(0, entry_a, 3, gen_of(0, entry_a), status);
+    check_equal(status, status_word(1, 3, 0), "drop accepted");
+    first = records_seen.size();
+    seed_to_track(0, entry_a, 57, frame_start, extended_cp, new_freq);
+    wait_records(first, 2, entry_a, 4 * slot_cycles);
+    count = 0;
+    for (int index = first; index < records_seen.size(); index++) begin
+      hoh_record_t record;
+      record = records_seen[index].record;
+      if (record.w0.entry == entry_a) begin
+        count++;
+        check_equal(record.w0.cell_id, 57, "identity of the new occupant");
+        check_equal(record.w0.flags[REC_FLAG_NO_MEAS], 1, "new occupant without measurement");
+        check_equal(record.w4.freq_word, load_word_of(new_freq, bw),
+                    "frequency word of the new occupant");
+        check_equal($unsigned(record.w4.freq_offset), $unsigned(32'(new_freq)),
+                    "frequency offset of the new occupant");
+      end
+    end
+    check(count >= 2, $sformatf("%0d records of the new occupant", count));
   end
 endtask
 
@@ -1672,6 +1840,7 @@ initial begin
     "ctrl_record_20m": test_record_release(BW_20M, 1'b0, 20, 6);
     "ctrl_record_1m4": test_record_release(BW_1M4, 1'b1, 0, 6);
     "ctrl_record_15m": test_record_release(BW_15M, 1'b0, 200, 6);
+    "ctrl_record_borrow": test_record_release(BW_20M, 1'b0, 20, 4, 48'h1234_0500_0000, -5000, 1'b1);
     "ctrl_ring_backpressure": test_ring_backpressure();
     "ctrl_ring_full": test_ring_full();
     "ctrl_ring_error": test_ring_error();

@@ -1,6 +1,6 @@
 CTRL_CASES := regs shadow irq cmd_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
-  record_20m record_1m4 record_15m ring_backpressure \
+  record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error snapshot reset_traffic
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
@@ -38,6 +38,9 @@ test-ctrl_record_1m4:
 
 test-ctrl_record_15m:
 	$(call sim_run,ctrl_record_15m,tb_ctrl,dv/unit/ctrl/tb.f,11,+test=ctrl_record_15m)
+
+test-ctrl_record_borrow:
+	$(call sim_run,ctrl_record_borrow,tb_ctrl,dv/unit/ctrl/tb.f,17,+test=ctrl_record_borrow)
 
 test-ctrl_ring_backpressure:
 	$(call sim_run,ctrl_ring_backpressure,tb_ctrl,dv/unit/ctrl/tb.f,12,+test=ctrl_ring_backpressure)

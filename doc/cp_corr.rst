@@ -124,7 +124,9 @@ Configuration
      - Current generation of every entry
 
 The bandwidth, symbol count, rho and b are taken at a job's first pair, so a
-change applies from the next job. Rho and b come from ``CP_CFG`` (interface
+change applies from the next job. Rho travels with every pair to the metric,
+because the last positions of a job are still in the vectoring pipeline when
+the next job's first pair arrives. Rho and b come from ``CP_CFG`` (interface
 manual), whose reset value matches rho to 0 dB and b to that rho by the
 formula above.
 
@@ -144,6 +146,10 @@ Fixed point
      - 30-bit, at most 2^27 in magnitude
    * - Accumulators
      - 32-bit, 14 symbols at most 2^30.8
+   * - Vectoring
+     - 19 micro-rotations on 42-bit words with 8 guard bits, each split over
+       two stages of 21-bit adds, and the gain removed by 16 x 16 partial
+       products, so that no stage adds operands wider than 32 bits
    * - Metric
      - ``(|gamma| - rho phi) / 2``, 32-bit signed, in the accumulator scale
    * - Result metric

@@ -19,4 +19,5 @@ Hoheria-OFDMRX
    chan_est
    track_loop
    control
+   timing
    testbench

@@ -1,6 +1,7 @@
 module hoh_cp_accum
   import hoh_pkg::*;
   import hoh_cp_pkg::*;
+  import hoh_lib_tables_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -10,7 +11,6 @@ module hoh_cp_accum
     input logic         [PAIR_W-1:0] in_index_i,
     input hoh_cp_sum_t               in_sum_i,
     input hoh_cp_side_t              in_side_i,
-    input logic         [ RHO_W-1:0] rho_i,
 
     output logic                     done_o,
     output logic                     best_found_o,
@@ -110,6 +110,9 @@ module hoh_cp_accum
   end
 
   // magnitude and angle of the averaged correlation
+  // The vectoring rotation is done here rather than in hoh_cordic, because at the accumulator
+  // width every micro-rotation needs a 42-bit add. Each rotation takes two stages: both halves
+  // are added apart in the first, and the low half's carry goes into the high half in the second.
   typedef struct packed {
     logic              first;
     logic              last;
@@ -118,40 +121,235 @@ module hoh_cp_accum
     logic [ACC_W-1:0]  energy;
   } metric_tag_t;
 
-  metric_tag_t cordic_tag;
-  metric_tag_t vector_tag;
-  logic vector_valid;
-  logic signed [ACC_W:0] vector_magnitude;
+  typedef struct packed {
+    metric_tag_t      metric;
+    logic [RHO_W-1:0] rho;
+  } vector_tag_t;
+
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned ROTATIONS = ANGLE_W + 3;
+  localparam int unsigned GUARD = 8;
+  localparam int unsigned XW = ACC_W + 2 + GUARD;
+  localparam int unsigned LOW_W = XW / 2;
+  localparam int unsigned HIGH_W = XW - LOW_W;
+  localparam int unsigned ZW = ANGLE_W + 8;
+  localparam int unsigned GAIN_STAGES = 5;
+  localparam int unsigned VECTOR_STAGES = 1 + 2 * ROTATIONS + GAIN_STAGES;
+
+  function automatic logic [ZW-1:0] atan_step(logic [5:0] i);
+    logic [CORDIC_ATAN_FRAC-1:0] half = CORDIC_ATAN_FRAC'(1) << (CORDIC_ATAN_FRAC - ZW - 1);
+    return ZW'((CORDIC_ATAN_TURN[i] + half) >> (CORDIC_ATAN_FRAC - ZW));
+  endfunction
+
+  logic [VECTOR_STAGES-1:0] vector_valid_q;
+  vector_tag_t vector_tag_q[VECTOR_STAGES];
+  vector_tag_t position_tag;
+
+  assign position_tag.metric.first  = stage_q[4].side.first;
+  assign position_tag.metric.last   = stage_q[4].side.last;
+  assign position_tag.metric.score  = stage_q[4].position && stage_q[4].side.score;
+  assign position_tag.metric.index  = stage_q[4].index;
+  assign position_tag.metric.energy = total_s4_q.energy;
+  assign position_tag.rho           = stage_q[4].side.rho;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vector_valid_q <= '0;
+    else vector_valid_q <= {vector_valid_q[VECTOR_STAGES-2:0], valid_q[4]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) vector_tag_q[0] <= position_tag;
+  end
+
+  for (genvar s = 1; s < VECTOR_STAGES; s++) begin : g_vector_tag
+    always_ff @(posedge clk) begin
+      if (vector_valid_q[s-1]) vector_tag_q[s] <= vector_tag_q[s-1];
+    end
+  end
+
+  // half-turn pre-rotation into the right half plane
+  // The negation is the one's complement with the guard bits set, which is one guard step off.
+  logic signed [XW-1:0] rotate_x_q[ROTATIONS+1];
+  logic signed [XW-1:0] rotate_y_q[ROTATIONS+1];
+  logic [ZW-1:0] rotate_z_q[ROTATIONS+1];
+  logic left_half;
+
+  assign left_half = total_s4_q.re[ACC_W-1];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      if (left_half) begin
+        rotate_x_q[0] <= XW'(signed'({~total_s4_q.re, {GUARD{1'b1}}}));
+        rotate_y_q[0] <= XW'(signed'({~total_s4_q.im, {GUARD{1'b1}}}));
+        rotate_z_q[0] <= ZW'(1) << (ZW - 1);
+      end else begin
+        rotate_x_q[0] <= XW'(signed'({total_s4_q.re, {GUARD{1'b0}}}));
+        rotate_y_q[0] <= XW'(signed'({total_s4_q.im, {GUARD{1'b0}}}));
+        rotate_z_q[0] <= '0;
+      end
+    end
+  end
+
+  // micro-rotations, two stages each
+  for (genvar i = 0; i < ROTATIONS; i++) begin : g_rotation
+    localparam logic [ZW-1:0] ATAN = atan_step(6'(i));
+    localparam int unsigned SPLIT_STAGE = 2 * i;
+
+    logic counter_clockwise;
+    logic signed [XW-1:0] x_step;
+    logic signed [XW-1:0] y_step;
+    logic [LOW_W:0] x_low;
+    logic [LOW_W:0] y_low;
+    logic [HIGH_W-1:0] x_high;
+    logic [HIGH_W-1:0] y_high;
+    logic [LOW_W:0] x_low_q;
+    logic [LOW_W:0] y_low_q;
+    logic [HIGH_W-1:0] x_high_q;
+    logic [HIGH_W-1:0] y_high_q;
+    logic [ZW-1:0] z_q;
+
+    // x - (y >> i) and y + (x >> i) turn counter-clockwise, as x + ~(y >> i) + 1 when subtracting
+    assign counter_clockwise = rotate_y_q[i][XW-1];
+    assign x_step = counter_clockwise ? ~(rotate_y_q[i] >>> i) : rotate_y_q[i] >>> i;
+    assign y_step = counter_clockwise ? rotate_x_q[i] >>> i : ~(rotate_x_q[i] >>> i);
+    assign x_low = {1'b0, rotate_x_q[i][LOW_W-1:0]} + {1'b0, x_step[LOW_W-1:0]}
+        + (LOW_W + 1)'(counter_clockwise);
+    assign y_low = {1'b0, rotate_y_q[i][LOW_W-1:0]} + {1'b0, y_step[LOW_W-1:0]}
+        + (LOW_W + 1)'(!counter_clockwise);
+    assign x_high = rotate_x_q[i][XW-1:LOW_W] + x_step[XW-1:LOW_W];
+    assign y_high = rotate_y_q[i][XW-1:LOW_W] + y_step[XW-1:LOW_W];
+
+    always_ff @(posedge clk) begin
+      if (vector_valid_q[SPLIT_STAGE]) begin
+        x_low_q  <= x_low;
+        y_low_q  <= y_low;
+        x_high_q <= x_high;
+        y_high_q <= y_high;
+        z_q      <= counter_clockwise ? rotate_z_q[i] - ATAN : rotate_z_q[i] + ATAN;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (vector_valid_q[SPLIT_STAGE+1]) begin
+        rotate_x_q[i+1] <= {x_high_q + HIGH_W'(x_low_q[LOW_W]), x_low_q[LOW_W-1:0]};
+        rotate_y_q[i+1] <= {y_high_q + HIGH_W'(y_low_q[LOW_W]), y_low_q[LOW_W-1:0]};
+        rotate_z_q[i+1] <= z_q;
+      end
+    end
+  end
+
+  // gain removal, x times the inverse gain in 16 x 16 partial products
+  // x stays below 2^32.3 accumulator units, so it is taken with three guard bits.
+  localparam int unsigned GAIN_DROP = GUARD - 3;
+  localparam int unsigned GAIN_SHIFT = CORDIC_INV_GAIN_FRAC + 3;
+  localparam int unsigned GAIN_FIRST = 1 + 2 * ROTATIONS;
+
+  logic [35:0] gain_x;
+  logic [15:0] inv_gain_low;
+  logic [15:0] inv_gain_high;
+  // only the carries of the lowest column are kept
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [ACC_W:0] vector_spare;
+  logic [31:0] partial_00_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [15:0] vector_angle;
+  logic [31:0] partial_01_q;
+  logic [31:0] partial_10_q;
+  logic [31:0] partial_11_q;
+  logic [19:0] partial_20_q;
+  logic [19:0] partial_21_q;
+  logic signed [ANGLE_W-1:0] angle_q[GAIN_STAGES];
 
-  assign cordic_tag.first  = stage_q[4].side.first;
-  assign cordic_tag.last   = stage_q[4].side.last;
-  assign cordic_tag.score  = stage_q[4].position && stage_q[4].side.score;
-  assign cordic_tag.index  = stage_q[4].index;
-  assign cordic_tag.energy = total_s4_q.energy;
+  assign gain_x = rotate_x_q[ROTATIONS][GAIN_DROP+35:GAIN_DROP];
+  assign inv_gain_low = CORDIC_INV_GAIN[15:0];
+  assign inv_gain_high = CORDIC_INV_GAIN[31:16];
 
-  hoh_cordic #(
-      .IN_W   (ACC_W),
-      .ANGLE_W(16),
-      .TAG_W  ($bits(metric_tag_t))
-  ) u_vector (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (valid_q[4]),
-      .in_vector_i(1'b1),
-      .in_x_i     (total_s4_q.re),
-      .in_y_i     (total_s4_q.im),
-      .in_angle_i ('0),
-      .in_tag_i   (cordic_tag),
-      .out_valid_o(vector_valid),
-      .out_x_o    (vector_magnitude),
-      .out_y_o    (vector_spare),
-      .out_angle_o(vector_angle),
-      .out_tag_o  (vector_tag)
-  );
+  always_ff @(posedge clk) begin
+    if (vector_valid_q[GAIN_FIRST-1]) begin
+      partial_00_q <= gain_x[15:0] * inv_gain_low;
+      partial_01_q <= gain_x[15:0] * inv_gain_high;
+      partial_10_q <= gain_x[31:16] * inv_gain_low;
+      partial_11_q <= gain_x[31:16] * inv_gain_high;
+      partial_20_q <= gain_x[35:32] * inv_gain_low;
+      partial_21_q <= gain_x[35:32] * inv_gain_high;
+      angle_q[0]   <= ANGLE_W'((rotate_z_q[ROTATIONS] + ZW'(1 << (ZW - ANGLE_W - 1))) >> (ZW - ANGLE_W));
+    end
+  end
+
+  for (genvar g = 1; g < GAIN_STAGES; g++) begin : g_angle
+    always_ff @(posedge clk) begin
+      if (vector_valid_q[GAIN_FIRST+g-1]) angle_q[g] <= angle_q[g-1];
+    end
+  end
+
+  // column sums at 2^16 and 2^32
+  logic [32:0] sum_16_q;
+  logic [32:0] sum_32_q;
+  logic [15:0] sum_0_q;
+  logic [19:0] sum_48_q;
+
+  always_ff @(posedge clk) begin
+    if (vector_valid_q[GAIN_FIRST]) begin
+      sum_0_q  <= partial_00_q[31:16];
+      sum_16_q <= {1'b0, partial_01_q} + {1'b0, partial_10_q};
+      sum_32_q <= {1'b0, partial_11_q} + 33'(partial_20_q);
+      sum_48_q <= partial_21_q;
+    end
+  end
+
+  // carry out of the 2^16 column
+  logic carry_32_q;
+  logic [16:0] upper_16_q;
+  logic [32:0] upper_32_q;
+  logic [19:0] upper_48_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [16:0] column_16;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign column_16 = {1'b0, sum_0_q} + {1'b0, sum_16_q[15:0]};
+
+  always_ff @(posedge clk) begin
+    if (vector_valid_q[GAIN_FIRST+1]) begin
+      carry_32_q <= column_16[16];
+      upper_16_q <= sum_16_q[32:16];
+      upper_32_q <= sum_32_q;
+      upper_48_q <= sum_48_q;
+    end
+  end
+
+  // the 2^32 column, with the rounding bit of GAIN_SHIFT
+  logic [17:0] column_32_q;
+  logic [16:0] high_32_q;
+  logic [19:0] high_48_q;
+
+  always_ff @(posedge clk) begin
+    if (vector_valid_q[GAIN_FIRST+2]) begin
+      column_32_q <= 18'(upper_16_q) + 18'(upper_32_q[15:0]) + 18'(carry_32_q)
+          + 18'(1 << (GAIN_SHIFT - 33));
+      high_32_q <= upper_32_q[32:16];
+      high_48_q <= upper_48_q;
+    end
+  end
+
+  // the 2^48 column and the rounded magnitude
+  logic [ACC_W:0] vector_magnitude_q;
+  logic [20:0] column_48;
+
+  assign column_48 = 21'(high_32_q) + 21'(high_48_q) + 21'(column_32_q[17:16]);
+
+  always_ff @(posedge clk) begin
+    if (vector_valid_q[GAIN_FIRST+3]) begin
+      vector_magnitude_q <= (ACC_W + 1)'({column_48, column_32_q[15:0]} >> (GAIN_SHIFT - 32));
+    end
+  end
+
+  logic vector_valid;
+  vector_tag_t vector_tag;
+  logic [ACC_W:0] vector_magnitude;
+  logic signed [ANGLE_W-1:0] vector_angle;
+
+  assign vector_valid = vector_valid_q[VECTOR_STAGES-1];
+  assign vector_tag = vector_tag_q[VECTOR_STAGES-1];
+  assign vector_magnitude = vector_magnitude_q;
+  assign vector_angle = angle_q[GAIN_STAGES-1];
 
   // metric = |gamma| - rho * energy, halved, with rho in U1.15
   logic product_valid_q;
@@ -168,10 +366,10 @@ module hoh_cp_accum
 
   always_ff @(posedge clk) begin
     if (vector_valid) begin
-      product_tag_q <= vector_tag;
-      half_magnitude_q <= ACC_W'(vector_magnitude >>> 1);
-      rho_energy_hi_q <= rho_i * vector_tag.energy[ACC_W-1:16];
-      rho_energy_lo_q <= rho_i * vector_tag.energy[15:0];
+      product_tag_q <= vector_tag.metric;
+      half_magnitude_q <= ACC_W'(vector_magnitude >> 1);
+      rho_energy_hi_q <= vector_tag.rho * vector_tag.metric.energy[ACC_W-1:16];
+      rho_energy_lo_q <= vector_tag.rho * vector_tag.metric.energy[15:0];
       product_angle_q <= vector_angle;
     end
   end

@@ -204,6 +204,7 @@ module hoh_cp_corr
   assign side.score = pair_q.first ? start_count + SYMBOLS_W'(1) >= start_target : job_score_q;
   assign side.pair = pair_q.first ? '0 : job_pair_q;
   assign side.bw = pair_q.first ? start_bw : job_bw_q;
+  assign side.rho = pair_q.first ? cfg_rho_i : job_rho_q;
 
   logic normal_valid;
   logic normal_position;
@@ -257,7 +258,6 @@ module hoh_cp_corr
       .in_index_i   (normal_index),
       .in_sum_i     (normal_sum),
       .in_side_i    (normal_side),
-      .rho_i        (job_rho_q),
       .done_o       (prefix_done[0]),
       .best_found_o (prefix_found[0]),
       .best_metric_o(prefix_metric[0]),
@@ -276,7 +276,6 @@ module hoh_cp_corr
       .in_index_i   (extended_index),
       .in_sum_i     (extended_sum),
       .in_side_i    (extended_side),
-      .rho_i        (job_rho_q),
       .done_o       (prefix_done[1]),
       .best_found_o (prefix_found[1]),
       .best_metric_o(prefix_metric[1]),

@@ -42,6 +42,7 @@ package hoh_cp_pkg;
     logic              score;
     logic [PAIR_W-1:0] pair;
     hoh_bw_e           bw;
+    logic [RHO_W-1:0]  rho;
   } hoh_cp_side_t;
 
   function automatic logic [PAIR_W-1:0] cp_points(hoh_bw_e bw);

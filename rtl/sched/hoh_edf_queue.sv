@@ -405,6 +405,39 @@ module hoh_edf_queue
   end
 
   // counts, one cycle behind the slots
+  // Each count is an adder tree over the slot flags, because a running count over 64 slots is
+  // a chain far longer than one cycle.
+  function automatic logic [QUEUE_SLOT_W:0] count_set(logic [DEPTH-1:0] flags);
+    logic [QUEUE_SLOT_W:0] level[DEPTH];
+    for (int index = 0; index < DEPTH; index++) level[index] = (QUEUE_SLOT_W + 1)'(flags[index]);
+    for (int width = DEPTH / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        level[index] = level[2*index] + level[2*index+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  logic [DEPTH-1:0] grid_flags;
+  logic [DEPTH-1:0] confirm_flags;
+  logic [DEPTH-1:0] capture_flags [NUM_CELLS];
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      slot_small_t fields;
+      /* verilator lint_on UNUSEDSIGNAL */
+      fields = slot_small_q[index];
+      grid_flags[index] = slot_valid_q[index] &&
+          is_grid_job(fields.job_type, fields.extended_cp, fields.symbol);
+      confirm_flags[index] = slot_valid_q[index] && is_confirm_job(fields.job_type);
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+        capture_flags[cell_index][index] = slot_valid_q[index] && is_capture_job(fields.job_type) &&
+            cell_of(fields.carrier, fields.entry) == CELL_IDX_W'(cell_index);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_o <= '0;
@@ -413,36 +446,11 @@ module hoh_edf_queue
       for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
       capture_jobs_o[cell_index] <= '0;
     end else begin
-      logic [QUEUE_SLOT_W:0] occupancy;
-      logic [QUEUE_SLOT_W:0] grid_jobs;
-      logic [QUEUE_SLOT_W:0] confirm_jobs;
-      logic [QUEUE_SLOT_W:0] capture_jobs [NUM_CELLS];
-      occupancy = '0;
-      grid_jobs = '0;
-      confirm_jobs = '0;
-      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) capture_jobs[cell_index] = '0;
-      for (int index = 0; index < DEPTH; index++) begin
-        /* verilator lint_off UNUSEDSIGNAL */
-        slot_small_t fields;
-        /* verilator lint_on UNUSEDSIGNAL */
-        fields = slot_small_q[index];
-        if (slot_valid_q[index]) begin
-          occupancy = occupancy + 1'b1;
-          if (is_grid_job(fields.job_type, fields.extended_cp, fields.symbol)) begin
-            grid_jobs = grid_jobs + 1'b1;
-          end
-          if (is_confirm_job(fields.job_type)) confirm_jobs = confirm_jobs + 1'b1;
-          if (is_capture_job(fields.job_type)) begin
-            capture_jobs[cell_of(fields.carrier, fields.entry)] =
-                capture_jobs[cell_of(fields.carrier, fields.entry)] + 1'b1;
-          end
-        end
-      end
-      occupancy_o <= occupancy;
-      grid_jobs_o <= grid_jobs;
-      confirm_jobs_o <= confirm_jobs;
+      occupancy_o <= count_set(slot_valid_q);
+      grid_jobs_o <= count_set(grid_flags);
+      confirm_jobs_o <= count_set(confirm_flags);
       for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
-      capture_jobs_o[cell_index] <= capture_jobs[cell_index];
+      capture_jobs_o[cell_index] <= count_set(capture_flags[cell_index]);
     end
   end
 

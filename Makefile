@@ -6,7 +6,7 @@ SIM_TIMEOUT ?= 3600
 SIM_RANDOM_START ?=
 
 # shipped builds, each a top hoh_<build>_top listed in rtl/hoh_<build>.f
-SHIPPED_BUILDS ?=
+SHIPPED_BUILDS ?= scanner
 UNIT_GROUPS := lib frontend fft sched post est ctrl top
 CHECKER_LISTS := $(foreach group,$(UNIT_GROUPS),-f rtl/$(group)/chk.f)
 

@@ -16,3 +16,8 @@ lint_off -rule MULTITOP
 // the asynchronous reset. The pass over every file names it hierarchically (hoh_x.rst_n).
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n_async_i'"
+
+// core checker
+// The core checker samples the synchronized reset as data to check that every port is quiet while
+// it is low, so the reset synchronizer's output flop is seen used both ways.
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.release_q'"

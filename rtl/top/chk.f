@@ -1,0 +1,1 @@
+rtl/top/hoh_ofdmrx_core_chk.sv

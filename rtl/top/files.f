@@ -1,0 +1,3 @@
+rtl/top/hoh_core_carrier.sv
+rtl/top/hoh_ofdmrx_core.sv
+rtl/top/hoh_scanner_top.sv

@@ -182,6 +182,8 @@ def build(case, seed):
             lines.append("W")
             lines.append("K 1")
         if count == soft_reset_at:
+            # the idle load lines still name the last reloaded cell, (1, 7), so a load taken
+            # without a handshake would revive it and its measurement below would not be dropped
             lines.append("W")
             lines.append("S 1")
             for entry in range(ENTRIES):

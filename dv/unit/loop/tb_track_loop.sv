@@ -191,6 +191,26 @@ module tb_track_loop;
     held_cmd_q <= cmd;
   end
 
+  // commands queued and not yet accepted, at most the four of the command fifo
+  localparam int COMMANDS_HELD_MAX = 4;
+  int commands_held = 0;
+  int commands_held_peak = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commands_held <= 0;
+    end else begin
+      int held;
+      held = commands_held + int'(load_valid && load_ready) + int'(track_valid) -
+          int'(cmd_valid && cmd_ready);
+      if (held > COMMANDS_HELD_MAX) begin
+        fail($sformatf(
+             "%0d commands held for the scheduler, the fifo takes %0d", held, COMMANDS_HELD_MAX));
+      end
+      if (held > commands_held_peak) commands_held_peak = held;
+      commands_held <= held;
+    end
+  end
+
   // cycles from a measurement taken by the sequencer to its result
   longint unsigned taken_cycle = 0;
   int update_min = 1 << 30;
@@ -612,11 +632,16 @@ module tb_track_loop;
     drain();
     if (reports.size() != 0 || commands.size() != 0) fail("expected outputs never came");
     if (reports_checked == 0 || commands_checked == 0) fail("nothing was checked");
+    // refusals must fill the fifo, or the bound above was never tested
+    if (backpressure != 0 && commands_held_peak != COMMANDS_HELD_MAX) begin
+      fail($sformatf("at most %0d commands held under refusals", commands_held_peak));
+    end
     $display(
         "loop: %0d results and %0d commands checked, lock states %0d %0d %0d %0d in %0d cycles",
         reports_checked, commands_checked, lock_seen[0], lock_seen[1], lock_seen[2], lock_seen[3],
         cycle);
-    $display("loop: update %0d to %0d cycles", update_min, update_max);
+    $display("loop: update %0d to %0d cycles, at most %0d commands held", update_min, update_max,
+             commands_held_peak);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

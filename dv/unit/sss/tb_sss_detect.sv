@@ -7,6 +7,10 @@ module tb_sss_detect;
   localparam int BEATS = 64;
   localparam int POINTS = 128;
   localparam int RESULT_TIMEOUT = 20_000;
+  // result latency after the last pss beat, for one and for four usable positions
+  localparam int LATENCY_ONE = 457;
+  localparam int LATENCY_FOUR_MIN = 1465;
+  localparam int LATENCY_FOUR_MAX = 1468;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -79,6 +83,8 @@ module tb_sss_detect;
   int conf_worst = 0;
   int latency_min = 1 << 30;
   int latency_max = 0;
+  int latency_last = 0;
+  int latencies_checked = 0;
   longint unsigned cycle = 0;
   longint unsigned last_beat_cycle = 0;
   int results_seen = 0;
@@ -107,6 +113,7 @@ module tb_sss_detect;
       latency = int'(cycle - last_beat_cycle);
       if (latency < latency_min) latency_min = latency;
       if (latency > latency_max) latency_max = latency;
+      latency_last = latency;
       if (results_seen > results_expected) fail("result without a request that should give one");
     end
   end
@@ -150,6 +157,8 @@ module tb_sss_detect;
   // request
   int unsigned cur_carrier, cur_entry, cur_gen;
   int cur_ifo;
+  logic [3:0] cur_usable;
+  bit last_job_pss;
 
   task automatic do_request();
     int unsigned root, positions, smooth;
@@ -166,6 +175,7 @@ module tb_sss_detect;
         smooth
     );
     if (count != 7) $fatal(1, "TEST FAILED: bad request line");
+    cur_usable = 4'(positions);
     entry_gen[cur_carrier*ENTRIES_PER_CARRIER_MAX+cur_entry] = GEN_W'(cur_gen);
     @(negedge clk);
     while (busy) @(negedge clk);
@@ -216,6 +226,8 @@ module tb_sss_detect;
     hoh_elem_beat_t beat;
     count = $fscanf(fd, " %d %d %d %d %d", kind, position, antenna, exponent, invalid);
     if (count != 5) $fatal(1, "TEST FAILED: bad job line");
+    if (kind == 0 && invalid != 0) cur_usable[position] = 1'b0;
+    last_job_pss = kind != 0;
     count = $fscanf(fd, " %s", op);
     if (op != "V") $fatal(1, "TEST FAILED: job without values");
     limit = kind == 0 ? 32 : 31;
@@ -266,6 +278,7 @@ module tb_sss_detect;
 
   task automatic do_expect();
     int valid, group, half, tdd, extended, ifo, confidence, check, truth, waited, difference;
+    int usable_count;
     count = $fscanf(
         fd,
         " %d %d %d %d %d %d %d %d %d",
@@ -306,6 +319,23 @@ module tb_sss_detect;
     if (difference > conf_worst) conf_worst = difference;
     if (difference > CONF_TOLERANCE) begin
       fail($sformatf("confidence %0d, reference %0d", last_result.confidence, confidence));
+    end
+    // the latency is given from the last pss beat, so only a detection whose last job was a pss
+    // job is timed
+    usable_count = $countones(cur_usable);
+    if (valid != 0 && last_job_pss && usable_count inside {1, 4}) begin
+      latencies_checked++;
+      if (usable_count == 1 && latency_last != LATENCY_ONE) begin
+        fail($sformatf("one position took %0d cycles, not %0d", latency_last, LATENCY_ONE));
+      end
+      if (usable_count == 4 && !(latency_last inside {[LATENCY_FOUR_MIN : LATENCY_FOUR_MAX]})) begin
+        fail($sformatf(
+             "four positions took %0d cycles, not %0d to %0d",
+             latency_last,
+             LATENCY_FOUR_MIN,
+             LATENCY_FOUR_MAX
+             ));
+      end
     end
     if (check != 0) begin
       identities_checked++;
@@ -417,6 +447,7 @@ module tb_sss_detect;
              results_checked, identities_checked, truths_checked, truth_failures);
     $display("sss: confidence worst difference %0d (1/256 dB), latency %0d to %0d cycles",
              conf_worst, latency_min, latency_max);
+    $display("sss: latency checked on %0d results", latencies_checked);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

@@ -9,14 +9,18 @@ SYNTH_DIR = $(BUILD)/synth/$(UNIT)
 SYNTH_UNIT_LIST = $(firstword $(shell grep -l '/$(UNIT)\.sv' rtl/*/files.f 2>/dev/null))
 # packages that a group imports from another group
 SYNTH_IMPORTS_rtl/ctrl/files.f = rtl/sched/hoh_sched_pkg.sv
+# a top reads the whole shipped build, whose list already holds every group
+SYNTH_BUILD_LIST_rtl/top/files.f = rtl/hoh_scanner.f
+SYNTH_SOURCES = $(if $(SYNTH_BUILD_LIST_$(SYNTH_UNIT_LIST)),'-f $(SYNTH_BUILD_LIST_$(SYNTH_UNIT_LIST))', \
+  rtl/pkg/hoh_pkg.sv '-f rtl/lib/files.f' $(SYNTH_IMPORTS_$(SYNTH_UNIT_LIST)) \
+  $(if $(filter rtl/lib/files.f,$(SYNTH_UNIT_LIST)),,'-f $(SYNTH_UNIT_LIST)'))
 
 .PHONY: synth-unit
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	@test -n "$(SYNTH_UNIT_LIST)" || { echo "no files.f lists $(UNIT).sv"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	@printf '%s\n' rtl/pkg/hoh_pkg.sv '-f rtl/lib/files.f' $(SYNTH_IMPORTS_$(SYNTH_UNIT_LIST)) \
-	  $(if $(filter rtl/lib/files.f,$(SYNTH_UNIT_LIST)),,'-f $(SYNTH_UNIT_LIST)') > $(SYNTH_DIR)/sources.f
+	@printf '%s\n' $(SYNTH_SOURCES) > $(SYNTH_DIR)/sources.f
 	gatesyn tools/synth_unit.tcl $(UNIT) $(SYNTH_DIR)/sources.f syn/hoh_unit.sdc $(SYNTH_DIR) \
 	  $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }

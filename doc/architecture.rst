@@ -368,6 +368,11 @@ stale result could pass this check only if its entry were freed 16 times while
 the result was in flight. That needs 16 seed and drop pairs within one record
 latency, which firmware must not issue, and the hardware does not check it.
 
+``JOB_REPLICA`` jobs carry carrier 0, entry = root and generation 0 but belong
+to no cell. The scheduler therefore never removes them for a soft reset of
+carrier 0 or for a generation change of entries 0 to 2, so a carrier started
+and reset right after ``rst_n`` cannot hold back ``REPLICA_READY``.
+
 Channel estimation and loops
 ----------------------------
 
@@ -454,6 +459,59 @@ The measurement of a cell and slot is held until tick(``last_index``) +
 D\ :sub:`bw`, when the record is assembled and released to the DMA, so the
 latency depends on neither beat jitter nor write-buffer delay. A slot without
 a measurement is released at the same time with ``NO_MEAS``.
+
+Flow control
+------------
+
+Most unit boundaries carry valid and ready. Three paths have no ready and rely
+on a bound instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Rule
+   * - Element bus, FFT output
+     - Never stalls. Every consumer accepts two elements per cycle.
+   * - Measurements to ``hoh_track_loop``
+     - ``meas_ready_o`` of the loop must never be low when a measurement
+       arrives. The bound below holds it, and the core checker asserts it
+       (``a_meas_ready``) in every top-level simulation.
+   * - Snapshot words to ``hoh_report_dma``
+     - The DMA counts the 136 beats of a snapshot itself and takes no last
+       flag. The core checker asserts that the estimator's
+       ``chest_snap_last_o`` falls on the beat that ends the count
+       (``a_snap_last``).
+
+The loop holds 21 measurements before it refuses one: 16 in its measurement
+FIFO, one in the sequencer and four whose commands wait in the command FIFO.
+It refuses only when the scheduler holds back the command at the head of that
+FIFO, which it does while a window of the cell that uses the old parameter set
+is queued or running. Those windows were queued before the measurement that
+produced the command, so they have started by the time the FFT budget gives
+for their slot (less than D\ :sub:`bw`) and end N/2 + 16 cycles later.
+Measurements of one cell arrive between tick(``last_index``) and
+tick(``last_index``) + D\ :sub:`bw`, at least one slot less D\ :sub:`bw`
+apart (86,528 cycles at 20 MHz). A backlog together with the measurements that
+arrive while the head command waits therefore spans less than that spacing and
+holds at most one measurement per cell, 16 in all, which is below 21. The
+sequencer needs at most 102 cycles per update, 1,632 cycles for 16 cells.
+Note that the bound rests on the FFT budget, because a window job waits in
+the queue until its capture limit at most, and at narrow bandwidths that limit
+lies several slots after the window. The estimator has no backpressure.
+
+Cycle time
+----------
+
+Deadlines and release times are 32-bit cycle times. The core, the scheduler,
+the channel estimator and the record assembler each keep their own cycle
+counter, and times formed in one unit are compared in another (the PSS
+generator's replica deadlines and the estimator's ``JOB_CIR`` deadlines in
+the scheduler). The counters agree because they leave the core reset in the
+same cycle and count every cycle after it. No unit may gate its counter or
+reset it by soft reset, and the core checker asserts that all four agree
+(``a_cycle_counters``).
 
 Numeric formats
 ---------------

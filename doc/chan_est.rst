@@ -77,6 +77,9 @@ Ports
    * - ``regs_snap_request_i``, ``regs_snap_cell_i``
      - in
      - Snapshot request pulse and cell
+   * - ``regs_snap_cancel_i``
+     - in
+     - Cancel pulse of the register block, in any state
    * - ``sched_drop_valid_i``, ``sched_drop_i``
      - in
      - Jobs dropped by the scheduler (``hoh_drop_t``)
@@ -99,6 +102,11 @@ Ports
        ``chest_snap_last_o``, ``chest_snap_cancel_o``
      - out/in
      - Snapshot words to the report DMA, last word, cancel pulse
+   * - ``chest_snap_capture_valid_o``, ``chest_snap_capture_carrier_o``,
+       ``chest_snap_capture_entry_o``, ``chest_snap_capture_gen_o``,
+       ``chest_snap_capture_slot_o``
+     - out
+     - One-cycle pulse with the captured slot, to the record assembler
 
 Least-squares estimates
 -----------------------
@@ -265,6 +273,14 @@ carrier, entry and slot. Word 0's ``seq_number`` and word 1 are the record's
 and must be filled by the report DMA. A slot without a first path re-arms the
 capture. A soft reset or a freed cell cancels it.
 
+The capture pulse is given in the cycle of the slot's measurement, before the
+first word, so the record assembler can mark that slot's record as carrying a
+snapshot. A cancel from the register block (``regs_snap_cancel_i``) ends the
+snapshot in any state, also while words are being sent, because the register
+block cancels a snapshot whose record was never released and the report DMA
+then never takes its words. The estimator does not report such a cancel on
+``chest_snap_cancel_o``.
+
 Latency
 -------
 
@@ -322,7 +338,10 @@ model's interpolation, checks every release, and has a cycle watchdog.
      - Reset and soft reset during a forward job, pilot access in the first
        cycle after reset
    * - ``test-chanest_snapshot``
-     - Snapshot words against the model's CIR
+     - Snapshot words against the model's CIR, one capture pulse naming the
+       model's slot
+   * - ``test-chanest_snapshot_cancel``
+     - Register cancel right after the capture, no word offered after it
 
 Measured against the model (worst over all cases, simulator run of the targets
 above): first path 1/256 sample, RS power 1/256 dB, noise 1/256 dB, delay

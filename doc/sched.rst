@@ -289,6 +289,8 @@ counted in its carrier's ``drop_count_o``, reported on ``sched_drop_o`` and
 signalled by ``sched_irq_drop_o``.
 A job whose entry generation no longer matches ``cell_cfg_i`` is removed
 without a report. A soft reset removes the carrier's jobs without a report.
+``JOB_REPLICA`` jobs are exempt from both rules, because they belong to no
+cell even though they carry carrier 0 and entries 0 to 2.
 
 Reservations
 ------------
@@ -534,6 +536,9 @@ in the testbench and every sample with a floating-point rotation.
      - Exact phase for windows out of order, across m and the index wraps
    * - ``sched_timing_cmd``
      - Timing command effective at the first window at or after m
+   * - ``sched_replica_soft_reset``
+     - Replica jobs kept across a soft reset of carrier 0 and new generations
+       of entries 0 to 2, a CP job of carrier 0 removed
    * - ``sched_rotator_sfdr``
      - Spur level
 

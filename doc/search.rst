@@ -408,6 +408,10 @@ Ports
    * - ``search_running_o``
      - out
      - search in progress
+   * - ``search_half_frames_o``
+     - out
+     - half-frames completed in the current search cycle, 0 while stopped
+       (``CAR_STATUS[7:4]``)
    * - ``search_ctrl_peaks_valid_o``, ``search_ctrl_peaks_o``, ``search_ctrl_peak_count_o``
      - out
      - peak list hand-over

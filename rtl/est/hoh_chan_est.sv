@@ -35,6 +35,7 @@ module hoh_chan_est
     output logic [            31:0] regs_pilot_rd_data_o,
     input  logic                    regs_snap_request_i,
     input  logic [  CELL_IDX_W-1:0] regs_snap_cell_i,
+    input  logic                    regs_snap_cancel_i,
 
     // scheduler
     input  logic                    sched_drop_valid_i,
@@ -59,6 +60,13 @@ module hoh_chan_est
     // measurements to the loops and the cell_index control
     output logic      chest_meas_valid_o,
     output hoh_meas_t chest_meas_o,
+
+    // snapshot capture to the record assembler
+    output logic                 chest_snap_capture_valid_o,
+    output logic [CARRIER_W-1:0] chest_snap_capture_carrier_o,
+    output logic [  ENTRY_W-1:0] chest_snap_capture_entry_o,
+    output logic [    GEN_W-1:0] chest_snap_capture_gen_o,
+    output logic [   SLOT_W-1:0] chest_snap_capture_slot_o,
 
     // snapshot words to the report dma
     output logic        chest_snap_valid_o,
@@ -286,27 +294,33 @@ module hoh_chan_est
       .NUM_CARRIERS(NUM_CARRIERS),
       .NUM_ENTRIES (NUM_ENTRIES)
   ) u_snap (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .soft_reset_i       (soft_reset_i),
-      .cell_cfg_i         (cell_cfg_i),
-      .carrier_bw_i       (carrier_bw_i),
-      .regs_snap_request_i(regs_snap_request_i),
-      .regs_snap_cell_i   (regs_snap_cell_i),
-      .post_elem_valid_i  (post_elem_valid_i),
-      .post_elem_beat_i   (post_elem_beat_i),
-      .grid_cir_valid_i   (grid_cir_valid),
-      .grid_cir_pdp_i     (grid_cir_pdp),
-      .grid_cir_index_i   (grid_cir_index),
-      .grid_cir_exponent_i(grid_cir_exponent),
-      .chest_meas_valid_i (chest_meas_valid_o),
-      .chest_meas_i       (chest_meas_o),
-      .path_first_tap_i   (path_first_tap),
-      .chest_snap_valid_o (chest_snap_valid_o),
-      .chest_snap_ready_i (chest_snap_ready_i),
-      .chest_snap_data_o  (chest_snap_data_o),
-      .chest_snap_last_o  (chest_snap_last_o),
-      .chest_snap_cancel_o(chest_snap_cancel_o)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .soft_reset_i                (soft_reset_i),
+      .cell_cfg_i                  (cell_cfg_i),
+      .carrier_bw_i                (carrier_bw_i),
+      .regs_snap_request_i         (regs_snap_request_i),
+      .regs_snap_cell_i            (regs_snap_cell_i),
+      .regs_snap_cancel_i          (regs_snap_cancel_i),
+      .post_elem_valid_i           (post_elem_valid_i),
+      .post_elem_beat_i            (post_elem_beat_i),
+      .grid_cir_valid_i            (grid_cir_valid),
+      .grid_cir_pdp_i              (grid_cir_pdp),
+      .grid_cir_index_i            (grid_cir_index),
+      .grid_cir_exponent_i         (grid_cir_exponent),
+      .chest_meas_valid_i          (chest_meas_valid_o),
+      .chest_meas_i                (chest_meas_o),
+      .path_first_tap_i            (path_first_tap),
+      .chest_snap_capture_valid_o  (chest_snap_capture_valid_o),
+      .chest_snap_capture_carrier_o(chest_snap_capture_carrier_o),
+      .chest_snap_capture_entry_o  (chest_snap_capture_entry_o),
+      .chest_snap_capture_gen_o    (chest_snap_capture_gen_o),
+      .chest_snap_capture_slot_o   (chest_snap_capture_slot_o),
+      .chest_snap_valid_o          (chest_snap_valid_o),
+      .chest_snap_ready_i          (chest_snap_ready_i),
+      .chest_snap_data_o           (chest_snap_data_o),
+      .chest_snap_last_o           (chest_snap_last_o),
+      .chest_snap_cancel_o         (chest_snap_cancel_o)
   );
 
 endmodule

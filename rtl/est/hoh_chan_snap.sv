@@ -17,6 +17,7 @@ module hoh_chan_snap
 
     input logic                  regs_snap_request_i,
     input logic [CELL_IDX_W-1:0] regs_snap_cell_i,
+    input logic                  regs_snap_cancel_i,
 
     input logic                       post_elem_valid_i,
     input hoh_elem_beat_t             post_elem_beat_i,
@@ -28,6 +29,12 @@ module hoh_chan_snap
     input logic                  chest_meas_valid_i,
     input hoh_meas_t             chest_meas_i,
     input logic signed [TAP_W:0] path_first_tap_i,
+
+    output logic                 chest_snap_capture_valid_o,
+    output logic [CARRIER_W-1:0] chest_snap_capture_carrier_o,
+    output logic [  ENTRY_W-1:0] chest_snap_capture_entry_o,
+    output logic [    GEN_W-1:0] chest_snap_capture_gen_o,
+    output logic [   SLOT_W-1:0] chest_snap_capture_slot_o,
 
     output logic        chest_snap_valid_o,
     input  logic        chest_snap_ready_i,
@@ -130,9 +137,20 @@ module hoh_chan_snap
 
   // state
   logic cancel;
+  logic capture;
 
   assign cancel = state_q != SNAP_IDLE && state_q != SNAP_SEND &&
       (soft_reset_i[carrier_q] || cell_cfg_i[cell_q].state == CELL_FREE);
+  assign capture = state_q == SNAP_CAPTURE && !cancel && !regs_snap_cancel_i &&
+      chest_meas_valid_i && chest_meas_i.carrier == carrier_q && chest_meas_i.entry == entry_q &&
+      chest_meas_i.slot == slot_q && chest_meas_i.gen == gen_q && chest_meas_i.timing_valid &&
+      captured_q == 4'hf;
+
+  assign chest_snap_capture_valid_o = capture;
+  assign chest_snap_capture_carrier_o = carrier_q;
+  assign chest_snap_capture_entry_o = entry_q;
+  assign chest_snap_capture_gen_o = gen_q;
+  assign chest_snap_capture_slot_o = slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +179,9 @@ module hoh_chan_snap
             carrier_bw_i[post_elem_beat_i.tag.carrier]
         ));
       end
-      if (cancel) begin
+      // The register block cancels a snapshot whose record was never released, which can happen
+      // in SNAP_SEND, so the stream is abandoned there as well.
+      if (cancel || regs_snap_cancel_i) begin
         state_q <= SNAP_IDLE;
       end else begin
         case (state_q)
@@ -186,7 +206,7 @@ module hoh_chan_snap
             if (chest_meas_valid_i && chest_meas_i.carrier == carrier_q &&
                 chest_meas_i.entry == entry_q && chest_meas_i.slot == slot_q &&
                 chest_meas_i.gen == gen_q) begin
-              if (chest_meas_i.timing_valid && captured_q == 4'hf) begin
+              if (capture) begin
                 first_q <= path_first_tap_i - (TAP_W + 1)'(SNAP_LEAD);
                 word_q  <= '0;
                 state_q <= SNAP_SEND;
@@ -216,6 +236,10 @@ module hoh_chan_snap
       fetch_word_q <= '0;
       out_valid_q <= 1'b0;
       chest_snap_data_o <= '0;
+      chest_snap_last_o <= 1'b0;
+    end else if (regs_snap_cancel_i) begin
+      fetch_q <= 1'b0;
+      out_valid_q <= 1'b0;
       chest_snap_last_o <= 1'b0;
     end else begin
       fetch_q <= fetch;

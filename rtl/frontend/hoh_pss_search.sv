@@ -22,6 +22,7 @@ module hoh_pss_search
     output logic              [        TAP_W-1:0]                  search_replica_rd_addr_o,
     input  logic              [        ROOTS-1:0][2*REPLICA_W-1:0] gen_search_replica_i,
     output logic                                                   search_running_o,
+    output logic              [HALF_FRAMES_W-1:0]                  search_half_frames_o,
     output logic                                                   search_ctrl_peaks_valid_o,
     output hoh_peak_t         [PEAK_LIST_LEN-1:0]                  search_ctrl_peaks_o,
     output logic              [      COUNT_W-1:0]                  search_ctrl_peak_count_o
@@ -88,6 +89,7 @@ module hoh_pss_search
   end
 
   assign search_running_o = running_q;
+  assign search_half_frames_o = running_q ? half_frame_q : '0;
 
   // window start index, subtracted in two halves
   sample_tag_t                 arrival_tag_q;

@@ -229,7 +229,11 @@ module hoh_edf_queue
         slot_key_q[index] <= key;
         slot_keyed_q[index] <= slot_valid_q[index] && !slot_leave[index];
         slot_overdue_q[index] <= key[CYCLE_W-1] || (key == '0);
-        slot_stale_q[index] <= cell_gen_i[cell_of(fields.carrier, fields.entry)] != fields.gen;
+        slot_stale_q[index] <= (cell_gen_i[cell_of(
+            fields.carrier, fields.entry
+        )] != fields.gen) && is_cell_job(
+            fields.job_type
+        );
         slot_eligible_q[index] <= slot_valid_q[index] && !slot_leave[index] &&
             resv_ok && !(is_capture_job(
             fields.job_type
@@ -320,12 +324,14 @@ module hoh_edf_queue
     winner_pdp_held = pdp_held(winner_small, pdp_busy_i, pdp_owner_i);
     winner_fresh = level_d_q.eligible && slot_valid_q[level_d_q.slot] &&
         slot_epoch_q[level_d_q.slot] == level_d_q.epoch && level_d_q.key > TREE_AGE &&
-        cell_gen_i[cell_of(winner_small.carrier, winner_small.entry)] == winner_small.gen;
+        (cell_gen_i[cell_of(winner_small.carrier, winner_small.entry)] == winner_small.gen ||
+        !is_cell_job(winner_small.job_type));
     start_valid_o = winner_fresh && executor_ok(winner_small.job_type, fft_free_i, reader_free_i,
                                                 cp_ready_i, chest_ready_i, pssgen_ready_i) &&
-        (!winner_grid || (pair_free_any_i && (pdp_free_any_i || winner_pdp_held))) && !soft_reset_i[
-        winner_small.carrier] && !(is_capture_job(winner_small.job_type) &&
-                                   cell_hold_i[cell_of(winner_small.carrier, winner_small.entry)]);
+        (!winner_grid || (pair_free_any_i && (pdp_free_any_i || winner_pdp_held))) &&
+        !(soft_reset_i[winner_small.carrier] && is_cell_job(winner_small.job_type)) &&
+        !(is_capture_job(winner_small.job_type) &&
+          cell_hold_i[cell_of(winner_small.carrier, winner_small.entry)]);
     start_pdp_new_o = winner_grid && !winner_pdp_held;
     start_pdp_o = '0;
     for (int pdp = 0; pdp < NUM_PDP; pdp++) begin
@@ -357,7 +363,8 @@ module hoh_edf_queue
     slot_leave = '0;
     slot_enter = '0;
     for (int index = 0; index < DEPTH; index++) begin
-      if (soft_reset_i[slot_small_q[index].carrier]) slot_leave[index] = slot_valid_q[index];
+      if (is_cell_job(slot_small_q[index].job_type) && soft_reset_i[slot_small_q[index].carrier])
+        slot_leave[index] = slot_valid_q[index];
     end
     if (start_valid_o) slot_leave[level_d_q.slot] = 1'b1;
     if (remove_any) slot_leave[remove_slot] = 1'b1;

@@ -153,6 +153,11 @@ package hoh_sched_pkg;
     return job_type inside {JOB_TRACK, JOB_DATA, JOB_SSS, JOB_PSS, JOB_CP};
   endfunction
 
+  // replicas belong to no cell, so no soft reset or generation of a cell removes them
+  function automatic logic is_cell_job(hoh_job_type_e job_type);
+    return job_type != JOB_REPLICA;
+  endfunction
+
   function automatic logic is_confirm_job(hoh_job_type_e job_type);
     return job_type inside {JOB_SSS, JOB_PSS, JOB_CP};
   endfunction

@@ -65,6 +65,7 @@ module hoh_core_carrier
     output logic      [        TAP_W-1:0]                  search_replica_rd_addr_o,
     input  logic      [        ROOTS-1:0][2*REPLICA_W-1:0] gen_search_replica_i,
     output logic                                           search_running_o,
+    output logic      [HALF_FRAMES_W-1:0]                  search_half_frames_o,
     output logic                                           search_ctrl_peaks_valid_o,
     output hoh_peak_t [PEAK_LIST_LEN-1:0]                  search_ctrl_peaks_o,
     output logic      [ PEAK_COUNT_W-1:0]                  search_ctrl_peak_count_o
@@ -190,6 +191,7 @@ module hoh_core_carrier
       .search_replica_rd_addr_o  (search_replica_rd_addr_o),
       .gen_search_replica_i      (gen_search_replica_i),
       .search_running_o          (search_running_o),
+      .search_half_frames_o      (search_half_frames_o),
       .search_ctrl_peaks_valid_o (search_ctrl_peaks_valid_o),
       .search_ctrl_peaks_o       (search_ctrl_peaks_o),
       .search_ctrl_peak_count_o  (search_ctrl_peak_count_o)

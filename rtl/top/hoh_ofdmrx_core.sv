@@ -202,6 +202,7 @@ module hoh_ofdmrx_core
   logic [NUM_CARRIERS-1:0][REPLICA_TAP_W-1:0] search_replica_rd_addr;
   logic [NUM_CARRIERS-1:0][ROOTS-1:0][2*REPLICA_W-1:0] gen_search_replica;
   logic [NUM_CARRIERS-1:0] search_running;
+  logic [NUM_CARRIERS-1:0][3:0] search_half_frames_done;
   logic [NUM_CARRIERS-1:0] search_ctrl_peaks_valid;
   hoh_peak_t [NUM_CARRIERS-1:0][PEAK_LIST_LEN-1:0] search_ctrl_peaks;
   logic [NUM_CARRIERS-1:0][PEAK_COUNT_W-1:0] search_ctrl_peak_count;
@@ -258,6 +259,7 @@ module hoh_ofdmrx_core
         .search_replica_rd_addr_o  (search_replica_rd_addr[carrier]),
         .gen_search_replica_i      (gen_search_replica[carrier]),
         .search_running_o          (search_running[carrier]),
+        .search_half_frames_o      (search_half_frames_done[carrier]),
         .search_ctrl_peaks_valid_o (search_ctrl_peaks_valid[carrier]),
         .search_ctrl_peaks_o       (search_ctrl_peaks[carrier]),
         .search_ctrl_peak_count_o  (search_ctrl_peak_count[carrier])
@@ -323,9 +325,8 @@ module hoh_ofdmrx_core
   end
 
   // The correlator and the replica generator take a start in any cycle the scheduler offers one.
-  // The scheduler sees only the soft reset bits, because it would also flush the replica jobs,
-  // which carry carrier 0, while carrier 0 is merely disabled. Jobs of a disabled carrier leave
-  // the queue as stale once the cell table advances their generation.
+  // The scheduler sees only the soft reset bits. Jobs of a disabled carrier leave the queue as
+  // stale once the cell table advances their generation.
   hoh_window_sched #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .NUM_ENTRIES (ENTRIES_PER_CARRIER)
@@ -655,54 +656,66 @@ module hoh_ofdmrx_core
   logic [$clog2(NUM_CELLS)-1:0] regs_snap_cell;
   logic chest_snap_last;
   logic chest_snap_cancel;
+  logic snap_capture_valid;
+  logic [CARRIER_W-1:0] snap_capture_carrier;
+  logic [ENTRY_W-1:0] snap_capture_entry;
+  logic [GEN_W-1:0] snap_capture_gen;
+  logic [SLOT_W-1:0] snap_capture_slot;
+  logic regs_snap_cancel;
 
   hoh_chan_est #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .NUM_ENTRIES (ENTRIES_PER_CARRIER)
   ) u_chan_est (
-      .clk                       (clk),
-      .rst_n                     (core_rst_n),
-      .soft_reset_i              (carrier_stop),
-      .cell_cfg_i                (cell_cfg),
-      .carrier_bw_i              (timebase_bw),
-      .carrier_index_i           (timebase_index),
-      .carrier_tick_i            (timebase_tick),
-      .carrier_firstpath_cfg_i   (regs_firstpath_cfg),
-      .carrier_noise_cfg_i       (regs_noise_cfg),
-      .post_elem_valid_i         (post_elem_valid),
-      .post_elem_beat_i          (post_elem_beat),
-      .regs_pilot_wr_valid_i     (regs_pilot_wr_valid),
-      .regs_pilot_rd_valid_i     (regs_pilot_rd_valid),
-      .regs_pilot_cell_i         (regs_pilot_cell),
-      .regs_pilot_addr_i         (regs_pilot_addr),
-      .regs_pilot_wr_data_i      (regs_pilot_wr_data),
-      .regs_pilot_rd_valid_o     (chest_pilot_rd_valid),
-      .regs_pilot_rd_data_o      (chest_pilot_rd_data),
-      .regs_snap_request_i       (regs_snap_request),
-      .regs_snap_cell_i          (regs_snap_cell),
-      .sched_drop_valid_i        (sched_drop_valid),
-      .sched_drop_i              (sched_drop),
-      .chest_job_valid_o         (chest_job_valid),
-      .chest_job_ready_i         (chest_job_ready),
-      .chest_job_o               (chest_job),
-      .sched_chest_start_i       (sched_chest_start),
-      .sched_chest_job_i         (sched_chest_job),
-      .chest_ready_o             (chest_ready),
-      .chest_grid_release_valid_o(chest_grid_release_valid),
-      .chest_grid_release_grid_o (chest_grid_release_grid),
-      .chest_grid_release_owner_o(chest_grid_release_owner),
-      .chest_pdp_release_valid_o (chest_pdp_release_valid),
-      .chest_pdp_release_pdp_o   (chest_pdp_release_pdp),
-      .chest_pdp_release_owner_o (chest_pdp_release_owner),
-      .chest_fft_valid_o         (fft_src_valid[FFT_FROM_CHEST]),
-      .chest_fft_o               (fft_src_beat[FFT_FROM_CHEST]),
-      .chest_meas_valid_o        (meas_valid),
-      .chest_meas_o              (meas),
-      .chest_snap_valid_o        (chest_dma_snap_valid),
-      .chest_snap_ready_i        (chest_dma_snap_ready),
-      .chest_snap_data_o         (chest_dma_snap_data),
-      .chest_snap_last_o         (chest_snap_last),
-      .chest_snap_cancel_o       (chest_snap_cancel)
+      .clk                         (clk),
+      .rst_n                       (core_rst_n),
+      .soft_reset_i                (carrier_stop),
+      .cell_cfg_i                  (cell_cfg),
+      .carrier_bw_i                (timebase_bw),
+      .carrier_index_i             (timebase_index),
+      .carrier_tick_i              (timebase_tick),
+      .carrier_firstpath_cfg_i     (regs_firstpath_cfg),
+      .carrier_noise_cfg_i         (regs_noise_cfg),
+      .post_elem_valid_i           (post_elem_valid),
+      .post_elem_beat_i            (post_elem_beat),
+      .regs_pilot_wr_valid_i       (regs_pilot_wr_valid),
+      .regs_pilot_rd_valid_i       (regs_pilot_rd_valid),
+      .regs_pilot_cell_i           (regs_pilot_cell),
+      .regs_pilot_addr_i           (regs_pilot_addr),
+      .regs_pilot_wr_data_i        (regs_pilot_wr_data),
+      .regs_pilot_rd_valid_o       (chest_pilot_rd_valid),
+      .regs_pilot_rd_data_o        (chest_pilot_rd_data),
+      .regs_snap_request_i         (regs_snap_request),
+      .regs_snap_cell_i            (regs_snap_cell),
+      .regs_snap_cancel_i          (regs_snap_cancel),
+      .sched_drop_valid_i          (sched_drop_valid),
+      .sched_drop_i                (sched_drop),
+      .chest_job_valid_o           (chest_job_valid),
+      .chest_job_ready_i           (chest_job_ready),
+      .chest_job_o                 (chest_job),
+      .sched_chest_start_i         (sched_chest_start),
+      .sched_chest_job_i           (sched_chest_job),
+      .chest_ready_o               (chest_ready),
+      .chest_grid_release_valid_o  (chest_grid_release_valid),
+      .chest_grid_release_grid_o   (chest_grid_release_grid),
+      .chest_grid_release_owner_o  (chest_grid_release_owner),
+      .chest_pdp_release_valid_o   (chest_pdp_release_valid),
+      .chest_pdp_release_pdp_o     (chest_pdp_release_pdp),
+      .chest_pdp_release_owner_o   (chest_pdp_release_owner),
+      .chest_fft_valid_o           (fft_src_valid[FFT_FROM_CHEST]),
+      .chest_fft_o                 (fft_src_beat[FFT_FROM_CHEST]),
+      .chest_meas_valid_o          (meas_valid),
+      .chest_meas_o                (meas),
+      .chest_snap_capture_valid_o  (snap_capture_valid),
+      .chest_snap_capture_carrier_o(snap_capture_carrier),
+      .chest_snap_capture_entry_o  (snap_capture_entry),
+      .chest_snap_capture_gen_o    (snap_capture_gen),
+      .chest_snap_capture_slot_o   (snap_capture_slot),
+      .chest_snap_valid_o          (chest_dma_snap_valid),
+      .chest_snap_ready_i          (chest_dma_snap_ready),
+      .chest_snap_data_o           (chest_dma_snap_data),
+      .chest_snap_last_o           (chest_snap_last),
+      .chest_snap_cancel_o         (chest_snap_cancel)
   );
 
   // Loop commands from the cell control and the loops share the scheduler's port. The turn
@@ -755,19 +768,6 @@ module hoh_ofdmrx_core
   logic [1:0] sss_req_root;
   logic signed [IFO_W-1:0] sss_req_ifo;
   logic [3:0] sss_req_positions;
-
-  // The channel estimator reports no snapshot capture, so the cell control sees none.
-  logic snap_capture_valid;
-  logic [CARRIER_W-1:0] snap_capture_carrier;
-  logic [ENTRY_W-1:0] snap_capture_entry;
-  logic [GEN_W-1:0] snap_capture_gen;
-  logic [SLOT_W-1:0] snap_capture_slot;
-
-  assign snap_capture_valid = 1'b0;
-  assign snap_capture_carrier = '0;
-  assign snap_capture_entry = '0;
-  assign snap_capture_gen = '0;
-  assign snap_capture_slot = '0;
 
   hoh_cell_ctrl #(
       .NUM_CARRIERS (NUM_CARRIERS),
@@ -910,12 +910,10 @@ module hoh_ofdmrx_core
   // registers
   logic [NUM_CARRIERS-1:0][NUM_ANTENNAS-1:0][3:0][COUNT_W-1:0] ingress_counts;
   logic [NUM_CARRIERS-1:0] sched_carrier_drop;
-  logic [NUM_CARRIERS-1:0][3:0] search_half_frames_done;
   logic regs_pilot_en;
   logic regs_pilot_we;
   logic [CELL_W-1:0] regs_pilot_cell_number;
   logic regs_snap_req;
-  logic regs_snap_cancel;
   logic [CELL_W-1:0] regs_snap_cell_number;
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_counts
@@ -931,9 +929,6 @@ module hoh_ofdmrx_core
     assign sched_carrier_drop[carrier] = sched_drop_valid &&
         sched_drop.carrier == CARRIER_W'(carrier);
   end
-
-  // The searcher does not report its half-frame count, so CAR_STATUS shows zero there.
-  assign search_half_frames_done = '0;
 
   // register cell numbers (8 x carrier + entry) to table indices
   function automatic logic [CELL_IDX_W-1:0] cell_index(logic [CELL_W-1:0] number);
@@ -997,7 +992,7 @@ module hoh_ofdmrx_core
       .ingress_counts_i           (ingress_counts),
       .sched_deadline_drop_i      (sched_carrier_drop),
       .sched_irq_drop_i           (sched_irq_drop),
-      .sched_fft_busy_i           (fft_in_valid),
+      .sched_fft_busy_i           (fft_busy),
       .eq_drop_i                  (1'b0),
       .table_entries_i            (table_entries),
       .table_freed_i              (table_freed),
@@ -1064,7 +1059,6 @@ module hoh_ofdmrx_core
     sched_grid_busy,
     sched_pdp_busy,
     reader_busy,
-    fft_busy,
     fft_busy_cycles,
     cp_invalid_count,
     cp_drop_count,
@@ -1072,8 +1066,7 @@ module hoh_ofdmrx_core
     meas_ready,
     track_stale_count,
     chest_snap_last,
-    sss_busy,
-    regs_snap_cancel
+    sss_busy
   };
 
 endmodule

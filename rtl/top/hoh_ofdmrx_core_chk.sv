@@ -5,7 +5,8 @@ module hoh_ofdmrx_core_chk
     localparam int unsigned NUM_STREAMS = NUM_ANTENNAS * NUM_CARRIERS,
     localparam int unsigned FFT_SOURCES = 3,
     localparam int unsigned COUNT_W = 32,
-    localparam int unsigned OUTSTANDING_MAX = hoh_ctrl_pkg::RECORD_QUEUE_DEPTH + 1
+    localparam int unsigned OUTSTANDING_MAX = hoh_ctrl_pkg::RECORD_QUEUE_DEPTH + 1,
+    localparam int unsigned SNAP_BEATS = 136
 ) (
     input logic clk,
     input logic core_rst_n,
@@ -33,6 +34,15 @@ module hoh_ofdmrx_core_chk
 
     input logic meas_valid,
     input logic meas_ready,
+
+    input logic chest_dma_snap_valid,
+    input logic chest_dma_snap_ready,
+    input logic chest_snap_last,
+
+    input logic [CYCLE_W-1:0] now_q,
+    input logic [CYCLE_W-1:0] sched_now,
+    input logic [CYCLE_W-1:0] chest_now,
+    input logic [CYCLE_W-1:0] asm_now,
 
     input logic asm_dma_rec_valid,
     input logic dma_irq_record,
@@ -85,6 +95,31 @@ module hoh_ofdmrx_core_chk
   a_meas_ready :
   assert property (disable iff (!core_rst_n) meas_valid |-> meas_ready);
 
+  // The dma counts the 136 snapshot beats itself, so the estimator's last flag must fall on the
+  // beat that the count ends with.
+  localparam int unsigned SNAP_BEAT_W = $clog2(SNAP_BEATS);
+  localparam logic [SNAP_BEAT_W-1:0] SNAP_LAST = SNAP_BEAT_W'(SNAP_BEATS - 1);
+
+  logic [SNAP_BEAT_W-1:0] snap_beat_q;
+  logic snap_take;
+
+  assign snap_take = chest_dma_snap_valid && chest_dma_snap_ready;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) snap_beat_q <= '0;
+    else if (snap_take) snap_beat_q <= (snap_beat_q == SNAP_LAST) ? '0 : snap_beat_q + 1'b1;
+  end
+
+  a_snap_last :
+  assert property (disable iff (!core_rst_n)
+      snap_take |-> chest_snap_last == (snap_beat_q == SNAP_LAST));
+
+  // Deadlines are formed and compared in different units, each with its own cycle counter. The
+  // counters agree only because they leave the same reset in the same cycle.
+  a_cycle_counters :
+  assert property (disable iff (!core_rst_n)
+      sched_now == now_q && chest_now == now_q && asm_now == now_q);
+
   // released records are either written, dropped or still held by the dma
   logic [COUNT_W-1:0] released_q;
   logic [COUNT_W-1:0] settled_q;
@@ -120,4 +155,11 @@ module hoh_ofdmrx_core_chk
 
 endmodule
 
-bind hoh_ofdmrx_core hoh_ofdmrx_core_chk #(.NUM_CARRIERS(NUM_CARRIERS)) u_chk (.*);
+bind hoh_ofdmrx_core hoh_ofdmrx_core_chk #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_chk (
+    .sched_now(u_sched.now_q),
+    .chest_now(u_chan_est.now_q),
+    .asm_now  (u_cell_ctrl.record_asm.now_q),
+    .*
+);

@@ -200,7 +200,7 @@ def main():
                     taps = chanest.cir(num, k_all, h_all)
                     for tap, value in enumerate(taps):
                         lines.append(f"s {2 * antenna + port} {tap} {value.real:.6f} {value.imag:.6f}")
-            lines.append(f"f {first}")
+            lines.append(f"f {first} {slot}")
     lines.append("end")
     pathlib.Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")

@@ -64,6 +64,12 @@ module tb_chan_est;
   logic [63:0] snap_data;
   logic snap_last;
   logic snap_cancel;
+  logic regs_cancel = 1'b0;
+  logic capture_valid;
+  logic [CARRIER_W-1:0] capture_carrier;
+  logic [ENTRY_W-1:0] capture_entry;
+  logic [GEN_W-1:0] capture_gen;
+  logic [SLOT_W-1:0] capture_slot;
 
   always #1 clk = !clk;
 
@@ -71,49 +77,55 @@ module tb_chan_est;
       .NUM_CARRIERS(NUM_CARRIERS),
       .NUM_ENTRIES (NUM_ENTRIES)
   ) dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .soft_reset_i              (soft_reset),
-      .cell_cfg_i                (cell_cfg),
-      .carrier_bw_i              (carrier_bw),
-      .carrier_index_i           (carrier_index),
-      .carrier_tick_i            (carrier_tick),
-      .carrier_firstpath_cfg_i   (firstpath_cfg),
-      .carrier_noise_cfg_i       (noise_cfg),
-      .post_elem_valid_i         (post_valid),
-      .post_elem_beat_i          (post_beat),
-      .regs_pilot_wr_valid_i     (pilot_wr),
-      .regs_pilot_rd_valid_i     (pilot_rd),
-      .regs_pilot_cell_i         (pilot_cell),
-      .regs_pilot_addr_i         (pilot_addr),
-      .regs_pilot_wr_data_i      (pilot_data),
-      .regs_pilot_rd_valid_o     (pilot_rd_valid),
-      .regs_pilot_rd_data_o      (pilot_rd_data),
-      .regs_snap_request_i       (snap_request),
-      .regs_snap_cell_i          (snap_cell),
-      .sched_drop_valid_i        (drop_valid),
-      .sched_drop_i              (drop),
-      .chest_job_valid_o         (job_valid),
-      .chest_job_ready_i         (job_ready),
-      .chest_job_o               (job),
-      .sched_chest_start_i       (start),
-      .sched_chest_job_i         (start_job),
-      .chest_ready_o             (reader_ready),
-      .chest_grid_release_valid_o(grid_release_valid),
-      .chest_grid_release_grid_o (grid_release_grid),
-      .chest_grid_release_owner_o(grid_release_owner),
-      .chest_pdp_release_valid_o (pdp_release_valid),
-      .chest_pdp_release_pdp_o   (pdp_release_pdp),
-      .chest_pdp_release_owner_o (pdp_release_owner),
-      .chest_fft_valid_o         (fft_valid),
-      .chest_fft_o               (fft_in),
-      .chest_meas_valid_o        (meas_valid),
-      .chest_meas_o              (meas),
-      .chest_snap_valid_o        (snap_valid),
-      .chest_snap_ready_i        (snap_ready),
-      .chest_snap_data_o         (snap_data),
-      .chest_snap_last_o         (snap_last),
-      .chest_snap_cancel_o       (snap_cancel)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .soft_reset_i                (soft_reset),
+      .cell_cfg_i                  (cell_cfg),
+      .carrier_bw_i                (carrier_bw),
+      .carrier_index_i             (carrier_index),
+      .carrier_tick_i              (carrier_tick),
+      .carrier_firstpath_cfg_i     (firstpath_cfg),
+      .carrier_noise_cfg_i         (noise_cfg),
+      .post_elem_valid_i           (post_valid),
+      .post_elem_beat_i            (post_beat),
+      .regs_pilot_wr_valid_i       (pilot_wr),
+      .regs_pilot_rd_valid_i       (pilot_rd),
+      .regs_pilot_cell_i           (pilot_cell),
+      .regs_pilot_addr_i           (pilot_addr),
+      .regs_pilot_wr_data_i        (pilot_data),
+      .regs_pilot_rd_valid_o       (pilot_rd_valid),
+      .regs_pilot_rd_data_o        (pilot_rd_data),
+      .regs_snap_request_i         (snap_request),
+      .regs_snap_cell_i            (snap_cell),
+      .regs_snap_cancel_i          (regs_cancel),
+      .sched_drop_valid_i          (drop_valid),
+      .sched_drop_i                (drop),
+      .chest_job_valid_o           (job_valid),
+      .chest_job_ready_i           (job_ready),
+      .chest_job_o                 (job),
+      .sched_chest_start_i         (start),
+      .sched_chest_job_i           (start_job),
+      .chest_ready_o               (reader_ready),
+      .chest_grid_release_valid_o  (grid_release_valid),
+      .chest_grid_release_grid_o   (grid_release_grid),
+      .chest_grid_release_owner_o  (grid_release_owner),
+      .chest_pdp_release_valid_o   (pdp_release_valid),
+      .chest_pdp_release_pdp_o     (pdp_release_pdp),
+      .chest_pdp_release_owner_o   (pdp_release_owner),
+      .chest_fft_valid_o           (fft_valid),
+      .chest_fft_o                 (fft_in),
+      .chest_meas_valid_o          (meas_valid),
+      .chest_meas_o                (meas),
+      .chest_snap_capture_valid_o  (capture_valid),
+      .chest_snap_capture_carrier_o(capture_carrier),
+      .chest_snap_capture_entry_o  (capture_entry),
+      .chest_snap_capture_gen_o    (capture_gen),
+      .chest_snap_capture_slot_o   (capture_slot),
+      .chest_snap_valid_o          (snap_valid),
+      .chest_snap_ready_i          (snap_ready),
+      .chest_snap_data_o           (snap_data),
+      .chest_snap_last_o           (snap_last),
+      .chest_snap_cancel_o         (snap_cancel)
   );
 
   // vectors
@@ -173,6 +185,7 @@ module tb_chan_est;
   real grid_model[int][4][512][2];
   bit grid_known[int];
   int snap_first_model;
+  int snap_slot_model = -1;
   bit snapshot_case;
   int errors = 0;
   int checks = 0;
@@ -311,7 +324,7 @@ module tb_chan_est;
           snap_model[a][b][1] = y;
           snapshot_case = 1;
         end
-        "f": void'($sscanf(line, "f %d", snap_first_model));
+        "f": void'($sscanf(line, "f %d %d", snap_first_model, snap_slot_model));
         "g": begin
           void'($sscanf(line, "g %d %d %d %d %f %f", a, b, c, d, x, y));
           grid_model[a][2*b+c][d][0] = x;
@@ -781,9 +794,30 @@ module tb_chan_est;
   // snapshot words
   logic [63:0] snap_words[$];
 
+  int captures = 0;
+  int capture_slot_seen = -1;
+  bit cancel_case;
+  int words_after_cancel = 0;
+  int estimator_cancels = 0;
+
+  // with +cancel_after_capture the register block cancels the snapshot once it is captured
+  always @(posedge clk) begin
+    regs_cancel <= cancel_case && rst_n && capture_valid;
+    if (rst_n && regs_cancel === 1'b0 && captures != 0 && cancel_case && snap_valid)
+      words_after_cancel++;
+    if (rst_n && snap_cancel) estimator_cancels++;
+  end
+
   always @(posedge clk) begin
     if (rst_n) snap_ready <= ($urandom % 4) != 0;
     if (rst_n && snap_valid && snap_ready) snap_words.push_back(snap_data);
+    if (rst_n && capture_valid) begin
+      captures++;
+      capture_slot_seen = int'(capture_slot);
+      if (snap_words.size() != 0) fail("snapshot capture reported after its first word");
+      if (capture_carrier != '0 || capture_entry != ENTRY_W'(ENTRY) || capture_gen != gen)
+        fail("snapshot capture names another cell or generation");
+    end
   end
 
   task automatic check_snapshot();
@@ -796,6 +830,14 @@ module tb_chan_est;
       fail($sformatf("snapshot of %0d words", snap_words.size()));
       return;
     end
+    if (captures != 1 || capture_slot_seen != snap_slot_model)
+      fail($sformatf(
+           "%0d snapshot captures, slot %0d, model slot %0d",
+           captures,
+           capture_slot_seen,
+           snap_slot_model
+           ));
+    if (int'(snap_words[0][36:32]) != snap_slot_model) fail("snapshot header slot");
     first = int'($signed(snap_words[2][15:0]));
     if (int'(snap_words[2][31:16]) != points) fail("snapshot cir size");
     if (first > snap_first_model + 1 || first < snap_first_model - 1) begin
@@ -917,6 +959,7 @@ module tb_chan_est;
     int expected_meas;
     rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors");
+    cancel_case = $test$plusargs("cancel_after_capture");
     load(vectors);
     post_beat = '0;
     drop = '0;
@@ -1011,7 +1054,15 @@ module tb_chan_est;
     foreach (grid_busy[index])
     if (grid_busy[index]) fail($sformatf("grid %0d never released", index));
     foreach (pdp_busy[index]) if (pdp_busy[index]) fail($sformatf("pdp %0d never released", index));
-    if (snapshot_case) check_snapshot();
+    if (snapshot_case && cancel_case) begin
+      checks++;
+      if (captures != 1) fail($sformatf("%0d snapshot captures before the cancel", captures));
+      if (words_after_cancel != 0)
+        fail($sformatf("%0d snapshot words offered after the cancel", words_after_cancel));
+      if (estimator_cancels != 0) fail("estimator reported its own cancel");
+    end else if (snapshot_case) begin
+      check_snapshot();
+    end
     // grid turnaround and measurement budgets of the architecture manual
     checks++;
     if (grid_latency_worst > 64)

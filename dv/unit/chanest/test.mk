@@ -12,3 +12,8 @@ $(addprefix test-chanest_,$(CHANEST_CASES)): test-chanest_%: build/chanest/%.txt
 	$(call sim_run,chanest_$*,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/$*.txt)
 
 .SECONDARY: $(addprefix build/chanest/,$(addsuffix .txt,$(CHANEST_CASES)))
+
+TESTS += chanest_snapshot_cancel
+
+test-chanest_snapshot_cancel: build/chanest/snapshot.txt
+	$(call sim_run,chanest_snapshot_cancel,tb_chan_est,dv/unit/chanest/tb.f,2,+vectors=build/chanest/snapshot.txt +cancel_after_capture)

@@ -750,6 +750,57 @@ task automatic test_timing_cmd();
   end
 endtask
 
+// Across a slot wrap the loop names the frame of its latest slot, so a command's frame start
+// can lie one radio frame from the frame of the cursor it moves.
+task automatic test_timing_frame_wrap();
+  longint frame;
+  hoh_loop_cmd_t cmd;
+  int number;
+  chest_model_on = 1'b1;
+  expect_no_drops = 1'b1;
+  number = cell_number(0, 2);
+
+  // slot 18 of the loaded frame opens now, so the next frame starts two slots later
+  frame = longint'(carrier_index[0]) + 20000 - window_last_offset(0, 16) - 307200;
+  set_cell(0, 2, CELL_PENDING, 1'b1, 1'b0, 10'h001);
+  load_cell(0, 2, frame, '0, '0);
+  wait_cycles(6000);
+
+  // from slot 19, the new set takes effect in slot 0 of the next frame
+  cmd = '0;
+  cmd.carrier = 1'b0;
+  cmd.entry = 3'd2;
+  cmd.gen = cell_cfg[number].gen;
+  cmd.set_timing = 1'b1;
+  cmd.frame_start = INDEX_W'(frame + 3);
+  cmd.frame_frac = 8'h20;
+  cmd.effective_index = INDEX_W'(frame + 307200);
+  send_loop(cmd);
+  window_frame[number] = frame + 307200 + 3;
+  window_frac[number] = 8'h20;
+  window_check[number] = 1'b1;
+  enable_cell(0, 2);
+
+  // from slot 0 of the next frame, which names that frame
+  while (!(reader_start && reader_job.slot == 0 && reader_job.symbol == 2)) @(posedge clk);
+  cmd.frame_start = INDEX_W'(frame + 307200 + 7);
+  cmd.frame_frac = 8'h40;
+  cmd.effective_index = INDEX_W'(frame + 307200 + 15360);
+  window_shift_slot[number] = 1;
+  window_shift[number] = 4;
+  window_frac_new[number] = 8'h40;
+  send_loop(cmd);
+  wait_index(0, frame + 307200 + 7 + 15360 + window_last_offset(6, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (data_starts != 28) begin
+    $error("frame wrap: %0d data jobs, 28 expected in slots 0 and 1", data_starts);
+    errors++;
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "sched_edf_deadlines": test_edf_random();
@@ -764,9 +815,54 @@ task automatic run_test(string name);
     "sched_loop_cmd": test_loop_cmd();
     "sched_serving_extended": test_serving_extended();
     "sched_timing_cmd": test_timing_cmd();
+    "sched_timing_frame_wrap": test_timing_frame_wrap();
+    "sched_replica_soft_reset": test_replica_soft_reset();
     default: begin
       $error("unknown test %s", name);
       errors++;
     end
   endcase
+endtask
+
+// Replica jobs carry carrier 0 and entries 0 to 2 but belong to no cell, so a soft reset of
+// carrier 0 and new generations of those entries must leave them queued.
+task automatic test_replica_soft_reset();
+  hoh_job_t job;
+  expect_no_drops = 1'b1;
+  pssgen_exec_ready = 1'b0;
+  cp_exec_ready = 1'b0;
+  for (int root = 0; root < 3; root++) begin
+    job = make_job(JOB_REPLICA, 0, 0, root, 0, 0, FFT_128, now + 200_000);
+    job.gen = '0;
+    push_pssgen(job);
+  end
+  job = make_job(JOB_CP, 0, 0, 3, 0, longint'(carrier_index[0]) - 400, FFT_128, now + 200_000);
+  push_ctrl(job);
+  wait_cycles(20);
+  if (queue_depth != 4) begin
+    $error("replica: %0d queued before the soft reset", queue_depth);
+    errors++;
+  end
+
+  // soft reset of carrier 0, which advances the generations of its entries
+  soft_reset <= 2'b01;
+  for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+    cell_cfg[entry].gen = cell_cfg[entry].gen + 1'b1;
+  end
+  wait_cycles(8);
+  soft_reset <= 2'b00;
+  wait_cycles(20);
+  if (queue_depth != 3) begin
+    $error("replica: %0d queued after the soft reset, the three replicas expected", queue_depth);
+    errors++;
+  end
+
+  pssgen_exec_ready = 1'b1;
+  cp_exec_ready = 1'b1;
+  wait_idle(20_000);
+  if (replica_starts != 3 || cp_starts != 0 || queue_depth != 0) begin
+    $error("replica: %0d replica and %0d cp starts, %0d left queued", replica_starts, cp_starts,
+           queue_depth);
+    errors++;
+  end
 endtask

@@ -47,3 +47,13 @@ test-sched_serving_extended:
 
 test-sched_timing_cmd:
 	$(call sim_run,sched_timing_cmd,tb_sched,dv/unit/sched/tb.f,24,+test=sched_timing_cmd)
+
+TESTS += sched_timing_frame_wrap
+
+test-sched_timing_frame_wrap:
+	$(call sim_run,sched_timing_frame_wrap,tb_sched,dv/unit/sched/tb.f,26,+test=sched_timing_frame_wrap)
+
+TESTS += sched_replica_soft_reset
+
+test-sched_replica_soft_reset:
+	$(call sim_run,sched_replica_soft_reset,tb_sched,dv/unit/sched/tb.f,25,+test=sched_replica_soft_reset)

@@ -25,6 +25,7 @@ module tb_hoh_pss_search;
   logic [6:0] rd_addr;
   logic [ROOTS-1:0][2*REPLICA_W-1:0] replica_data = '0;
   logic running;
+  logic [3:0] half_frames_done;
   logic peaks_valid;
   hoh_peak_t [PEAK_LIST_LEN-1:0] peaks;
   logic [$clog2(PEAK_LIST_LEN+1)-1:0] peak_count;
@@ -49,6 +50,7 @@ module tb_hoh_pss_search;
       .search_replica_rd_addr_o  (rd_addr),
       .gen_search_replica_i      (replica_data),
       .search_running_o          (running),
+      .search_half_frames_o      (half_frames_done),
       .search_ctrl_peaks_valid_o (peaks_valid),
       .search_ctrl_peaks_o       (peaks),
       .search_ctrl_peak_count_o  (peak_count)
@@ -400,6 +402,32 @@ module tb_hoh_pss_search;
     end
   end
 
+  // half-frames done, counted from the samples taken since the search started
+  longint samples_taken = 0;
+  int half_frame_checks = 0;
+  int later_half_frame_checks = 0;
+
+  always @(posedge clk) begin
+    if (!running || soft_reset) begin
+      samples_taken = 0;
+      if (rst_n && !running && half_frames_done !== 4'd0)
+        fail($sformatf("half-frame count %0d while the search is stopped", half_frames_done));
+    end else if (sample_valid[0]) begin
+      int expected;
+      expected = int'((samples_taken / 9600) % longint'(config_half_frames));
+      if (half_frames_done !== 4'(expected))
+        fail($sformatf(
+             "half-frame count %0d after %0d samples, expected %0d",
+             half_frames_done,
+             samples_taken,
+             expected
+             ));
+      half_frame_checks++;
+      if (expected != 0) later_half_frame_checks++;
+      samples_taken++;
+    end
+  end
+
   int pre_samples = 0;
 
   task automatic feed(int count);
@@ -444,6 +472,11 @@ module tb_hoh_pss_search;
     repeat (600) @(posedge clk);
     if (lists_seen != cycle_count)
       fail($sformatf("%0d peak lists, expected %0d", lists_seen, cycle_count));
+    if (later_half_frame_checks == 0)
+      fail(
+          $sformatf(
+          "half-frame count never checked past the first half-frame (%0d checks)", half_frame_checks
+          ));
     $display("%0d metrics checked, %0d hypotheses checked, worst relative metric error %f",
              metrics_checked, hypotheses_checked, worst_metric_error);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);

@@ -13,6 +13,11 @@ module tb_top_smoke;
   localparam logic [19:0] IRQ_STATUS = 20'h0_0020;
   localparam logic [19:0] IRQ_ENABLE = 20'h0_0024;
   localparam logic [19:0] IRQ_RAW = 20'h0_0028;
+  localparam logic [19:0] FFT_WINDOW = 20'h0_0040;
+  localparam logic [19:0] FFT_BUSY = 20'h0_0044;
+  localparam logic [19:0] FFT_BUSY_PEAK = 20'h0_0048;
+  localparam logic [19:0] FFT_WINDOWS = 20'h0_004C;
+  localparam logic [19:0] CP_CFG = 20'h0_0060;
   localparam logic [19:0] RING_SIZE = 20'h0_0108;
   localparam logic [19:0] UNMAPPED = 20'h0_3000;
   localparam logic [19:0] CAR0 = 20'h0_1000;
@@ -25,6 +30,7 @@ module tb_top_smoke;
   localparam logic [19:0] SEARCH_CFG = 20'h020;
   localparam logic [19:0] CONFIRM_CFG = 20'h028;
   localparam logic [19:0] BACKOFF = 20'h030;
+  localparam logic [19:0] SSS_CFG = 20'h038;
   localparam logic [19:0] PPS0_COUNT = 20'h080;
   localparam logic [19:0] PPS0_INDEX_LO = 20'h084;
   localparam logic [19:0] PPS0_INDEX_HI = 20'h088;
@@ -328,14 +334,6 @@ module tb_top_smoke;
   endtask
 
   initial begin
-    logic [31:0] data;
-    logic [1:0] response;
-    longint reset_cycle;
-    longint pps_cycle;
-    longint pps_period;
-    longint unsigned pps_index;
-    longint unsigned index;
-
     rst_n = 1'b0;
     pps = 1'b0;
     tvalid = '0;
@@ -358,6 +356,25 @@ module tb_top_smoke;
     axil.araddr = '0;
     axil.rready = 1'b0;
     build_pss();
+
+    if ($test$plusargs("replica_reset")) replica_reset();
+    else smoke();
+
+    repeat (100) @(posedge clk);
+    $display("top: %0d beats, %0d cycles, %0d errors", beats, cycle, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d checks failed", errors);
+    $finish;
+  end
+
+  task automatic smoke();
+    logic [31:0] data;
+    logic [1:0] response;
+    longint reset_cycle;
+    longint pps_cycle;
+    longint pps_period;
+    longint unsigned pps_index;
+    longint unsigned index;
 
     check_reset();
     reset_cycle = cycle;
@@ -383,6 +400,9 @@ module tb_top_smoke;
     read_expect("RING_SIZE", RING_SIZE, 32'd16);
     read_expect("SEARCH_CFG", CAR0 + SEARCH_CFG, 32'h0000_0041);
     read_expect("CONFIRM_CFG", CAR0 + CONFIRM_CFG, 32'h1400_0042);
+    read_expect("CP_CFG", CP_CFG, 32'h27B3_4000);
+    read_expect("SSS_CFG", CAR0 + SSS_CFG, 32'h0000_0001);
+    read_expect("SSS_CFG carrier 1", CAR1 + SSS_CFG, 32'h0000_0001);
 
     // configuration write and read back
     write_ok(CAR0 + BACKOFF, 32'h0000_0005);
@@ -475,12 +495,84 @@ module tb_top_smoke;
     if (tready !== '0) fail("tready still high 2 cycles after ENABLE was cleared");
     read_ok(CAR0 + CAR_STATUS, data);
     if (data[2:0] !== 3'b000) fail($sformatf("CAR_STATUS 0x%08x after the stop", data));
+  endtask
 
-    repeat (100) @(posedge clk);
-    $display("smoke: %0d beats, %0d cycles, %0d errors", beats, cycle, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "%0d checks failed", errors);
-    $finish;
+  // fft occupancy seen at the fft ports, from the cycle after a job's first input beat to its
+  // last output beat
+  int fft_jobs_held = 0;
+  longint fft_held_cycles = 0;
+  longint first_fft_beat_cycle = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fft_jobs_held = 0;
+      fft_held_cycles = 0;
+      first_fft_beat_cycle = -1;
+    end else begin
+      if (fft_jobs_held > 0) fft_held_cycles++;
+      if (dut.u_core.fft_in_valid && dut.u_core.fft_in.first) begin
+        fft_jobs_held++;
+        if (first_fft_beat_cycle < 0) first_fft_beat_cycle = cycle;
+      end
+      if (dut.u_core.fft_out_valid && dut.u_core.fft_out.last) fft_jobs_held--;
+    end
   end
+
+  // replica jobs started, and the cycle of the first
+  int replica_starts = 0;
+  longint first_replica_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_core.sched_pssgen_start) begin
+      replica_starts++;
+      if (first_replica_cycle < 0) first_replica_cycle = cycle;
+    end
+  end
+
+  // A soft reset of carrier 0 right after reset advances the generations of entries 0 to 2,
+  // which the replica jobs carry, while those jobs are still waiting to start.
+  task automatic replica_reset();
+    logic [31:0] data;
+    longint reset_cycle;
+    longint soft_reset_cycle;
+    longint window_cycle;
+
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    reset_cycle = cycle;
+    write_ok(CTRL, 32'h0000_0100);
+    soft_reset_cycle = cycle;
+    write_ok(FFT_WINDOW, 32'd30_000);
+    window_cycle = cycle;
+    write_ok(CTRL, 32'h0);
+    if (first_replica_cycle >= 0 && first_replica_cycle <= soft_reset_cycle)
+      fail($sformatf(
+           "a replica job started in cycle %0d, before the soft reset in cycle %0d",
+           first_replica_cycle,
+           soft_reset_cycle
+           ));
+    if (first_fft_beat_cycle >= 0 && first_fft_beat_cycle <= window_cycle)
+      fail($sformatf(
+           "the first fft beat in cycle %0d came before the FFT_WINDOW write in %0d",
+           first_fft_beat_cycle,
+           window_cycle
+           ));
+
+    while (cycle < reset_cycle + REPLICA_DEADLINE - 40) @(posedge clk);
+    read_ok(STATUS, data);
+    if (!data[0]) fail("STATUS.REPLICA_READY not set after a soft reset of carrier 0");
+    read_ok(IRQ_RAW, data);
+    if (!data[IRQ_REPLICA_READY]) fail("IRQ_RAW.REPLICA_READY not set");
+    if (replica_starts != 3) fail($sformatf("%0d replica jobs started", replica_starts));
+
+    // the window holds every replica job
+    while (cycle < window_cycle + 30_000 + 40) @(posedge clk);
+    if (fft_jobs_held != 0) fail("an fft job is still held at the end of the window");
+    read_expect("FFT_WINDOWS", FFT_WINDOWS, 32'd1);
+    read_expect("FFT_BUSY", FFT_BUSY, 32'(fft_held_cycles));
+    read_expect("FFT_BUSY_PEAK", FFT_BUSY_PEAK, 32'(fft_held_cycles));
+    $display("replica reset: fft held %0d cycles, first replica start in cycle %0d",
+             fft_held_cycles, first_replica_cycle - reset_cycle);
+  endtask
 
 endmodule

@@ -38,6 +38,7 @@ module hoh_job_gen
   localparam int unsigned WALK_W = $clog2(WALK);
   localparam int unsigned STAGES = 6;
   localparam logic [SPAN_W-1:0] STALE_LAG = SPAN_W'(CAPTURE_DEPTH - CAPTURE_GUARD);
+  localparam int unsigned MOVE_W = 21;
 
   typedef enum logic [1:0] {
     VISIT_IDLE   = 2'd0,
@@ -157,7 +158,8 @@ module hoh_job_gen
   logic [CYCLE_W:0] diff_lo_q;
   logic [CYCLE_W:0] reach_lo_q;
   logic [CYCLE_W:0] start_lo_q;
-  logic [CYCLE_W+1:0] adjust_lo_q;
+  logic signed [MOVE_W-1:0] move_q;
+  logic [MOVE_W-1:0] radio_frame_q;
   logic [CYCLE_W:0] init_lo_q;
   logic [SPAN_W-1:0] step_q;
   logic [SYMBOL_W-1:0] next_symbol_q;
@@ -168,7 +170,8 @@ module hoh_job_gen
       diff_lo_q <= '0;
       reach_lo_q <= '0;
       start_lo_q <= '0;
-      adjust_lo_q <= '0;
+      move_q <= '0;
+      radio_frame_q <= '0;
       init_lo_q <= '0;
       step_q <= '0;
       next_symbol_q <= '0;
@@ -178,8 +181,8 @@ module hoh_job_gen
       diff_lo_q <= {1'b0, visit0.index[CYCLE_W-1:0]} - {1'b0, visit0.cursor[CYCLE_W-1:0]};
       reach_lo_q <= {1'b0, visit0.cursor[CYCLE_W-1:0]} - {1'b0, visit0.effective[CYCLE_W-1:0]};
       start_lo_q <= {1'b0, visit0.cursor[CYCLE_W-1:0]} - (CYCLE_W + 1)'(visit0.backoff);
-      adjust_lo_q <= {2'b00, visit0.cursor[CYCLE_W-1:0]} + {2'b00, visit0.frame_start[CYCLE_W-1:0]}
-          - {2'b00, visit0.cursor_frame[CYCLE_W-1:0]};
+      move_q <= visit0.frame_start[MOVE_W-1:0] - visit0.cursor_frame[MOVE_W-1:0];
+      radio_frame_q <= MOVE_W'(20 * bw_slot_samples(visit0.bw));
       init_lo_q <= {1'b0, visit0.frame_start[CYCLE_W-1:0]} +
           (CYCLE_W + 1)'(visit0.cfg.extended_cp ? sched_cp_extended(
           visit0.bw
@@ -206,7 +209,7 @@ module hoh_job_gen
   logic [INDEX_W-1:0] diff_q;
   logic reached2_q;
   logic [INDEX_W-1:0] start_q;
-  logic [INDEX_W-1:0] adjust_q;
+  logic signed [MOVE_W-1:0] move2_q;
   logic [INDEX_W-1:0] init_q;
   logic [SPAN_W-1:0] step2_q;
   logic [SYMBOL_W-1:0] next_symbol2_q;
@@ -217,7 +220,7 @@ module hoh_job_gen
       diff_q <= '0;
       reached2_q <= 1'b0;
       start_q <= '0;
-      adjust_q <= '0;
+      move2_q <= '0;
       init_q <= '0;
       step2_q <= '0;
       next_symbol2_q <= '0;
@@ -227,6 +230,7 @@ module hoh_job_gen
       visit_t visit;
       /* verilator lint_on UNUSEDSIGNAL */
       logic [INDEX_W-CYCLE_W-1:0] reach_hi;
+      logic signed [MOVE_W-1:0] half_frame;
       visit = stage_q[1];
       reach_hi = visit.cursor[INDEX_W-1:CYCLE_W] - visit.effective[INDEX_W-1:CYCLE_W] -
           (INDEX_W - CYCLE_W)'(reach_lo_q[CYCLE_W]);
@@ -240,14 +244,13 @@ module hoh_job_gen
         visit.cursor[INDEX_W-1:CYCLE_W] - (INDEX_W - CYCLE_W)'(start_lo_q[CYCLE_W]),
         start_lo_q[CYCLE_W-1:0]
       };
-      adjust_q <= {
-        visit.cursor[INDEX_W-1:CYCLE_W] + visit.frame_start[INDEX_W-1:CYCLE_W] -
-                   visit.cursor_frame[INDEX_W-1:CYCLE_W] +
-                   (INDEX_W - CYCLE_W)'($signed(
-            adjust_lo_q[CYCLE_W+1:CYCLE_W]
-        )),
-        adjust_lo_q[CYCLE_W-1:0]
-      };
+
+      // The loop names the frame of its latest slot, which is one radio frame off the cursor's
+      // own frame across a slot wrap, so the move is taken modulo a radio frame.
+      half_frame = $signed({1'b0, radio_frame_q[MOVE_W-1:1]});
+      if (move_q > half_frame) move2_q <= move_q - $signed(radio_frame_q);
+      else if (move_q < -half_frame) move2_q <= move_q + $signed(radio_frame_q);
+      else move2_q <= move_q;
       init_q <= {
         visit.frame_start[INDEX_W-1:CYCLE_W] + (INDEX_W - CYCLE_W)'(init_lo_q[CYCLE_W]),
         init_lo_q[CYCLE_W-1:0]
@@ -265,7 +268,8 @@ module hoh_job_gen
   logic needed3_q;
   logic [SPAN_W-1:0] remaining3_q;
   logic [INDEX_W-1:0] start3_q;
-  logic [INDEX_W-1:0] adjust3_q;
+  logic [CYCLE_W:0] adjust_lo3_q;
+  logic move_back3_q;
   logic [INDEX_W-1:0] init3_q;
   logic [SPAN_W-1:0] step3_q;
   logic [SYMBOL_W-1:0] next_symbol3_q;
@@ -279,7 +283,8 @@ module hoh_job_gen
       needed3_q <= 1'b0;
       remaining3_q <= '0;
       start3_q <= '0;
-      adjust3_q <= '0;
+      adjust_lo3_q <= '0;
+      move_back3_q <= 1'b0;
       init3_q <= '0;
       step3_q <= '0;
       next_symbol3_q <= '0;
@@ -307,7 +312,8 @@ module hoh_job_gen
       needed3_q <= visit.cfg.state == CELL_TRACK && mask[visit.slot[SLOT_W-1:1]] &&
           (visit.cfg.serving || reference);
       start3_q <= start_q;
-      adjust3_q <= adjust_q;
+      adjust_lo3_q <= {1'b0, visit.cursor[CYCLE_W-1:0]} + {1'b0, CYCLE_W'(move2_q)};
+      move_back3_q <= move2_q[MOVE_W-1];
       init3_q <= init_q;
       step3_q <= step2_q;
       next_symbol3_q <= next_symbol2_q;
@@ -350,7 +356,11 @@ module hoh_job_gen
       overwrite4_q <= remaining3_q * sched_cycles_per_sample(stage_q[3].bw);
       start4_q <= start3_q;
       ramp4_q <= ramp_step(stage_q[3].bw, stage_q[3].backoff, stage_q[3].cursor_frac);
-      adjust4_q <= adjust3_q;
+      adjust4_q <= {
+        stage_q[3].cursor[INDEX_W-1:CYCLE_W] - (INDEX_W - CYCLE_W)'(move_back3_q) +
+            (INDEX_W - CYCLE_W)'(adjust_lo3_q[CYCLE_W]),
+        adjust_lo3_q[CYCLE_W-1:0]
+      };
       init4_q <= init3_q;
       step4_q <= step3_q;
       next_symbol4_q <= next_symbol3_q;

@@ -85,6 +85,8 @@ loops on the load port until accepted.
 Rotator words are formed from a frequency f in 1/65,536 subcarrier as
 f * 2^16 / N by a shift for the power-of-two sizes and as
 floor(f * 43,691 / 1,024) at 1536 points, which is within 8 ppm of 2^16/1536.
+The load word removes the fractional offset, as the loops' words do, so it is
+formed from the negated fraction (IFO 65,536 less the frequency).
 
 Confirmation
 ------------

@@ -160,9 +160,11 @@ with slot, symbol and the antenna still owed.
 
 A timing command for an entry that already runs waits in the entry until the
 cursor reaches its effective index m. From that visit on the cursor is moved
-by the difference between the new and the old frame start, and ``ramp_step``
-uses the new fraction, so every window that starts before m keeps the old
-timing. A window that is not
+by the difference between the new and the old frame start, taken modulo one
+radio frame (150 N samples) to the nearest value, because the loop names the
+frame of the cell's latest slot and that frame changes at the slot wrap.
+``ramp_step`` uses the new fraction, so every window that starts before m keeps
+the old timing. A window that is not
 wanted, or that became too old while the queue had no place for it, advances
 the cursor without a job. A wanted window that is too old is reported as a
 drop.
@@ -536,6 +538,10 @@ in the testbench and every sample with a floating-point rotation.
      - Exact phase for windows out of order, across m and the index wraps
    * - ``sched_timing_cmd``
      - Timing command effective at the first window at or after m
+   * - ``sched_timing_frame_wrap``
+     - Commands from slot 19 and from slot 0 of the next frame, whose frame
+       starts lie one radio frame apart, move the windows by the timing change
+       alone
    * - ``sched_replica_soft_reset``
      - Replica jobs kept across a soft reset of carrier 0 and new generations
        of entries 0 to 2, a CP job of carrier 0 removed

@@ -204,13 +204,15 @@ module hoh_cell_ctrl
       .table_apply_cell_o      (unused_apply_cell)
   );
 
-  // initial rotator word of a load, FFO 2^16 / N from the split of the seed frequency
+  // initial rotator word of a load, -FFO 2^16 / N from the split of the seed frequency
   always_comb begin
     logic signed [FREQ_W-1:0] ffo;
     logic signed [47:0] product;
     hoh_bw_e bw;
     bw = carrier_bw_i[ctrl_load_carrier_o];
-    ffo = ctrl_load_freq_o - (FREQ_W'(ctrl_load_ifo_o) <<< 16);
+
+    // the word removes the offset, so it takes the negated fraction as the loops' words do
+    ffo = (FREQ_W'(ctrl_load_ifo_o) <<< 16) - ctrl_load_freq_o;
     product = 48'(ffo) * 48'sd43691;
     case (bw)
       BW_1M4:  ctrl_load_freq_word_o = ffo <<< 9;

@@ -22,6 +22,33 @@ always @(posedge clk) begin
   end
 end
 
+// every load's rotator word removes the fractional offset, round(-FFO 2^32 / N) as in the model
+always @(posedge clk) begin
+  if (load_valid && tb_load_ready) begin
+    longint fraction;
+    longint expected;
+    longint difference;
+    longint limit;
+    real exact;
+    fraction = longint'(load_freq) - (longint'(load_ifo) <<< 16);
+    exact = -real'(fraction) / 65536.0 / real'(bw_fft_points(tb_bw[load_carrier])) * 4294967296.0;
+    expected = longint'(exact) & 32'hFFFF_FFFF;
+    difference = (longint'(load_word) - expected) & 32'hFFFF_FFFF;
+    if (difference >= 64'h8000_0000) difference = 64'h1_0000_0000 - difference;
+
+    // the 1536-point word is a constant product within 8 ppm of 2^16 / N
+    limit = 0;
+    if (tb_bw[load_carrier] == BW_15M) limit = longint'(exact < 0 ? -exact : exact) / 125000 + 1;
+    check(difference <= limit, $sformatf(
+          "load word 0x%0h for frequency %0d and ifo %0d, expected 0x%0h",
+          load_word,
+          load_freq,
+          load_ifo,
+          expected
+          ));
+  end
+end
+
 // time base model: ticks every P cycles, 15, 15, 14 at 15 MHz
 bit tb_run[NUM_CARRIERS];
 bit tb_auto_wrap[NUM_CARRIERS];

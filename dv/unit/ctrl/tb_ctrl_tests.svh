@@ -865,11 +865,11 @@ function automatic longint signed48(input longint value);
   return masked[47] ? masked - (longint'(1) << 48) : masked;
 endfunction
 
-// word the loops are loaded with: that of the fractional part left by the integer split
+// word the loops are loaded with, which removes the fractional part left by the integer split
 function automatic longint load_word_of(input longint freq, input hoh_bw_e bw);
   longint ifo;
   ifo = (freq + 32768) >>> 16;
-  return word_of(freq - (ifo <<< 16), bw);
+  return word_of((ifo <<< 16) - freq, bw);
 endfunction
 
 // runs one confirmation of a peak on carrier 0 and checks every window

@@ -79,8 +79,8 @@ part of the architecture and interface manuals. A covering test marked
        tracked cells only lets a second entry confirm the same cell.
      - medium
      - Peaks and identities are matched against every entry that is not FREE.
-     - ``ctrl_dr6_pending_match`` (unit level), ``top_pending_delay``
-       (planned)
+     - ``ctrl_dr6_pending_match`` (unit level only). ``top_pending_delay``
+       exists and fails, listed as a known issue.
    * - DR7
      - Noise only, two half-frames per cycle, an overflow burst in the first
        half-frame. Skipped positions keep the previous cycle's sum or reset
@@ -116,7 +116,7 @@ part of the architecture and interface manuals. A covering test marked
      - low
      - D\ :sub:`bw` is counted from the nominal tick of the last sample index.
      - ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m`` (unit
-       level), ``top_latency_all_bw`` (planned)
+       level only), ``top_latency_all_bw`` (planned)
    * - DR11
      - A 1.4 MHz cell. An 8-bit fraction of a native sample is 1/16 of the
        resolution of 1/256 of a 30.72 Msps sample.

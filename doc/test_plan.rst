@@ -45,13 +45,74 @@ the testbench manual. It instantiates ``hoh_scanner_top`` or
 ``tb_framework_selftest``. Protocol checkers (AXI4-Lite, AXI4 write,
 AXI4-Stream) are bound to the ports in every test of the framework.
 
-Of the tests against the tops only ``top_smoke`` exists. It is a directed test
-of the scanner top outside the framework: outputs in reset and the reset
+``top_smoke`` and ``top_replica_reset`` are directed tests of the scanner top
+outside the framework. ``top_smoke`` covers outputs in reset and the reset
 release, an access in the first cycle after reset, reset values, SLVERR cases,
 the replicas and their interrupt, and a 1.4 MHz carrier with ``tready``, a PPS
-capture and the index count. Every other ``top_*`` test in this plan is
-planned, and where a unit test already checks the same rule it is named
-beside it.
+capture and the index count. ``top_replica_reset`` soft-resets carrier 0
+before the first replica job starts and still expects ``REPLICA_READY`` within
+20,000 cycles, and it compares ``FFT_BUSY`` of a 30,000-cycle window with the
+cycles counted at the FFT ports from the cycle after each job's first input
+beat to its last output beat.
+
+The framework's scanner tests below run as ``make test-<name>`` from
+``dv/unit/toptest/test.mk`` on seed 1. Every record is checked by the
+scoreboard, including the release time against D\ :sub:`bw`. The cycles are
+those simulated, and the wall times are those of the last run of each target,
+with four to ten scanner simulations sharing 8 cores, model and compile
+included.
+Every other ``top_*`` test in this plan is planned, and where a unit test
+already checks the same rule it is named beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 12 10 18
+
+   * - Test
+     - Stimulus
+     - Cycles
+     - Wall (s)
+     - Result
+   * - ``top_smoke_1m4``
+     - One FDD cell at 1.4 MHz found by search, confirmed, answered and
+       tracked, three frames.
+     - 10,220,000
+     - 1,019
+     - fails, known issue
+   * - ``top_seeded_track``
+     - One seeded FDD cell at 1.4 MHz, two frames, records against the model
+       and after lock against the truth.
+     - 6,847,000
+     - 739
+     - passes
+   * - ``top_pending_delay``
+     - As ``top_smoke_1m4`` with table-ready held for one search cycle after
+       PENDING, four frames. After the next search cycle one entry only is
+       PENDING, and one entry holds the identity at the end.
+     - 13,600,000
+     - 867
+     - fails, known issue
+   * - ``top_reset_traffic``
+     - A seeded cell on each carrier, ``rst_n`` asserted while a record
+       burst is in its data beats and register accesses and sample beats
+       flow, then an access and a beat in the first cycle after reset, and
+       the run again.
+     - 7,078,000
+     - 518
+     - passes
+   * - ``top_backpressure``
+     - As ``top_seeded_track`` with AW and W ready 10 % and 20 % of cycles,
+       B delayed up to 2,000 cycles, a ring of 4 slots read every fourth
+       record, so that the ring fills and records are dropped.
+     - 6,847,000
+     - 717
+     - passes
+
+``dv/known_issues.txt`` gives the reason for each failure. After lock
+``top_seeded_track`` measured an RMS frame timing error of 0.0032 sample and
+an RMS frequency error of 0.00002 subcarrier over 19 records against the
+planted cell. These are not target figures, which need the conditions of the
+targets table.
 
 Scenarios
 ~~~~~~~~~
@@ -182,7 +243,9 @@ and give its measured results.
      - The model on its own waveforms, the testbench framework without the
        design, framework speed
    * - Scanner top
-     - ``top_smoke``
+     - ``top_smoke``, ``top_replica_reset``, ``top_smoke_1m4``,
+       ``top_seeded_track``, ``top_pending_delay``, ``top_reset_traffic``,
+       ``top_backpressure``
      - See above
 
 Targets
@@ -266,9 +329,13 @@ Corner cases
 Bring-up
 --------
 
-``top_smoke_1m4`` runs the scanner end to end on one cell at 1.4 MHz, found
-by search, confirmed, seeded with its pilot table and tracked for 20 slots.
-Its records are checked against the model with loose tolerances.
+``top_smoke_1m4`` runs the scanner end to end on one FDD cell at 1.4 MHz and
+at least 20 dB, found by search with two half-frames a cycle, confirmed,
+answered by the firmware model with its pilot table and table-ready, and
+tracked to the end of three frames. Its records are checked against the
+model's exact fields, flags and powers, against the lock rule and, after
+lock, against the planted frame start and frequency. The model's loop fields
+are not compared, because its loops start from the planted truth.
 
 Interface tests
 ---------------
@@ -328,7 +395,7 @@ Design-review tests
 Every row of the design review names its covering tests, and each of those
 tests is in this plan. Planned top-level tests that appear only there are
 ``top_confirm_tdd_fdd``, ``top_three_roots``, ``top_load_aligned``,
-``top_soft_reset_phases``, ``top_tdd_fll_residual``, ``top_pending_delay``,
+``top_soft_reset_phases``, ``top_tdd_fll_residual``,
 ``top_search_gap_noise``, ``top_startup_aligned_search`` and
 ``top_eq_ref_missing``.
 
@@ -342,10 +409,11 @@ Reset tests
    * - Test
      - Checks
      - Unit tests
-   * - ``top_reset_traffic`` (planned)
+   * - ``top_reset_traffic``
      - ``rst_n`` asserted in mid-traffic on every port. All ready and valid
        outputs low in reset. An AXI4-Lite access in the first cycle after
-       reset ends completes normally.
+       reset ends completes normally, and a sample beat offered in that cycle
+       is not taken.
      - ``top_smoke`` (reset from idle), ``frontend_reset``, ``fft_reset``,
        ``sched_reset_mid_traffic``, ``ctrl_reset_traffic``
    * - ``top_soft_reset_each`` (planned)
@@ -454,10 +522,19 @@ the design, so they bound the top-level tests from above.
      - Verilator
      - 15,000 to 16,400
      - ``test-tb_framework_speed`` with ``SIMULATOR=verilator``
-   * - Scanner and receiver tops
+   * - Scanner top
+     - main simulator
+     - 13,000 to 47,000
+     - ``test-top_seeded_track`` and the other scanner tests
+   * - Receiver top
      - both
      - not yet measured
      - none yet
+
+The scanner figure is simulated cycles over the wall time of the make
+target. ``test-top_seeded_track`` alone on an idle machine ran at 47,000
+cycles per second, and the five scanner targets at once, beside another run
+of the same five, at 13,000 to 26,000.
 
 The plan is sized from the FFT testbench, the largest design measured so far.
 A 1.4 MHz acquisition trial of 25 ms is 8.4 million cycles, about 8 to 10

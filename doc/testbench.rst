@@ -100,7 +100,8 @@ one.
      - Meaning
    * - ``+test=NAME``
      - Test to run (``top_seeded_track``, ``top_smoke_1m4``,
-       ``top_pending_delay``, ``top_dma_error``, ``top_reset_traffic``).
+       ``top_pending_delay``, ``top_dma_error``, ``top_reset_traffic``,
+       ``top_backpressure``).
    * - ``+run=DIR``
      - Run folder, ``build/tb/NAME`` by default.
    * - ``+seed=N``
@@ -177,13 +178,21 @@ any other burst fails. For each record it checks:
 - sequence numbers, and at the end that the missing numbers and error
   responses equal the three drop counters
 - the release time: ``m_axi_awvalid`` never rises before the nominal tick of
-  ``last_index`` plus D\ :sub:`bw`, and rises exactly then when the record
-  queue is empty and the master is idle as the interface manual defines it
-  (no burst or snapshot outstanding, last B handshake at least 4 cycles back)
+  ``last_index`` plus D\ :sub:`bw`, nor before 4 cycles after the previous B
+  handshake. When no burst was outstanding at the release it rises exactly
+  then, or 4 cycles after that B handshake if it came 1 to 3 cycles before
+- ``last_index`` inside the slot and radio frame that the record names, and
+  one entry only for each identity of a carrier
+- the lock state against the lock rule of the interface manual, applied with
+  the reset values of the lock registers to the cell's earlier records, while
+  no slot of the cell is missing
 - no unknown bits, reserved bits zero, slot range, the flag rules, and
   ``sinr`` against ``rs_power`` - ``noise`` with the saturation rule of the
   interface manual
-- the model's record with the same carrier, identity and ``last_index``
+- the model's record with the same carrier, identity and ``last_index``. For
+  cells found by search (``check_model_loops`` off) only the exact fields,
+  flags and powers are compared, because the model's loops start from the
+  planted truth and the design's from the confirmation
 - identity and frame type against the truth, and from the first ``LOCKED``
   record of a cell on, frame start and frequency against the truth
 
@@ -302,6 +311,9 @@ absent from them, so they are upper bounds for the top-level tests.
 Status
 ------
 
-The framework's top-level tests have no make target yet, so none of them has
-run against the tops. The harnesses and every framework class were compiled in
-both simulators against port stubs that are not part of the project.
+The scanner tests run as ``make test-<name>`` from ``dv/unit/toptest``, with
+the run folder ``build/toptest/<name>``. Each target runs the scenario pass,
+the generator and the model for both carriers (60 slots), and the run pass.
+The run pass writes ``ring_records.txt`` with every ring record beside the
+model's record of the same slot. Their results are in the test plan. The
+receiver harness has no make target yet.

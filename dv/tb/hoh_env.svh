@@ -104,6 +104,7 @@ class hoh_env;
 
   function void finish();
     scoreboard.process();
+    scoreboard.dump({folder, "/ring_records.txt"});
     scoreboard.summary();
     void'(hoh_tb_log::report());
   endfunction

@@ -9,6 +9,13 @@ class hoh_firmware;
   int unsigned ring_size = 16;
   int unsigned ring_rd = 0;
   longint pending_delay_cycles = 0;
+  int unsigned search_half_frames = 4;
+  int unsigned ring_service_every = 1;
+  int unsigned record_irqs = 0;
+  int unsigned table_ready_accepted = 0;
+  logic [31:0] confirm_starts_at_pending[2];
+  logic [31:0] confirm_starts_at_answer[2];
+  logic [31:0] pending_map_at_answer;
   int unsigned irq_mask = HOH_IRQ_RECORD | HOH_IRQ_CELL_PENDING | HOH_IRQ_CELL_LOST | HOH_IRQ_PENDING_TIMEOUT
                           | HOH_IRQ_DMA_ERROR | HOH_IRQ_RING_FULL | HOH_IRQ_SNAPSHOT | HOH_IRQ_DEADLINE_DROP;
   int unsigned irq_seen[int unsigned];
@@ -87,11 +94,11 @@ class hoh_firmware;
     bus.write_ok(HOH_IRQ_ENABLE, irq_mask);
   endtask
 
-  task configure_carrier(int c, hoh_bw_e bw, longint unsigned preload, bit search, int unsigned half_frames = 4);
+  task configure_carrier(int c, hoh_bw_e bw, longint unsigned preload, bit search);
     bus.write_ok(carrier_reg(c, HOH_CAR_BW), 32'(bw));
     bus.write_ok(carrier_reg(c, HOH_CAR_PRELOAD_LO), preload[31:0]);
     bus.write_ok(carrier_reg(c, HOH_CAR_PRELOAD_HI), 32'(preload[47:32]));
-    bus.write_ok(carrier_reg(c, HOH_SEARCH_CFG), (half_frames << HOH_SEARCH_CFG_HALF_FRAMES_SHIFT)
+    bus.write_ok(carrier_reg(c, HOH_SEARCH_CFG), (search_half_frames << HOH_SEARCH_CFG_HALF_FRAMES_SHIFT)
                                                  | (search ? HOH_SEARCH_CFG_EN : 0));
   endtask
 
@@ -149,7 +156,10 @@ class hoh_firmware;
     int unsigned cell_id;
     int unsigned gen;
     bus.read_ok(HOH_CELL_PENDING_MAP, map);
+    for (int c = 0; c < int'(carriers); c++) bus.read_ok(carrier_reg(c, HOH_CONFIRM_STARTS), confirm_starts_at_pending[c]);
     if (pending_delay_cycles > 0) repeat (pending_delay_cycles) @(pins.cb);
+    for (int c = 0; c < int'(carriers); c++) bus.read_ok(carrier_reg(c, HOH_CONFIRM_STARTS), confirm_starts_at_answer[c]);
+    bus.read_ok(HOH_CELL_PENDING_MAP, pending_map_at_answer);
     for (int unsigned cell_number = 0; cell_number < 16; cell_number++) begin
       if (!map[cell_number]) continue;
       bus.read_ok(cell_reg(cell_number, HOH_CELL_STATUS), status);
@@ -159,7 +169,10 @@ class hoh_firmware;
       load_pilots(cell_number, cell_number / 8, cell_id);
       command(cell_number, HOH_CMD_TABLE_READY, gen, result, reason);
       hoh_tb_log::note($sformatf("cell %0d (id %0d) table-ready: result %0d reason %0d", cell_number, cell_id, result, reason));
-      if (result == HOH_CMD_RESULT_ACCEPTED) scoreboard.entry_cell_id[cell_number] = cell_id;
+      if (result == HOH_CMD_RESULT_ACCEPTED) begin
+        scoreboard.entry_cell_id[cell_number] = cell_id;
+        table_ready_accepted++;
+      end
     end
   endtask
 
@@ -187,7 +200,10 @@ class hoh_firmware;
     bus.write_ok(HOH_IRQ_STATUS, status);
     for (int unsigned n = 0; n < 12; n++)
       if (status[n]) irq_seen[n] = irq_seen.exists(n) ? irq_seen[n] + 1 : 1;
-    if (status & HOH_IRQ_RECORD) service_ring();
+    // a full ring is always served, or no RECORD interrupt would come again
+    if (status & HOH_IRQ_RECORD) record_irqs++;
+    if ((status & HOH_IRQ_RING_FULL) || ((status & HOH_IRQ_RECORD) && record_irqs % ring_service_every == 0))
+      service_ring();
     if (status & HOH_IRQ_CELL_PENDING) answer_pending();
     if (status & HOH_IRQ_DMA_ERROR) begin
       scoreboard.process();

@@ -194,10 +194,14 @@ class hoh_sample_driver;
     forever begin
       @(vif.cb);
       cycle = vif.cb.cycle;
+      // the design's stream counters clear in reset, so these do too
       if (!vif.cb.rst_n) begin
         presenting = 1'b0;
         state = IDLE;
         pending.delete();
+        sent_gaps = 0;
+        sent_overruns = 0;
+        sent_overflows = 0;
         if (valid_driven) vif.cb.tvalid <= 1'b0;
         valid_driven = 1'b0;
         continue;

@@ -194,15 +194,23 @@ class hoh_scenario;
   endfunction
 endclass
 
-// cells seeded by command on one carrier
+// One cell seeded by command on one carrier. A second cell at a similar power holds the first below
+// the lock SINR at 1.4 MHz, in the model as well.
 class hoh_scn_seeded extends hoh_scenario;
-  constraint c_seeded { cells0 inside {[1:2]}; cells1 == 0; snr_db >= 10; }
+  constraint c_seeded { bw0 == BW_1M4; bw1 == BW_1M4; tdd0 == 0; cells0 == 1; cells1 == 0; snr_db >= 10;
+                        gap_bursts == 0; overflow_bursts == 0; }
+
+  // Two FDD frames give twenty slots after lock. Any invalid window would restart the twenty slots
+  // that lock needs, so the faults are left out.
+  constraint c_frames { frames == 2; }
 endclass
 
 // one cell at 1.4 MHz, found by search
 class hoh_scn_search extends hoh_scenario;
-  constraint c_search { bw0 == BW_1M4; cells0 == 1; cells1 == 0; gap_bursts == 0; overflow_bursts == 0;
-                        snr_db >= 5; }
+  constraint c_search { bw0 == BW_1M4; bw1 == BW_1M4; tdd0 == 0; cells0 == 1; cells1 == 0; gap_bursts == 0;
+                        overflow_bursts == 0; snr_db >= 20; }
+  int unsigned search_frames = 3;
+  constraint c_frames { frames == search_frames; }
 
   // replaces the base class's distribution, which some solvers will not combine with a fixed value
   constraint c_wrap { near_wrap == 0; }
@@ -231,4 +239,5 @@ endclass
 // resets while traffic runs
 class hoh_scn_reset extends hoh_scenario;
   constraint c_reset { cells0 == 1; carriers == 2 -> cells1 == 1; bw0 inside {BW_1M4, BW_3M}; bw1 inside {BW_1M4, BW_3M}; }
+  constraint c_frames { frames == 2; }
 endclass

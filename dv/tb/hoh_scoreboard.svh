@@ -29,9 +29,21 @@ class hoh_scoreboard;
   int unsigned matched = 0;
   int unsigned exact_latency_checks = 0;
   bit check_model = 1'b1;
+  // off for cells found by search, whose loops start from the confirmation and not from the model's seed
+  bit check_model_loops = 1'b1;
+  // off for synthetic records and bursts, which follow neither the slot and lock rules nor the burst gap
+  bit check_slot_rules = 1'b1;
+  bit check_burst_gap = 1'b1;
   bit check_truth = 1'b1;
   hoh_record records[$];
   int entry_cell_id[int];
+  int identity_entry[string];
+
+  // lock rule with the reset values of LOCK_WINDOWS, LOCK_ERRORS and LOCK_SINR, per cell
+  int lock_state[string];
+  int lock_good_run[string];
+  int lock_fail_run[string];
+  int lock_last_slot[string];
 
   // statistics after lock, per carrier
   bit locked_once[string];
@@ -67,6 +79,11 @@ class hoh_scoreboard;
     previous_b_cycle = -1;
     snap_armed = 1'b0;
     slot_record.delete();
+    identity_entry.delete();
+    lock_state.delete();
+    lock_good_run.delete();
+    lock_fail_run.delete();
+    lock_last_slot.delete();
     ring_wr = 0;
   endfunction
 
@@ -166,11 +183,13 @@ class hoh_scoreboard;
                                       dropped_total)));
   endfunction
 
-  // the burst of a record rises D_bw cycles after the nominal tick of last_index, exactly when the
-  // master was idle at the release, later otherwise
+  // The burst of a record rises D_bw cycles after the nominal tick of last_index, or 4 cycles after the
+  // previous B handshake when that came 1 to 3 cycles before the release. A record released while a
+  // burst was outstanding waited in the queue and only has lower bounds.
   function void check_latency(hoh_record record);
     hoh_tick_grid grid;
     longint release_cycle;
+    longint expected_cycle;
     grid = (sync[record.fields.w0.carrier] == null) ? null : sync[record.fields.w0.carrier].grid;
     if (grid == null) begin
       hoh_tb_log::fail("record_latency", $sformatf("no tick grid for carrier %0d", record.fields.w0.carrier));
@@ -182,9 +201,14 @@ class hoh_scoreboard;
     void'(hoh_tb_log::check(record.aw_first_cycle >= release_cycle, "record_latency",
                             $sformatf("%s: awvalid in cycle %0d, before its release in %0d", record.describe(),
                                       record.aw_first_cycle, release_cycle)));
+    if (check_burst_gap && previous_b_cycle >= 0)
+      void'(hoh_tb_log::check(record.aw_first_cycle >= previous_b_cycle + 4, "axi_aw_gap",
+                              $sformatf("%s: awvalid in cycle %0d, B of the previous burst in %0d", record.describe(),
+                                        record.aw_first_cycle, previous_b_cycle)));
     if (previous_b_cycle < release_cycle) begin
       exact_latency_checks++;
-      void'(hoh_tb_log::check(record.aw_first_cycle - release_cycle <= TOL_LATENCY_CYCLES, "record_latency",
+      expected_cycle = (previous_b_cycle >= 0 && previous_b_cycle + 4 > release_cycle) ? previous_b_cycle + 4 : release_cycle;
+      void'(hoh_tb_log::check(record.aw_first_cycle - expected_cycle <= TOL_LATENCY_CYCLES, "record_latency",
                               $sformatf("%s: awvalid in cycle %0d, %0d cycles after its release", record.describe(),
                                         record.aw_first_cycle, record.aw_first_cycle - release_cycle)));
     end
@@ -199,9 +223,76 @@ class hoh_scoreboard;
       void'(hoh_tb_log::check(entry_cell_id[8 * w0.carrier + w0.entry] == w0.cell_id, "record_identity",
                               $sformatf("%s: entry holds cell %0d", record.describe(),
                                         entry_cell_id[8 * w0.carrier + w0.entry])));
+    check_single_entry(record);
+    if (check_slot_rules) begin
+      check_frame_slot(record);
+      check_lock_rule(record);
+    end
     check_flags(record);
     if (check_model) compare_model(record);
     if (check_truth && truth != null) compare_truth(record);
+  endfunction
+
+  // the last reference window lies inside the slot the record names, in the frame it names
+  function void check_frame_slot(hoh_record record);
+    longint unsigned offset;
+    longint unsigned slot_samples;
+    slot_samples = bw_slot_samples(record.fields.w0.bw);
+    offset = (longint'(record.fields.w7.last_index) - longint'(record.fields.w1.frame_start)) & INDEX_MASK;
+    void'(hoh_tb_log::check(offset < 20 * slot_samples && offset / slot_samples == record.fields.w0.slot, "record_frame_slot",
+                            $sformatf("%s: last_index %0d samples after frame_start", record.describe(), offset)));
+  endfunction
+
+  // a cell is tracked by one entry of its carrier only
+  function void check_single_entry(hoh_record record);
+    string identity;
+    identity = $sformatf("%0d/%0d", record.fields.w0.carrier, record.fields.w0.cell_id);
+    if (!identity_entry.exists(identity)) identity_entry[identity] = record.fields.w0.entry;
+    void'(hoh_tb_log::check(identity_entry[identity] == record.fields.w0.entry, "record_one_entry",
+                            $sformatf("%s: cell already tracked by entry %0d", record.describe(), identity_entry[identity])));
+  endfunction
+
+  // The state a record should carry follows from the cell's earlier records, so the rule is checked
+  // only over an unbroken run of slots from the cell's first record.
+  function void check_lock_rule(hoh_record record);
+    hoh_rec_w0_t w0;
+    string cell_key;
+    bit measured;
+    bit good;
+    int state;
+    w0 = record.fields.w0;
+    cell_key = $sformatf("%0d/%0d", w0.carrier, w0.cell_id);
+    if (!lock_state.exists(cell_key)) begin
+      lock_state[cell_key] = LOCK_ACQUIRING;
+      lock_good_run[cell_key] = 0;
+      lock_fail_run[cell_key] = 0;
+    end else if (lock_state[cell_key] < 0 || (lock_last_slot[cell_key] + 1) % 20 != w0.slot) begin
+      lock_state[cell_key] = -1;
+      lock_last_slot[cell_key] = w0.slot;
+      return;
+    end
+    lock_last_slot[cell_key] = w0.slot;
+    measured = !record.flag(REC_FLAG_NO_MEAS);
+    good = measured && $signed(record.fields.w6.timing_error) <= LOCK_TIMING_Q8
+           && -$signed(record.fields.w6.timing_error) <= LOCK_TIMING_Q8
+           && $signed(record.fields.w6.freq_error) <= LOCK_FREQ_Q16 && -$signed(record.fields.w6.freq_error) <= LOCK_FREQ_Q16
+           && $signed(record.fields.w5.sinr) >= LOCK_SINR_Q8;
+    state = lock_state[cell_key];
+    if (state == LOCK_ACQUIRING || state == LOCK_LOST) begin
+      lock_good_run[cell_key] = good ? lock_good_run[cell_key] + 1 : 0;
+      if (lock_good_run[cell_key] >= LOCK_SLOTS) begin
+        state = LOCK_LOCKED;
+        lock_fail_run[cell_key] = 0;
+      end
+    end else begin
+      lock_fail_run[cell_key] = good ? 0 : lock_fail_run[cell_key] + 1;
+      lock_good_run[cell_key] = 0;
+      if (lock_fail_run[cell_key] >= UNLOCK_SLOTS) state = LOCK_LOST;
+      else state = measured ? LOCK_LOCKED : LOCK_HOLDOVER;
+    end
+    lock_state[cell_key] = state;
+    void'(hoh_tb_log::check(int'(w0.lock) == state, "lock_rule",
+                            $sformatf("%s: lock %0d expected from the cell's earlier records", record.describe(), state)));
   endfunction
 
   function void check_flags(hoh_record record);
@@ -253,9 +344,17 @@ class hoh_scoreboard;
     void'(hoh_tb_log::check(e.w0.cell_id == a.w0.cell_id && e.w0.slot == a.w0.slot && e.w0.extended_cp == a.w0.extended_cp
                             && e.w0.tdd == a.w0.tdd && e.w0.bw == a.w0.bw && e.w7.last_index == a.w7.last_index,
                             "model_exact", {"model ", model.describe(), " design ", record.describe()}));
-    void'(hoh_tb_log::check(e.w0.lock == a.w0.lock, "model_lock", {"model ", model.describe(), " design ", record.describe()}));
     void'(hoh_tb_log::check(e.w0.flags[5:0] == a.w0.flags[5:0], "model_flags",
                             {"model ", model.describe(), " design ", record.describe()}));
+    if (!a.w0.flags[REC_FLAG_NO_MEAS] && !e.w0.flags[REC_FLAG_NO_MEAS]) begin
+      void'(near(a.w5.rs_power, e.w5.rs_power, TOL_RS_POWER, "model_rs_power", record));
+      void'(near(a.w5.noise, e.w5.noise, TOL_NOISE, "model_noise", record));
+      void'(near(a.w5.sinr, e.w5.sinr, TOL_SINR, "model_sinr", record));
+      void'(near($signed({1'b0, a.w5.delay_spread}), $signed({1'b0, e.w5.delay_spread}), TOL_DELAY_SPREAD,
+                   "model_delay_spread", record));
+    end
+    if (!check_model_loops) return;
+    void'(hoh_tb_log::check(e.w0.lock == a.w0.lock, "model_lock", {"model ", model.describe(), " design ", record.describe()}));
     difference = record.timing_q8() - model.timing_q8();
     void'(hoh_tb_log::check(difference <= TOL_FRAME_Q8 && difference >= -TOL_FRAME_Q8, "model_frame_start",
                             $sformatf("%s: %0d/256 sample from the model", record.describe(), difference)));
@@ -265,13 +364,6 @@ class hoh_scoreboard;
     word_difference = (longint'(a.w4.freq_word) - longint'(e.w4.freq_word)) & 64'hffff_ffff;
     if (word_difference >= 64'h8000_0000) word_difference = 64'h1_0000_0000 - word_difference;
     void'(hoh_tb_log::check(word_difference <= TOL_FREQ_WORD, "model_freq_word", record.describe()));
-    if (!a.w0.flags[REC_FLAG_NO_MEAS] && !e.w0.flags[REC_FLAG_NO_MEAS]) begin
-      void'(near(a.w5.rs_power, e.w5.rs_power, TOL_RS_POWER, "model_rs_power", record));
-      void'(near(a.w5.noise, e.w5.noise, TOL_NOISE, "model_noise", record));
-      void'(near(a.w5.sinr, e.w5.sinr, TOL_SINR, "model_sinr", record));
-      void'(near($signed({1'b0, a.w5.delay_spread}), $signed({1'b0, e.w5.delay_spread}), TOL_DELAY_SPREAD,
-                   "model_delay_spread", record));
-    end
     if (a.w0.flags[REC_FLAG_TIMING_VALID] && e.w0.flags[REC_FLAG_TIMING_VALID])
       void'(near(a.w6.timing_error, e.w6.timing_error, TOL_TIMING_ERROR, "model_timing_error", record));
     if (a.w0.flags[REC_FLAG_FREQ_VALID] && e.w0.flags[REC_FLAG_FREQ_VALID])
@@ -356,6 +448,19 @@ class hoh_scoreboard;
     end
     snap_bursts++;
     if (snap_bursts == 17) snap_armed = 1'b0;
+  endfunction
+
+  // every ring record beside the model's record of the same slot, for reading a failure
+  function void dump(string path);
+    int handle;
+    handle = $fopen(path, "w");
+    if (handle == 0) return;
+    foreach (records[n]) begin
+      $fdisplay(handle, "design %s burst %0d aw %0d", records[n].describe(), records[n].burst, records[n].aw_first_cycle);
+      if (expected != null && expected.by_key.exists(records[n].key()))
+        $fdisplay(handle, "model  %s", expected.by_key[records[n].key()].describe());
+    end
+    $fclose(handle);
   endfunction
 
   function void summary();

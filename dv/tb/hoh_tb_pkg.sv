@@ -24,6 +24,13 @@ package hoh_tb_pkg;
   localparam real TRUTH_FRAME_Q8 = 256.0;
   localparam real TRUTH_FREQ_Q16 = 3277.0;
 
+  // reset values of LOCK_WINDOWS, LOCK_ERRORS and LOCK_SINR
+  localparam int LOCK_SLOTS = (HOH_LOCK_WINDOWS_RESET >> HOH_LOCK_SLOTS_SHIFT) & HOH_LOCK_SLOTS_MASK;
+  localparam int UNLOCK_SLOTS = (HOH_LOCK_WINDOWS_RESET >> HOH_UNLOCK_SLOTS_SHIFT) & HOH_UNLOCK_SLOTS_MASK;
+  localparam int LOCK_TIMING_Q8 = (HOH_LOCK_ERRORS_RESET >> HOH_LOCK_TIMING_SHIFT) & HOH_LOCK_TIMING_MASK;
+  localparam int LOCK_FREQ_Q16 = (HOH_LOCK_ERRORS_RESET >> HOH_LOCK_FREQ_SHIFT) & HOH_LOCK_FREQ_MASK;
+  localparam int LOCK_SINR_Q8 = 0;
+
   // requirement targets, RMS over the records after lock
   localparam real TARGET_TIMING_RMS_SINGLE = 1.0 / 16.0;
   localparam real TARGET_TIMING_RMS_MULTIPATH = 1.0 / 4.0;

@@ -78,8 +78,12 @@ class hoh_top_test;
 
   // run out the waveform, stop the carriers, then counters and drops
   task wind_down();
-    longint stopped;
     env.firmware.serve(env.pins.cb.cycle + env.run_cycles());
+    stop_carriers();
+  endtask
+
+  task stop_carriers();
+    longint stopped;
     env.firmware.set_ctrl(2'b00, 2'b00);
     stopped = env.pins.cb.cycle;
     for (int c = 0; c < int'(env.carriers); c++) begin
@@ -110,29 +114,112 @@ class hoh_test_smoke extends hoh_top_test;
     search = 1'b1;
   endfunction
 
+  // two half-frames a search cycle keep the run to three frames
+  virtual function void configure();
+    env.firmware.search_half_frames = 2;
+    env.scoreboard.check_model_loops = 1'b0;
+  endfunction
+
   virtual function hoh_scenario make_scenario();
     hoh_scn_search scenario;
     scenario = new();
     return scenario;
   endfunction
 
+  // cell table counters of carrier 0 in the log whenever they change
+  task watch_cells();
+    logic [31:0] values[4];
+    logic [31:0] last[4];
+    last = '{default: '1};
+    forever begin
+      repeat (16384) @(env.pins.cb);
+      env.bus.read_ok(HOH_CELL_PENDING_MAP, values[0]);
+      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CAR_STATUS), values[1]);
+      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CONFIRM_STARTS), values[2]);
+      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CONFIRM_REJECTS), values[3]);
+      if (values != last)
+        hoh_tb_log::note($sformatf("cycle %0d: pending map 0x%04x, carrier 0 status 0x%03x, %0d confirmations, %0d rejected",
+                                   env.pins.cb.cycle, values[0], values[1], values[2], values[3]));
+      last = values;
+    end
+  endtask
+
   virtual task body();
     hoh_tb_log::require("record_latency");
     hoh_tb_log::require("truth_identity");
+    hoh_tb_log::require("lock_rule");
+    hoh_tb_log::require("truth_frame_start");
+    hoh_tb_log::require("truth_freq_offset");
     bring_up();
+    fork
+      watch_cells();
+    join_none
     wind_down();
   endtask
 endclass
 
-// PENDING answered only after the next search cycle
+// PENDING answered only after the next search cycle, whose peak of the same cell must start nothing
 class hoh_test_pending_delay extends hoh_test_smoke;
   function new(hoh_env env);
     super.new(env);
   endfunction
 
-  virtual function void configure();
-    env.firmware.pending_delay_cycles = 4 * 9600 * 176 + 1000;
+  // a fourth frame leaves slots to track after the delay
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_search scenario;
+    scenario = new();
+    scenario.search_frames = 4;
+    return scenario;
   endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.firmware.pending_delay_cycles = longint'(env.firmware.search_half_frames) * 9600 * 176 + 1000;
+  endfunction
+
+  // exactly one entry of the carrier holds the planted identity
+  task check_single_entry();
+    logic [31:0] status;
+    logic [31:0] starts;
+    int unsigned holders;
+    hoh_truth_cell planted;
+    planted = env.truth.cells[0];
+    holders = 0;
+    for (int unsigned entry = 0; entry < 8; entry++) begin
+      env.bus.read_ok(env.firmware.cell_reg(8 * planted.carrier + entry, HOH_CELL_STATUS), status);
+      if ((status & HOH_CELL_STATUS_STATE_MASK) != HOH_CELL_FREE
+          && ((status >> HOH_CELL_STATUS_CELL_ID_SHIFT) & HOH_CELL_STATUS_CELL_ID_MASK) == planted.cell_id)
+        holders++;
+    end
+    void'(hoh_tb_log::check(holders == 1, "pending_single_entry",
+                            $sformatf("%0d entries hold identity %0d", holders, planted.cell_id)));
+    env.bus.read_ok(env.firmware.carrier_reg(planted.carrier, HOH_CONFIRM_STARTS), starts);
+    void'(hoh_tb_log::check(env.firmware.table_ready_accepted == 1, "pending_single_entry",
+                            $sformatf("%0d table-ready commands accepted", env.firmware.table_ready_accepted)));
+
+    // A peak of the cell more than two positions from its entry may start a confirmation, which
+    // must end FREE on the identity, so only the PENDING map after the delay is checked.
+    void'(hoh_tb_log::check($countones(env.firmware.pending_map_at_answer) == 1, "pending_one_entry",
+                            $sformatf("CELL_PENDING_MAP 0x%04x after the next search cycle",
+                                      env.firmware.pending_map_at_answer)));
+    hoh_tb_log::note($sformatf("CONFIRM_STARTS %0d at PENDING, %0d at table-ready, %0d at the end",
+                               env.firmware.confirm_starts_at_pending[planted.carrier],
+                               env.firmware.confirm_starts_at_answer[planted.carrier], starts));
+  endtask
+
+  virtual task body();
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("truth_identity");
+    hoh_tb_log::require("pending_single_entry");
+    hoh_tb_log::require("pending_one_entry");
+    bring_up();
+    fork
+      watch_cells();
+    join_none
+    env.firmware.serve(env.pins.cb.cycle + env.run_cycles());
+    check_single_entry();
+    stop_carriers();
+  endtask
 endclass
 
 // error responses from memory, ring stop and clear
@@ -153,6 +240,28 @@ class hoh_test_dma_error extends hoh_top_test;
   endtask
 endclass
 
+// heavy AXI4 backpressure and a ring read every fourth record, so that the ring fills and drops
+class hoh_test_backpressure extends hoh_top_test;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.memory.aw_ready_percent = 10;
+    env.memory.w_ready_percent = 20;
+    env.memory.b_delay_max = 2000;
+    env.firmware.ring_size = 4;
+    env.firmware.ring_service_every = 4;
+  endfunction
+
+  virtual task body();
+    hoh_tb_log::require("ring_unread_slot");
+    hoh_tb_log::require("record_drops");
+    super.body();
+    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(1), "ring_full_irq", "the ring never filled"));
+  endtask
+endclass
+
 // reset in mid-traffic, then a register access and a sample beat in the first cycle after it
 class hoh_test_reset_traffic extends hoh_top_test;
   function new(hoh_env env);
@@ -168,14 +277,24 @@ class hoh_test_reset_traffic extends hoh_top_test;
   virtual task body();
     hoh_axi_resp_e resp;
     int unsigned taken;
+    longint deadline;
     hoh_tb_log::require("axil_first_cycle");
+    hoh_tb_log::require("reset_mid_burst");
     hoh_tb_log::require("sample_ready_after_reset");
+    hoh_tb_log::require("sample_beat_first_cycle");
     hoh_tb_log::require("record_latency");
     bring_up();
     seed_planted_cells();
-    env.firmware.serve(env.pins.cb.cycle + 2 * bw_record_latency(env.scenario.bw(0)));
 
-    // reset with beats, bursts and register traffic in flight
+    // wait for a record burst in its data beats, after at least one complete record
+    deadline = env.pins.cb.cycle + 4 * longint'(bw_slot_samples(env.scenario.bw(0))) * bw_cycles_per_sample(env.scenario.bw(0));
+    while (env.pins.cb.cycle < deadline
+           && (env.memory.bursts.size() == 0 || env.memory.open_burst == null || env.memory.open_burst.aw_cycle < 0
+               || env.memory.beats > 3))
+      @(env.pins.cb);
+    void'(hoh_tb_log::check(env.pins.cb.cycle < deadline, "reset_mid_burst", "no record burst to reset into"));
+
+    // reset with beats, a burst and register traffic in flight
     fork
       env.reset.reset(20, 60);
       env.firmware.serve(env.pins.cb.cycle + 40);
@@ -189,6 +308,14 @@ class hoh_test_reset_traffic extends hoh_top_test;
     for (int s = 0; s < int'(env.streams); s++) env.drivers[s].start(env.scenario.bw(s / 2), env.scenario.preload[s / 2]);
     for (int c = 0; c < int'(env.carriers); c++) env.sync[c].go_cycle = env.reset.first_cycle;
     taken = env.drivers[0].accepted.size();
+    fork
+      begin
+        @(env.sample_vif[0].mon iff env.sample_vif[0].mon.cycle == env.reset.first_cycle);
+        void'(hoh_tb_log::check(env.sample_vif[0].mon.tvalid && !env.sample_vif[0].mon.tready, "sample_beat_first_cycle",
+                                $sformatf("cycle %0d: tvalid %0b tready %0b", env.reset.first_cycle,
+                                          env.sample_vif[0].mon.tvalid, env.sample_vif[0].mon.tready)));
+      end
+    join_none
     env.bus.write_in_cycle(env.reset.first_cycle, HOH_IRQ_ENABLE, env.firmware.irq_mask, resp);
     void'(hoh_tb_log::check(resp == AXI_OKAY, "axil_first_cycle", "write after reset not OKAY"));
     void'(hoh_tb_log::check(env.drivers[0].accepted.size() == taken, "sample_ready_after_reset",
@@ -209,6 +336,7 @@ function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
   hoh_test_pending_delay pending;
   hoh_test_dma_error dma;
   hoh_test_reset_traffic reset;
+  hoh_test_backpressure backpressure;
   case (name)
     "top_seeded_track": test = new(env);
     "top_smoke_1m4": begin
@@ -226,6 +354,10 @@ function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
     "top_reset_traffic": begin
       reset = new(env);
       test = reset;
+    end
+    "top_backpressure": begin
+      backpressure = new(env);
+      test = backpressure;
     end
     default: test = null;
   endcase

@@ -225,6 +225,8 @@ module tb_framework_selftest;
     scoreboard = new(memory, sync);
     scoreboard.check_model = 1'b0;
     scoreboard.check_truth = 1'b0;
+    scoreboard.check_slot_rules = 1'b0;
+    scoreboard.check_burst_gap = 1'b0;
     bus.init();
     axi.awvalid = 1'b0;
     axi.wvalid = 1'b0;

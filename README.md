@@ -114,7 +114,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 
 | issue | reason |
 |---|---|
-| Cold search to tracking fails end to end (`top_smoke_1m4`, `top_pending_delay`) | after table-ready of a cell found by search the channel estimator's checker reports an overwritten slot and a grid pair handed over twice, a peak of a PENDING cell can start a second confirmation at the top level, and records after table-ready can be late; the cases are in `dv/known_issues.txt` |
+| Cold search to tracking fails end to end (`top_smoke_1m4`, `top_pending_delay`) | after table-ready of a cell found by search the channel estimator's checker reports an overwritten slot and a grid pair handed over twice, confirmation takes about 11 ms, and records after a delayed table-ready have named the previous radio frame and been released late; the cases are in `dv/known_issues.txt` |
 | Confirmation rotator sign | the confirmation engine forms its hypothesis and fractional-offset words with the sign the seed path used before its fix, which differs from the model; not yet checked against the model |
 | Performance targets not measured | frame timing RMS (1/16 sample single path, 1/4 sample three-path), frequency RMS (0.01 subcarrier), acquisition at 1.4 MHz and 0 dB, false cells on noise, and full load with FFT occupancy have no passing top-level test yet, and the planned `make measure` target does not exist |
 | Receiver variant not built | `hoh_receiver_top`, the 2x2 MMSE and MRC equalizer and the element stream are specified in `doc/interface.rst` but not implemented; the rule for held symbols without a following reference symbol exists only in the manuals and the model |

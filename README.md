@@ -100,7 +100,7 @@ requirements' targets do not exist yet.
 | first path, noise-free single path after bias correction | within 6/4096 sample | 1/64 sample | `make test-chanest_first_path` |
 | simulator speed, FFT unit testbench | 14,600 to 18,600 cycles/s (Verilator 48,000 to 81,000) | | `make test-fft_mixed`, `make test-fft_sqnr` |
 | simulator speed, testbench framework alone | 166,000 to 185,000 cycles/s (Verilator 15,000 to 16,400) | | `make test-tb_framework_speed` |
-| CI run (`make lint test elab`) on 8 cores | about 20 minutes, most of it the end-to-end tests | about ten minutes | `.ci/run` |
+| CI run (`make lint test elab`) on 8 cores | about 26 minutes, most of it the end-to-end tests | about ten minutes | `.ci/run` |
 
 The mutation table holds 30 deliberate one-line faults across the units (15 in control logic).
 Every unit's rows are enabled and run in `make test`: each mutant is killed by the test named

@@ -443,14 +443,57 @@ set, and otherwise the loop keeps it for the next slot.
 Equalizer
 ---------
 
-The serving cell's data symbols are held (at most four) until the following
-reference symbol is estimated. The channel is interpolated to every subcarrier
-and linearly in time between the bracketing reference symbols. When that
-following reference symbol is masked, invalid or dropped, the held symbols are
-equalized at once with the last valid estimate and no time interpolation. The
-reference model does the same. The equalizer computes 2x2 MMSE for two layers
-on ports 0 and 1, or MRC for one layer on port 0, with a reciprocal from a
-normalized table and one Newton step.
+``hoh_equalizer`` (receiver only, ``rtl/eq``) takes the serving cell's
+``JOB_DATA`` elements from the element bus and its least-squares pilots from
+the channel estimator, and follows the equalization and held-symbol rules of
+the interface manual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``hoh_eq_capture``
+     - Symbol buffers, pilot store, pilot power, the held-symbol rule and the
+       queue of symbol jobs
+   * - ``hoh_eq_reader``
+     - One element every two cycles: data of both antennas, frequency
+       interpolation of both ports and antennas, exponent alignment, time
+       interpolation, and sigma^2 of the symbol
+   * - ``hoh_eq_mimo``
+     - Gram matrix, matched filter, normalization, the 2 x 2 solve per layer,
+       SINR in 1/256 dB
+   * - ``hoh_eq_recip``
+     - Reciprocal from a 128-entry normalized table and one Newton step
+   * - ``hoh_eq_out``
+     - Element FIFO of one symbol plus one beat, drop beats, ``EQ_DROPS``
+       pulse
+
+Symbol buffers hold both antennas of a symbol (6 x 2 x 1,200 x 32 bits, two
+banks by resource-element parity, so the two lanes of a beat are written
+together). The pilot store keeps three reference symbols (the last valid one,
+the one arriving and one still read by queued jobs) in eight banks by antenna,
+port and pilot parity, so both neighbouring pilots of every port are read in
+one cycle. The reader reads the earlier reference symbol in the first cycle
+of an element and the later one in the second, which gives one element every
+two cycles, 2,400 cycles for a 20 MHz symbol against about 24,000 between
+symbols.
+
+The solve uses the closed form of the 2 x 2 case. With a(l) the diagonal of
+H\ :sup:`H` H, g the off-diagonal element of G and z = H\ :sup:`H` y,
+
+    x(0) = (G(1,1) z(0) - g z(1)) / (G(1,1) a(0) - |g|^2)
+
+and the SINR of layer 0 is (G(1,1) a(0) - |g|^2) / (sigma^2 G(1,1)), and
+symmetrically for layer 1, so each layer needs one reciprocal and two dB
+conversions and no determinant. G, a and z are shifted together to 18 bits
+before the solve, which leaves both ratios unchanged. sigma^2 comes from the
+pilot power in dB less the SINR, turned back to a mantissa and exponent by a
+256-entry table of 2^(i/256). The estimator's least-squares values are
+sqrt(2) times the channel, and the output stage multiplies by sqrt(2) to
+restore the unit scale. The tables are in ``hoh_eq_tables_pkg``, which
+``rtl/eq/gen_eq_tables.py`` writes.
 
 Record release
 --------------
@@ -700,6 +743,15 @@ Memory
    * - EDF queue
      - 64 x 185
      - 12 kbit
+   * - Equalizer symbol buffers (receiver)
+     - 6 x 2 x 1,200 x 32
+     - 461 kbit
+   * - Equalizer pilot store (receiver)
+     - 3 x 2 x 2 x 200 x 32
+     - 77 kbit
+   * - Equalizer output FIFO (receiver)
+     - 1,201 x 131
+     - 157 kbit
 
 Timing
 ~~~~~~

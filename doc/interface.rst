@@ -338,26 +338,97 @@ Equalized element stream (receiver)
      - Zero.
 
 Estimates are scaled so that a symbol sent at the energy per element of the
-cell's reference signal has unit mean power. While cell 0 is in TRACK or LOST,
-the stream carries every symbol of its downlink subframes, in time order, and
+cell's reference signal has unit mean power. While cell 0 is in TRACK, the
+stream carries every symbol of its downlink subframes, in time order, and
 within a symbol the 12 N\ :sub:`RB` occupied subcarriers in ascending k (k = -6 N\ :sub:`RB` to
--1, then 1 to 6 N\ :sub:`RB`), one element per beat, including the reference
-symbols and the elements at pilot, PSS and SSS positions. ``tuser[1]`` is set
-on every element of a symbol whose window read an invalid sample or whose
-channel estimate came from such a window.
+-1, then 1 to 6 N\ :sub:`RB`), one element per beat. Elements at reference
+signal, PSS and SSS positions are equalized like data elements, and their
+positions follow from the cell identity. ``tuser[1]`` is set on every element
+of a symbol whose own window read an invalid sample.
 
-Data symbols are held until the reference symbol after them has been
-estimated and are then equalized with the channel interpolated linearly in
-time between the two reference symbols around them. When that following
-reference symbol is masked, invalid or dropped, the held symbols are
-equalized at once with the last valid estimate, without interpolation.
+Equalization
+^^^^^^^^^^^^
 
-Backpressure is absorbed by a FIFO of one symbol plus one beat. When an element
-finds no room, it and the rest of its symbol are discarded, and the symbol ends
-with one terminating beat that has ``tuser[0]`` and ``tlast`` set, zero
-estimates and SINR, and the subcarrier of the first discarded element.
-``EQ_DROPS`` counts such symbols and ``IRQ.EQ_DROP`` is raised. Every symbol
-therefore ends with exactly one ``tlast`` beat.
+For each element the channel H is a 2 x 2 matrix (receive antenna a, port p).
+At a reference symbol whose window is valid, H of each antenna and port is the
+least-squares estimate at that port's pilots, interpolated linearly in the
+resource-element index between the two neighbouring pilots of the port, and
+held flat beyond the outer pilots. The resource-element index is the one of
+the channel estimator, with DC half way between k = -1 and k = 1. A data
+symbol l between the reference symbols r0 and r1 uses
+
+    H = H(r0) + w(l) (H(r1) - H(r0))
+
+with w(l) from the nominal symbol start times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Prefix
+     - w(l)
+   * - Normal, symbols 1 to 3
+     - (2,208 + 2,192 (l - 1)) / 8,784, so 0.2514, 0.5009 and 0.7505
+   * - Normal, symbols 5 and 6
+     - 1/3 and 2/3
+   * - Extended, symbols 1, 2 and 4, 5
+     - 1/3 and 2/3
+
+A reference symbol uses its own estimate. The noise variance is
+
+    sigma^2 = P 10^(-SINR/10)
+
+where P is the mean |H|^2 over the pilots of both antennas and ports of the
+reference symbol r1 (the symbol's own estimate for a reference symbol, the one
+used otherwise) and SINR is the latest measured SINR of cell 0, the value of
+its last record whose slot was measured. Before the first such record of the
+cell, 30 dB is used.
+
+With ``EQ_CTRL.MODE`` = 0 (MMSE, two layers on ports 0 and 1) and
+G = H\ :sup:`H` H + sigma^2 I, layer l is
+
+    x(l) = [G\ :sup:`-1` H\ :sup:`H` y](l) / b(l), with b(l) = 1 - sigma^2 [G\ :sup:`-1`](l, l)
+
+and its SINR is b(l) / (1 - b(l)). With ``MODE`` = 1 (MRC, one layer on port 0)
+and h the port-0 column of H, the layer is h\ :sup:`H` y / |h|^2 and its SINR is
+|h|^2 / sigma^2. SINR is coded as round(2,560 log10 SINR), the code of the
+record's SINR field. Estimates saturate at the 16-bit range.
+``EQ_CTRL`` is shadowed, so a mode change applies from the first symbol of
+the next radio frame, and every element carries the mode it was equalized
+with.
+
+Held symbols
+^^^^^^^^^^^^
+
+A data symbol is held until the reference symbol after it has been received
+on both antennas, and the held symbols (at most three) are then sent before
+that reference symbol. When the following reference symbol lies in a subframe
+outside the cell's mask, a data symbol is equalized at once. When the
+following reference symbol is invalid, or one of its windows is dropped, the
+held symbols are equalized with the last valid estimate and no time
+interpolation, and an invalid reference symbol is sent the same way with
+``tuser[1]`` set. When the reference symbol before held symbols was invalid or
+dropped and the following one is valid, the held symbols use the following
+estimate alone.
+
+The following symbols are not sent: a symbol either of whose windows was
+dropped, a symbol before the first valid reference symbol after cell 0
+entered TRACK, and held symbols when cell 0 leaves TRACK, changes generation
+or its carrier is soft reset. The equalizer keeps six symbol buffers, enough
+for the held symbols, the reference symbol and those that arrive while they
+are sent. A symbol that finds no free buffer is sent as a lone drop beat.
+
+Backpressure
+^^^^^^^^^^^^
+
+Backpressure is absorbed by a FIFO of one symbol plus one beat, and the
+equalizer never stalls the rest of the chain. When an element finds no room,
+it and the rest of its symbol are discarded, and the symbol ends with one
+terminating beat that has ``tuser[0]`` and ``tlast`` set, zero estimates and
+SINR, and the subcarrier of the first discarded element. ``EQ_DROPS`` counts
+such symbols and ``IRQ.EQ_DROP`` is raised. Every symbol therefore ends with
+exactly one ``tlast`` beat, and a symbol is either sent whole or cut short by
+a drop beat.
 
 Sample ports
 ------------

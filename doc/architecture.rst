@@ -467,7 +467,7 @@ the interface manual.
    * - ``hoh_eq_recip``
      - Reciprocal from a 128-entry normalized table and one Newton step
    * - ``hoh_eq_out``
-     - Element FIFO of one symbol plus one beat, drop beats, ``EQ_DROPS``
+     - Element FIFO of one symbol, whole-symbol admission, ``EQ_DROPS``
        pulse
 
 Symbol buffers hold both antennas of a symbol (6 x 2 x 1,200 x 32 bits, two
@@ -750,7 +750,7 @@ Memory
      - 3 x 2 x 2 x 200 x 32
      - 77 kbit
    * - Equalizer output FIFO (receiver)
-     - 1,201 x 131
+     - 1,200 x 131
      - 157 kbit
 
 Timing

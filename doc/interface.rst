@@ -290,7 +290,7 @@ Equalized element stream (receiver)
    * - ``m_axis_eq_tuser``
      - out
      - 2
-     - [0] drop, [1] invalid.
+     - [0] drop (a beat that ends a symbol cut short by a soft reset), [1] invalid.
    * - ``m_axis_eq_tlast``
      - out
      - 1
@@ -416,19 +416,19 @@ dropped, a symbol before the first valid reference symbol after cell 0
 entered TRACK, and held symbols when cell 0 leaves TRACK, changes generation
 or its carrier is soft reset. The equalizer keeps six symbol buffers, enough
 for the held symbols, the reference symbol and those that arrive while they
-are sent. A symbol that finds no free buffer is sent as a lone drop beat.
+are sent. A symbol that finds no free buffer is discarded (see Backpressure).
 
 Backpressure
 ^^^^^^^^^^^^
 
-Backpressure is absorbed by a FIFO of one symbol plus one beat, and the
-equalizer never stalls the rest of the chain. When an element finds no room,
-it and the rest of its symbol are discarded, and the symbol ends with one
-terminating beat that has ``tuser[0]`` and ``tlast`` set, zero estimates and
-SINR, and the subcarrier of the first discarded element. ``EQ_DROPS`` counts
-such symbols and ``IRQ.EQ_DROP`` is raised. Every symbol therefore ends with
-exactly one ``tlast`` beat, and a symbol is either sent whole or cut short by
-a drop beat.
+Backpressure is absorbed by a FIFO of 1,200 beats, one symbol at 20 MHz, and
+the equalizer never stalls the rest of the chain. A symbol enters the FIFO
+whole or not at all: when its first element finds fewer free places than
+12 N\ :sub:`RB`, the whole symbol is discarded, ``EQ_DROPS`` counts it and
+``IRQ.EQ_DROP`` is raised. A symbol that finds no free symbol buffer is
+discarded and counted the same way. Every symbol on the stream is therefore
+complete and ends with exactly one ``tlast`` beat, except after a soft reset
+(see Reset).
 
 Sample ports
 ------------
@@ -993,7 +993,8 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
      - ``EQ_DROPS``
      - RO
      - 0
-     - Receiver only. Symbols ended by a drop beat.
+     - Receiver only. Symbols discarded whole by the equalizer (no room in the
+       FIFO or no free symbol buffer).
    * - 0x100 + 0x10*a
      - ``STREAM_GAPS``
      - RO
@@ -1694,7 +1695,7 @@ events in one cycle set all their bits.
      - PPS captured on carrier 1 (scanner).
    * - 10
      - ``EQ_DROP``
-     - A symbol ended by a drop beat (receiver).
+     - The equalizer discarded a symbol (receiver).
    * - 11
      - ``REPLICA_READY``
      - ``STATUS.REPLICA_READY`` set.
@@ -1732,9 +1733,10 @@ carrier's counters and PPS captures keep their values. Either one:
 A soft reset leaves the other carrier, the register values, the ring, the
 record queue, the interrupt status, the tables and the sequence counter as
 they are. Records of the carrier already released are still written. In the
-receiver, the equalizer ends a partly sent symbol with a drop beat, holds a
-beat already presented until it is accepted, and then sends nothing until the
-carrier runs again. The AXI4-Lite slave stays available throughout a soft
+receiver, the equalizer discards its held, queued and buffered symbols, holds
+a beat already presented until it is accepted, ends a partly sent symbol with
+one beat that has ``tuser[0]`` and ``tlast`` set and zero estimates and SINR,
+and then sends nothing until the carrier runs again. The AXI4-Lite slave stays available throughout a soft
 reset. When the carrier starts again it begins as after reset (index preload,
 new tick phase, new search cycle).
 

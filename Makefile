@@ -9,6 +9,8 @@ SIM_RANDOM_START ?=
 SHIPPED_BUILDS ?= scanner
 UNIT_GROUPS := lib frontend fft sched post est ctrl top
 CHECKER_LISTS := $(foreach group,$(UNIT_GROUPS),-f rtl/$(group)/chk.f)
+# the equalizer is in the receiver build only
+BUILD_CHECKERS_receiver := -f rtl/eq/chk.f
 
 TESTS :=
 LINT_TOPS :=
@@ -38,8 +40,8 @@ lint-top-%:
 	$(SLANG_LINT) -f rtl/hoh_sim.f --top $*
 
 lint-build-%: rtl/hoh_%.f
-	$(VERILATOR_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) --top-module hoh_$*_top
-	$(SLANG_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) --top hoh_$*_top
+	$(VERILATOR_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top-module hoh_$*_top
+	$(SLANG_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top hoh_$*_top
 
 # test
 test:

@@ -8,3 +8,4 @@
 -f rtl/est/chk.f
 -f rtl/ctrl/chk.f
 -f rtl/top/chk.f
+-f rtl/eq/chk.f

@@ -7,3 +7,4 @@ rtl/pkg/hoh_pkg.sv
 -f rtl/est/files.f
 -f rtl/ctrl/files.f
 -f rtl/top/files.f
+-f rtl/eq/files.f

@@ -1,0 +1,68 @@
+// verilator lint_off UNUSEDSIGNAL
+module hoh_eq_capture_chk
+  import hoh_eq_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clear,
+    input logic       new_symbol,
+    input logic       new_discard,
+    input logic       beat_dropped,
+    input logic       free_buffer_found,
+    input logic       free_pbuf_found,
+    input logic       beat_reference,
+    input logic       power_db_valid,
+    input logic       flush_active_q,
+    input logic       final_valid_q,
+    input logic [3:0] queue_count_q,
+    input logic [2:0] held_count_q,
+    input logic       job_valid_o,
+    input logic       job_ready_i
+);
+
+  // six buffers and three pilot stores suffice at the specified symbol rate
+  a_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      new_symbol && !beat_dropped |-> free_buffer_found);
+
+  a_pilot_store_free :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      new_symbol && !beat_dropped && beat_reference |-> free_pbuf_found);
+
+  // queue and held list within their sizes
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= 4'd8);
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count_q <= 3'd3);
+
+  // a reference symbol never completes while a flush is still issuing jobs
+  a_no_event_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      flush_active_q |-> !power_db_valid);
+
+  a_job_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready_i && queue_count_q == '0 |->
+      !job_valid_o);
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind hoh_eq_capture hoh_eq_capture_chk u_hoh_eq_capture_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clear            (clear),
+    .new_symbol       (new_symbol),
+    .new_discard      (new_discard),
+    .beat_dropped     (beat_dropped),
+    .free_buffer_found(free_buffer_found),
+    .free_pbuf_found  (free_pbuf_found),
+    .beat_reference   (beat_reference),
+    .power_db_valid   (power_db_valid),
+    .flush_active_q   (flush_active_q),
+    .final_valid_q    (final_valid_q),
+    .queue_count_q    (queue_count_q),
+    .held_count_q     (held_count_q),
+    .job_valid_o      (job_valid_o),
+    .job_ready_i      (job_ready_i)
+);

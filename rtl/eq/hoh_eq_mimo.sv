@@ -1,0 +1,389 @@
+module hoh_eq_mimo
+  import hoh_pkg::*;
+  import hoh_eq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         elem_valid_i,
+    input hoh_eq_elem_t elem_i,
+
+    output logic           result_valid_o,
+    output hoh_eq_result_t result_o
+);
+
+  localparam int unsigned GAIN_W = 38;
+  localparam int unsigned NORM_W = 18;
+  localparam int unsigned Z_W = 24;
+  localparam int unsigned DEN_W = 40;
+  localparam int unsigned NUM_W = 44;
+  localparam int unsigned QUOT_W = 24;
+  localparam int unsigned RECIP_LATENCY = 8;
+  localparam logic [15:0] ROOT_TWO = 16'd46341;
+
+  typedef logic signed [31:0] product_t;
+  typedef logic signed [GAIN_W-1:0] gain_t;
+
+  typedef logic signed [NORM_W:0] norm_t;
+  typedef logic signed [Z_W-1:0] match_t;
+  typedef logic signed [QUOT_W-1:0] quotient_t;
+  typedef logic signed [15:0] db_t;
+  typedef logic signed [QUOT_W+16:0] scaled_t;
+  typedef logic signed [DB_W-1:0] sinr_t;
+
+  // products of the channel with itself and with the received values
+  logic p_valid_q;
+  hoh_eq_meta_t p_meta_q;
+  product_t [1:0][1:0][1:0] p_power_q;
+  product_t [1:0][3:0] p_cross_q;
+  product_t [1:0][1:0][3:0] p_match_q;
+
+  function automatic product_t multiply(logic signed [15:0] a, logic signed [15:0] b);
+    return product_t'(a) * product_t'(b);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) p_valid_q <= 1'b0;
+    else p_valid_q <= elem_valid_i;
+  end
+
+  always_ff @(posedge clk) begin
+    hoh_cplx_t h0;
+    hoh_cplx_t h1;
+    hoh_cplx_t y;
+    p_meta_q <= elem_i.meta;
+    for (int antenna = 0; antenna < 2; antenna++) begin
+      h0 = elem_i.h[antenna][0];
+      h1 = elem_i.h[antenna][1];
+      y = elem_i.y[antenna];
+      p_power_q[antenna][0][0] <= multiply(h0.re, h0.re);
+      p_power_q[antenna][0][1] <= multiply(h0.im, h0.im);
+      p_power_q[antenna][1][0] <= multiply(h1.re, h1.re);
+      p_power_q[antenna][1][1] <= multiply(h1.im, h1.im);
+      p_cross_q[antenna][0] <= multiply(h0.re, h1.re);
+      p_cross_q[antenna][1] <= multiply(h0.im, h1.im);
+      p_cross_q[antenna][2] <= multiply(h0.re, h1.im);
+      p_cross_q[antenna][3] <= multiply(h0.im, h1.re);
+      for (int port = 0; port < 2; port++) begin
+        h0 = elem_i.h[antenna][port];
+        p_match_q[antenna][port][0] <= multiply(h0.re, y.re);
+        p_match_q[antenna][port][1] <= multiply(h0.im, y.im);
+        p_match_q[antenna][port][2] <= multiply(h0.re, y.im);
+        p_match_q[antenna][port][3] <= multiply(h0.im, y.re);
+      end
+    end
+  end
+
+  // gram matrix and matched filter
+  logic s_valid_q;
+  hoh_eq_meta_t s_meta_q;
+  gain_t [1:0] s_power_q;
+  gain_t [1:0] s_cross_q;
+  gain_t [1:0][1:0] s_match_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s_valid_q <= 1'b0;
+    else s_valid_q <= p_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    s_meta_q <= p_meta_q;
+    for (int port = 0; port < 2; port++) begin
+      s_power_q[port] <= gain_t'(p_power_q[0][port][0]) + gain_t'(p_power_q[0][port][1]) +
+          gain_t'(p_power_q[1][port][0]) + gain_t'(p_power_q[1][port][1]);
+      s_match_q[port][0] <= gain_t'(p_match_q[0][port][0]) + gain_t'(p_match_q[0][port][1]) +
+          gain_t'(p_match_q[1][port][0]) + gain_t'(p_match_q[1][port][1]);
+      s_match_q[port][1] <= gain_t'(p_match_q[0][port][2]) - gain_t'(p_match_q[0][port][3]) +
+          gain_t'(p_match_q[1][port][2]) - gain_t'(p_match_q[1][port][3]);
+    end
+    s_cross_q[0] <= gain_t'(p_cross_q[0][0]) + gain_t'(p_cross_q[0][1]) +
+        gain_t'(p_cross_q[1][0]) + gain_t'(p_cross_q[1][1]);
+    s_cross_q[1] <= gain_t'(p_cross_q[0][2]) - gain_t'(p_cross_q[0][3]) +
+        gain_t'(p_cross_q[1][2]) - gain_t'(p_cross_q[1][3]);
+  end
+
+  // diagonal with the noise, and the scale reference
+  logic g_valid_q;
+  hoh_eq_meta_t g_meta_q;
+  gain_t [1:0] g_diag_q;
+  gain_t [1:0] g_power_q;
+  gain_t [1:0] g_cross_q;
+  gain_t [1:0][1:0] g_match_q;
+  gain_t g_reference;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) g_valid_q <= 1'b0;
+    else g_valid_q <= s_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    g_meta_q <= s_meta_q;
+    g_power_q <= s_power_q;
+    g_cross_q <= s_cross_q;
+    g_match_q <= s_match_q;
+    for (int port = 0; port < 2; port++)
+      g_diag_q[port] <= s_power_q[port] + gain_t'({1'b0, s_meta_q.sigma});
+  end
+
+  assign g_reference = g_meta_q.mrc || g_diag_q[0] >= g_diag_q[1] ? g_diag_q[0] : g_diag_q[1];
+
+  logic l_valid_q;
+  hoh_eq_meta_t l_meta_q;
+  gain_t [1:0] l_diag_q;
+  gain_t [1:0] l_power_q;
+  gain_t [1:0] l_cross_q;
+  gain_t [1:0][1:0] l_match_q;
+  logic [5:0] l_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) l_valid_q <= 1'b0;
+    else l_valid_q <= g_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [5:0] lead;
+    lead = '0;
+    for (int bit_index = 0; bit_index < GAIN_W - 1; bit_index++)
+      if (g_reference[bit_index]) lead = 6'(bit_index);
+    l_shift_q <= lead > 6'd16 ? lead - 6'd16 : 6'd0;
+    l_meta_q <= g_meta_q;
+    l_diag_q <= g_diag_q;
+    l_power_q <= g_power_q;
+    l_cross_q <= g_cross_q;
+    l_match_q <= g_match_q;
+  end
+
+  // everything to 18 bits by one shift, which leaves both ratios as they are
+  logic n_valid_q;
+  hoh_eq_meta_t n_meta_q;
+  norm_t [1:0] n_diag_q;
+  norm_t [1:0] n_power_q;
+  norm_t [1:0] n_cross_q;
+  match_t [1:0][1:0] n_match_q;
+  logic signed [NORM_W:0] n_sigma_q;
+
+  function automatic logic signed [Z_W-1:0] saturate_z(gain_t value);
+    localparam gain_t ZMAX = gain_t'({1'b0, {(Z_W - 1) {1'b1}}});
+    if (value > ZMAX) return Z_W'(ZMAX);
+    if (value < -ZMAX) return -Z_W'(ZMAX);
+    return Z_W'(value);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) n_valid_q <= 1'b0;
+    else n_valid_q <= l_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    gain_t sigma;
+    n_meta_q <= l_meta_q;
+    for (int port = 0; port < 2; port++) begin
+      n_diag_q[port] <= (NORM_W + 1)'(l_diag_q[port] >>> l_shift_q);
+      n_power_q[port] <= (NORM_W + 1)'(l_power_q[port] >>> l_shift_q);
+      n_cross_q[port] <= (NORM_W + 1)'(l_cross_q[port] >>> l_shift_q);
+      for (int part = 0; part < 2; part++)
+        n_match_q[port][part] <= saturate_z(l_match_q[port][part] >>> l_shift_q);
+    end
+    sigma = gain_t'({1'b0, l_meta_q.sigma}) >>> l_shift_q;
+    n_sigma_q <= sigma == '0 ? (NORM_W + 1)'(1) : (NORM_W + 1)'(sigma);
+  end
+
+  // products of the closed-form solve
+  typedef logic signed [NUM_W-1:0] wide_t;
+
+  logic m_valid_q;
+  hoh_eq_meta_t m_meta_q;
+  wide_t [1:0] m_det_q;
+  wide_t [1:0] m_cross_power_q;
+  wide_t [1:0][1:0] m_direct_q;
+  wide_t [1:0][3:0] m_coupled_q;
+  wide_t [1:0] m_noise_q;
+  logic signed [NORM_W:0] m_power0_q;
+  logic signed [NORM_W:0] m_sigma_q;
+  match_t [1:0] m_match0_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_valid_q <= 1'b0;
+    else m_valid_q <= n_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    m_meta_q <= n_meta_q;
+    m_power0_q <= n_power_q[0];
+    m_sigma_q <= n_sigma_q;
+    m_match0_q <= n_match_q[0];
+    m_det_q[0] <= wide_t'(n_diag_q[1]) * wide_t'(n_power_q[0]);
+    m_det_q[1] <= wide_t'(n_diag_q[0]) * wide_t'(n_power_q[1]);
+    m_cross_power_q[0] <= wide_t'(n_cross_q[0]) * wide_t'(n_cross_q[0]);
+    m_cross_power_q[1] <= wide_t'(n_cross_q[1]) * wide_t'(n_cross_q[1]);
+    for (int part = 0; part < 2; part++) begin
+      m_direct_q[0][part] <= wide_t'(n_diag_q[1]) * wide_t'(n_match_q[0][part]);
+      m_direct_q[1][part] <= wide_t'(n_diag_q[0]) * wide_t'(n_match_q[1][part]);
+    end
+    // g z1 for layer 0, conj(g) z0 for layer 1
+    m_coupled_q[0][0] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[1][0]);
+    m_coupled_q[0][1] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[1][1]);
+    m_coupled_q[0][2] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[1][1]);
+    m_coupled_q[0][3] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[1][0]);
+    m_coupled_q[1][0] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[0][0]);
+    m_coupled_q[1][1] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[0][1]);
+    m_coupled_q[1][2] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[0][1]);
+    m_coupled_q[1][3] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[0][0]);
+    m_noise_q[0] <= wide_t'(n_sigma_q) * wide_t'(n_diag_q[1]);
+    m_noise_q[1] <= wide_t'(n_sigma_q) * wide_t'(n_diag_q[0]);
+  end
+
+  // per layer numerator, denominator and noise term
+  logic q_valid_q;
+  hoh_eq_meta_t q_meta_q;
+  logic [1:0][DEN_W-1:0] q_den_q;
+  wide_t [1:0][1:0] q_num_q;
+  logic [1:0][DEN_W-1:0] q_noise_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) q_valid_q <= 1'b0;
+    else q_valid_q <= m_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    wide_t det;
+    q_meta_q <= m_meta_q;
+    if (m_meta_q.mrc) begin
+      q_den_q[0] <= DEN_W'(m_power0_q);
+      q_den_q[1] <= '0;
+      q_num_q[0][0] <= wide_t'(m_match0_q[0]);
+      q_num_q[0][1] <= wide_t'(m_match0_q[1]);
+      q_num_q[1] <= '0;
+      q_noise_q[0] <= DEN_W'(m_sigma_q);
+      q_noise_q[1] <= '0;
+    end else begin
+      for (int layer = 0; layer < 2; layer++) begin
+        det = m_det_q[layer] - m_cross_power_q[0] - m_cross_power_q[1];
+        q_den_q[layer] <= det < 0 ? '0 : DEN_W'(det);
+        q_noise_q[layer] <= DEN_W'(m_noise_q[layer]);
+      end
+      q_num_q[0][0] <= m_direct_q[0][0] - (m_coupled_q[0][0] - m_coupled_q[0][1]);
+      q_num_q[0][1] <= m_direct_q[0][1] - (m_coupled_q[0][2] + m_coupled_q[0][3]);
+      q_num_q[1][0] <= m_direct_q[1][0] - (m_coupled_q[1][0] + m_coupled_q[1][1]);
+      q_num_q[1][1] <= m_direct_q[1][1] - (m_coupled_q[1][2] - m_coupled_q[1][3]);
+    end
+  end
+
+  // reciprocals and dB conversions
+  // all four run in step with the first reciprocal
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] recip_valid;
+  logic [1:0][1:0] db_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  quotient_t [1:0][1:0] quotient;
+  db_t [1:0][1:0] db;
+
+  for (genvar layer = 0; layer < 2; layer++) begin : g_layer
+    hoh_eq_recip #(
+        .DEN_W(DEN_W),
+        .NUM_W(NUM_W),
+        .OUT_W(QUOT_W)
+    ) u_recip (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid_i (q_valid_q),
+        .in_den_i   (q_den_q[layer]),
+        .in_num_i   (q_num_q[layer]),
+        .out_valid_o(recip_valid[layer]),
+        .out_quot_o (quotient[layer])
+    );
+
+    hoh_db_conv #(
+        .IN_W(DEN_W)
+    ) u_signal_db (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid_i   (q_valid_q),
+        .in_value_i   (q_den_q[layer]),
+        .in_exponent_i(8'sd0),
+        .out_valid_o  (db_valid[layer][0]),
+        .out_db_o     (db[layer][0])
+    );
+
+    hoh_db_conv #(
+        .IN_W(DEN_W)
+    ) u_noise_db (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid_i   (q_valid_q),
+        .in_value_i   (q_noise_q[layer]),
+        .in_exponent_i(8'sd0),
+        .out_valid_o  (db_valid[layer][1]),
+        .out_db_o     (db[layer][1])
+    );
+  end
+
+  hoh_eq_meta_t [RECIP_LATENCY-1:0] meta_delay_q;
+
+  always_ff @(posedge clk) begin
+    meta_delay_q <= {meta_delay_q[RECIP_LATENCY-2:0], q_meta_q};
+  end
+
+  // output scaling, sqrt(2) and the exponent difference
+  logic o_valid_q;
+  hoh_eq_meta_t o_meta_q;
+  scaled_t [1:0][1:0] o_scaled_q;
+  sinr_t [1:0] o_sinr_q;
+
+  function automatic logic signed [DB_W-1:0] db_difference(logic signed [15:0] signal,
+                                                           logic signed [15:0] noise);
+    logic signed [17:0] difference;
+    if (signal == 16'sh8000) return '0;
+    difference = 18'(signal) - 18'(noise);
+    if (difference > 18'sd32767) return 16'sd32767;
+    if (difference < -18'sd32767) return -16'sd32767;
+    return DB_W'(difference);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) o_valid_q <= 1'b0;
+    else o_valid_q <= recip_valid[0];
+  end
+
+  always_ff @(posedge clk) begin
+    o_meta_q <= meta_delay_q[RECIP_LATENCY-1];
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int part = 0; part < 2; part++)
+        o_scaled_q[layer][part] <= (QUOT_W + 17)'(quotient[layer][part]) * $signed({1'b0, ROOT_TWO});
+      o_sinr_q[layer] <= db_difference(db[layer][0], db[layer][1]);
+    end
+  end
+
+  function automatic logic signed [15:0] estimate_code(logic signed [QUOT_W+16:0] scaled,
+                                                       logic signed [HEXP_W-1:0] shift);
+    logic signed [QUOT_W+16:0] value;
+    logic signed [HEXP_W:0] right;
+    right = (HEXP_W + 1)'(18) - (HEXP_W + 1)'(shift);
+    if (right <= 0) begin
+      if (scaled == '0) return '0;
+      return scaled > 0 ? 16'sd32767 : -16'sd32768;
+    end
+    if (right > (HEXP_W + 1)'(QUOT_W + 16)) value = '0;
+    else value = (scaled + ((QUOT_W + 17)'(1) <<< (right - 1))) >>> right;
+    if (value > 32767) return 16'sd32767;
+    if (value < -32768) return -16'sd32768;
+    return 16'(value);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) result_valid_o <= 1'b0;
+    else result_valid_o <= o_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    result_o.meta <= o_meta_q;
+    for (int layer = 0; layer < 2; layer++) begin
+      result_o.x[layer].re <= estimate_code(o_scaled_q[layer][0], o_meta_q.shift);
+      result_o.x[layer].im <= estimate_code(o_scaled_q[layer][1], o_meta_q.shift);
+    end
+    result_o.sinr0 <= o_sinr_q[0];
+    result_o.sinr1 <= o_meta_q.mrc ? '0 : o_sinr_q[1];
+    if (o_meta_q.mrc) result_o.x[1] <= '0;
+  end
+
+endmodule

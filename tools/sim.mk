@@ -1,6 +1,9 @@
 SIM_RANDOM_START_MODULE ?=
 SIM_START_OPTIONS = $(if $(SIM_RANDOM_START),--two-state=random:$(SIM_RANDOM_START) --two-state-module $(SIM_RANDOM_START_MODULE))
 
+# one simulation thread a run, because make runs the tests side by side on every core
+SIM_THREADS ?= 1
+
 # The compile step runs alone first, so that a design that does not build is told apart from a
 # failing test.
 define sim_run_poppy
@@ -9,7 +12,7 @@ define sim_run_poppy
 	@echo "sim $(1)"
 	@poppy sim --lint-only -f $(3) --top $(2) $(SIM_START_OPTIONS) > $(SIM_DIR)/$(1)/sim.log 2>&1 \
 	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error, see $(SIM_DIR)/$(1)/sim.log"; exit 1; }
-	@status=0; timeout $(SIM_TIMEOUT) poppy sim -f $(3) --top $(2) --seed $(4) $(SIM_START_OPTIONS) $(5) \
+	@status=0; timeout $(SIM_TIMEOUT) poppy sim --threads $(SIM_THREADS) -f $(3) --top $(2) --seed $(4) $(SIM_START_OPTIONS) $(5) \
 	  >> $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
 	  $(call sim_verdict,$(1),$$status,^(ERROR|FATAL):|^poppy: error)
 endef

@@ -301,7 +301,7 @@ Synthesis
 ---------
 
 ``make synth-unit UNIT=hoh_fft`` synthesizes the engine alone at the slow
-ASAP7 corner with a 2,959 ps clock (``syn/hoh_unit.sdc``).
+ASAP7 corner with a 2,959 ps clock (``syn/hoh_ofdmrx.sdc``).
 
 .. list-table::
    :header-rows: 1

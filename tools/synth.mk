@@ -1,27 +1,47 @@
-# synthesis of one unit at the slow ASAP7 corner
+# synthesis at the slow ASAP7 corner, of one unit or of a shipped build
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_MACRO_LIBS = $(foreach model,$(shell cat rtl/macros/files.f),$(ASAP7_LIB_DIR)/$(basename $(notdir $(model))).lib)
-SYNTH_DIR = $(BUILD)/synth/$(UNIT)
+SYNTH_SDC = syn/hoh_ofdmrx.sdc
+SYNTH_THREADS ?= 4
+SYNTH_EFFORT ?= high
+# instances whose own cells are not a unit in the figures by unit
+SYNTH_WRAPPERS = u_core,u_carrier
+
 # the shared package, the leaf library and the group that holds the unit
 SYNTH_UNIT_LIST = $(firstword $(shell grep -l '/$(UNIT)\.sv' rtl/*/files.f 2>/dev/null))
 # packages that a group imports from another group
 SYNTH_IMPORTS_rtl/ctrl/files.f = rtl/sched/hoh_sched_pkg.sv
+SYNTH_IMPORTS_rtl/est/files.f = rtl/sched/hoh_sched_pkg.sv
 # a top reads the whole shipped build, whose list already holds every group
 SYNTH_BUILD_LIST_rtl/top/files.f = rtl/hoh_scanner.f
 SYNTH_SOURCES = $(if $(SYNTH_BUILD_LIST_$(SYNTH_UNIT_LIST)),'-f $(SYNTH_BUILD_LIST_$(SYNTH_UNIT_LIST))', \
   rtl/pkg/hoh_pkg.sv '-f rtl/lib/files.f' $(SYNTH_IMPORTS_$(SYNTH_UNIT_LIST)) \
   $(if $(filter rtl/lib/files.f,$(SYNTH_UNIT_LIST)),,'-f $(SYNTH_UNIT_LIST)'))
 
-.PHONY: synth-unit
+# top, sources (words of a file list), output folder; fails if the clock is missed
+define synth_run
+	@mkdir -p $(3)
+	@printf '%s\n' $(2) > $(3)/sources.f
+	@echo "gatesyn tools/synth.tcl $(1), log in $(3)/synth.log"
+	@status=0; gatesyn tools/synth.tcl $(1) $(3)/sources.f $(SYNTH_SDC) $(3) $(SYNTH_THREADS) \
+	  $(SYNTH_EFFORT) $(SYNTH_WRAPPERS) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(3)/synth.log 2>&1 || status=$$?; \
+	  grep -E '^(worst slack|tns|area) ' $(3)/synth.log; \
+	  awk '/^unit /{table=1} table&&(/^$$/||/^timing:/){table=0} table' $(3)/synth.log; \
+	  grep '^timing:' $(3)/synth.log; \
+	  if [ $$status -ne 0 ]; then grep -q '^timing: missed' $(3)/synth.log || tail -40 $(3)/synth.log; \
+	  echo "synthesis of $(1) failed, see $(3)/synth.log"; exit 1; fi
+endef
+
+.PHONY: synth synth-unit
+synth: $(addprefix synth-build-,$(SHIPPED_BUILDS))
+
+synth-build-%: rtl/hoh_%.f
+	$(call synth_run,hoh_$*_top,'-f $<',$(BUILD)/synth/hoh_$*_top)
+
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	@test -n "$(SYNTH_UNIT_LIST)" || { echo "no files.f lists $(UNIT).sv"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)
-	@printf '%s\n' $(SYNTH_SOURCES) > $(SYNTH_DIR)/sources.f
-	gatesyn tools/synth_unit.tcl $(UNIT) $(SYNTH_DIR)/sources.f syn/hoh_unit.sdc $(SYNTH_DIR) \
-	  $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
-	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
-	@grep -iE "worst|slack|area|cells" $(SYNTH_DIR)/synth.log | head -20
+	$(call synth_run,$(UNIT),$(SYNTH_SOURCES),$(BUILD)/synth/$(UNIT))

@@ -98,6 +98,10 @@ Ports
    * - ``chest_meas_valid_o``, ``chest_meas_o``
      - out
      - One-cycle measurement pulse (``hoh_meas_t``)
+   * - ``chest_ls_valid_o``, ``chest_ls_o``
+     - out
+     - Least-squares pilots as formed (``hoh_chan_ls_t``), read by the
+       receiver's equalizer
    * - ``chest_snap_valid_o``, ``chest_snap_ready_i``, ``chest_snap_data_o``,
        ``chest_snap_last_o``, ``chest_snap_cancel_o``
      - out/in

@@ -61,6 +61,10 @@ module hoh_chan_est
     output logic      chest_meas_valid_o,
     output hoh_meas_t chest_meas_o,
 
+    // least-squares pilots, for the receiver's equalizer
+    output logic         chest_ls_valid_o,
+    output hoh_chan_ls_t chest_ls_o,
+
     // snapshot capture to the record assembler
     output logic                 chest_snap_capture_valid_o,
     output logic [CARRIER_W-1:0] chest_snap_capture_carrier_o,
@@ -119,6 +123,9 @@ module hoh_chan_est
       .ls_o                 (ls),
       .ls_table_read_o      (ls_table_read)
   );
+
+  assign chest_ls_valid_o = ls_valid;
+  assign chest_ls_o = ls;
 
   // previous-symbol store and frequency statistic
   logic              [1:0] item_valid;

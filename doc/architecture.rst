@@ -487,9 +487,13 @@ H\ :sup:`H` H, g the off-diagonal element of G and z = H\ :sup:`H` y,
 
 and the SINR of layer 0 is (G(1,1) a(0) - |g|^2) / (sigma^2 G(1,1)), and
 symmetrically for layer 1, so each layer needs one reciprocal and two dB
-conversions and no determinant. G, a and z are shifted together to 18 bits
-before the solve, which leaves both ratios unchanged. sigma^2 comes from the
-pilot power in dB less the SINR, turned back to a mantissa and exponent by a
+conversions and no determinant. G and a carry 8 fraction bits below one
+channel code squared, so a weak channel still gets a fine noise term. Before
+the solve G and a are shifted together to 18 bits and z on its own to 20
+bits, and the difference of the two shifts joins the exponent of the result,
+so a weak serving cell beside a strong signal keeps its precision. The
+reciprocal returns a mantissa and an exponent. sigma^2 comes from the pilot
+power in dB less the SINR, turned back to a mantissa and exponent by a
 256-entry table of 2^(i/256). The estimator's least-squares values are
 sqrt(2) times the channel, and the output stage multiplies by sqrt(2) to
 restore the unit scale. The tables are in ``hoh_eq_tables_pkg``, which

@@ -118,6 +118,14 @@ module hoh_eq_capture
     return {slot == SLOT_W'(19) ? SLOT_W'(0) : slot + SLOT_W'(1), SYMBOL_W'(0)};
   endfunction
 
+  // the reference symbol before a reference symbol
+  function automatic logic [SLOT_W+SYMBOL_W-1:0] previous_reference(logic [SLOT_W-1:0] slot,
+                                                                   logic [SYMBOL_W-1:0] symbol);
+    if (symbol != '0) return {slot, SYMBOL_W'(0)};
+    return {slot == '0 ? SLOT_W'(19) : slot - SLOT_W'(1),
+            cfg_i.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4)};
+  endfunction
+
   function automatic logic next_reference_masked(logic [SLOT_W-1:0] slot,
                                                  logic [SYMBOL_W-1:0] symbol);
     logic [SLOT_W-1:0] next_slot;
@@ -170,7 +178,7 @@ module hoh_eq_capture
   ref_t ref_q;
   logic last_valid_q;
   logic [PBUF_W-1:0] last_pbuf_q;
-  logic adjacent_q;
+  logic [SLOT_W+SYMBOL_W-1:0] last_position_q;
   held_t [HELD_DEPTH-1:0] held_q;
   logic [HELD_W:0] held_count_q;
   logic [SLOT_W+SYMBOL_W-1:0] awaited_q;
@@ -420,7 +428,7 @@ module hoh_eq_capture
       ref_q <= '0;
       last_valid_q <= 1'b0;
       last_pbuf_q <= '0;
-      adjacent_q <= 1'b0;
+      last_position_q <= '0;
       held_q <= '0;
       held_count_q <= '0;
       awaited_q <= '0;
@@ -543,7 +551,8 @@ module hoh_eq_capture
           fail_invalid = 1'b1;
         end else begin
           start_flush = held_count_q != '0;
-          start_mode = last_valid_q && adjacent_q ? FLUSH_INTERP : FLUSH_FOLLOWING;
+          start_mode = last_valid_q && last_position_q == previous_reference(ref_q.slot, ref_q.symbol) ?
+              FLUSH_INTERP : FLUSH_FOLLOWING;
           start_pbuf = ref_q.pbuf;
           start_final = 1'b1;
           start_job.buffer = ref_q.buffer;
@@ -554,7 +563,7 @@ module hoh_eq_capture
           start_job.invalid = 1'b0;
           last_valid_q <= 1'b1;
           last_pbuf_q <= ref_q.pbuf;
-          adjacent_q <= 1'b1;
+          last_position_q <= {ref_q.slot, ref_q.symbol};
         end
       end else if (drop_pending_q && !flush_active_q && !final_valid_q) begin
         drop_pending_q <= drop_hit;
@@ -576,7 +585,6 @@ module hoh_eq_capture
 
       // a reference symbol that gives no estimate
       if (fail_reference) begin
-        adjacent_q <= 1'b0;
         start_flush = held_count_q != '0;
         start_mode = FLUSH_LAST;
         if (fail_has_data && last_valid_q) begin
@@ -655,7 +663,6 @@ module hoh_eq_capture
         open_q <= '0;
         ref_q <= '0;
         last_valid_q <= 1'b0;
-        adjacent_q <= 1'b0;
         held_count_q <= '0;
         flush_active_q <= 1'b0;
         final_valid_q <= 1'b0;

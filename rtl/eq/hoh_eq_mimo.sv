@@ -12,12 +12,12 @@ module hoh_eq_mimo
     output hoh_eq_result_t result_o
 );
 
-  localparam int unsigned GAIN_W = 38;
+  localparam int unsigned GAIN_W = 46;
   localparam int unsigned NORM_W = 18;
-  localparam int unsigned Z_W = 24;
+  localparam int unsigned Z_W = 20;
   localparam int unsigned DEN_W = 40;
   localparam int unsigned NUM_W = 44;
-  localparam int unsigned QUOT_W = 24;
+  localparam int unsigned QUOT_W = 20;
   localparam int unsigned RECIP_LATENCY = 8;
   localparam logic [15:0] ROOT_TWO = 16'd46341;
 
@@ -29,6 +29,8 @@ module hoh_eq_mimo
   typedef logic signed [QUOT_W-1:0] quotient_t;
   typedef logic signed [15:0] db_t;
   typedef logic signed [QUOT_W+16:0] scaled_t;
+  typedef logic signed [HEXP_W:0] scale_exp_t;
+  typedef logic signed [7:0] quotient_exp_t;
   typedef logic signed [DB_W-1:0] sinr_t;
 
   // products of the channel with itself and with the received values
@@ -89,17 +91,17 @@ module hoh_eq_mimo
   always_ff @(posedge clk) begin
     s_meta_q <= p_meta_q;
     for (int port = 0; port < 2; port++) begin
-      s_power_q[port] <= gain_t'(p_power_q[0][port][0]) + gain_t'(p_power_q[0][port][1]) +
-          gain_t'(p_power_q[1][port][0]) + gain_t'(p_power_q[1][port][1]);
-      s_match_q[port][0] <= gain_t'(p_match_q[0][port][0]) + gain_t'(p_match_q[0][port][1]) +
-          gain_t'(p_match_q[1][port][0]) + gain_t'(p_match_q[1][port][1]);
-      s_match_q[port][1] <= gain_t'(p_match_q[0][port][2]) - gain_t'(p_match_q[0][port][3]) +
-          gain_t'(p_match_q[1][port][2]) - gain_t'(p_match_q[1][port][3]);
+      s_power_q[port] <= (gain_t'(p_power_q[0][port][0]) + gain_t'(p_power_q[0][port][1]) +
+          gain_t'(p_power_q[1][port][0]) + gain_t'(p_power_q[1][port][1])) <<< GRAM_FRAC;
+      s_match_q[port][0] <= (gain_t'(p_match_q[0][port][0]) + gain_t'(p_match_q[0][port][1]) +
+          gain_t'(p_match_q[1][port][0]) + gain_t'(p_match_q[1][port][1])) <<< GRAM_FRAC;
+      s_match_q[port][1] <= (gain_t'(p_match_q[0][port][2]) - gain_t'(p_match_q[0][port][3]) +
+          gain_t'(p_match_q[1][port][2]) - gain_t'(p_match_q[1][port][3])) <<< GRAM_FRAC;
     end
-    s_cross_q[0] <= gain_t'(p_cross_q[0][0]) + gain_t'(p_cross_q[0][1]) +
-        gain_t'(p_cross_q[1][0]) + gain_t'(p_cross_q[1][1]);
-    s_cross_q[1] <= gain_t'(p_cross_q[0][2]) - gain_t'(p_cross_q[0][3]) +
-        gain_t'(p_cross_q[1][2]) - gain_t'(p_cross_q[1][3]);
+    s_cross_q[0] <= (gain_t'(p_cross_q[0][0]) + gain_t'(p_cross_q[0][1]) +
+        gain_t'(p_cross_q[1][0]) + gain_t'(p_cross_q[1][1])) <<< GRAM_FRAC;
+    s_cross_q[1] <= (gain_t'(p_cross_q[0][2]) - gain_t'(p_cross_q[0][3]) +
+        gain_t'(p_cross_q[1][2]) - gain_t'(p_cross_q[1][3])) <<< GRAM_FRAC;
   end
 
   // diagonal with the noise, and the scale reference
@@ -134,6 +136,7 @@ module hoh_eq_mimo
   gain_t [1:0] l_cross_q;
   gain_t [1:0][1:0] l_match_q;
   logic [5:0] l_shift_q;
+  logic [5:0] l_match_shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) l_valid_q <= 1'b0;
@@ -142,10 +145,20 @@ module hoh_eq_mimo
 
   always_ff @(posedge clk) begin
     logic [5:0] lead;
+    logic [GAIN_W-1:0] magnitude;
     lead = '0;
     for (int bit_index = 0; bit_index < GAIN_W - 1; bit_index++)
       if (g_reference[bit_index]) lead = 6'(bit_index);
     l_shift_q <= lead > 6'd16 ? lead - 6'd16 : 6'd0;
+    magnitude = '0;
+    for (int port = 0; port < 2; port++)
+      for (int part = 0; part < 2; part++)
+        magnitude |= g_match_q[port][part] < 0 ? GAIN_W'(-g_match_q[port][part]) :
+            GAIN_W'(g_match_q[port][part]);
+    lead = '0;
+    for (int bit_index = 0; bit_index < GAIN_W - 1; bit_index++)
+      if (magnitude[bit_index]) lead = 6'(bit_index);
+    l_match_shift_q <= lead > 6'(Z_W - 2) ? lead - 6'(Z_W - 2) : 6'd0;
     l_meta_q <= g_meta_q;
     l_diag_q <= g_diag_q;
     l_power_q <= g_power_q;
@@ -162,12 +175,6 @@ module hoh_eq_mimo
   match_t [1:0][1:0] n_match_q;
   logic signed [NORM_W:0] n_sigma_q;
 
-  function automatic logic signed [Z_W-1:0] saturate_z(gain_t value);
-    localparam gain_t ZMAX = gain_t'({1'b0, {(Z_W - 1) {1'b1}}});
-    if (value > ZMAX) return Z_W'(ZMAX);
-    if (value < -ZMAX) return -Z_W'(ZMAX);
-    return Z_W'(value);
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) n_valid_q <= 1'b0;
@@ -182,8 +189,9 @@ module hoh_eq_mimo
       n_power_q[port] <= (NORM_W + 1)'(l_power_q[port] >>> l_shift_q);
       n_cross_q[port] <= (NORM_W + 1)'(l_cross_q[port] >>> l_shift_q);
       for (int part = 0; part < 2; part++)
-        n_match_q[port][part] <= saturate_z(l_match_q[port][part] >>> l_shift_q);
+        n_match_q[port][part] <= match_t'(l_match_q[port][part] >>> l_match_shift_q);
     end
+    n_meta_q.shift <= l_meta_q.shift + HEXP_W'(l_match_shift_q) - HEXP_W'(l_shift_q);
     sigma = gain_t'({1'b0, l_meta_q.sigma}) >>> l_shift_q;
     n_sigma_q <= sigma == '0 ? (NORM_W + 1)'(1) : (NORM_W + 1)'(sigma);
   end
@@ -276,13 +284,13 @@ module hoh_eq_mimo
   logic [1:0][1:0] db_valid;
   // verilator lint_on UNUSEDSIGNAL
   quotient_t [1:0][1:0] quotient;
+  quotient_exp_t [1:0] quotient_exp;
   db_t [1:0][1:0] db;
 
   for (genvar layer = 0; layer < 2; layer++) begin : g_layer
     hoh_eq_recip #(
         .DEN_W(DEN_W),
-        .NUM_W(NUM_W),
-        .OUT_W(QUOT_W)
+        .NUM_W(NUM_W)
     ) u_recip (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -290,7 +298,8 @@ module hoh_eq_mimo
         .in_den_i   (q_den_q[layer]),
         .in_num_i   (q_num_q[layer]),
         .out_valid_o(recip_valid[layer]),
-        .out_quot_o (quotient[layer])
+        .out_quot_o (quotient[layer]),
+        .out_exp_o  (quotient_exp[layer])
     );
 
     hoh_db_conv #(
@@ -328,6 +337,7 @@ module hoh_eq_mimo
   logic o_valid_q;
   hoh_eq_meta_t o_meta_q;
   scaled_t [1:0][1:0] o_scaled_q;
+  scale_exp_t [1:0] o_exp_q;
   sinr_t [1:0] o_sinr_q;
 
   function automatic logic signed [DB_W-1:0] db_difference(logic signed [15:0] signal,
@@ -350,21 +360,23 @@ module hoh_eq_mimo
     for (int layer = 0; layer < 2; layer++) begin
       for (int part = 0; part < 2; part++)
         o_scaled_q[layer][part] <= (QUOT_W + 17)'(quotient[layer][part]) * $signed({1'b0, ROOT_TWO});
+      o_exp_q[layer] <= scale_exp_t'(quotient_exp[layer]) +
+          scale_exp_t'(meta_delay_q[RECIP_LATENCY-1].shift);
       o_sinr_q[layer] <= db_difference(db[layer][0], db[layer][1]);
     end
   end
 
-  function automatic logic signed [15:0] estimate_code(logic signed [QUOT_W+16:0] scaled,
-                                                       logic signed [HEXP_W-1:0] shift);
-    logic signed [QUOT_W+16:0] value;
-    logic signed [HEXP_W:0] right;
-    right = (HEXP_W + 1)'(18) - (HEXP_W + 1)'(shift);
+  // code = scaled 2^(exp - 2), 8,192 = 1.0 after the sqrt(2) in Q15
+  function automatic logic signed [15:0] estimate_code(scaled_t scaled, scale_exp_t exponent);
+    scaled_t value;
+    scale_exp_t right;
+    right = scale_exp_t'(2) - exponent;
     if (right <= 0) begin
       if (scaled == '0) return '0;
       return scaled > 0 ? 16'sd32767 : -16'sd32768;
     end
-    if (right > (HEXP_W + 1)'(QUOT_W + 16)) value = '0;
-    else value = (scaled + ((QUOT_W + 17)'(1) <<< (right - 1))) >>> right;
+    if (right > scale_exp_t'(QUOT_W + 16)) value = '0;
+    else value = (scaled + (scaled_t'(1) <<< (right - 1))) >>> right;
     if (value > 32767) return 16'sd32767;
     if (value < -32768) return -16'sd32768;
     return 16'(value);
@@ -378,8 +390,8 @@ module hoh_eq_mimo
   always_ff @(posedge clk) begin
     result_o.meta <= o_meta_q;
     for (int layer = 0; layer < 2; layer++) begin
-      result_o.x[layer].re <= estimate_code(o_scaled_q[layer][0], o_meta_q.shift);
-      result_o.x[layer].im <= estimate_code(o_scaled_q[layer][1], o_meta_q.shift);
+      result_o.x[layer].re <= estimate_code(o_scaled_q[layer][0], o_exp_q[layer]);
+      result_o.x[layer].im <= estimate_code(o_scaled_q[layer][1], o_exp_q[layer]);
     end
     result_o.sinr0 <= o_sinr_q[0];
     result_o.sinr1 <= o_meta_q.mrc ? '0 : o_sinr_q[1];

@@ -15,7 +15,9 @@ package hoh_eq_pkg;
   localparam int unsigned PILOT_DEPTH = NUM_PBUFS * PILOT_MAX / 2;
   localparam int unsigned PILOT_ADDR_W = $clog2(PILOT_DEPTH);
   localparam int unsigned HEXP_W = 8;
-  localparam int unsigned SIGMA_W = 36;
+  localparam int unsigned SIGMA_W = 44;
+  // fraction bits of sigma^2 and of the gram matrix below one channel code squared
+  localparam int unsigned GRAM_FRAC = 8;
   localparam int unsigned FIFO_DEPTH = RE_MAX;
   localparam int unsigned FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned TDATA_W = 128;

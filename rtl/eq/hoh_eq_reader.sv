@@ -127,9 +127,10 @@ module hoh_eq_reader
           for (int role = 0; role < 2; role++)
             h_shift_q[role][antenna] <= clamp_shift(h_max_q - h_exp_q[role][antenna]);
         end
-        // sigma^2 = 2^15 2^(f/256) 2^(i - 15), taken to the units of the aligned channel
+        // sigma^2 = 2^15 2^(f/256) 2^(i - 15), taken to the units of the aligned channel, with
+        // fraction bits so that a weak channel still gets a fine noise term
         sigma_shift = (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) -
-            (HEXP_W + 2)'(h_max_q <<< 1);
+            (HEXP_W + 2)'(h_max_q <<< 1) + (HEXP_W + 2)'(GRAM_FRAC);
         mantissa = (SIGMA_W + 17)'(eq_exp2(sigma_log_q[23:16]));
         if (sigma_shift >= SIGMA_SHIFT_MAX) sigma_q <= '1;
         else if (sigma_shift >= 0) sigma_q <= SIGMA_W'(mantissa << sigma_shift);

@@ -22,7 +22,9 @@ CASES = {
     "mrc": dict(bw="1m4", mrc=1, extended=0, mask=0x3FF, slots=4),
     "extended": dict(bw="3m", mrc=0, extended=1, mask=0x3FF, slots=4),
     "held": dict(bw="1m4", mrc=0, extended=0, mask=0x021, slots=14, start_slot=0,
-                 invalid=[(10, 4)], dropped=[(11, 0, 1)]),
+                 invalid=[(10, 4)], dropped=[(11, 0, 1)], early={(0, 0): (0, 4)}),
+    "rounding": dict(bw="1m4", mrc=1, extended=0, mask=0x3FF, slots=4, snr=60, steps=(38, 39),
+                     exponent=-14, relative=120, sinr_tolerance=32, min_snr=35),
     "bandwidth": dict(bw="20m", mrc=0, extended=0, mask=0x3FF, slots=2, gap=4000),
     "backpressure": dict(bw="5m", mrc=0, extended=0, mask=0x3FF, slots=4, ready=10, gap=100),
 }
@@ -82,6 +84,8 @@ class Case:
         """block floating point as the FFT gives it: mantissa and exponent per job"""
         peak = max(np.max(np.abs(values.real)), np.max(np.abs(values.imag)), 1e-9)
         exponent = int(np.ceil(np.log2(peak / 30000.0))) + spread
+        if "exponent" in self.cfg:
+            exponent = self.cfg["exponent"]
         scaled = np.round(values / 2.0 ** exponent)
         scaled = np.clip(scaled.real, -32768, 32767) + 1j * np.clip(scaled.imag, -32768, 32767)
         return scaled, exponent
@@ -104,8 +108,12 @@ def build(name, seed, out):
     refs = reference_symbols(case.extended)
     noise_power = 10 ** (-cfg.get("snr", 25) / 10)
 
+    # tolerances in 1e-4: per element relative to the estimate, and the gain error of the case;
+    # SINR tolerance in 1/256 dB, least implementation SNR in dB
     stimulus = [f"7 {case.bw_code} {cfg['mrc']} {case.extended} {cfg['mask']} {case.cell_id} "
-                f"{cfg.get('ready', 100)}", f"5 10 {case.sinr_code}"]
+                f"{cfg.get('ready', 100)} {cfg.get('relative', 40)} {cfg.get('gain_limit', 0)} "
+                f"{cfg.get('sinr_tolerance', 16)} {cfg.get('min_snr', 45)}",
+                f"5 10 {case.sinr_code}"]
     symbols = []
     for count in range(slots):
         slot = (start_slot + count) % 20
@@ -121,6 +129,10 @@ def build(name, seed, out):
             entry = {"slot": slot, "symbol": symbol, "reference": symbol in refs,
                      "invalid": (slot, symbol) in invalid, "dropped": dropped.get((slot, symbol)),
                      "y": [], "ls": None}
+            if (slot, symbol) in cfg.get("early", {}).values():
+                entry["dropped"] = -1
+                symbols.append(entry)
+                continue
             for antenna in range(2):
                 mant, exponent = case.mantissa(y[antenna], spread=int(rng.integers(0, 2)))
                 entry["y"].append(mant * 2.0 ** exponent)
@@ -146,8 +158,13 @@ def build(name, seed, out):
                         value = mant[re]
                         fields.append(f"1 {kind} {port} {k} {int(value.real)} {int(value.imag)}")
                     stimulus.append("2 " + " ".join(fields))
+                early = cfg.get("early", {}).get((slot, symbol))
+                if early is not None and antenna == 1:
+                    stimulus += [f"6 0 {early[0]} {early[1]} 0", f"6 0 {early[0]} {early[1]} 1"]
                 if entry["reference"]:
-                    ls_exponent = exponent + 1
+                    # a flat channel that steps by one code between reference symbols, coarse enough
+                    # that the rounding of the time interpolation shows
+                    ls_exponent = exponent + (9 if "steps" in cfg else 1)
                     ls_values = []
                     lines = []
                     for b in range(case.n):
@@ -161,6 +178,8 @@ def build(name, seed, out):
                             estimate = np.sqrt(2) * (h[antenna, p, re] + (rng.normal() + 1j * rng.normal())
                                                      * np.sqrt(noise_power / 2))
                             value = np.round(estimate / 2.0 ** ls_exponent)
+                            if "steps" in cfg:
+                                value = cfg["steps"][(2 * count + int(symbol != 0)) % 2]
                             ls_values.append((p, re // 6, value * 2.0 ** ls_exponent))
                             lines.append(f"4 {p} {re // 6} {re % 6} {k} {int(value.real)} {int(value.imag)}")
                     stimulus.append(f"3 8 {antenna} {slot} {int(symbol != 0)} {int(entry['invalid'])} "

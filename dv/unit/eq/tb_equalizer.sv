@@ -4,12 +4,10 @@ module tb_equalizer;
   import hoh_chan_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
-  // estimates: a few codes of rounding in the fixed-point path plus a relative term for the
-  // 16-bit channel and the 18-bit solve; SINR: the dB converter and the sigma^2 table
+  // estimates: a few codes of rounding in the fixed-point path plus a relative term, set by the
+  // case, for the channel's own resolution; SINR by the case too, for the dB converter, the
+  // sigma^2 table and the channel's resolution
   localparam int ESTIMATE_ABSOLUTE = 24;
-  localparam real ESTIMATE_RELATIVE = 0.004;
-  localparam int SINR_TOLERANCE = 16;
-  localparam real MIN_SNR_DB = 45.0;
   // and at most this fraction of the element's own noise after equalization, from its SINR
   localparam real NOISE_FRACTION = 0.05;
 
@@ -66,6 +64,11 @@ module tb_equalizer;
   int errors = 0;
   longint cycle = 0;
   int ready_percent = 100;
+  // relative estimate tolerance, and the limit on the gain error where a case sets one
+  real estimate_relative = 0.004;
+  real gain_limit = 0.0;
+  int sinr_tolerance = 16;
+  real min_snr_db = 45.0;
   bit stimulus_done = 1'b0;
   int drops_seen = 0;
 
@@ -113,9 +116,13 @@ module tb_equalizer;
       if (code == 0) break;
       case (code)
         7: begin
-          int bw_code, mrc, extended, mask, cell_id;
-          items = $fscanf(fd, "%d %d %d %d %d %d", bw_code, mrc, extended, mask, cell_id,
-                          ready_percent);
+          int bw_code, mrc, extended, mask, cell_id, relative, gain, min_snr;
+          items = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", bw_code, mrc, extended, mask,
+                          cell_id, ready_percent, relative, gain, sinr_tolerance, min_snr);
+          if (items != 10) $fatal(1, "TEST FAILED: unreadable configuration line");
+          min_snr_db = $itor(min_snr);
+          estimate_relative = relative / 10000.0;
+          gain_limit = gain / 10000.0;
           bw <= hoh_bw_e'(bw_code);
           mode <= mrc[0];
           cfg.state <= CELL_TRACK;
@@ -275,6 +282,9 @@ module tb_equalizer;
   int elements_checked = 0;
   real error_power = 0.0;
   real signal_power = 0.0;
+  real gain_re = 0.0;
+  real gain_im = 0.0;
+  real gain_power = 0.0;
 
   function automatic int signed_field(logic [127:0] data, int low, int width);
     logic [15:0] field;
@@ -319,7 +329,7 @@ module tb_equalizer;
         for (int field = 0; field < 4; field++) begin
           int want;
           want = item.value[element_index][field];
-          limit = ESTIMATE_ABSOLUTE + int'(ESTIMATE_RELATIVE * $itor(want < 0 ? -want : want)) +
+          limit = ESTIMATE_ABSOLUTE + int'(estimate_relative * $itor(want < 0 ? -want : want)) +
               int'(NOISE_FRACTION * 8192.0 * 10.0 ** (-$itor(item.value[element_index][4 + field / 2]) / 5120.0));
           if (item.mrc != 0 && field >= 2) limit = 0;
           if (got[field] - want > limit || want - got[field] > limit)
@@ -328,10 +338,18 @@ module tb_equalizer;
           error_power += $itor(got[field] - want) ** 2;
           signal_power += $itor(want) ** 2;
         end
+        for (int layer = 0; layer < 2; layer++) begin
+          real want_re, want_im;
+          want_re = $itor(item.value[element_index][2 * layer]);
+          want_im = $itor(item.value[element_index][2 * layer + 1]);
+          gain_re += $itor(got[2 * layer]) * want_re + $itor(got[2 * layer + 1]) * want_im;
+          gain_im += $itor(got[2 * layer + 1]) * want_re - $itor(got[2 * layer]) * want_im;
+          gain_power += want_re ** 2 + want_im ** 2;
+        end
         for (int field = 4; field < 6; field++) begin
           int want;
           want = item.value[element_index][field];
-          if (got[field] - want > SINR_TOLERANCE || want - got[field] > SINR_TOLERANCE)
+          if (got[field] - want > sinr_tolerance || want - got[field] > sinr_tolerance)
             fail($sformatf("slot %0d symbol %0d k %0d SINR %0d: %0d, expected %0d", slot, symbol,
                            k, field - 4, got[field], want));
         end
@@ -348,6 +366,7 @@ module tb_equalizer;
 
   initial begin : finish
     real snr_db;
+    real gain_error;
     int quiet;
     wait (stimulus_done);
     quiet = 0;
@@ -361,9 +380,11 @@ module tb_equalizer;
       fail($sformatf("%0d symbols missing, %0d drops counted", symbols_missing, drops_seen));
     if (symbols_checked == 0) fail("no symbol checked");
     snr_db = 10.0 * $log10(signal_power / (error_power + 1.0));
-    $display("checked %0d symbols, %0d elements, %0d discarded, implementation SNR %0.1f dB",
-             symbols_checked, elements_checked, symbols_missing, snr_db);
-    if (snr_db < MIN_SNR_DB) fail($sformatf("implementation SNR %0.1f dB", snr_db));
+    gain_error = $sqrt((gain_re / gain_power - 1.0) ** 2 + (gain_im / gain_power) ** 2);
+    $display("checked %0d symbols, %0d elements, %0d discarded, implementation SNR %0.1f dB, gain error %0.2e",
+             symbols_checked, elements_checked, symbols_missing, snr_db, gain_error);
+    if (gain_limit > 0.0 && gain_error > gain_limit) fail($sformatf("gain error %0.2e", gain_error));
+    if (snr_db < min_snr_db) fail($sformatf("implementation SNR %0.1f dB", snr_db));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -23,6 +23,7 @@ CASES = {
     "extended": dict(bw="3m", mrc=0, extended=1, mask=0x3FF, slots=4),
     "held": dict(bw="1m4", mrc=0, extended=0, mask=0x021, slots=14, start_slot=0,
                  invalid=[(10, 4)], dropped=[(11, 0, 1)], early={(0, 0): (0, 4)}),
+    "reset": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=5, ready=3, reset_after=(1, 2)),
     "rounding": dict(bw="1m4", mrc=1, extended=0, mask=0x3FF, slots=4, snr=60, steps=(38, 39),
                      exponent=-14, relative=120, sinr_tolerance=32, min_snr=35),
     "bandwidth": dict(bw="20m", mrc=0, extended=0, mask=0x3FF, slots=2, gap=4000),
@@ -187,14 +188,23 @@ def build(name, seed, out):
                     stimulus += lines
                     entry.setdefault("ls_values", {})[antenna] = ls_values
             symbols.append(entry)
+            if cfg.get("reset_after") == (slot, symbol):
+                # soft reset of the carrier, held for 200 cycles, then a new measured SINR
+                stimulus += ["8 50 200", f"5 10 {case.sinr_code}"]
+                reset_at = len(symbols)
     stimulus.append("0")
 
-    expected = equalize_all(case, symbols)
+    # what was sent before a soft reset may be lost with it, and the equalizer starts afresh
+    if "reset_after" in cfg:
+        expected = [dict(item, optional=True) for item in equalize_all(case, symbols[:reset_at])]
+        expected += equalize_all(case, symbols[reset_at:])
+    else:
+        expected = equalize_all(case, symbols)
     pathlib.Path(out + ".in").write_text("\n".join(stimulus) + "\n")
     lines = []
     for item in expected:
         lines.append(f"1 {item['slot']} {item['symbol']} {len(item['k'])} {int(item['invalid'])} "
-                     f"{cfg['mrc']}")
+                     f"{cfg['mrc']} {int(item.get('optional', False))}")
         for i in range(len(item["k"])):
             x = item["codes"][:, i]
             lines.append(f"2 {item['k'][i]} {x[0]} {x[1]} {x[2]} {x[3]} {item['sinr'][0][i]} "

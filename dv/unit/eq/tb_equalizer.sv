@@ -70,6 +70,7 @@ module tb_equalizer;
   int sinr_tolerance = 16;
   real min_snr_db = 45.0;
   bit stimulus_done = 1'b0;
+  bit reset_seen = 1'b0;
   int drops_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -227,6 +228,15 @@ module tb_equalizer;
           ls_valid <= 1'b0;
           ls.last <= 1'b0;
         end
+        8: begin
+          int gap, hold;
+          items = $fscanf(fd, "%d %d", gap, hold);
+          repeat (gap) @(posedge clk);
+          soft_reset <= 1'b1;
+          reset_seen = 1'b1;
+          repeat (hold) @(posedge clk);
+          soft_reset <= 1'b0;
+        end
         default: $fatal(1, "TEST FAILED: unknown stimulus code %0d", code);
       endcase
     end
@@ -239,6 +249,7 @@ module tb_equalizer;
     int symbol;
     int invalid;
     int mrc;
+    int optional;
     int k[$];
     int value[$][6];
   } symbol_t;
@@ -258,7 +269,9 @@ module tb_equalizer;
       items = $fscanf(fd, "%d", code);
       if (items != 1) $fatal(1, "TEST FAILED: unreadable expected file");
       if (code == 0) break;
-      items = $fscanf(fd, "%d %d %d %d %d", item.slot, item.symbol, count, item.invalid, item.mrc);
+      items = $fscanf(fd, "%d %d %d %d %d %d", item.slot, item.symbol, count, item.invalid, item.mrc,
+                      item.optional);
+      if (items != 6) $fatal(1, "TEST FAILED: unreadable expected symbol");
       item.k.delete();
       item.value.delete();
       for (int i = 0; i < count; i++) begin
@@ -279,6 +292,7 @@ module tb_equalizer;
   int element_index = 0;
   int symbols_checked = 0;
   int symbols_missing = 0;
+  int symbols_cut = 0;
   int elements_checked = 0;
   real error_power = 0.0;
   real signal_power = 0.0;
@@ -302,14 +316,24 @@ module tb_equalizer;
       k = signed_field(tdata, 96, 12);
       for (int field = 0; field < 6; field++) got[field] = signed_field(tdata, 16 * field, 16);
       if (tdata[127:118] != '0) fail($sformatf("reserved bits 0x%0h", tdata[127:118]));
-      if (tuser[0]) fail("drop beat without a soft reset");
+      if (soft_reset && !tuser[0] && element_index == 0) fail("a symbol starts in soft reset");
+
+      // the beat that ends a symbol cut by a soft reset
+      if (tuser[0]) begin
+        if (!reset_seen || element_index == 0 || !tlast || tdata[95:0] != '0)
+          fail($sformatf("drop beat: reset seen %0b, element %0d, tlast %0b", reset_seen,
+                         element_index, tlast));
+        element_index = 0;
+        symbol_index++;
+        symbols_cut++;
+      end else begin
 
       // a symbol discarded whole under backpressure is skipped, and counted below
       if (element_index == 0) begin
         while (symbol_index < expected.size() &&
                !(expected[symbol_index].slot == slot && expected[symbol_index].symbol == symbol)) begin
+          if (expected[symbol_index].optional == 0) symbols_missing++;
           symbol_index++;
-          symbols_missing++;
         end
       end
       if (symbol_index >= expected.size()) begin
@@ -361,6 +385,7 @@ module tb_equalizer;
           symbols_checked++;
         end
       end
+      end
     end
   end
 
@@ -374,15 +399,16 @@ module tb_equalizer;
       @(posedge clk);
       quiet = tvalid ? 0 : quiet + 1;
     end
-    symbols_missing += expected.size() - symbol_index;
+    for (int rest = symbol_index; rest < expected.size(); rest++)
+      if (expected[rest].optional == 0) symbols_missing++;
     if (element_index != 0) fail("stream ended inside a symbol");
     if (symbols_missing != drops_seen)
       fail($sformatf("%0d symbols missing, %0d drops counted", symbols_missing, drops_seen));
     if (symbols_checked == 0) fail("no symbol checked");
     snr_db = 10.0 * $log10(signal_power / (error_power + 1.0));
     gain_error = $sqrt((gain_re / gain_power - 1.0) ** 2 + (gain_im / gain_power) ** 2);
-    $display("checked %0d symbols, %0d elements, %0d discarded, implementation SNR %0.1f dB, gain error %0.2e",
-             symbols_checked, elements_checked, symbols_missing, snr_db, gain_error);
+    $display("checked %0d symbols, %0d elements, %0d discarded, %0d cut by reset, implementation SNR %0.1f dB, gain error %0.2e",
+             symbols_checked, elements_checked, symbols_missing, symbols_cut, snr_db, gain_error);
     if (gain_limit > 0.0 && gain_error > gain_limit) fail($sformatf("gain error %0.2e", gain_error));
     if (snr_db < min_snr_db) fail($sformatf("implementation SNR %0.1f dB", snr_db));
     if (errors == 0) $display("TEST PASSED");

@@ -6,7 +6,7 @@ SIM_TIMEOUT ?= 3600
 SIM_RANDOM_START ?=
 
 # shipped builds, each a top hoh_<build>_top listed in rtl/hoh_<build>.f
-SHIPPED_BUILDS ?= scanner
+SHIPPED_BUILDS ?= scanner receiver
 UNIT_GROUPS := lib frontend fft sched post est ctrl top
 CHECKER_LISTS := $(foreach group,$(UNIT_GROUPS),-f rtl/$(group)/chk.f)
 # the equalizer is in the receiver build only

@@ -107,6 +107,15 @@ already checks the same rule it is named beside it.
      - 6,847,000
      - 717
      - passes
+   * - ``top_rx_smoke``
+     - Receiver top, one seeded FDD serving cell at 1.4 MHz and at least
+       25 dB, one frame, sink ready 70 % of cycles. Records as in
+       ``top_seeded_track``. At least 50 whole symbols in time order, no
+       discard, and the data estimates of valid windows within -15 dB EVM
+       of the nearest 16QAM point and within 1 dB of unit mean power.
+     - 3,470,000
+     - 1,103 (machine loaded)
+     - passes
 
 ``dv/known_issues.txt`` gives the reason for each failure. After lock
 ``top_seeded_track`` measured an RMS frame timing error of 0.0032 sample and
@@ -225,8 +234,15 @@ and give its measured results.
      - Loop steps and ramps against the model, lock and loss, slots without
        a measurement, refused commands, stale measurements and soft reset
    * - Equalizer
-     - ``equalizer_mmse`` (planned)
-     - MMSE and MRC against the model
+     - ``eq_mmse``, ``eq_mrc``, ``eq_extended``, ``eq_held``,
+       ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``
+     - Every element and its SINR against a NumPy implementation of the
+       interface manual's equalization and held-symbol rules: MMSE and MRC,
+       both prefixes, 1.4 to 20 MHz, TDD mask with an invalid, a dropped and
+       an early dropped reference symbol, whole-symbol discard under sink
+       backpressure with every discard counted, a flat channel that steps
+       by one code between reference symbols, and a soft reset in mid-stream
+       with the symbol it cuts ended by a drop beat
    * - Control
      - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
        ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,

@@ -52,4 +52,5 @@ package hoh_tb_pkg;
   `include "hoh_firmware.svh"
   `include "hoh_env.svh"
   `include "hoh_top_tests.svh"
+  `include "hoh_top_tests_receiver.svh"
 endpackage

@@ -330,6 +330,8 @@ class hoh_test_reset_traffic extends hoh_top_test;
   endtask
 endclass
 
+typedef class hoh_test_receiver_smoke;
+
 function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
   hoh_top_test test;
   hoh_test_smoke smoke;
@@ -337,6 +339,7 @@ function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
   hoh_test_dma_error dma;
   hoh_test_reset_traffic reset;
   hoh_test_backpressure backpressure;
+  hoh_test_receiver_smoke receiver_smoke;
   case (name)
     "top_seeded_track": test = new(env);
     "top_smoke_1m4": begin
@@ -358,6 +361,10 @@ function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
     "top_backpressure": begin
       backpressure = new(env);
       test = backpressure;
+    end
+    "top_rx_smoke": begin
+      receiver_smoke = new(env);
+      test = receiver_smoke;
     end
     default: test = null;
   endcase

@@ -1,3 +1,4 @@
 -f rtl/hoh_sim.f
 -f dv/tb/hoh_tb.f
+rtl/top/hoh_receiver_top.sv
 dv/tb/tb_receiver.sv

@@ -21,3 +21,11 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n_async_i'"
 // The core checker samples the synchronized reset as data to check that every port is quiet while
 // it is low, so the reset synchronizer's output flop is seen used both ways.
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.release_q'"
+
+// receiver build
+// With four entries per carrier the top bit of the 3-bit entry field is always zero, so the
+// functions that turn an entry number into a table index leave it unread in that build only.
+lint_off -rule UNUSEDSIGNAL -file "rtl/est/hoh_track_loop.sv" -match "*'entry'[2]*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_cell_table.sv" -match "*'entry'[2]*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_record_asm.sv" -match "*'entry'[2]*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_regs.sv" -match "*'number'[2]*"

@@ -59,7 +59,14 @@ module hoh_ofdmrx_core
     input  logic                    m_axi_bvalid,
     output logic                    m_axi_bready,
     input  logic [             3:0] m_axi_bid,
-    input  logic [             1:0] m_axi_bresp
+    input  logic [             1:0] m_axi_bresp,
+
+    // equalized elements, receiver only
+    output logic         m_axis_eq_tvalid,
+    input  logic         m_axis_eq_tready,
+    output logic [127:0] m_axis_eq_tdata,
+    output logic [  1:0] m_axis_eq_tuser,
+    output logic         m_axis_eq_tlast
 );
 
   localparam int unsigned REPLICA_W = 10;
@@ -662,6 +669,8 @@ module hoh_ofdmrx_core
   logic [GEN_W-1:0] snap_capture_gen;
   logic [SLOT_W-1:0] snap_capture_slot;
   logic regs_snap_cancel;
+  logic chest_ls_valid;
+  hoh_chan_pkg::hoh_chan_ls_t chest_ls;
 
   hoh_chan_est #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -706,6 +715,8 @@ module hoh_ofdmrx_core
       .chest_fft_o                 (fft_src_beat[FFT_FROM_CHEST]),
       .chest_meas_valid_o          (meas_valid),
       .chest_meas_o                (meas),
+      .chest_ls_valid_o            (chest_ls_valid),
+      .chest_ls_o                  (chest_ls),
       .chest_snap_capture_valid_o  (snap_capture_valid),
       .chest_snap_capture_carrier_o(snap_capture_carrier),
       .chest_snap_capture_entry_o  (snap_capture_entry),
@@ -717,6 +728,45 @@ module hoh_ofdmrx_core
       .chest_snap_last_o           (chest_snap_last),
       .chest_snap_cancel_o         (chest_snap_cancel)
   );
+
+  // equalizer of the serving cell, entry 0 of carrier 0
+  logic eq_drop;
+
+  if (RECEIVER) begin : g_eq
+    hoh_equalizer #(
+        .SERVING_ENTRY('0)
+    ) u_equalizer (
+        .clk               (clk),
+        .rst_n             (core_rst_n),
+        .soft_reset_i      (carrier_stop[0]),
+        .cfg_i             (cell_cfg[0]),
+        .bw_i              (timebase_bw[0]),
+        .mode_i            (regs_shadow[0][hoh_ctrl_pkg::SHADOW_EQ_CTRL][0]),
+        .post_elem_valid_i (post_elem_valid),
+        .post_elem_beat_i  (post_elem_beat),
+        .chest_ls_valid_i  (chest_ls_valid),
+        .chest_ls_i        (chest_ls),
+        .chest_meas_valid_i(meas_valid),
+        .chest_meas_i      (meas),
+        .sched_drop_valid_i(sched_drop_valid),
+        .sched_drop_i      (sched_drop),
+        .m_axis_eq_tvalid  (m_axis_eq_tvalid),
+        .m_axis_eq_tready  (m_axis_eq_tready),
+        .m_axis_eq_tdata   (m_axis_eq_tdata),
+        .m_axis_eq_tuser   (m_axis_eq_tuser),
+        .m_axis_eq_tlast   (m_axis_eq_tlast),
+        .eq_drop_o         (eq_drop)
+    );
+  end else begin : g_no_eq
+    logic unused_eq;
+
+    assign unused_eq = ^{m_axis_eq_tready, chest_ls_valid, chest_ls};
+    assign m_axis_eq_tvalid = 1'b0;
+    assign m_axis_eq_tdata = '0;
+    assign m_axis_eq_tuser = '0;
+    assign m_axis_eq_tlast = 1'b0;
+    assign eq_drop = 1'b0;
+  end
 
   // Loop commands from the cell control and the loops share the scheduler's port. The turn
   // passes to the other source after a refused offer, so a command held back for one cell never
@@ -993,7 +1043,7 @@ module hoh_ofdmrx_core
       .sched_deadline_drop_i      (sched_carrier_drop),
       .sched_irq_drop_i           (sched_irq_drop),
       .sched_fft_busy_i           (fft_busy),
-      .eq_drop_i                  (1'b0),
+      .eq_drop_i                  (eq_drop),
       .table_entries_i            (table_entries),
       .table_freed_i              (table_freed),
       .table_confirm_start_i      (table_confirm_start),

@@ -89,6 +89,11 @@ module hoh_scanner_top
   assign s_axis_rx2_tready = stream_tready[2];
   assign s_axis_rx3_tready = stream_tready[3];
 
+  logic eq_tvalid;
+  logic [127:0] eq_tdata;
+  logic [1:0] eq_tuser;
+  logic eq_tlast;
+
   hoh_ofdmrx_core #(
       .NUM_CARRIERS       (NUM_CARRIERS),
       .ENTRIES_PER_CARRIER(8),
@@ -140,7 +145,17 @@ module hoh_scanner_top
       .m_axi_bvalid   (m_axi_bvalid),
       .m_axi_bready   (m_axi_bready),
       .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp)
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axis_eq_tvalid(eq_tvalid),
+      .m_axis_eq_tready(1'b0),
+      .m_axis_eq_tdata (eq_tdata),
+      .m_axis_eq_tuser (eq_tuser),
+      .m_axis_eq_tlast (eq_tlast)
   );
+
+  // the scanner has no equalizer, and the core ties its stream off
+  logic unused_eq;
+
+  assign unused_eq = ^{eq_tvalid, eq_tdata, eq_tuser, eq_tlast};
 
 endmodule

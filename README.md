@@ -60,11 +60,12 @@ not measured yet; see the known issues.
 ## Running
 
 ```
-make lint test elab
+make -j$(nproc) lint elab
+make test
 ```
 
-This is the test command that CI runs (`.ci/run`, which first installs what is missing,
-SciPy among it). `make test` runs every unit test on fixed seeds with assertions on and prints
+These are the test commands that CI runs (`.ci/run`, which first installs what is missing,
+SciPy among it). Lint and the design check run side by side. `make test` runs every unit test on fixed seeds with assertions on and prints
 one line per test and a closing `N passed, N failed` line; a failing test listed in
 `dv/known_issues.txt` is reported as KNOWN and does not fail the run. `make test-<name>` runs
 one test, and `SIMULATOR=verilator` runs the same testbench in Verilator. `make mutants` runs

@@ -47,6 +47,9 @@ given to a scoreboard come only from it or from the planted truth.
    * - ``equalizer``, ``receiver``
      - 2x2 MMSE and MRC with per-element SINR, and the serving-cell chain
        with the held-symbol rule.
+   * - ``snapshot``
+     - The four CIRs of a measured slot, every tap, as the snapshot check
+       needs them.
 
 Waveform generator
 ------------------
@@ -159,7 +162,10 @@ Command line
      - ``peaks_c<c>.json``, the expected peak list of one search cycle.
    * - ``python3 -m hoh_model track DIR``
      - ``records_c<c>.json`` and ``.hex``, the expected records of the planted
-       cells seeded at their truth.
+       cells seeded at their truth. ``--snapshots`` adds
+       ``snapshots_c<c>.txt`` (a line per measured slot with carrier,
+       identity, ``last_index``, first path and M, then a line of M taps per
+       CIR q = 2a + p).
    * - ``python3 -m hoh_model fft DIR``
      - Random full-scale blocks with their NumPy transforms.
    * - ``python3 -m hoh_model decim BW DIR``

@@ -123,6 +123,100 @@ an RMS frequency error of 0.00002 subcarrier over 19 records against the
 planted cell. These are not target figures, which need the conditions of the
 targets table.
 
+DMA, snapshot, interrupt and soft-reset tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These scanner tests run from ``dv/unit/topdma/test.mk`` on seed 1 with one
+seeded FDD cell at 1.4 MHz on carrier 0 (and one on carrier 1 where named),
+whose first slot starts in the second half of the first slot period of a
+one-frame waveform. They run only the slots that show their cases and then
+stop the carriers, so every record, counter and drop is still checked by the
+scoreboard and the firmware model. The model also writes the four CIRs of
+every measured slot (``track --snapshots``) for the snapshot check. The
+firmware's interrupt service is written out in ``hoh_test_short``, so that a
+test can leave the ring unread or a stopped ring stopped. Wall times are those
+of the model and the run pass in the last run of each target, with the machine
+loaded about five times over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 12 10 18
+
+   * - Test
+     - Stimulus and checks
+     - Cycles
+     - Wall (s)
+     - Result
+   * - ``top_dma_error``
+     - SLVERR to the second record burst, left stopped over two releases:
+       ``RING_STATUS`` (``STOPPED``, ``BRESP``, not ``BUSY``), ``RING_WR``
+       unchanged, ``RING_STOP_DROPS`` counting the record and every release
+       while stopped, no burst while stopped, ``IRQ.DMA_ERROR`` and its W1C
+       with the ring still stopped, ``RING_CLEAR`` and the next record in the
+       slot the failed one would have taken. DECERR on the fourth burst.
+       ``RING_BASE_LO`` and ``RING_SIZE`` refused while enabled, records
+       dropped while disabled, and both pointers 0 after enabling again.
+     - 1,703,000
+     - 912
+     - fails, known issue
+   * - ``top_ring_full``
+     - A ring of four slots left unread: three records, ``RING_STATUS.FULL``,
+       the fourth dropped with ``RING_FULL_DROPS`` and ``IRQ.RING_FULL``, no
+       burst into the full ring, ``RING_RD`` of 4 refused, one slot read and
+       compared with its burst, the next record in slot 3 with ``RING_WR``
+       wrapping to 0, full again, then normal service.
+     - 1,398,000
+     - 951
+     - passes
+   * - ``top_snapshot``
+     - A request while the carrier is inactive, cancelled at once. A request
+       after a record burst: ``SNAP_*`` writes refused while ``BUSY``, 17
+       bursts right after the next record, header against that record, every
+       tap of the four CIRs against the model's CIR with the block exponents
+       (error at least 40 dB below the model's tap energy), ``first_tap``
+       against the model's first path, ``DONE`` and ``IRQ.SNAPSHOT``. The same
+       with the ring full, whose dropped record's sequence number is in the
+       header. Cancellation by an error response to the record burst, by an
+       error response to the third snapshot burst (no burst after it), by a
+       disabled ring and by dropping the cell.
+     - 2,379,000
+     - 812
+     - passes
+   * - ``top_irq``
+     - Carrier 1 running without a cell. ``REPLICA_READY`` in ``IRQ_RAW``
+       with every enable clear, ``IRQ_ENABLE`` bits, ``IRQ_STATUS`` as
+       ``IRQ_RAW`` and ``IRQ_ENABLE``, W1C of other bits and of the set bit,
+       ``irq_o`` against ``IRQ_RAW`` and ``IRQ_ENABLE``. PPS on both carriers
+       while masked, then enabled. ``RECORD``, ``RING_FULL``, ``DMA_ERROR``,
+       ``SNAPSHOT``, ``CELL_LOST`` (lock after one slot and loss after one,
+       with a 600-sample gap in slot 4), ``PENDING_TIMEOUT`` (a second entry
+       seeded without table-ready and ``PENDING_TIMEOUT`` of 1, freed at the
+       first frame wrap) and ``PPS0`` and ``PPS1`` again. ``EQ_DROP``,
+       ``CELL_PENDING`` and ``DEADLINE_DROP`` never raised.
+     - 3,473,000
+     - 1,520
+     - fails, known issue
+   * - ``top_soft_reset_each``
+     - A seeded cell on each carrier. Each carrier's soft reset alone, right
+       after a sample beat: ``tready`` of the carrier low from at most 2
+       cycles after the ``CTRL`` response and throughout, ``CAR_STATUS``
+       inactive, entry freed with its generation advanced, counters and PPS
+       count at zero, and records of the other carrier one per slot without
+       a gap. Then a sample beat and an AXI4-Lite read offered in the first
+       cycle after the ``CTRL`` write that ends it, the beat taken as the
+       carrier's first, and the cell seeded again and checked against the
+       model.
+     - 1,693,000
+     - 1,007
+     - passes
+
+The hard reset in mid-traffic is ``top_reset_traffic`` above. ``DEADLINE_DROP``
+and ``CELL_PENDING`` are not raised by these tests, because one seeded cell
+misses no deadline and a seed raises no interrupt, so their bits are checked
+only at the unit level (``ctrl_irq``). A ``RING_RD`` write in the cycle of the
+full test and an event meeting a W1C in one cycle are left to the unit tests
+as well.
+
 Scenarios
 ~~~~~~~~~
 
@@ -356,8 +450,10 @@ are not compared, because its loops start from the planted truth.
 Interface tests
 ---------------
 
-The top-level tests are planned. The unit tests beside them check the same
-rules at the ports of the control or front-end units.
+``top_ring_full``, ``top_dma_error``, ``top_snapshot`` and ``top_irq`` run as
+described above, and the other top-level tests are planned. The unit tests
+beside them check the same rules at the ports of the control or front-end
+units.
 
 .. list-table::
    :header-rows: 1
@@ -432,10 +528,10 @@ Reset tests
        is not taken.
      - ``top_smoke`` (reset from idle), ``frontend_reset``, ``fft_reset``,
        ``sched_reset_mid_traffic``, ``ctrl_reset_traffic``
-   * - ``top_soft_reset_each`` (planned)
+   * - ``top_soft_reset_each``
      - Each carrier's soft reset alone in mid-traffic, the other carrier's
-       records unchanged against the model, a seed and a register access in
-       the first cycle after it ends.
+       records unchanged against the model, a sample beat and a register
+       access in the first cycle after it ends, and a seed after it.
      - ``frontend_soft_reset``, ``search_soft_reset``, ``sss_reset``,
        ``loop_reset``, ``sched_sr2_late_release``
    * - ``top_disable_each`` (planned)

@@ -137,6 +137,9 @@ The generator's and the model's files are used as they are.
      - Expected records, eight 64-bit hex words each, word 0 first.
    * - ``truth.txt``
      - Written by ``truth_table.py`` from ``truth.json`` (below).
+   * - ``snapshots_c<c>.txt``
+     - The model's four CIRs of every measured slot, for the snapshot check
+       (model manual).
 
 ``truth.txt`` has one line per carrier and one per planted cell, fields
 separated by spaces:
@@ -154,7 +157,10 @@ subcarriers.
 Writing a test
 --------------
 
-A test is a subclass of ``hoh_top_test`` in ``hoh_top_tests.svh``. It
+A test is a subclass of ``hoh_top_test`` in ``hoh_top_tests.svh`` or in a
+file of its group (``hoh_top_tests_dma.svh`` for the DMA, snapshot, interrupt
+and soft-reset tests), each with its own function that maps names to
+classes. It
 chooses its scenario class in ``make_scenario``, sets component knobs in
 ``configure`` (error responses, PENDING delay, backpressure), and runs its
 sequence in ``body``, usually ``bring_up``, ``seed_planted_cells`` and
@@ -199,6 +205,15 @@ any other burst fails. For each record it checks:
 Timing and frequency errors after lock are summed per carrier for the RMS
 figures of the targets. Firmware reads of the ring are checked word by word
 against the bursts.
+
+A snapshot's 17 bursts must follow the record of its slot, or stand in its
+place when the full ring dropped the record, in which case the header's
+sequence number must be one that no written record carries. The header must
+match the record, and each of the four CIRs must match the model's taps
+``first_tap`` + j (modulo M) with its block exponent applied, with an error
+energy at least 40 dB below the energy of those taps. ``first_tap`` must be
+floor(first path) - 8 of the model's first path, or one away from it where
+that first path lies within 0.1 of a whole tap.
 
 Tolerances
 ----------

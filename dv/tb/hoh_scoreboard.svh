@@ -18,6 +18,12 @@ class hoh_scoreboard;
   int unsigned snap_bursts;
   hoh_record snap_record;
   hoh_record last_record;
+  hoh_expected_snapshots snapshots;
+  hoh_axi_burst snap_parts[$];
+  bit snap_record_dropped = 1'b0;
+  int unsigned snapshots_checked = 0;
+  real snap_worst_db = -1000.0;
+  real snap_tolerance_db = -40.0;
 
   int processed = 0;
   longint previous_b_cycle = -1;
@@ -35,11 +41,15 @@ class hoh_scoreboard;
   bit check_slot_rules = 1'b1;
   bit check_burst_gap = 1'b1;
   bit check_truth = 1'b1;
+  // PPS_VALID left out where a test drives PPS edges that the model does not see
+  logic [5:0] model_flag_mask = 6'h3f;
   hoh_record records[$];
   int entry_cell_id[int];
   int identity_entry[string];
 
-  // lock rule with the reset values of LOCK_WINDOWS, LOCK_ERRORS and LOCK_SINR, per cell
+  // lock rule with the reset values of LOCK_WINDOWS, LOCK_ERRORS and LOCK_SINR unless a test programs others
+  int lock_slots = LOCK_SLOTS;
+  int unlock_slots = UNLOCK_SLOTS;
   int lock_state[string];
   int lock_good_run[string];
   int lock_fail_run[string];
@@ -93,6 +103,8 @@ class hoh_scoreboard;
     snap_cell = planted;
     snap_bursts = 0;
     snap_record = null;
+    snap_record_dropped = 1'b0;
+    snap_parts.delete();
   endfunction
 
   // take every burst captured since the last call
@@ -280,14 +292,14 @@ class hoh_scoreboard;
     state = lock_state[cell_key];
     if (state == LOCK_ACQUIRING || state == LOCK_LOST) begin
       lock_good_run[cell_key] = good ? lock_good_run[cell_key] + 1 : 0;
-      if (lock_good_run[cell_key] >= LOCK_SLOTS) begin
+      if (lock_good_run[cell_key] >= lock_slots) begin
         state = LOCK_LOCKED;
         lock_fail_run[cell_key] = 0;
       end
     end else begin
       lock_fail_run[cell_key] = good ? 0 : lock_fail_run[cell_key] + 1;
       lock_good_run[cell_key] = 0;
-      if (lock_fail_run[cell_key] >= UNLOCK_SLOTS) state = LOCK_LOST;
+      if (lock_fail_run[cell_key] >= unlock_slots) state = LOCK_LOST;
       else state = measured ? LOCK_LOCKED : LOCK_HOLDOVER;
     end
     lock_state[cell_key] = state;
@@ -344,7 +356,7 @@ class hoh_scoreboard;
     void'(hoh_tb_log::check(e.w0.cell_id == a.w0.cell_id && e.w0.slot == a.w0.slot && e.w0.extended_cp == a.w0.extended_cp
                             && e.w0.tdd == a.w0.tdd && e.w0.bw == a.w0.bw && e.w7.last_index == a.w7.last_index,
                             "model_exact", {"model ", model.describe(), " design ", record.describe()}));
-    void'(hoh_tb_log::check(e.w0.flags[5:0] == a.w0.flags[5:0], "model_flags",
+    void'(hoh_tb_log::check((e.w0.flags[5:0] & model_flag_mask) == (a.w0.flags[5:0] & model_flag_mask), "model_flags",
                             {"model ", model.describe(), " design ", record.describe()}));
     if (!a.w0.flags[REC_FLAG_NO_MEAS] && !e.w0.flags[REC_FLAG_NO_MEAS]) begin
       void'(near(a.w5.rs_power, e.w5.rs_power, TOL_RS_POWER, "model_rs_power", record));
@@ -431,23 +443,96 @@ class hoh_scoreboard;
     void'(hoh_tb_log::check(part == snap_bursts, "snapshot_order",
                             $sformatf("snapshot burst %0d at part %0d", snap_bursts, part)));
     if (part == 0) begin
-      // the header follows the record of the same slot
-      void'(hoh_tb_log::check(last_record != null && previous_b_cycle == last_record.b_cycle, "snapshot_after_record",
-                              "snapshot does not follow its record"));
-      if (last_record != null) begin
-        void'(hoh_tb_log::check(burst.data[0] == (last_record.word(0) & 64'h0000_001f_1fff_ffff)
-                                && burst.data[1] == last_record.word(1) && (burst.data[3] | burst.data[4] | burst.data[5] | burst.data[6]
-                                | burst.data[7]) == 0,
-                                "snapshot_header", $sformatf("header 0x%016x 0x%016x after %s", burst.data[0],
-                                                             burst.data[1], last_record.describe())));
-        void'(hoh_tb_log::check(8 * last_record.fields.w0.carrier + last_record.fields.w0.entry == snap_cell,
-                                "snapshot_cell", last_record.describe()));
-        void'(hoh_tb_log::check(burst.data[2][31:16] == bw_cir_points(last_record.fields.w0.bw), "snapshot_cir_size",
-                                $sformatf("CIR size %0d", burst.data[2][31:16])));
+      snap_parts.delete();
+      snap_record = null;
+
+      // the header follows the record of the same slot, or replaces it when the full ring dropped it
+      if (snap_record_dropped) begin
+        int step;
+        step = (int'(burst.data[0][15:0]) - last_seq + 65536) % 65536;
+        void'(hoh_tb_log::check(last_seq < 0 || (step >= 1 && step < 64), "snapshot_dropped_record",
+                                $sformatf("header sequence number %0d after the last written %0d", burst.data[0][15:0],
+                                          last_seq)));
+        void'(hoh_tb_log::check(8 * burst.data[0][25] + burst.data[0][28:26] == snap_cell, "snapshot_cell",
+                                $sformatf("header 0x%016x", burst.data[0])));
+      end else begin
+        void'(hoh_tb_log::check(last_record != null && previous_b_cycle == last_record.b_cycle, "snapshot_after_record",
+                                "snapshot does not follow its record"));
+        if (last_record != null) begin
+          snap_record = last_record;
+          void'(hoh_tb_log::check(burst.data[0] == (last_record.word(0) & 64'h0000_001f_1fff_ffff)
+                                  && burst.data[1] == last_record.word(1), "snapshot_header",
+                                  $sformatf("header 0x%016x 0x%016x after %s", burst.data[0], burst.data[1],
+                                            last_record.describe())));
+          void'(hoh_tb_log::check(8 * last_record.fields.w0.carrier + last_record.fields.w0.entry == snap_cell,
+                                  "snapshot_cell", last_record.describe()));
+          void'(hoh_tb_log::check(burst.data[2][31:16] == bw_cir_points(last_record.fields.w0.bw), "snapshot_cir_size",
+                                  $sformatf("CIR size %0d", burst.data[2][31:16])));
+        end
       end
+      void'(hoh_tb_log::check(burst.data[0][63:37] == 0 && burst.data[0][31:29] == 0
+                              && (burst.data[3] | burst.data[4] | burst.data[5] | burst.data[6] | burst.data[7]) == 0,
+                              "snapshot_header_zero", $sformatf("header 0x%016x", burst.data[0])));
     end
+    snap_parts.push_back(burst);
     snap_bursts++;
-    if (snap_bursts == 17) snap_armed = 1'b0;
+    if (snap_bursts == 17) begin
+      snap_armed = 1'b0;
+      if (snapshots != null && snap_parts.size() == 17 && snap_parts[16].resp == AXI_OKAY) check_snapshot_taps();
+    end
+  endfunction
+
+  // tap j of CIR q against the model's tap first_tap + j, with the block exponent applied
+  function void check_snapshot_taps();
+    logic [63:0] header[3];
+    hoh_snapshot_expected model;
+    int first_tap;
+    int points;
+    int model_first;
+    header[0] = snap_parts[0].data[0];
+    header[1] = snap_parts[0].data[1];
+    header[2] = snap_parts[0].data[2];
+    first_tap = int'($signed(header[2][15:0]));
+    points = int'(header[2][31:16]);
+    if (snap_record != null) model = snapshots.by_key.exists(snap_record.key()) ? snapshots.by_key[snap_record.key()] : null;
+    else model = snapshots.find_slot(header[0][25], header[0][24:16], header[1][47:0], header[0][36:32],
+                                     bw_slot_samples(sync[header[0][25]].grid.bw));
+    if (!hoh_tb_log::check(model != null, "snapshot_taps", $sformatf("no model CIR for the slot of header 0x%016x", header[0])))
+      return;
+    void'(hoh_tb_log::check(points == model.points, "snapshot_cir_size", $sformatf("CIR size %0d, model %0d", points,
+                                                                                 model.points)));
+    model_first = model.first_tap();
+    void'(hoh_tb_log::check(first_tap == model_first || (model.near_whole_tap() && (first_tap - model_first == 1
+                                                                                    || model_first - first_tap == 1)),
+                            "snapshot_first_tap", $sformatf("first_tap %0d, model first path %.3f", first_tap,
+                                                            model.first_path)));
+    for (int q = 0; q < 4; q++) begin
+      real error;
+      real energy;
+      real ratio_db;
+      int exponent;
+      exponent = int'($signed(header[2][32+8*q+:8]));
+      error = 0.0;
+      energy = 0.0;
+      for (int j = 0; j < 64; j++) begin
+        logic [31:0] half;
+        real re;
+        real im;
+        int tap;
+        half = snap_parts[1 + 4 * q + j / 16].data[(j % 16) / 2][32 * (j % 2)+:32];
+        re = real'($signed(half[15:0])) * (2.0 ** exponent);
+        im = real'($signed(half[31:16])) * (2.0 ** exponent);
+        tap = ((first_tap + j) % points + points) % points;
+        error += (re - model.re[q][tap]) ** 2 + (im - model.im[q][tap]) ** 2;
+        energy += model.re[q][tap] ** 2 + model.im[q][tap] ** 2;
+      end
+      ratio_db = (energy > 0.0) ? 10.0 * $log10(error / energy + 1e-30) : 0.0;
+      if (ratio_db > snap_worst_db) snap_worst_db = ratio_db;
+      void'(hoh_tb_log::check(energy > 0.0 && ratio_db <= snap_tolerance_db, "snapshot_taps",
+                              $sformatf("CIR %0d of header 0x%016x: error %.1f dB below the model's taps", q, header[0],
+                                        -ratio_db)));
+    end
+    snapshots_checked++;
   endfunction
 
   // every ring record beside the model's record of the same slot, for reading a failure
@@ -466,6 +551,9 @@ class hoh_scoreboard;
   function void summary();
     hoh_tb_log::note($sformatf("scoreboard: %0d records, %0d against the model, %0d not in the model, %0d exact latency checks",
                                records.size(), matched, unmatched, exact_latency_checks));
+    if (snapshots_checked > 0)
+      hoh_tb_log::note($sformatf("scoreboard: %0d snapshots against the model, worst CIR error %.1f dB below its taps",
+                                 snapshots_checked, -snap_worst_db));
     for (int c = 0; c < 2; c++)
       if (statistic_count[c] > 0)
         hoh_tb_log::note($sformatf("carrier %0d after lock: %0d records, timing RMS %.4f sample, frequency RMS %.5f subcarrier",

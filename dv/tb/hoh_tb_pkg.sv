@@ -46,6 +46,7 @@ package hoh_tb_pkg;
   `include "hoh_axi_memory.svh"
   `include "hoh_eq_sink.svh"
   `include "hoh_record.svh"
+  `include "hoh_snapshot.svh"
   `include "hoh_truth.svh"
   `include "hoh_scenario.svh"
   `include "hoh_scoreboard.svh"
@@ -53,4 +54,5 @@ package hoh_tb_pkg;
   `include "hoh_env.svh"
   `include "hoh_top_tests.svh"
   `include "hoh_top_tests_receiver.svh"
+  `include "hoh_top_tests_dma.svh"
 endpackage

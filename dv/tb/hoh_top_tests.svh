@@ -222,24 +222,6 @@ class hoh_test_pending_delay extends hoh_test_smoke;
   endtask
 endclass
 
-// error responses from memory, ring stop and clear
-class hoh_test_dma_error extends hoh_top_test;
-  function new(hoh_env env);
-    super.new(env);
-  endfunction
-
-  virtual function void configure();
-    env.memory.error_at[2] = AXI_SLVERR;
-    env.memory.error_at[5] = AXI_DECERR;
-  endfunction
-
-  virtual task body();
-    hoh_tb_log::require("record_drops");
-    super.body();
-    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(2), "dma_error_irq", "IRQ.DMA_ERROR never raised"));
-  endtask
-endclass
-
 // heavy AXI4 backpressure and a ring read every fourth record, so that the ring fills and drops
 class hoh_test_backpressure extends hoh_top_test;
   function new(hoh_env env);
@@ -336,7 +318,6 @@ function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
   hoh_top_test test;
   hoh_test_smoke smoke;
   hoh_test_pending_delay pending;
-  hoh_test_dma_error dma;
   hoh_test_reset_traffic reset;
   hoh_test_backpressure backpressure;
   hoh_test_receiver_smoke receiver_smoke;
@@ -349,10 +330,6 @@ function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
     "top_pending_delay": begin
       pending = new(env);
       test = pending;
-    end
-    "top_dma_error": begin
-      dma = new(env);
-      test = dma;
     end
     "top_reset_traffic": begin
       reset = new(env);
@@ -383,6 +360,7 @@ task automatic hoh_run_top(hoh_env env);
   if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200_000_000;
   env.build();
   test = hoh_make_test(name, env);
+  if (test == null) test = hoh_make_test_dma(name, env);
   if (test == null) $fatal(1, "no test named %s", name);
   fork
     hoh_watchdog::run(env.pins, max_cycles);

@@ -5,7 +5,7 @@ import sys
 
 import numpy as np
 
-from . import decim, ingress, lte, search, track, waveform
+from . import decim, ingress, lte, search, snapshot, track, waveform
 
 
 def load_scenario(text):
@@ -61,6 +61,7 @@ def command_track(args):
     info, captures = carrier_captures(truth, streams, args.carrier)
     rng = np.random.default_rng(args.seed)
     output = []
+    snapshots = []
     for entry, cell_truth in enumerate(info["cells"]):
         num = lte.Numerology(info["bandwidth"], cell_truth["extended_cp"])
         first_frame = info["start_index"] + (cell_truth["timing"] - info["start_index"]) % num.frame_samples
@@ -74,12 +75,17 @@ def command_track(args):
         for result in track.track(cell, captures, slots):
             output.append({"entry": entry, "slot_count": result["slot_count"], "fields": result["fields"],
                            "record": result["record"].hex(), "lock": result["lock"]})
+            if args.snapshots:
+                snapshots += snapshot.lines(num, result["fields"], result["meas"])
     with open(os.path.join(args.run, f"records_c{args.carrier}.json"), "w") as handle:
         json.dump(output, handle, indent=1)
     with open(os.path.join(args.run, f"records_c{args.carrier}.hex"), "w") as handle:
         for item in output:
             data = bytes.fromhex(item["record"])
             handle.writelines(f"{int.from_bytes(data[8 * w:8 * w + 8], 'little'):016x}\n" for w in range(8))
+    if args.snapshots:
+        with open(os.path.join(args.run, f"snapshots_c{args.carrier}.txt"), "w") as handle:
+            handle.writelines(line + "\n" for line in snapshots)
     print(f"track: {len(output)} records")
 
 
@@ -130,6 +136,7 @@ def main(argv=None):
     sub.add_argument("--seed", type=int, default=1)
     sub.add_argument("--seed-error", type=float, default=0.0)
     sub.add_argument("--backoff", type=int, default=0)
+    sub.add_argument("--snapshots", action="store_true", help="also the CIR snapshot of every measured slot")
     sub.set_defaults(handler=command_track)
 
     sub = commands.add_parser("fft", help="random full-scale blocks with NumPy transforms")

@@ -46,7 +46,8 @@ given to a scoreboard come only from it or from the planted truth.
      - Bit-exact packing of ``hoh_record_t`` and the scoreboard comparison.
    * - ``equalizer``, ``receiver``
      - 2x2 MMSE and MRC with per-element SINR, and the serving-cell chain
-       with the held-symbol rule.
+       with the interpolation weights, noise and held-symbol rules of the
+       interface manual.
    * - ``snapshot``
      - The four CIRs of a measured slot, every tap, as the snapshot check
        needs them.
@@ -165,7 +166,13 @@ Command line
        cells seeded at their truth. ``--snapshots`` adds
        ``snapshots_c<c>.txt`` (a line per measured slot with carrier,
        identity, ``last_index``, first path and M, then a line of M taps per
-       CIR q = 2a + p).
+       CIR q = 2a + p), and ``--mask`` replaces the duplex's subframe mask.
+   * - ``python3 -m hoh_model receiver DIR``
+     - ``elements_c0.txt``, the serving cell's equalized symbols (a line per
+       symbol with slot count, slot, symbol, invalid flag, mode and element
+       count, then a line per element with k, a data flag, the values sent on
+       ports 0 and 1, the model's two layer estimates and SINR codes).
+       ``--mode mmse`` or ``mrc``, ``--slots`` and ``--mask``.
    * - ``python3 -m hoh_model fft DIR``
      - Random full-scale blocks with their NumPy transforms.
    * - ``python3 -m hoh_model decim BW DIR``
@@ -281,10 +288,11 @@ Each is a single constant or function in the named module.
      - ``rs_power`` and ``noise`` are coded ``0x8000``, ``sinr`` and
        ``delay_spread`` are zero, and ``last_index`` is that of the nominal
        window of the last reference symbol, also in a masked subframe.
-   * - Equalizer output
-     - MMSE estimates are divided by their bias, and SINR is bias / (1 -
-       bias). MRC SINR ignores port 1. The noise is the latest slot
-       measurement of the cell.
+   * - Equalizer noise
+     - The SINR in the noise variance is that of the latest measured record
+       released by the end of the window of the reference symbol whose pilot
+       power sets the variance. The release is taken as ``last_index`` plus
+       D\ :sub:`bw` in samples.
 
 Agreement with the design
 -------------------------
@@ -351,7 +359,7 @@ are from that target.
    * - First-path bias correction
      - within 0.0002 sample
    * - Equalizer EVM, 5 MHz, 25 dB, three paths
-     - MMSE -20.1 dB, MRC -22.8 dB
+     - MMSE -20.3 dB, MRC -22.8 dB
    * - Record packing, rotator continuity, decimator alias rejection
      - exact, exact, 54.1 dB worst
 

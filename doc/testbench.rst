@@ -110,6 +110,9 @@ one.
      - Scenario pass.
    * - ``+max_cycles=N``
      - Watchdog limit, 200,000,000 by default.
+   * - ``+eq_bw=N``, ``+eq_snr=N``, ``+eq_layers=N``, ``+eq_order=N``
+     - Bandwidth code, SNR, layers and QAM order of the receiver's element
+       tests, given to both passes.
 
 File formats
 ------------
@@ -140,6 +143,9 @@ The generator's and the model's files are used as they are.
    * - ``snapshots_c<c>.txt``
      - The model's four CIRs of every measured slot, for the snapshot check
        (model manual).
+   * - ``elements_c0.txt``
+     - The model's equalized symbols of the serving cell with the values
+       sent, for the element checks (model manual).
 
 ``truth.txt`` has one line per carrier and one per planted cell, fields
 separated by spaces:
@@ -159,8 +165,8 @@ Writing a test
 
 A test is a subclass of ``hoh_top_test`` in ``hoh_top_tests.svh`` or in a
 file of its group (``hoh_top_tests_dma.svh`` for the DMA, snapshot, interrupt
-and soft-reset tests), each with its own function that maps names to
-classes. It
+and soft-reset tests, ``hoh_top_tests_eq.svh`` for the receiver's element
+tests), each with its own function that maps names to classes. It
 chooses its scenario class in ``make_scenario``, sets component knobs in
 ``configure`` (error responses, PENDING delay, backpressure), and runs its
 sequence in ``body``, usually ``bring_up``, ``seed_planted_cells`` and

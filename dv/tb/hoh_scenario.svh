@@ -22,6 +22,8 @@ class hoh_cell_spec;
   bit serving;
   int entry;
   int unsigned frame_samples;
+  int unsigned layers = 2;
+  int unsigned data_order = 16;
 
   constraint c_id { cell_id <= 503; }
   constraint c_timing { timing_q8 < frame_samples * 256; }
@@ -38,10 +40,11 @@ class hoh_cell_spec;
 
   function string json();
     return $sformatf({"{\"cell_id\": %0d, \"timing\": %.8f, \"freq_offset\": %.8f, \"power_db\": %0d.0, ",
-                      "\"taps\": %s, \"extended_cp\": %s, \"tdd\": %s, \"tdd_config\": %0d, \"serving\": %s}"},
+                      "\"taps\": %s, \"extended_cp\": %s, \"tdd\": %s, \"tdd_config\": %0d, \"serving\": %s, ",
+                      "\"layers\": %0d, \"data_order\": %0d}"},
                      cell_id, real'(timing_q8) / 256.0, real'(freq_q8) / 256.0, power_db, taps_json(),
                      extended_cp ? "true" : "false", tdd ? "true" : "false", tdd_config,
-                     serving ? "true" : "false");
+                     serving ? "true" : "false", layers, data_order);
   endfunction
 endclass
 

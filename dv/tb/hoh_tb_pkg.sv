@@ -55,4 +55,5 @@ package hoh_tb_pkg;
   `include "hoh_top_tests.svh"
   `include "hoh_top_tests_receiver.svh"
   `include "hoh_top_tests_dma.svh"
+  `include "hoh_top_tests_eq.svh"
 endpackage

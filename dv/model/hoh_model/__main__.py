@@ -5,7 +5,7 @@ import sys
 
 import numpy as np
 
-from . import decim, ingress, lte, search, snapshot, track, waveform
+from . import decim, equalizer, ingress, lte, receiver, search, snapshot, track, waveform
 
 
 def load_scenario(text):
@@ -69,8 +69,8 @@ def command_track(args):
         params = track.TrackParams(backoff=args.backoff)
         cell = track.CellState(num, cell_truth["cell_id"], seed_timing, cell_truth["freq_offset"],
                                cell_truth["pilot_codes"], tdd=cell_truth["tdd"],
-                               tdd_config=cell_truth["tdd_config"], carrier=args.carrier, entry=entry,
-                               params=params)
+                               tdd_config=cell_truth["tdd_config"], subframe_mask=args.mask,
+                               carrier=args.carrier, entry=entry, params=params)
         slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples) - 1)
         for result in track.track(cell, captures, slots):
             output.append({"entry": entry, "slot_count": result["slot_count"], "fields": result["fields"],
@@ -87,6 +87,46 @@ def command_track(args):
         with open(os.path.join(args.run, f"snapshots_c{args.carrier}.txt"), "w") as handle:
             handle.writelines(line + "\n" for line in snapshots)
     print(f"track: {len(output)} records")
+
+
+def command_receiver(args):
+    truth, streams = load_run(args.run)
+    info, captures = carrier_captures(truth, streams, 0)
+    cell_truth = info["cells"][0]
+    num = lte.Numerology(info["bandwidth"], cell_truth["extended_cp"])
+    first_frame = info["start_index"] + (cell_truth["timing"] - info["start_index"]) % num.frame_samples
+    slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples) - 1)
+
+    def seeded():
+        return track.CellState(num, cell_truth["cell_id"], first_frame, cell_truth["freq_offset"],
+                               cell_truth["pilot_codes"], tdd=cell_truth["tdd"], tdd_config=cell_truth["tdd_config"],
+                               subframe_mask=args.mask)
+
+    records = [{"fields": result["fields"]} for result in track.track(seeded(), captures, slots)]
+    mode = equalizer.MODE_MRC if args.mode == "mrc" else equalizer.MODE_MMSE
+    layers = 1 if mode == equalizer.MODE_MRC else 2
+    results, _ = receiver.serving_symbols(seeded(), captures, slots, mode=mode,
+                                          schedule=receiver.sinr_schedule(num, records))
+    sent = np.load(os.path.join(args.run, "grids.npz"))[f"grid_c0_id{cell_truth['cell_id']}"]
+    half = num.n_fft // 2
+    lines = []
+    for result in results:
+        grid = sent[result["count"] // lte.SLOTS_PER_FRAME, result["slot"], result["symbol"]]
+        data = receiver.data_mask(num, cell_truth["cell_id"], cell_truth["tdd"], result["slot"], result["symbol"],
+                                  result["k"])
+        re, im, codes = equalizer.output_codes(result["estimates"], result["sinr"])
+        lines.append(f"symbol {result['count']} {result['slot']} {result['symbol']} {int(result['invalid'])} "
+                     f"{mode} {len(result['k'])}")
+        for n, k in enumerate(result["k"]):
+            values = [grid[port, k + half] if port < layers else 0j for port in range(2)]
+            estimates = [result["estimates"][layer][n] if layer < layers else 0j for layer in range(2)]
+            sinr = [int(codes[layer][n]) if layer < layers else 0 for layer in range(2)]
+            lines.append(f"{k} {int(data[n])} {values[0].real:.6f} {values[0].imag:.6f} {values[1].real:.6f} "
+                         f"{values[1].imag:.6f} {estimates[0].real:.6f} {estimates[0].imag:.6f} "
+                         f"{estimates[1].real:.6f} {estimates[1].imag:.6f} {sinr[0]} {sinr[1]}")
+    with open(os.path.join(args.run, "elements_c0.txt"), "w") as handle:
+        handle.writelines(line + "\n" for line in lines)
+    print(f"receiver: {len(results)} symbols")
 
 
 def command_fft(args):
@@ -137,7 +177,15 @@ def main(argv=None):
     sub.add_argument("--seed-error", type=float, default=0.0)
     sub.add_argument("--backoff", type=int, default=0)
     sub.add_argument("--snapshots", action="store_true", help="also the CIR snapshot of every measured slot")
+    sub.add_argument("--mask", type=lambda text: int(text, 0), help="downlink subframe mask instead of the duplex's")
     sub.set_defaults(handler=command_track)
+
+    sub = commands.add_parser("receiver", help="expected equalized elements of the serving cell")
+    sub.add_argument("run")
+    sub.add_argument("--slots", type=int, default=4)
+    sub.add_argument("--mode", choices=("mmse", "mrc"), default="mmse")
+    sub.add_argument("--mask", type=lambda text: int(text, 0), help="downlink subframe mask instead of the duplex's")
+    sub.set_defaults(handler=command_receiver)
 
     sub = commands.add_parser("fft", help="random full-scale blocks with NumPy transforms")
     sub.add_argument("out")

@@ -1,0 +1,500 @@
+// the model's equalized symbols of the serving cell, with what was sent on every element
+class hoh_eq_expected_symbol;
+  int count;
+  int slot;
+  int symbol;
+  bit invalid;
+  int mode;
+  int k[$];
+  bit data[$];
+  real sent[4][$];
+  real estimate[4][$];
+  int sinr[2][$];
+endclass
+
+class hoh_eq_expected;
+  hoh_eq_expected_symbol symbols[$];
+
+  function bit load(string path);
+    int handle;
+    string kind;
+    int elements;
+    int invalid;
+    hoh_eq_expected_symbol entry;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      hoh_tb_log::fail("expected_elements", $sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    while (!$feof(handle)) begin
+      if ($fscanf(handle, "%s", kind) != 1) break;
+      entry = new();
+      if (kind != "symbol" || $fscanf(handle, "%d %d %d %d %d %d", entry.count, entry.slot, entry.symbol, invalid,
+                                      entry.mode, elements) != 6) begin
+        hoh_tb_log::fail("expected_elements", $sformatf("%s: bad symbol line", path));
+        $fclose(handle);
+        return 1'b0;
+      end
+      entry.invalid = invalid != 0;
+      for (int n = 0; n < elements; n++) begin
+        int k;
+        int data;
+        real values[8];
+        int codes[2];
+        if ($fscanf(handle, "%d %d %f %f %f %f %f %f %f %f %d %d", k, data, values[0], values[1], values[2], values[3],
+                    values[4], values[5], values[6], values[7], codes[0], codes[1]) != 12) begin
+          hoh_tb_log::fail("expected_elements", $sformatf("%s: bad element line", path));
+          $fclose(handle);
+          return 1'b0;
+        end
+        entry.k.push_back(k);
+        entry.data.push_back(data != 0);
+        for (int v = 0; v < 4; v++) begin
+          entry.sent[v].push_back(values[v]);
+          entry.estimate[v].push_back(values[4 + v]);
+        end
+        entry.sinr[0].push_back(codes[0]);
+        entry.sinr[1].push_back(codes[1]);
+      end
+      symbols.push_back(entry);
+    end
+    $fclose(handle);
+    return hoh_tb_log::check(symbols.size() > 0, "expected_elements", $sformatf("%s holds no symbol", path));
+  endfunction
+endclass
+
+// The element stream against the model: symbols whole and in order, the fields of every beat, and
+// EVM over the data elements against the model's EVM on the same symbols.
+class hoh_eq_checker;
+  hoh_eq_expected expected;
+  int unsigned layers = 2;
+  int unsigned elements_per_symbol;
+  real evm_tolerance_db = 0.5;
+  int unsigned matched = 0;
+  int unsigned skipped_after_first = 0;
+  int unsigned drop_beats = 0;
+  real design_error = 0.0;
+  real model_error = 0.0;
+  real sent_power = 0.0;
+  real sinr_difference = 0.0;
+  int unsigned sinr_count = 0;
+  real design_evm_db;
+  real model_evm_db;
+
+  function new(hoh_eq_expected expected, hoh_bw_e bw, int unsigned layers);
+    this.expected = expected;
+    this.layers = layers;
+    elements_per_symbol = 12 * bw_resource_blocks(bw);
+  endfunction
+
+  function real field(logic [127:0] data, int unsigned low);
+    return real'($signed(data[low+:16])) / 8192.0;
+  endfunction
+
+  // split the sink's beats into symbols and compare each with the model's symbol of the same slot
+  function void check(hoh_element_t elements[$]);
+    hoh_element_t beats[$];
+    int position;
+    position = 0;
+    foreach (elements[n]) begin
+      beats.push_back(elements[n]);
+      if (elements[n].last) begin
+        check_symbol(beats, position);
+        beats.delete();
+      end
+    end
+    void'(hoh_tb_log::check(beats.size() == 0, "eq_symbol_whole", $sformatf("%0d beats after the last tlast", beats.size())));
+    if (sent_power > 0.0) begin
+      design_evm_db = 10.0 * $log10(design_error / sent_power);
+      model_evm_db = 10.0 * $log10(model_error / sent_power);
+    end
+  endfunction
+
+  function void check_symbol(hoh_element_t beats[$], ref int position);
+    int slot;
+    int symbol;
+    hoh_eq_expected_symbol model;
+    bit fields_ok;
+    slot = beats[0].data[116:112];
+    symbol = beats[0].data[111:108];
+
+    // a drop beat ends a symbol cut short by a soft reset
+    if (beats[$].user[0]) begin
+      drop_beats++;
+      void'(hoh_tb_log::check(beats[$].data[95:0] == 0, "eq_drop_beat", "drop beat with estimates or SINR"));
+      return;
+    end
+    if (!hoh_tb_log::check(beats.size() == elements_per_symbol, "eq_symbol_whole",
+                           $sformatf("slot %0d symbol %0d: %0d beats, %0d expected", slot, symbol, beats.size(),
+                                     elements_per_symbol)))
+      return;
+
+    // the model's next symbol of this slot and symbol number, in time order
+    while (position < expected.symbols.size()
+           && !(expected.symbols[position].slot == slot && expected.symbols[position].symbol == symbol)) begin
+      if (matched > 0) skipped_after_first++;
+      position++;
+    end
+    if (!hoh_tb_log::check(position < expected.symbols.size(), "eq_symbol_order",
+                           $sformatf("slot %0d symbol %0d not among the model's remaining symbols", slot, symbol)))
+      return;
+    model = expected.symbols[position];
+    position++;
+    matched++;
+
+    fields_ok = 1'b1;
+    foreach (beats[n]) begin
+      logic [127:0] data;
+      data = beats[n].data;
+      fields_ok &= data[116:112] == slot && data[111:108] == symbol && $signed(data[107:96]) == model.k[n]
+                   && data[117] == model.mode && data[127:118] == 0 && beats[n].user[1] == model.invalid
+                   && !beats[n].user[0] && beats[n].last == (n == elements_per_symbol - 1);
+      if (layers == 1) fields_ok &= data[63:32] == 0 && data[95:80] == 0;
+      if (!model.data[n]) continue;
+      for (int layer = 0; layer < int'(layers); layer++) begin
+        real design_re;
+        real design_im;
+        real sent_re;
+        real sent_im;
+        design_re = field(data, 32 * layer);
+        design_im = field(data, 32 * layer + 16);
+        sent_re = model.sent[2 * layer][n];
+        sent_im = model.sent[2 * layer + 1][n];
+        design_error += (design_re - sent_re) ** 2 + (design_im - sent_im) ** 2;
+        model_error += (model.estimate[2 * layer][n] - sent_re) ** 2 + (model.estimate[2 * layer + 1][n] - sent_im) ** 2;
+        sent_power += sent_re ** 2 + sent_im ** 2;
+        sinr_difference += real'($signed(data[64 + 16 * layer+:16])) - real'(model.sinr[layer][n]);
+        sinr_count++;
+      end
+    end
+    void'(hoh_tb_log::check(fields_ok, "eq_fields", $sformatf("slot %0d symbol %0d: subcarrier, mode, flags or reserved bits",
+                                                              slot, symbol)));
+  endfunction
+
+  function void report();
+    real mean_sinr;
+    mean_sinr = (sinr_count == 0) ? 0.0 : sinr_difference / sinr_count / 256.0;
+    hoh_tb_log::note($sformatf("elements: %0d symbols against the model, EVM %.2f dB, model %.2f dB, SINR %.2f dB from the model",
+                               matched, design_evm_db, model_evm_db, mean_sinr));
+    if (!hoh_tb_log::check(matched > 0 && sent_power > 0.0, "eq_evm", "no symbol to measure")) return;
+    void'(hoh_tb_log::check(design_evm_db - model_evm_db <= evm_tolerance_db && model_evm_db - design_evm_db <= evm_tolerance_db,
+                            "eq_evm", $sformatf("EVM %.2f dB against the model's %.2f dB", design_evm_db, model_evm_db)));
+    void'(hoh_tb_log::check(mean_sinr <= 1.0 && mean_sinr >= -1.0, "eq_sinr",
+                            $sformatf("element SINR %.2f dB from the model on average", mean_sinr)));
+  endfunction
+endclass
+
+// the serving cell alone on the receiver's carrier, drawn from the plusargs of both passes
+class hoh_scn_rx extends hoh_scenario;
+  hoh_bw_e rx_bw = BW_1M4;
+  int rx_snr = 20;
+  int unsigned rx_layers = 2;
+  int unsigned rx_order = 16;
+  bit rx_tdd = 1'b0;
+  int unsigned rx_frames = 1;
+  int unsigned rx_cells = 1;
+
+  function new();
+    int value;
+    carriers = 1;
+    max_cells = 4;
+    if ($value$plusargs("eq_bw=%d", value)) rx_bw = hoh_bw_e'(value);
+    if ($value$plusargs("eq_snr=%d", value)) rx_snr = value;
+    if ($value$plusargs("eq_layers=%d", value)) rx_layers = value;
+    if ($value$plusargs("eq_order=%d", value)) rx_order = value;
+  endfunction
+
+  constraint c_rx { bw0 == rx_bw; bw1 == rx_bw; snr_db == rx_snr; tdd0 == rx_tdd; tdd_config0 == 1; cells0 == rx_cells;
+                    cells1 == 0; gap_bursts == 0; overflow_bursts == 0; extended_cp0 == 0; jitter != JITTER_EDGE; }
+  constraint c_frames { frames == rx_frames; }
+  constraint c_wrap { near_wrap == 0; }
+
+  // the serving cell's first slot starts half a slot in, at full power on a single path
+  function void post_randomize();
+    int unsigned slot_q8;
+    super.post_randomize();
+    slot_q8 = 256 * bw_slot_samples(rx_bw);
+    for (int n = 0; n < cells[0].size(); n++) begin
+      cells[0][n].layers = rx_layers;
+      cells[0][n].data_order = rx_order;
+      if (n > 0) continue;
+      cells[0][n].timing_q8 = slot_q8 / 2 + cells[0][n].timing_q8 % (slot_q8 / 2);
+      cells[0][n].paths = PATHS_SINGLE;
+      cells[0][n].power_db = 0;
+    end
+  endfunction
+endclass
+
+// Element tests on the receiver: a seeded serving cell equalized in MMSE (two layers) or MRC (one
+// layer), the stream checked against the model's elements.
+class hoh_test_rx extends hoh_test_short;
+  hoh_eq_expected expected;
+  hoh_eq_checker element_check;
+  int unsigned rx_slots = 3;
+  int unsigned dl_mask = 10'h3ff;
+
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_rx scenario;
+    scenario = new();
+    return scenario;
+  endfunction
+
+  function int unsigned layers();
+    hoh_scn_rx scenario;
+    void'($cast(scenario, env.scenario));
+    return scenario.rx_layers;
+  endfunction
+
+  task load_elements();
+    expected = new();
+    void'(expected.load({env.folder, "/elements_c0.txt"}));
+    element_check = new(expected, env.scenario.bw(0), layers());
+  endtask
+
+  // equalizer mode, then the carrier; EQ_CTRL follows its written value until the carrier runs
+  task bring_up_receiver();
+    env.firmware.identify();
+    env.firmware.wait_replicas();
+    env.firmware.load_sync_tables();
+    env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
+    env.firmware.setup_irq();
+    env.bus.write_ok(HOH_IRQ_ENABLE, env.firmware.irq_mask | HOH_IRQ_EQ_DROP);
+    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_EQ_CTRL), (layers() == 1) ? HOH_EQ_CTRL_MRC : 0);
+    env.start_carrier(0, 1'b0, 2'b01);
+  endtask
+
+  task seed_serving();
+    hoh_truth_cell planted;
+    planted = env.truth.cells[0];
+    env.firmware.seed(0, planted.cell_id, planted.first_index, int'(planted.first_frac * 256.0) & 8'hff,
+                      int'(planted.freq_offset * 65536.0), planted.extended_cp, planted.tdd, dl_mask);
+  endtask
+
+  virtual task body();
+    hoh_tb_log::require("eq_evm");
+    hoh_tb_log::require("eq_fields");
+    hoh_tb_log::require("eq_symbol_whole");
+    hoh_tb_log::require("record_latency");
+    load_elements();
+    bring_up_receiver();
+    seed_serving();
+    service(env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
+                                  + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000);
+    element_check.check(env.sink.elements);
+    element_check.report();
+    void'(hoh_tb_log::check(element_check.skipped_after_first == 0, "eq_symbol_order",
+                            $sformatf("%0d of the model's symbols missing after the first", element_check.skipped_after_first)));
+    expect_field(env.firmware.carrier_reg(0, HOH_EQ_DROPS), '1, 0, "eq_drops", "EQ_DROPS with a ready sink");
+    wind_down_now();
+  endtask
+endclass
+
+// TDD with the reset value of DL_MASK (subframes 0 and 5), so that held symbols before a masked
+// subframe are equalized with the last estimate
+class hoh_test_rx_tdd extends hoh_test_rx;
+  function new(hoh_env env);
+    super.new(env);
+    dl_mask = 10'h021;
+    rx_slots = 12;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_rx scenario;
+    scenario = new();
+    scenario.rx_tdd = 1'b1;
+    return scenario;
+  endfunction
+endclass
+
+// A slow sink with long stalls loses whole symbols, each counted and raising EQ_DROP, while records
+// keep their release times.
+class hoh_test_rx_backpressure extends hoh_test_rx;
+  function new(hoh_env env);
+    super.new(env);
+    rx_slots = 4;
+  endfunction
+
+  virtual function void configure();
+    env.sink.ready_percent = 60;
+    env.sink.stall_percent = 1;
+    env.sink.stall_cycles = 40_000;
+  endfunction
+
+  virtual task body();
+    logic [31:0] drops;
+    hoh_tb_log::require("eq_fields");
+    hoh_tb_log::require("eq_symbol_whole");
+    hoh_tb_log::require("eq_drops");
+    hoh_tb_log::require("record_latency");
+    load_elements();
+    bring_up_receiver();
+    seed_serving();
+    service(env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
+                                  + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000);
+    element_check.check(env.sink.elements);
+    element_check.report();
+    read(env.firmware.carrier_reg(0, HOH_EQ_DROPS), drops);
+    void'(hoh_tb_log::check(drops > 0 && drops == element_check.skipped_after_first && env.firmware.irq_seen.exists(10),
+                            "eq_drops", $sformatf("EQ_DROPS %0d, %0d symbols missing, EQ_DROP interrupt %0b", drops,
+                                                  element_check.skipped_after_first, env.firmware.irq_seen.exists(10))));
+    expect_field(env.firmware.carrier_reg(0, HOH_DEADLINE_DROPS), '1, 0, "eq_no_stall", "DEADLINE_DROPS under backpressure");
+    wind_down_now();
+  endtask
+endclass
+
+// a hard reset while a symbol is on the stream, then a soft reset of the carrier while one is
+class hoh_test_rx_reset extends hoh_test_rx;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  // a slow sink, so that a symbol is on the stream for several sample periods
+  virtual function void configure();
+    env.sink.ready_percent = 15;
+  endfunction
+
+  task wait_mid_symbol(longint limit);
+    longint deadline;
+    deadline = now() + limit;
+    while (now() < deadline && !(env.eq_vif.cb.tvalid && env.sink.elements.size() > 0 && !env.sink.elements[$].last))
+      @(env.pins.cb);
+    void'(hoh_tb_log::check(env.eq_vif.cb.tvalid, "eq_mid_symbol", "no symbol on the stream to reset into"));
+  endtask
+
+  virtual task body();
+    int unsigned beats;
+    longint restart;
+    hoh_axi_resp_e resp;
+    hoh_tb_log::require("eq_mid_symbol");
+    hoh_tb_log::require("eq_soft_reset_quiet");
+    hoh_tb_log::require("eq_symbol_whole");
+    hoh_tb_log::require("eq_evm");
+    hoh_tb_log::require("axil_first_cycle");
+    hoh_tb_log::require("sample_beat_first_cycle");
+    hoh_tb_log::require("record_latency");
+    load_elements();
+    bring_up_receiver();
+    seed_serving();
+
+    // hard reset inside a symbol, then an access and a beat in the first cycle after it
+    wait_mid_symbol(4 * slot_cycles());
+    fork
+      env.reset.reset(20, 60);
+    join_none
+    @(env.pins.cb iff !env.pins.cb.rst_n);
+    @(env.pins.cb iff env.pins.cb.rst_n);
+    env.scoreboard.process();
+    env.scoreboard.restart();
+    restart = env.reset.first_cycle;
+    env.drivers[0].start(env.scenario.bw(0), env.scenario.preload[0]);
+    env.drivers[1].start(env.scenario.bw(0), env.scenario.preload[0]);
+    env.sync[0].go_cycle = restart;
+    beats = env.drivers[0].accepted.size();
+    fork
+      begin
+        @(env.sample_vif[0].mon iff env.sample_vif[0].mon.cycle == restart);
+        void'(hoh_tb_log::check(env.sample_vif[0].mon.tvalid && !env.sample_vif[0].mon.tready, "sample_beat_first_cycle",
+                                $sformatf("cycle %0d: tvalid %0b tready %0b", restart, env.sample_vif[0].mon.tvalid,
+                                          env.sample_vif[0].mon.tready)));
+      end
+    join_none
+    env.bus.write_in_cycle(restart, HOH_IRQ_ENABLE, env.firmware.irq_mask, resp);
+    void'(hoh_tb_log::check(resp == AXI_OKAY, "axil_first_cycle", "write after reset not OKAY"));
+    void'(hoh_tb_log::check(env.drivers[0].accepted.size() == beats, "sample_ready_after_reset",
+                            "a beat was taken after reset before the carrier was enabled"));
+
+    // the run again from the first sample, its elements against the model
+    env.sink.elements.delete();
+    forget_lock(0, env.truth.cells[0].cell_id);
+    bring_up_receiver();
+    seed_serving();
+    service_slots(2.5);
+    element_check.check(env.sink.elements);
+    element_check.report();
+
+    // soft reset inside a symbol: the beat presented, one drop beat, then nothing
+    wait_mid_symbol(2 * slot_cycles());
+    beats = env.sink.elements.size();
+    env.firmware.set_ctrl(2'b01, 2'b01);
+    repeat (400) @(env.pins.cb);
+    void'(hoh_tb_log::check(env.sink.elements.size() > beats && env.sink.elements.size() <= beats + 2
+                            && env.sink.elements[$].last && env.sink.elements[$].user[0], "eq_soft_reset_quiet",
+                            $sformatf("%0d beats after the soft reset, the last with tlast %0b and drop %0b",
+                                      env.sink.elements.size() - beats, env.sink.elements[$].last,
+                                      env.sink.elements[$].user[0])));
+    beats = env.sink.elements.size();
+    service_slots(1.0);
+    void'(hoh_tb_log::check(env.sink.elements.size() == beats, "eq_soft_reset_quiet",
+                            $sformatf("%0d beats during the soft reset", env.sink.elements.size() - beats)));
+    wind_down_now();
+  endtask
+endclass
+
+// the serving cell and three neighbours seeded, records of all four against the model
+class hoh_test_rx_seeded extends hoh_test_rx;
+  function new(hoh_env env);
+    super.new(env);
+    rx_slots = 6;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_rx scenario;
+    scenario = new();
+    scenario.rx_cells = 4;
+    return scenario;
+  endfunction
+
+  virtual task body();
+    hoh_tb_log::require("eq_evm");
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("model_frame_start");
+    load_elements();
+    bring_up_receiver();
+    seed_planted_cells();
+    service(env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
+                                  + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000);
+    element_check.check(env.sink.elements);
+    element_check.report();
+    wind_down_now();
+  endtask
+endclass
+
+function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
+  hoh_test_rx evm;
+  hoh_test_rx_tdd tdd;
+  hoh_test_rx_backpressure backpressure;
+  hoh_test_rx_reset reset;
+  hoh_test_rx_seeded seeded;
+  hoh_test_smoke search;
+  if (name.substr(0, 10) == "top_rx_evm_") begin
+    evm = new(env);
+    return evm;
+  end
+  case (name)
+    "top_rx_tdd": begin
+      tdd = new(env);
+      return tdd;
+    end
+    "top_rx_backpressure": begin
+      backpressure = new(env);
+      return backpressure;
+    end
+    "top_rx_reset": begin
+      reset = new(env);
+      return reset;
+    end
+    "top_rx_seeded": begin
+      seeded = new(env);
+      return seeded;
+    end
+    "top_rx_search": begin
+      search = new(env);
+      return search;
+    end
+    default: return null;
+  endcase
+endfunction

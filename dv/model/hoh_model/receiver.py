@@ -2,9 +2,76 @@ import numpy as np
 
 from . import chanest, equalizer, lte
 
+# SINR taken before the first measured record of the serving cell, dB
+DEFAULT_SINR_DB = 30.0
 
-def serving_symbols(cell, captures, slots, first_slot=0, mode=equalizer.MODE_MMSE):
-    """equalized elements of every downlink symbol of a seeded serving cell, loops frozen"""
+# cycles per sample and record latency by bandwidth code, as the interface manual gives them
+CYCLES_PER_SAMPLE = (176, 88, 44, 22, 44 / 3, 11)
+RECORD_LATENCY = (54272, 55296, 57856, 62976, 74240, 82432)
+
+
+def interpolation_weight(num, symbol):
+    """w(l) of a data symbol from the reference symbol before it, from the nominal symbol starts"""
+    if not num.extended_cp:
+        if 1 <= symbol <= 3:
+            return (2208 + 2192 * (symbol - 1)) / 8784
+        return (symbol - 4) / 3
+    return {1: 1 / 3, 2: 2 / 3, 4: 1 / 3, 5: 2 / 3}[symbol]
+
+
+def reference_estimate(num, cell, spectra, slot, symbol):
+    """H[antenna, port, k] on every occupied subcarrier and the mean pilot power P"""
+    channel = np.zeros((2, 2, num.num_subcarriers), dtype=complex)
+    power = []
+    for antenna in range(2):
+        for port in range(2):
+            k, values = chanest.ls_pilots(spectra[antenna], num, cell.cell_id, slot, symbol, port, cell.codes)
+            channel[antenna, port] = equalizer.full_channel(num, k, values)
+            power.append(np.mean(np.abs(values) ** 2))
+    return channel, float(np.mean(power))
+
+
+def sinr_schedule(num, records):
+    """(release time in samples, SINR in dB) of every measured record of the cell"""
+    schedule = []
+    for item in records:
+        fields = item["fields"]
+        if fields["flags"] >> 2 & 1:
+            continue
+        release = fields["last_index"] + RECORD_LATENCY[num.bw] / CYCLES_PER_SAMPLE[num.bw]
+        schedule.append((release, fields["sinr"] / 256.0))
+    return schedule
+
+
+def latest_sinr(schedule, time):
+    sinr = DEFAULT_SINR_DB
+    for release, value in schedule or []:
+        if release <= time:
+            sinr = value
+    return sinr
+
+
+def data_mask(num, cell_id, tdd, slot, symbol, k):
+    """elements that carry data: no pilot of either port, not in the band of a PSS or SSS"""
+    keep = np.ones(k.size, dtype=bool)
+    if symbol in num.reference_symbols():
+        for port in range(2):
+            keep &= ~np.isin(k, lte.crs_positions(num, cell_id, symbol, port))
+    pss_at, sss_at = lte.sync_positions(num, tdd)
+    if (slot, symbol) in pss_at or (slot, symbol) in sss_at:
+        keep &= np.abs(k) > 36
+    return keep
+
+
+def serving_symbols(cell, captures, slots, first_slot=0, mode=equalizer.MODE_MMSE, schedule=None):
+    """equalized elements of every downlink symbol of a seeded serving cell, loops frozen
+
+    A data symbol uses the channel interpolated between the reference symbols around it, or the
+    last valid estimate when the following one is invalid or masked, or the following estimate
+    alone when the one before was invalid. The noise is P 10^(-SINR/10), with P the pilot power
+    of the estimate the symbol takes last and SINR that of the latest measured record by the end
+    of that reference symbol's window.
+    """
     num = cell.num
     references = num.reference_symbols()
     active = lte.downlink_symbols(num, cell.tdd, 1)
@@ -16,68 +83,52 @@ def serving_symbols(cell, captures, slots, first_slot=0, mode=equalizer.MODE_MMS
         for symbol in range(num.symbols_per_slot):
             if not active[slot, symbol]:
                 continue
-            spectra, invalid, _, useful = cell.window(captures, count, symbol)
-            entry = {"count": count, "slot": slot, "symbol": symbol, "time": useful,
-                     "spectra": spectra, "invalid": invalid, "channel": None}
+            spectra, invalid, start, _ = cell.window(captures, count, symbol)
+            entry = {"count": count, "slot": slot, "symbol": symbol, "end": start + num.n_fft,
+                     "spectra": spectra, "invalid": invalid, "estimate": None}
             if symbol in references and not invalid:
-                channel = np.zeros((2, 2, num.num_subcarriers), dtype=complex)
-                for antenna in range(2):
-                    for port in range(2):
-                        k, values = chanest.ls_pilots(spectra[antenna], num, cell.cell_id, slot, symbol,
-                                                      port, cell.codes)
-                        channel[antenna, port] = equalizer.full_channel(num, k, values)
-                entry["channel"] = channel
+                entry["estimate"] = reference_estimate(num, cell, spectra, slot, symbol)
             symbols.append(entry)
 
-    noise = None
-    for start in range(0, len(symbols)):
-        entry = symbols[start]
-        if entry["symbol"] == references[-1] and not entry["invalid"]:
-            pair = [s for s in symbols if s["count"] == entry["count"] and s["symbol"] in references]
-            if len(pair) == 2 and not pair[0]["invalid"]:
-                meas = chanest.measure_slot(num, cell.cell_id, entry["slot"],
-                                            [p["spectra"] for p in pair], cell.codes, chanest.EstimatorParams())
-                noise = meas["noise"]
-                break
-
-    def next_reference(entry):
-        if entry["symbol"] < references[1]:
-            return entry["count"], references[1]
-        return entry["count"] + 1, references[0]
-
-    def previous_reference(entry):
-        if entry["symbol"] > references[0]:
-            return entry["count"], references[0] if entry["symbol"] <= references[1] else references[1]
-        return entry["count"] - 1, references[1]
-
+    by_position = {(s["count"], s["symbol"]): s for s in symbols}
     results = []
     last_valid = None
     half = num.n_fft // 2
     k_all = num.subcarriers()
-    for position, entry in enumerate(symbols):
-        if entry["channel"] is not None:
-            last_valid = entry
-        # only the reference symbol right after this one counts; a masked one is not in the list
-        wanted = next_reference(entry)
-        following = next((s for s in symbols[position + 1:]
-                          if (s["count"], s["symbol"]) == wanted), None)
-        if last_valid is None:
-            continue
-        if entry["channel"] is not None:
-            channel = entry["channel"]
-        elif entry["symbol"] in references:
-            channel = last_valid["channel"]
-        elif following is not None and following["channel"] is not None:
-            if (last_valid["count"], last_valid["symbol"]) == previous_reference(entry):
-                channel = equalizer.time_interpolate(last_valid["channel"], following["channel"],
-                                                     last_valid["time"], following["time"], entry["time"])
-            else:
-                # the reference before was not valid, so the following estimate is used alone
-                channel = following["channel"]
+    for entry in symbols:
+        count, symbol = entry["count"], entry["symbol"]
+        if symbol in references:
+            if entry["estimate"] is not None:
+                last_valid = entry
+            if last_valid is None:
+                continue
+            channel, power = last_valid["estimate"]
+            decided = entry["end"]
         else:
-            channel = last_valid["channel"]
+            if last_valid is None:
+                continue
+            before = by_position.get((count, max(r for r in references if r < symbol)))
+            if symbol < references[-1]:
+                after = by_position.get((count, references[-1]))
+            else:
+                after = by_position.get((count + 1, references[0]))
+            if after is None:
+                channel, power = last_valid["estimate"]
+                decided = entry["end"]
+            elif after["estimate"] is None:
+                channel, power = last_valid["estimate"]
+                decided = after["end"]
+            elif before is not None and before["estimate"] is not None:
+                start_channel, _ = before["estimate"]
+                end_channel, power = after["estimate"]
+                channel = start_channel + interpolation_weight(num, symbol) * (end_channel - start_channel)
+                decided = after["end"]
+            else:
+                channel, power = after["estimate"]
+                decided = after["end"]
+        noise = power * 10 ** (-latest_sinr(schedule, decided) / 10)
         received = np.stack([spectrum[k_all + half] for spectrum in entry["spectra"]])
         estimates, sinr = equalizer.equalize(received, channel, noise, mode)
-        results.append({"count": entry["count"], "slot": entry["slot"], "symbol": entry["symbol"],
-                        "k": k_all, "estimates": estimates, "sinr": sinr, "invalid": entry["invalid"]})
-    return results, noise
+        results.append({"count": count, "slot": entry["slot"], "symbol": symbol, "k": k_all,
+                        "estimates": estimates, "sinr": sinr, "invalid": entry["invalid"], "noise": noise})
+    return results, None

@@ -8,6 +8,9 @@ rtl/est/hoh_sss_pkg.sv
 rtl/est/hoh_sss_rom_pkg.sv
 rtl/est/hoh_sss_pss.sv
 rtl/est/hoh_sss_sweep.sv
+rtl/est/hoh_sss_capture.sv
+rtl/est/hoh_sss_products.sv
+rtl/est/hoh_sss_tables.sv
 rtl/est/hoh_sss_detect.sv
 rtl/est/hoh_chan_pkg.sv
 rtl/est/hoh_chan_tables_pkg.sv

@@ -84,8 +84,8 @@ bind hoh_sss_detect hoh_sss_detect_chk u_hoh_sss_detect_chk (
     .capture_end       (state_q == ST_CAPTURE && capture_complete),
     .sweep_read        (sweep_rd_en),
     .table_read        (tbl_take),
-    .z_write           (z_valid_q[3]),
-    .z_write_set       (z_pipe_set_q[3]),
+    .z_write           (u_products.z_valid_q[3]),
+    .z_write_set       (u_products.z_pipe_set_q[3]),
     .sweep_term        (u_sweep.valid_q[1]),
     .sweep_term_set    (u_sweep.tag_q[1].set)
 );

@@ -18,7 +18,10 @@ package hoh_sss_pkg;
   localparam int unsigned ACC_W = 31;
   localparam int unsigned ACC_SHIFT = 8;
   localparam int unsigned CHANNEL_SHIFT = 15;
-  localparam int unsigned SMOOTH_TAPS = 7;
+  localparam int unsigned GROUP_ACC_W = 29;
+  localparam int unsigned GROUP_SHIFT = 10;
+  // elements the products trail the channel pass, so that every group read is written
+  localparam int unsigned CHANNEL_LEAD = 14;
 
   typedef struct packed {
     logic signed [Z_W-1:0] im;
@@ -46,6 +49,23 @@ package hoh_sss_pkg;
       shifted = (k >>> 1) + SUBC_W'(15);
     end
     return 5'(shifted);
+  endfunction
+
+  function automatic logic signed [15:0] saturate_part(logic signed [PRODUCT_W-1:0] value);
+    if (value > PRODUCT_W'(32767)) return 16'sd32767;
+    if (value < -PRODUCT_W'(32768)) return -16'sd32768;
+    return 16'(value);
+  endfunction
+
+  // bound of a complex value, the or of its part magnitudes
+  function automatic logic [15:0] part_magnitude(hoh_cplx_t value);
+    logic [15:0] re;
+    logic [15:0] im;
+    re = value.re < 0 ? -value.re : value.re;
+    im = value.im < 0 ? -value.im : value.im;
+    if (value.re == 16'sh8000) re = 16'h7fff;
+    if (value.im == 16'sh8000) im = 16'h7fff;
+    return re | im;
   endfunction
 
   function automatic logic [4:0] leading_one(logic [15:0] value);

@@ -8,6 +8,7 @@ module hoh_sss_pss
     input  logic                             clear_i,
     input  logic                             abort_i,
     input  logic           [      1:0]       root_i,
+    input  logic                             joint_i,
     input  logic                             beat_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     input  hoh_elem_beat_t                   elem_i,
@@ -40,16 +41,6 @@ module hoh_sss_pss
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic [15:0] part_magnitude(hoh_cplx_t value);
-    logic [15:0] re;
-    logic [15:0] im;
-    re = value.re < 0 ? -value.re : value.re;
-    im = value.im < 0 ? -value.im : value.im;
-    if (value.re == 16'sh8000) re = 16'h7fff;
-    if (value.im == 16'sh8000) im = 16'h7fff;
-    return re | im;
-  endfunction
-
   // pss datapath: six complex products per cycle, two lanes by three shifts while the pss
   // arrives, then the chosen shift of both antennas for the channel
   logic issue_q;
@@ -79,14 +70,6 @@ module hoh_sss_pss
     return antenna ? pss1[sss_held_index(k)] : pss0[sss_held_index(k)];
   endfunction
 
-  function automatic logic signed [15:0] to_part(logic signed [PRODUCT_W-1:0] value);
-    logic signed [PRODUCT_W-1:0] shifted;
-    shifted = value >>> CHANNEL_SHIFT;
-    if (shifted > PRODUCT_W'(32767)) return 16'sd32767;
-    if (shifted < -PRODUCT_W'(32768)) return -16'sd32768;
-    return 16'(shifted);
-  endfunction
-
   always_ff @(posedge clk) begin
     if (beat_valid_i) begin
       for (int lane = 0; lane < 2; lane++) begin
@@ -111,10 +94,12 @@ module hoh_sss_pss
       operand_q <= '0;
       operand_q[0] <= held_pss(1'b0, label, pss0_q, pss1_q);
       operand_q[1] <= held_pss(1'b1, label, pss0_q, pss1_q);
-      reference_re_q[0] <= UNIT_RE[PSS_INDEX[root_i][issue_n_q]];
-      reference_im_q[0] <= UNIT_IM[PSS_INDEX[root_i][issue_n_q]];
-      reference_re_q[1] <= UNIT_RE[PSS_INDEX[root_i][issue_n_q]];
-      reference_im_q[1] <= UNIT_IM[PSS_INDEX[root_i][issue_n_q]];
+      for (int a = 0; a < 2; a++) begin
+        reference_re_q[a] <= joint_i ? WEIGHT_RE[root_i][issue_n_q] :
+            UNIT_RE[PSS_INDEX[root_i][issue_n_q]];
+        reference_im_q[a] <= joint_i ? WEIGHT_IM[root_i][issue_n_q] :
+            UNIT_IM[PSS_INDEX[root_i][issue_n_q]];
+      end
     end
     if (pipe_valid_q[0] || check_valid_q[0]) begin
       for (int j = 0; j < SLOTS; j++) begin
@@ -164,10 +149,42 @@ module hoh_sss_pss
     end
   end
 
+  // the joint estimate sums each group and writes it to the entry of the group, the other one
+  // writes every element to its own entry
+  logic signed [GROUP_ACC_W-1:0] group_re_q[2];
+  logic signed [GROUP_ACC_W-1:0] group_im_q[2];
+
   always_ff @(posedge clk) begin
     if (pipe_valid_q[2]) begin
-      channel0_q[pipe_n_q[2]] <= {to_part(product_im_q[0]), to_part(product_re_q[0])};
-      channel1_q[pipe_n_q[2]] <= {to_part(product_im_q[1]), to_part(product_re_q[1])};
+      logic first;
+      logic signed [GROUP_ACC_W-1:0] sum_re[2];
+      logic signed [GROUP_ACC_W-1:0] sum_im[2];
+      first = pipe_n_q[2] == '0 || GROUP_LAST[pipe_n_q[2]-6'd1];
+      for (int a = 0; a < 2; a++) begin
+        sum_re[a] = (first ? '0 : group_re_q[a]) + GROUP_ACC_W'(product_re_q[a] >>> ACC_SHIFT);
+        sum_im[a] = (first ? '0 : group_im_q[a]) + GROUP_ACC_W'(product_im_q[a] >>> ACC_SHIFT);
+        group_re_q[a] <= sum_re[a];
+        group_im_q[a] <= sum_im[a];
+      end
+      if (!joint_i) begin
+        channel0_q[pipe_n_q[2]] <= {
+          saturate_part(product_im_q[0] >>> CHANNEL_SHIFT),
+          saturate_part(product_re_q[0] >>> CHANNEL_SHIFT)
+        };
+        channel1_q[pipe_n_q[2]] <= {
+          saturate_part(product_im_q[1] >>> CHANNEL_SHIFT),
+          saturate_part(product_re_q[1] >>> CHANNEL_SHIFT)
+        };
+      end else if (GROUP_LAST[pipe_n_q[2]]) begin
+        channel0_q[GROUP_OF[pipe_n_q[2]]] <= {
+          saturate_part(PRODUCT_W'(sum_im[0] >>> GROUP_SHIFT)),
+          saturate_part(PRODUCT_W'(sum_re[0] >>> GROUP_SHIFT))
+        };
+        channel1_q[GROUP_OF[pipe_n_q[2]]] <= {
+          saturate_part(PRODUCT_W'(sum_im[1] >>> GROUP_SHIFT)),
+          saturate_part(PRODUCT_W'(sum_re[1] >>> GROUP_SHIFT))
+        };
+      end
     end
   end
 

@@ -52,12 +52,13 @@ def symbol_spectra(captures, num, useful_start, offset, backoff):
     return spectra
 
 
-def sss_stage(captures, bandwidth, pss_start, offset, sector, table, signs, backoff=None, positions=(0, 1, 2, 3)):
+def sss_stage(captures, bandwidth, pss_start, offset, sector, table, signs, backoff=None, positions=(0, 1, 2, 3),
+              joint=True):
     """pss check at IFO-1..IFO+1, then the 336-candidate detection over the allowed positions"""
     num = lte.Numerology(bandwidth)
     backoff = num.cp[-1] // 2 if backoff is None else backoff
     pss_spectra = symbol_spectra(captures, num, pss_start, offset, backoff)
-    shift, channel, scores = sss.pss_check(pss_spectra, sector)
+    shift, channel, scores = sss.pss_check(pss_spectra, sector, joint=joint)
     sss_spectra = []
     for position, (tdd, extended) in enumerate(sss.POSITIONS):
         if position not in positions:

@@ -8,13 +8,36 @@ CONF_MAX = (1 << 16) - 1
 POSITIONS = ((False, False), (False, True), (True, False), (True, True))
 
 
+# groups of adjacent pss elements over which each root's channel is taken as constant, as
+# (first, end) element ranges, three on each side of DC
+CHANNEL_GROUPS = ((0, 10), (10, 21), (21, 31), (31, 41), (41, 52), (52, 62))
+
+
 def sync_elements(spectrum, shift):
     half = spectrum.size // 2
     return spectrum[lte.sync_subcarriers() + shift + half]
 
 
-def pss_check(pss_spectra, sector, shifts=(-1, 0, 1)):
-    """best element shift and the per-antenna pss channel at it"""
+def joint_weights(sector):
+    """the sector's row of the least-squares pseudo-inverse of each group, per element"""
+    references = np.stack([lte.pss_sequence(root) for root in lte.PSS_ROOTS], axis=1)
+    weights = np.zeros(references.shape[0], dtype=complex)
+    for first, end in CHANNEL_GROUPS:
+        weights[first:end] = np.linalg.pinv(references[first:end])[sector]
+    return weights
+
+
+def joint_channel(elements, sector):
+    """channel of the sector's root, estimated jointly with the other two roots per group"""
+    weights = joint_weights(sector)
+    channel = np.zeros(elements.size, dtype=complex)
+    for first, end in CHANNEL_GROUPS:
+        channel[first:end] = np.sum(weights[first:end] * elements[first:end])
+    return channel
+
+
+def pss_check(pss_spectra, sector, shifts=(-1, 0, 1), joint=True):
+    """best element shift and the per-antenna pss channel at it, joint or element by element"""
     reference = lte.pss_sequence(lte.PSS_ROOTS[sector])
     scores = []
     for shift in shifts:
@@ -22,7 +45,10 @@ def pss_check(pss_spectra, sector, shifts=(-1, 0, 1)):
                     for spectrum in pss_spectra)
         scores.append(score)
     shift = shifts[int(np.argmax(scores))]
-    channel = [sync_elements(spectrum, shift) * np.conj(reference) for spectrum in pss_spectra]
+    if joint:
+        channel = [joint_channel(sync_elements(spectrum, shift), sector) for spectrum in pss_spectra]
+    else:
+        channel = [sync_elements(spectrum, shift) * np.conj(reference) for spectrum in pss_spectra]
     return shift, channel, scores
 
 

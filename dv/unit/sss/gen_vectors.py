@@ -4,9 +4,9 @@
 Elements are quantized to 16-bit mantissas with a block exponent per job, as the post-FFT unit
 delivers them, and only the labels it delivers are kept (SSS k = -32..32 and PSS k = -31..31,
 never k = 0). Expected results come from the reference model's PSS check and 336-candidate
-detection (dv/model/hoh_model/sss.py) run on exactly those elements. With smoothing, the
-model's channel estimate is summed over seven neighbouring elements in NumPy before the same
-detection. The DR2 case builds its waveforms with the model's generator and standard SSS.
+detection (dv/model/hoh_model/sss.py) run on exactly those elements. The PSS channel
+estimate is the model's joint or element-wise one, as the request asks. The DR2 and sector cases
+build their waveforms with the model's generator and standard SSS.
 """
 import argparse
 
@@ -53,15 +53,7 @@ class Job:
                 f"V {values}"]
 
 
-def smoothed(channel):
-    out = []
-    for estimate in channel:
-        padded = np.concatenate((np.zeros(3, dtype=complex), estimate, np.zeros(3, dtype=complex)))
-        out.append(np.convolve(padded, np.ones(7), mode="valid"))
-    return out
-
-
-def reference(jobs, positions, root, table, signs, smooth):
+def reference(jobs, positions, root, table, signs, joint):
     pss_spectra = [None, None]
     sss_spectra = [[None, None] for _ in range(4)]
     invalid = [False] * 4
@@ -71,9 +63,7 @@ def reference(jobs, positions, root, table, signs, smooth):
         else:
             sss_spectra[job.position][job.antenna] = job.spectrum()
             invalid[job.position] |= job.invalid
-    shift, channel, _ = sss.pss_check(pss_spectra, root)
-    if smooth:
-        channel = smoothed(channel)
+    shift, channel, _ = sss.pss_check(pss_spectra, root, joint=bool(joint))
     usable = [sss_spectra[p] if (positions >> p & 1 and not invalid[p]) else None for p in range(4)]
     if all(spectra is None for spectra in usable):
         return None, shift
@@ -134,8 +124,8 @@ def synthetic_jobs(rng, root, table, signs, candidate, position, shift, position
 
 
 def detection_lines(jobs, request, result, shift, truth=None, check=None):
-    carrier, entry, gen, root, ifo, positions, smooth = request
-    lines = [f"Q {carrier} {entry} {gen} {root} {ifo} {positions} {smooth}"]
+    carrier, entry, gen, root, ifo, positions, joint = request
+    lines = [f"Q {carrier} {entry} {gen} {root} {ifo} {positions} {joint}"]
     for job in jobs:
         lines.extend(job.lines())
     if result is None:
@@ -159,7 +149,7 @@ def random_case(args, rng, count, noise_only=False, reset=False):
         positions = 15 if number % 4 else int(rng.integers(1, 16)) | (1 << position)
         shift = int(rng.integers(-1, 2))
         ifo = int(rng.integers(-6, 7))
-        smooth = int(number % 5 == 4) if not noise_only else number % 2
+        joint = int(number % 5 != 4) if not noise_only else number % 2
         carrier = int(rng.integers(0, 2))
         entry = int(rng.integers(0, 8))
         gen = int(rng.integers(0, 16))
@@ -169,15 +159,56 @@ def random_case(args, rng, count, noise_only=False, reset=False):
         if reset and number % 4 == 1:
             # a detection cut by a reset, a stale generation or a soft reset
             cut = ["R", f"G {carrier} {entry} {(gen + 1) % 16}", f"S {carrier}"][number // 4 % 3]
-            lines.append(f"Q {carrier} {entry} {gen} {root} {ifo} {positions} {smooth}")
+            lines.append(f"Q {carrier} {entry} {gen} {root} {ifo} {positions} {joint}")
             for job in jobs[:len(jobs) // 2]:
                 lines.extend(job.lines())
             lines.append(cut)
             if cut.startswith("G"):
                 gen = (gen + 1) % 16
-        result, found = reference(jobs, positions, root, table, signs, smooth)
-        lines.extend(detection_lines(jobs, (carrier, entry, gen, root, ifo, positions, smooth), result, found,
+        result, found = reference(jobs, positions, root, table, signs, joint)
+        lines.extend(detection_lines(jobs, (carrier, entry, gen, root, ifo, positions, joint), result, found,
                                      check=None))
+    return lines
+
+
+def site_lines(rng, bandwidth, seed, cells, timing, offset, truth_sectors, modes=(0, 1)):
+    """one detection per planted root and channel estimate on waveforms of the model's generator"""
+    table, signs = lte.standard_sss_tables()
+    num = lte.Numerology(bandwidth)
+    pss_at, _ = lte.sync_positions(num, False)
+    pss_start = timing + num.useful_start(*pss_at[0])
+    scenario = {"seed": seed, "sss_mode": "standard",
+                "carriers": [{"bandwidth": bandwidth, "frames": 1, "snr_db": 10.0, "cells": cells}]}
+    streams, _, _ = waveform.generate(scenario)
+    captures = [ingress.from_generated(stream, 0) for stream in streams[:2]]
+    backoff = num.cp[-1] // 2
+    symbols = {"pss": confirm.symbol_spectra(captures, num, pss_start, offset, backoff)}
+    for position, (tdd, extended) in enumerate(sss.POSITIONS):
+        position_num = lte.Numerology(bandwidth, extended)
+        start = sss.sss_window_start(position_num, pss_start, tdd)
+        symbols[position] = confirm.symbol_spectra(captures, num, start, offset, backoff)
+    ifo = int(np.floor(offset + 0.5))
+    half = num.n_fft // 2
+    lines = []
+    for sector in sorted({cell["cell_id"] % 3 for cell in cells}):
+        planted = next(cell["cell_id"] for cell in cells if cell["cell_id"] % 3 == sector)
+        for joint in modes:
+            jobs = []
+            for key, spectra in symbols.items():
+                kind = "pss" if key == "pss" else "sss"
+                labels = held_labels(kind)
+                for antenna, spectrum in enumerate(spectra):
+                    # the FFT block exponent comes from every bin, the job holds the central ones
+                    re, im, exponent = quantize(spectrum, rng, headroom=0)
+                    jobs.append(Job(kind, 0 if kind == "pss" else key, antenna, labels,
+                                    re[labels + half], im[labels + half], exponent))
+            result, found = reference(jobs, 15, sector, table, signs, joint)
+            truth = planted // 3 if joint and sector in truth_sectors else None
+            lines.extend(detection_lines(jobs, (0, sector, 3, sector, ifo, 15, joint), result, found, truth=truth))
+            model_group = result["group"] if result else None
+            lines.append(f"# {bandwidth} MHz cells {[cell['cell_id'] for cell in cells]} sector {sector} "
+                         f"joint {joint} reference group {model_group} "
+                         f"confidence {result['confidence'] if result else 0}")
     return lines
 
 
@@ -185,44 +216,33 @@ def dr2_case(args, rng):
     table, signs = lte.standard_sss_tables()
     lines = table_lines(table, signs)
     group = 55
-    num = lte.Numerology(0)
-    pss_at, _ = lte.sync_positions(num, False)
-    timing = 1500.4
-    offset = 0.2
-    pss_start = timing + num.useful_start(*pss_at[0])
-    scenarios = [[sector] for sector in range(3)] + [[0, 1, 2]]
-    for cells in scenarios:
-        spec = [{"cell_id": 3 * group + sector, "timing": timing, "freq_offset": offset, "taps": [[0.0, 0.0]]}
-                for sector in cells]
-        scenario = {"seed": args.seed, "sss_mode": "standard",
-                    "carriers": [{"bandwidth": "1.4", "frames": 1, "snr_db": 10.0, "cells": spec}]}
-        streams, _, _ = waveform.generate(scenario)
-        captures = [ingress.from_generated(stream, 0) for stream in streams[:2]]
-        backoff = num.cp[-1] // 2
-        symbols = {"pss": confirm.symbol_spectra(captures, num, pss_start, offset, backoff)}
-        for position, (tdd, extended) in enumerate(sss.POSITIONS):
-            position_num = lte.Numerology(0, extended)
-            start = sss.sss_window_start(position_num, pss_start, tdd)
-            symbols[position] = confirm.symbol_spectra(captures, num, start, offset, backoff)
-        ifo = int(np.floor(offset + 0.5))
-        for sector in cells:
-            for smooth in (0, 1):
-                jobs = []
-                for key, spectra in symbols.items():
-                    kind = "pss" if key == "pss" else "sss"
-                    labels = held_labels(kind)
-                    for antenna, spectrum in enumerate(spectra):
-                        # the FFT block exponent comes from every bin, the job holds the central ones
-                        re, im, exponent = quantize(spectrum, rng, headroom=0)
-                        jobs.append(Job(kind, 0 if kind == "pss" else key, antenna, labels,
-                                        re[labels + HALF], im[labels + HALF], exponent))
-                result, found = reference(jobs, 15, sector, table, signs, smooth)
-                truth = group if smooth else None
-                lines.extend(detection_lines(jobs, (0, sector, 3, sector, ifo, 15, smooth), result, found,
-                                             truth=truth))
-                model_group = result["group"] if result else None
-                lines.append(f"# cells {cells} sector {sector} smooth {smooth} reference group {model_group} "
-                             f"confidence {result['confidence'] if result else 0}")
+    for sectors in [[sector] for sector in range(3)] + [[0, 1, 2]]:
+        cells = [{"cell_id": 3 * group + sector, "timing": 1500.4, "freq_offset": 0.2} for sector in sectors]
+        lines.extend(site_lines(rng, "1.4", args.seed, cells, 1500.4, 0.2, truth_sectors=sectors))
+    return lines
+
+
+def sectors_case(args, rng):
+    """three aligned sectors of one site at 1.4 and 20 MHz, and the cases that must still confirm"""
+    table, signs = lte.standard_sss_tables()
+    lines = table_lines(table, signs)
+    timing, offset = 1500.4, -0.3
+    for trial, bandwidth in enumerate(("1.4", "1.4", "20", "20")):
+        group = int(rng.integers(0, 168))
+        cells = [{"cell_id": 3 * group + sector, "timing": timing, "freq_offset": offset} for sector in range(3)]
+        lines.extend(site_lines(rng, bandwidth, args.seed + trial, cells, timing, offset, truth_sectors=(0, 1, 2)))
+
+    # a lone cell, two cells on one root 6 dB apart (three 30.72 Msps samples at 20 MHz), unequal sectors
+    group = int(rng.integers(0, 168))
+    single = [{"cell_id": 3 * group + 1, "timing": timing, "freq_offset": offset}]
+    lines.extend(site_lines(rng, "1.4", args.seed, single, timing, offset, truth_sectors=(1,)))
+    pair = [{"cell_id": 3 * group + 2, "timing": timing, "freq_offset": offset},
+            {"cell_id": 3 * ((group + 40) % 168) + 2, "timing": timing + 3.0, "freq_offset": offset,
+             "power_db": -6.0}]
+    lines.extend(site_lines(rng, "20", args.seed, pair, timing, offset, truth_sectors=(2,), modes=(1,)))
+    unequal = [{"cell_id": 3 * group + sector, "timing": timing, "freq_offset": offset, "power_db": -3.0 * sector}
+               for sector in range(3)]
+    lines.extend(site_lines(rng, "1.4", args.seed, unequal, timing, offset, truth_sectors=(0,), modes=(1,)))
     return lines
 
 
@@ -241,6 +261,8 @@ def main():
         lines = random_case(args, rng, 24, reset=True)
     elif args.case == "dr2_three_roots":
         lines = dr2_case(args, rng)
+    elif args.case == "sectors":
+        lines = sectors_case(args, rng)
     else:
         raise SystemExit(f"unknown case {args.case}")
     lines.append("Z")

@@ -5,6 +5,9 @@ rtl/est/hoh_sss_pkg.sv
 rtl/est/hoh_sss_rom_pkg.sv
 rtl/est/hoh_sss_pss.sv
 rtl/est/hoh_sss_sweep.sv
+rtl/est/hoh_sss_capture.sv
+rtl/est/hoh_sss_products.sv
+rtl/est/hoh_sss_tables.sv
 rtl/est/hoh_sss_detect.sv
 -f rtl/lib/chk.f
 rtl/est/hoh_sss_detect_chk.sv

@@ -19,7 +19,7 @@ module tb_sss_detect;
 
   logic [NUM_CARRIERS_MAX-1:0] soft_reset;
   logic [NUM_CELLS-1:0][GEN_W-1:0] entry_gen;
-  logic cfg_smooth;
+  logic cfg_joint;
   logic req_valid;
   logic req_ready;
   logic [CARRIER_W-1:0] req_carrier;
@@ -48,7 +48,7 @@ module tb_sss_detect;
       .rst_n             (rst_n),
       .soft_reset_i      (soft_reset),
       .entry_gen_i       (entry_gen),
-      .cfg_smooth_i      (cfg_smooth),
+      .cfg_smooth_i      (cfg_joint),
       .req_valid_i       (req_valid),
       .req_ready_o       (req_ready),
       .req_carrier_i     (req_carrier),
@@ -161,7 +161,7 @@ module tb_sss_detect;
   bit last_job_pss;
 
   task automatic do_request();
-    int unsigned root, positions, smooth;
+    int unsigned root, positions, joint;
     bit taken;
     count = $fscanf(
         fd,
@@ -172,7 +172,7 @@ module tb_sss_detect;
         root,
         cur_ifo,
         positions,
-        smooth
+        joint
     );
     if (count != 7) $fatal(1, "TEST FAILED: bad request line");
     cur_usable = 4'(positions);
@@ -186,7 +186,7 @@ module tb_sss_detect;
     req_root <= 2'(root);
     req_ifo <= IFO_W'(cur_ifo);
     req_positions <= 4'(positions);
-    cfg_smooth <= smooth[0];
+    cfg_joint <= joint[0];
     do begin
       taken = req_ready;
       @(negedge clk);
@@ -413,7 +413,7 @@ module tb_sss_detect;
     rst_n = 1'b0;
     soft_reset = '0;
     entry_gen = '0;
-    cfg_smooth = 1'b0;
+    cfg_joint = 1'b0;
     req_valid = 1'b0;
     req_carrier = '0;
     req_entry = '0;

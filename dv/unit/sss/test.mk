@@ -1,4 +1,4 @@
-SSS_CASES := all_candidates noise reset dr2_three_roots
+SSS_CASES := all_candidates noise reset dr2_three_roots sectors
 TESTS += $(addprefix sss_,$(SSS_CASES))
 LINT_TOPS += hoh_sss_detect
 

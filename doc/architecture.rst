@@ -177,8 +177,10 @@ frequency-domain window on a later occurrence, in this order:
    as soon as it is complete, and its 64 central elements (the 62 SSS elements
    and one on each side) are held in the detector.
 4. The PSS window of the same occurrence on both antennas. The 62 PSS elements
-   are correlated at shifts IFO - 1, IFO and IFO + 1, and the best shift is
-   kept together with the PSS channel estimate. The element bus never carries
+   are correlated at shifts IFO - 1, IFO and IFO + 1 in six groups of adjacent
+   elements, whose energies are summed so that a timing error of the window
+   does not cancel the correlation, and the best shift is kept together with
+   the PSS channel estimate. The element bus never carries
    k = 0 and carries PSS elements only for abs(k) <= 31. At the shifts
    IFO - 1 and IFO + 1 the SSS element that falls on DC and the PSS elements
    that fall on DC or on k = -32 or +32 are therefore taken as zero, where a
@@ -189,9 +191,13 @@ frequency-domain window on a later occurrence, in this order:
    candidates multiplied element by element by the detected root's signs. The
    metric is the squared magnitude of the coherent sum, so the common phase
    that the residual offset builds up between the PSS and SSS symbols does not
-   matter. One candidate is read per cycle through an adder tree, about 1,400
-   cycles for four positions. The result gives N1, half-frame, prefix, duplex
-   and a confidence of 10 log10(best / second best) in 1/256 dB.
+   matter. H_pss is estimated jointly for the three roots by least squares
+   over groups of adjacent elements, so that time-aligned sectors of one site
+   do not enter each other's estimate (SSS detector manual). One candidate is
+   read per cycle through an adder tree, and four positions take 1,467 to
+   1,470 cycles from the last PSS element. The result gives N1, half-frame,
+   prefix, duplex and a confidence of 10 log10(best / second best) in 1/256
+   dB.
 6. If the confidence reaches ``SSS_THRESHOLD`` and 3 N1 + N2 is not held by an
    entry of the carrier that is not FREE, the entry goes to PENDING with its
    identity, timing, prefix, duplex, mask and frequency. Otherwise it is freed

@@ -4,7 +4,8 @@ Design review
 The plan was reviewed against the requirements by working concrete cases
 through it, recomputing its budgets and looking for operations that meet on one
 state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
-come from the first review and rows SR1 to SR5 from the second. Each fix is
+come from the first review, rows SR1 to SR5 from the second and rows SD1 to SD4
+from the review of the joint PSS channel estimate of SSS detection. Each fix is
 part of the architecture and interface manuals. A covering test marked
 "planned" is named as in the test plan and does not exist yet.
 
@@ -172,3 +173,56 @@ part of the architecture and interface manuals. A covering test marked
      - Held symbols are equalized at once with the last valid estimate, with
        no time interpolation, and the model does the same.
      - ``top_eq_ref_missing`` (planned)
+   * - SD1
+     - Three aligned sectors with the confirmation windows placed by the CP
+       timing. The windows carry no ramp, so a timing error of tau samples
+       turns the channel by 2 pi tau / N per subcarrier, and the joint
+       estimate, which takes each channel as constant over 10 or 11
+       elements, lets the other roots leak into the detected root's channel.
+     - high
+     - The model was run with the windows one and two samples off at
+       1.4 MHz and 24 samples off at 20 MHz. At two samples the coherent PSS
+       check over all 62 elements chose the wrong shift in 19 of 24
+       detections, with either channel estimate. The check now sums the
+       energies of its coherent sums over the six channel groups, and then
+       chooses the right shift in 24 of 24, after which the joint estimate
+       gives 24 of 24 right identities at 2 dB or more. At one sample
+       (1.4 MHz) 36 of 36 are right and 35 reach 2 dB, at 24 samples
+       (20 MHz) 36 of 36 and 35. The slope within a group needs no removal
+       at these errors.
+     - ``sss_sectors`` (windows 1 and 16 samples late), ``top_sectors_1m4``
+   * - SD2
+     - Eight 20 ms noise-only runs at 1.4 MHz. A lower SSS threshold lets
+       more noise peaks through confirmation, and the expected number of
+       false cells depends on the noise-peak rate at ``DETECT_THRESHOLD`` as
+       well, which the plan does not give.
+     - medium
+     - None in the detector. On noise the joint and the element-wise estimate
+       give the same confidences (1 of 72 detections at 2 dB, none at 2.5 dB
+       in the model). The reset thresholds are set together against the
+       false-cell target.
+     - false-cell runs of the measurement target (planned)
+   * - SD3
+     - The PSS check chooses shift -1 or +1. One element of two groups falls
+       on DC or on k = -32 or +32, is not delivered and was taken as zero
+       with the weights of the full group, which leaks about -9 dB of the
+       other roots into those groups.
+     - low
+     - The weight table holds one set per shift, each group solved over the
+       elements that the element bus delivers at that shift (3 x 3 x 62
+       complex weights). The model solves the same reduced groups.
+     - ``sss_all_candidates`` (shifts -1 to +1), ``sss_sectors``
+   * - SD4
+     - Three aligned sectors at 20 MHz. The detector holds one detection from
+       its request, which comes before the first SSS window, to its result,
+       and the cell control queues the SSS windows only after the request is
+       taken. A second confirmation on the same PSS occurrence therefore
+       finds its TDD windows overwritten and is retried from a later peak
+       list.
+     - medium
+     - No change here. At 1.4 MHz the capture store still holds the second
+       confirmation's windows. At 20 MHz the three sectors are confirmed over
+       two or more peak lists, and the three-sector tests run for that long.
+       Holding the elements of a second detection while the first is swept
+       is listed as a known issue.
+     - ``top_sectors_1m4``, ``top_sectors_20m``

@@ -909,8 +909,10 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
      - ``SSS_CFG``
      - RW/S
      - 0x0000_0001
-     - [0] ``SMOOTH``, smoothing of the PSS channel estimate over seven
-       subcarriers in SSS detection.
+     - [0] ``SMOOTH``, 1 for the PSS channel estimate of SSS detection
+       taken jointly for the three roots over groups of adjacent
+       subcarriers, 0 for the estimate element by element (SSS detector
+       manual).
    * - 0x040
      - ``DLL_ACQ``
      - RW/S

@@ -35,7 +35,11 @@ given to a scoreboard come only from it or from the planted truth.
      - Rotator words and old and new parameter sets, transforms, post-FFT
        relabelling, common IFO phase and ramp.
    * - ``sss``
-     - 336-candidate detection with the root's signs and the confidence.
+     - PSS check over the channel groups, the joint least-squares PSS channel
+       of the three roots (``numpy.linalg.pinv`` per group, over the elements
+       delivered at the shift) or the element-wise one, 336-candidate
+       detection with the root's signs and the confidence. ``confirm``
+       holds the reset ``SSS_THRESHOLD``.
    * - ``chanest``
      - LS estimates, interpolation, CIR, PDP, noise, first path with bias
        table, delay spread, power and SINR codes.
@@ -384,9 +388,11 @@ specified methods, so the design is expected to show them too.
      - Loop RMS 1.33 and 1.70 sample at s = 1.7, 0.25 and 0.03 at s = 3.3,
        0.13 and 0.02 at s = 6.5. Paths closer than the main lobe merge into
        one first local maximum.
-   * - Three time-aligned sectors of one N1, 1.4 MHz, 10 dB
-     - All three identities wrong in three seeds, because each root's PSS
-       channel estimate holds the other two PSS element by element.
+   * - Three time-aligned sectors of one N1, 1.4 MHz, 10 dB, three seeds
+     - With the element-wise PSS channel all nine identities are wrong,
+       because each root's estimate holds the other two PSS element by
+       element. With the joint estimate all nine are right, with confidences
+       of 2.8 to 5.8 dB.
    * - Noise per element with one path, 25 dB
      - +4.2 dB at 20 MHz, +8.2 dB at 5 MHz and +14.4 dB at 1.4 MHz, from the
        CIR sidelobes in the noise region.

@@ -373,9 +373,11 @@ and give its measured results.
        metric
    * - SSS detector
      - ``sss_all_candidates``, ``sss_noise``, ``sss_reset``,
-       ``sss_dr2_three_roots``
+       ``sss_dr2_three_roots``, ``sss_sectors``
      - Every candidate against the model, noise only, cut detections, three
-       time-aligned roots with and without smoothing
+       time-aligned roots with the joint and the element-wise channel
+       estimate at 1.4 and 20 MHz, a lone cell, two cells on one root and
+       sectors of unequal power
    * - Channel estimator
      - ``chan_est_first_path`` (planned), ``chan_est_fll_pairs`` (planned)
      - First path within 1/64 sample, delay spread, power and noise, pairs

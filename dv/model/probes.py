@@ -37,11 +37,13 @@ def aligned_sectors(seed):
     streams, truth, _ = waveform.generate(scenario)
     num = lte.Numerology(0)
     pss_at, _ = lte.sync_positions(num, False)
-    decoded = []
-    for sector in range(3):
-        result = confirm.sss_stage(captures_of(streams, truth), 0, 1500.4 + num.useful_start(*pss_at[0]), 0.2,
-                                   sector, table, signs)
-        decoded.append((result["group"], result["position"], result["confidence"]))
+    decoded = {}
+    for joint in (False, True):
+        decoded[joint] = []
+        for sector in range(3):
+            result = confirm.sss_stage(captures_of(streams, truth), 0, 1500.4 + num.useful_start(*pss_at[0]), 0.2,
+                                       sector, table, signs, joint=joint)
+            decoded[joint].append((result["group"], result["position"], result["confidence"]))
     return decoded
 
 
@@ -76,7 +78,7 @@ def acquisition_1m4(seed, table, signs):
         found = confirm.cp_stage(captures, 0, pss_start, offset, symbols=4)[False]
         total = offset + found["residual"]
         result = confirm.sss_stage(captures, 0, pss_start, total, peak["root"], table, signs)
-        if result["confidence"] < 768:
+        if result["confidence"] < confirm.SSS_THRESHOLD:
             continue
         num = lte.Numerology(0, result["extended_cp"])
         pss_at, _ = lte.sync_positions(num, result["tdd"])
@@ -141,8 +143,10 @@ def main():
             print(f"paths at 0 (-3 dB), {spacing:g} (0 dB) and {3 * spacing:g} (-6 dB) samples, 20 MHz, 10 dB, "
                   f"seed {seed}: lock at slot {locked}, loop RMS {rms:.4f} sample over 60 records")
     for seed in (1, 2, 3):
-        print(f"three time-aligned sectors of N1 = 55, 1.4 MHz, 10 dB, seed {seed}: "
-              f"(N1, position, confidence) {aligned_sectors(seed)}")
+        decoded = aligned_sectors(seed)
+        for joint, name in ((False, "element-wise"), (True, "joint")):
+            print(f"three time-aligned sectors of N1 = 55, 1.4 MHz, 10 dB, seed {seed}, {name} PSS channel: "
+                  f"(N1, position, confidence) {decoded[joint]}")
     for bandwidth in ("1.4", "5", "20"):
         for snr_db in (10.0, 25.0):
             print(f"noise estimate bias, {bandwidth} MHz, single path, {snr_db} dB: {noise_bias(bandwidth, snr_db):+.2f} dB")

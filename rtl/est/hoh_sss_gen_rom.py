@@ -7,9 +7,10 @@ and the unit circle at 63 points in Q1.14.
 
 For the joint channel estimate the 62 elements form six groups of adjacent elements, three on
 each side of DC. Over group g with matrix A (rows: its elements, columns: the PSS of roots 25,
-29 and 34) the least-squares weights are the rows of (A^H A)^-1 A^H. The package holds, per root
-and element, the conjugate of that root's weight scaled by 2^17, and per element its group and
-whether it ends the group.
+29 and 34) the least-squares weights are the rows of (A^H A)^-1 A^H. At the element shifts -1
+and +1 one element of two groups is not delivered (on DC or at k = -32 or +32), and those groups
+are solved without it. The package holds, per shift, root and element, the conjugate of that
+root's weight scaled by 2^17, and per element its group and whether it ends the group.
 """
 import argparse
 import math
@@ -31,24 +32,34 @@ def pss(root):
     return values
 
 
-def joint_weights():
-    """weights[root][n], the root's row of the normal-equation solution of each group"""
+def delivered(n, shift):
+    label = (n - 31 if n < 31 else n - 30) + shift
+    return label != 0 and abs(label) <= 31
+
+
+def joint_weights(shift):
+    """weights[root][n], the root's row of the normal-equation solution of each group, over the
+    elements that the element bus delivers at the shift"""
     sequences = np.array([pss(root) for root in ROOTS]).T
     weights = np.zeros((len(ROOTS), 62), dtype=complex)
     for first, end in GROUPS:
-        matrix = sequences[first:end]
+        rows = [n for n in range(first, end) if delivered(n, shift)]
+        matrix = sequences[rows]
         gram = matrix.conj().T @ matrix
-        weights[:, first:end] = np.linalg.solve(gram, matrix.conj().T)
+        weights[:, rows] = np.linalg.solve(gram, matrix.conj().T)
     return weights
 
 
-def signed_list(name, width, rows):
-    lines = [f"  localparam logic signed [{width - 1}:0] {name}[{len(rows)}][64] = '{{"]
-    blocks = []
-    for row in rows:
-        text = [f"          {'-' if v < 0 else ''}{width}'sd{abs(v)}" for v in row]
-        blocks.append("      '{\n" + ",\n".join(text) + "\n      }")
-    lines.append(",\n".join(blocks))
+def signed_list(name, width, tables):
+    lines = [f"  localparam logic signed [{width - 1}:0] {name}[{len(tables)}][{len(tables[0])}][64] = '{{"]
+    outer = []
+    for rows in tables:
+        blocks = []
+        for row in rows:
+            text = [f"              {'-' if v < 0 else ''}{width}'sd{abs(v)}" for v in row]
+            blocks.append("          '{\n" + ",\n".join(text) + "\n          }")
+        outer.append("      '{\n" + ",\n".join(blocks) + "\n      }")
+    lines.append(",\n".join(outer))
     lines.append("  };")
     return lines
 
@@ -86,12 +97,12 @@ def main():
         lines.append("  };")
         lines.append("")
 
-    weights = np.conj(joint_weights()) * WEIGHT_SCALE
-    padded = np.zeros((4, 64), dtype=complex)
-    padded[:3, :62] = weights
+    padded = np.zeros((3, 4, 64), dtype=complex)
+    for index, shift in enumerate((-1, 0, 1)):
+        padded[index, :3, :62] = np.conj(joint_weights(shift)) * WEIGHT_SCALE
     parts = {"WEIGHT_RE": np.round(padded.real).astype(int), "WEIGHT_IM": np.round(padded.imag).astype(int)}
     assert max(np.abs(part).max() for part in parts.values()) < 1 << 15
-    lines.append("  // conjugate joint weight of root r and element n, times 2^17")
+    lines.append("  // conjugate joint weight at shift s - 1 of root r and element n, times 2^17")
     for name, part in parts.items():
         lines.extend(signed_list(name, 16, part.tolist()))
         lines.append("")

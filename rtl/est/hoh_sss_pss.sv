@@ -28,10 +28,11 @@ module hoh_sss_pss
 
   localparam int unsigned PIPE = 3;
   localparam int unsigned SLOTS = 6;
-  localparam int unsigned SHIFT_STEPS = 6;
+  localparam int unsigned SHIFT_STEPS = 10;
+  localparam int unsigned SQUARE_SHIFT = 4;
 
   logic shift_busy_q;
-  logic [2:0] shift_step_q;
+  logic [3:0] shift_step_q;
   logic signed [1:0] shift_q;
   logic shift_valid_q;
 
@@ -55,8 +56,9 @@ module hoh_sss_pss
   logic signed [31:0] partial_q[SLOTS][4];
   logic signed [PRODUCT_W-1:0] product_re_q[SLOTS];
   logic signed [PRODUCT_W-1:0] product_im_q[SLOTS];
-  logic signed [ACC_W-1:0] acc_re_q[2][3];
-  logic signed [ACC_W-1:0] acc_im_q[2][3];
+  logic [2:0] slot_group_q[PIPE][SLOTS];
+  logic signed [ACC_W-1:0] acc_re_q[2][3][CHANNEL_GROUPS];
+  logic signed [ACC_W-1:0] acc_im_q[2][3][CHANNEL_GROUPS];
   logic [1:0][15:0] pss_magnitude_q;
   // two spare rows keep every 6-bit index inside the arrays
   hoh_cplx_t [HELD-1:0] pss0_q;
@@ -69,6 +71,10 @@ module hoh_sss_pss
     if (k == 0 || k > SUBC_W'(31) || k < -SUBC_W'(31)) return '0;
     return antenna ? pss1[sss_held_index(k)] : pss0[sss_held_index(k)];
   endfunction
+
+  // weight set of the chosen shift, -1, 0 or +1
+  logic [1:0] weight_set;
+  assign weight_set = shift_q == -2'sd1 ? 2'd0 : shift_q == 2'sd1 ? 2'd2 : 2'd1;
 
   always_ff @(posedge clk) begin
     if (beat_valid_i) begin
@@ -84,6 +90,7 @@ module hoh_sss_pss
               k >= -SUBC_W'(31);
           n = sss_held_index(k) - 6'd1;
           operand_q[3*lane+s] <= take ? elem.value : '0;
+          slot_group_q[0][3*lane+s] <= GROUP_OF[n];
           reference_re_q[3*lane+s] <= UNIT_RE[PSS_INDEX[root_i][n]];
           reference_im_q[3*lane+s] <= UNIT_IM[PSS_INDEX[root_i][n]];
         end
@@ -95,12 +102,14 @@ module hoh_sss_pss
       operand_q[0] <= held_pss(1'b0, label, pss0_q, pss1_q);
       operand_q[1] <= held_pss(1'b1, label, pss0_q, pss1_q);
       for (int a = 0; a < 2; a++) begin
-        reference_re_q[a] <= joint_i ? WEIGHT_RE[root_i][issue_n_q] :
+        reference_re_q[a] <= joint_i ? WEIGHT_RE[weight_set][root_i][issue_n_q] :
             UNIT_RE[PSS_INDEX[root_i][issue_n_q]];
-        reference_im_q[a] <= joint_i ? WEIGHT_IM[root_i][issue_n_q] :
+        reference_im_q[a] <= joint_i ? WEIGHT_IM[weight_set][root_i][issue_n_q] :
             UNIT_IM[PSS_INDEX[root_i][issue_n_q]];
       end
     end
+    slot_group_q[1] <= slot_group_q[0];
+    slot_group_q[2] <= slot_group_q[1];
     if (pipe_valid_q[0] || check_valid_q[0]) begin
       for (int j = 0; j < SLOTS; j++) begin
         partial_q[j][0] <= operand_q[j].re * reference_re_q[j];
@@ -117,7 +126,7 @@ module hoh_sss_pss
     end
   end
 
-  // check sums per antenna and shift, and the magnitude bound of the pss
+  // check sums per antenna, shift and group, and the magnitude bound of the pss
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_re_q <= '{default: '0};
@@ -130,10 +139,18 @@ module hoh_sss_pss
     end else begin
       if (check_valid_q[2]) begin
         for (int s = 0; s < 3; s++) begin
-          acc_re_q[check_antenna_q[2]][s] <= acc_re_q[check_antenna_q[2]][s] +
-              ACC_W'(product_re_q[s] >>> ACC_SHIFT) + ACC_W'(product_re_q[3+s] >>> ACC_SHIFT);
-          acc_im_q[check_antenna_q[2]][s] <= acc_im_q[check_antenna_q[2]][s] +
-              ACC_W'(product_im_q[s] >>> ACC_SHIFT) + ACC_W'(product_im_q[3+s] >>> ACC_SHIFT);
+          for (int g = 0; g < CHANNEL_GROUPS; g++) begin
+            logic first;
+            logic second;
+            first  = slot_group_q[2][s] == 3'(g);
+            second = slot_group_q[2][3+s] == 3'(g);
+            acc_re_q[check_antenna_q[2]][s][g] <= acc_re_q[check_antenna_q[2]][s][g] +
+                (first ? ACC_W'(product_re_q[s] >>> ACC_SHIFT) : '0) +
+                (second ? ACC_W'(product_re_q[3+s] >>> ACC_SHIFT) : '0);
+            acc_im_q[check_antenna_q[2]][s][g] <= acc_im_q[check_antenna_q[2]][s][g] +
+                (first ? ACC_W'(product_im_q[s] >>> ACC_SHIFT) : '0) +
+                (second ? ACC_W'(product_im_q[3+s] >>> ACC_SHIFT) : '0);
+          end
         end
       end
       if (beat_valid_i) begin
@@ -202,14 +219,18 @@ module hoh_sss_pss
     end
   end
 
-  // best shift from the check
+  // best shift from the check, the energy of the group sums over antennas and groups, so that a
+  // timing slope across the band does not cancel the sum
   logic [4:0] check_shift_q;
   logic signed [15:0] check_re_q[2][3];
   logic signed [15:0] check_im_q[2][3];
   logic [1:0][2:0][31:0] check_square_q;
-  logic [2:0][33:0] check_score_q;
+  logic [2:0][31:0] check_score_q;
+  logic select_valid_q;
+  logic square_valid_q;
   logic [4:0] pss_align;
   logic pss_align_first;
+  logic [2:0] select_group;
 
   always_comb begin
     logic signed [EXP_W:0] difference;
@@ -219,6 +240,9 @@ module hoh_sss_pss
     if (difference > 30 || difference < -30) pss_align = 5'd30;
   end
 
+  assign select_group = shift_step_q >= 4'd1 && shift_step_q <= 4'(CHANNEL_GROUPS) ?
+      3'(shift_step_q - 4'd1) : 3'd0;
+
   always_ff @(posedge clk) begin
     logic [30:0] combined;
     logic [ 4:0] lead;
@@ -226,13 +250,15 @@ module hoh_sss_pss
       combined = '0;
       for (int a = 0; a < 2; a++) begin
         for (int s = 0; s < 3; s++) begin
-          logic [4:0] align;
-          logic signed [ACC_W-1:0] re;
-          logic signed [ACC_W-1:0] im;
-          align = (a == 0) == pss_align_first ? pss_align : 5'd0;
-          re = acc_re_q[a][s] >>> align;
-          im = acc_im_q[a][s] >>> align;
-          combined = combined | (re < 0 ? -re : re) | (im < 0 ? -im : im);
+          for (int g = 0; g < CHANNEL_GROUPS; g++) begin
+            logic [4:0] align;
+            logic signed [ACC_W-1:0] re;
+            logic signed [ACC_W-1:0] im;
+            align = (a == 0) == pss_align_first ? pss_align : 5'd0;
+            re = acc_re_q[a][s][g] >>> align;
+            im = acc_im_q[a][s][g] >>> align;
+            combined = combined | (re < 0 ? -re : re) | (im < 0 ? -im : im);
+          end
         end
       end
       lead = 5'd0;
@@ -244,19 +270,34 @@ module hoh_sss_pss
         for (int s = 0; s < 3; s++) begin
           logic [5:0] total;
           total = 6'(check_shift_q) + ((a == 0) == pss_align_first ? 6'(pss_align) : 6'd0);
-          check_re_q[a][s] <= 16'(acc_re_q[a][s] >>> total);
-          check_im_q[a][s] <= 16'(acc_im_q[a][s] >>> total);
-          check_square_q[a][s] <= 32'(check_re_q[a][s] * check_re_q[a][s]) +
-              32'(check_im_q[a][s] * check_im_q[a][s]);
+          check_re_q[a][s] <= 16'(acc_re_q[a][s][select_group] >>> total);
+          check_im_q[a][s] <= 16'(acc_im_q[a][s][select_group] >>> total);
+          check_square_q[a][s] <= (32'(check_re_q[a][s] * check_re_q[a][s]) +
+                                   32'(check_im_q[a][s] * check_im_q[a][s])) >> SQUARE_SHIFT;
         end
-      end
-      for (int s = 0; s < 3; s++) begin
-        check_score_q[s] <= 34'(check_square_q[0][s]) + 34'(check_square_q[1][s]);
       end
     end
   end
 
-  // sequencing: the shift pipeline fills over four cycles, then the best score is taken and
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+      square_valid_q <= 1'b0;
+      check_score_q  <= '0;
+    end else begin
+      select_valid_q <= shift_busy_q && shift_step_q >= 4'd1 && shift_step_q <= 4'(CHANNEL_GROUPS);
+      square_valid_q <= select_valid_q;
+      if (shift_start_i) begin
+        check_score_q <= '0;
+      end else if (square_valid_q) begin
+        for (int s = 0; s < 3; s++) begin
+          check_score_q[s] <= check_score_q[s] + check_square_q[0][s] + check_square_q[1][s];
+        end
+      end
+    end
+  end
+
+  // sequencing: the shift pipeline takes one group per cycle, then the best score is taken and
   // the channel pass runs at that shift
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,7 +323,7 @@ module hoh_sss_pss
         shift_step_q <= '0;
       end else if (shift_busy_q) begin
         shift_step_q <= shift_step_q + 1'b1;
-        if (shift_step_q == 3'(SHIFT_STEPS - 1)) begin
+        if (shift_step_q == 4'(SHIFT_STEPS - 1)) begin
           logic [1:0] best;
           best = 2'd0;
           if (check_score_q[1] > check_score_q[best]) best = 2'd1;

@@ -2,6 +2,9 @@ import numpy as np
 
 from . import cp, fft, lte, rotator, sss
 
+# reset SSS_THRESHOLD, 1/256 dB
+SSS_THRESHOLD = 512
+
 
 def cp_stage(captures, bandwidth, pss_start, hypothesis_offset, symbols=4, offsets=range(-8, 9), rho=1.0):
     """CP timing and residual on the symbols before the earliest sss window, for both prefixes

@@ -1,3 +1,5 @@
+import functools
+
 import numpy as np
 
 from . import lte
@@ -18,18 +20,28 @@ def sync_elements(spectrum, shift):
     return spectrum[lte.sync_subcarriers() + shift + half]
 
 
-def joint_weights(sector):
-    """the sector's row of the least-squares pseudo-inverse of each group, per element"""
+def delivered(shift):
+    """pss elements whose label at the shift is delivered (never DC, at most 31 from it)"""
+    labels = lte.sync_subcarriers() + shift
+    return (labels != 0) & (np.abs(labels) <= 31)
+
+
+@functools.lru_cache(maxsize=None)
+def joint_weights(sector, shift=0):
+    """the sector's row of the least-squares pseudo-inverse of each group, per element, over the
+    elements delivered at the shift"""
     references = np.stack([lte.pss_sequence(root) for root in lte.PSS_ROOTS], axis=1)
+    present = delivered(shift)
     weights = np.zeros(references.shape[0], dtype=complex)
     for first, end in CHANNEL_GROUPS:
-        weights[first:end] = np.linalg.pinv(references[first:end])[sector]
+        rows = np.arange(first, end)[present[first:end]]
+        weights[rows] = np.linalg.pinv(references[rows])[sector]
     return weights
 
 
-def joint_channel(elements, sector):
+def joint_channel(elements, sector, shift=0):
     """channel of the sector's root, estimated jointly with the other two roots per group"""
-    weights = joint_weights(sector)
+    weights = joint_weights(sector, shift)
     channel = np.zeros(elements.size, dtype=complex)
     for first, end in CHANNEL_GROUPS:
         channel[first:end] = np.sum(weights[first:end] * elements[first:end])
@@ -41,12 +53,15 @@ def pss_check(pss_spectra, sector, shifts=(-1, 0, 1), joint=True):
     reference = lte.pss_sequence(lte.PSS_ROOTS[sector])
     scores = []
     for shift in shifts:
-        score = sum(np.abs(np.sum(sync_elements(spectrum, shift) * np.conj(reference))) ** 2
-                    for spectrum in pss_spectra)
+        # energy of the coherent sums over each group, so that a timing slope does not cancel them
+        score = 0.0
+        for spectrum in pss_spectra:
+            products = sync_elements(spectrum, shift) * np.conj(reference)
+            score += sum(np.abs(np.sum(products[first:end])) ** 2 for first, end in CHANNEL_GROUPS)
         scores.append(score)
     shift = shifts[int(np.argmax(scores))]
     if joint:
-        channel = [joint_channel(sync_elements(spectrum, shift), sector) for spectrum in pss_spectra]
+        channel = [joint_channel(sync_elements(spectrum, shift), sector, shift) for spectrum in pss_spectra]
     else:
         channel = [sync_elements(spectrum, shift) * np.conj(reference) for spectrum in pss_spectra]
     return shift, channel, scores

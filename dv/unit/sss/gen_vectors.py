@@ -171,12 +171,13 @@ def random_case(args, rng, count, noise_only=False, reset=False):
     return lines
 
 
-def site_lines(rng, bandwidth, seed, cells, timing, offset, truth_sectors, modes=(0, 1)):
-    """one detection per planted root and channel estimate on waveforms of the model's generator"""
+def site_lines(rng, bandwidth, seed, cells, timing, offset, truth_sectors, modes=(0, 1), late=0.0):
+    """one detection per planted root and channel estimate on waveforms of the model's generator,
+    with the windows placed late samples after the planted timing"""
     table, signs = lte.standard_sss_tables()
     num = lte.Numerology(bandwidth)
     pss_at, _ = lte.sync_positions(num, False)
-    pss_start = timing + num.useful_start(*pss_at[0])
+    pss_start = timing + late + num.useful_start(*pss_at[0])
     scenario = {"seed": seed, "sss_mode": "standard",
                 "carriers": [{"bandwidth": bandwidth, "frames": 1, "snr_db": 10.0, "cells": cells}]}
     streams, _, _ = waveform.generate(scenario)
@@ -206,7 +207,7 @@ def site_lines(rng, bandwidth, seed, cells, timing, offset, truth_sectors, modes
             truth = planted // 3 if joint and sector in truth_sectors else None
             lines.extend(detection_lines(jobs, (0, sector, 3, sector, ifo, 15, joint), result, found, truth=truth))
             model_group = result["group"] if result else None
-            lines.append(f"# {bandwidth} MHz cells {[cell['cell_id'] for cell in cells]} sector {sector} "
+            lines.append(f"# {bandwidth} MHz cells {[cell['cell_id'] for cell in cells]} late {late} sector {sector} "
                          f"joint {joint} reference group {model_group} "
                          f"confidence {result['confidence'] if result else 0}")
     return lines
@@ -223,14 +224,16 @@ def dr2_case(args, rng):
 
 
 def sectors_case(args, rng):
-    """three aligned sectors of one site at 1.4 and 20 MHz, and the cases that must still confirm"""
+    """three aligned sectors of one site at 1.4 and 20 MHz, also with the windows placed late as a
+    CP timing error would place them, and the cases that must still confirm"""
     table, signs = lte.standard_sss_tables()
     lines = table_lines(table, signs)
     timing, offset = 1500.4, -0.3
-    for trial, bandwidth in enumerate(("1.4", "1.4", "20", "20")):
+    for trial, (bandwidth, late) in enumerate((("1.4", 0.0), ("1.4", 1.0), ("20", 0.0), ("20", 16.0))):
         group = int(rng.integers(0, 168))
         cells = [{"cell_id": 3 * group + sector, "timing": timing, "freq_offset": offset} for sector in range(3)]
-        lines.extend(site_lines(rng, bandwidth, args.seed + trial, cells, timing, offset, truth_sectors=(0, 1, 2)))
+        lines.extend(site_lines(rng, bandwidth, args.seed + trial, cells, timing, offset, truth_sectors=(0, 1, 2),
+                                late=late))
 
     # a lone cell, two cells on one root 6 dB apart (three 30.72 Msps samples at 20 MHz), unequal sectors
     group = int(rng.integers(0, 168))

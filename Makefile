@@ -13,9 +13,10 @@ CHECKER_LISTS := $(foreach group,$(UNIT_GROUPS),-f rtl/$(group)/chk.f)
 BUILD_CHECKERS_receiver := -f rtl/eq/chk.f
 
 TESTS :=
+MEASURES :=
 LINT_TOPS :=
 
-.PHONY: all lint lint-all test mutants test-mutants
+.PHONY: all lint lint-all test measure mutants test-mutants
 all: lint test elab
 
 # unit fragments first, so that the rules below see their tops and tests
@@ -63,6 +64,29 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	echo "$$passed passed, $$failed failed" > $(SIM_DIR)/summary.txt; \
 	test $$unlisted -eq 0
+
+# Long runs and seed sets outside CI, each allowed ten hours. A run measure-NAME leaves its log,
+# verdict and start time in $(SIM_DIR)/NAME, and every FIGURE line of its log is printed.
+MEASURE_JOBS ?= $(JOBS)
+MEASURE_TIMEOUT ?= 36000
+
+measure:
+	@mkdir -p $(SIM_DIR)
+	-@$(MAKE) --no-print-directory -k -j$(MEASURE_JOBS) SIM_TIMEOUT=$(MEASURE_TIMEOUT) $(MEASURES)
+	@failed=0; \
+	for target in $(MEASURES); do \
+	  run=$${target#measure-}; dir=$(SIM_DIR)/$$run; \
+	  verdict=$$(cat $$dir/verdict 2>/dev/null || echo "not run"); \
+	  wall=""; \
+	  if [ -f $$dir/verdict ] && [ -f $$dir/started ]; then \
+	    wall="$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/started) )) s"; fi; \
+	  cycles=$$(sed -n 's/.*carriers stopped in cycle \([0-9]*\).*/\1/p' $$dir/sim.log 2>/dev/null | tail -1); \
+	  echo "$$run: $$verdict, $${cycles:-?} cycles, $${wall:-? s}"; \
+	  grep '^FIGURE ' $$dir/sim.log 2>/dev/null | sed 's/^FIGURE /    /'; \
+	  [ "$$verdict" = pass ] || failed=$$((failed + 1)); \
+	done; \
+	echo "$(words $(MEASURES)) runs, $$failed not passed"; \
+	test $$failed -eq 0
 
 # mutants
 MUTANT_RUN = $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants

@@ -56,10 +56,23 @@ def command_search(args):
     print(f"search: {len(peaks)} peaks")
 
 
+def scenario_pps(folder, carrier):
+    """PPS captures that a test plans in pps.json, as [carrier, index, phase, count], oldest first"""
+    path = os.path.join(folder, "pps.json")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        planned = json.load(handle)
+    captures = [{"index": index, "phase": phase, "count": count}
+                for owner, index, phase, count in planned if owner == carrier]
+    return captures or None
+
+
 def command_track(args):
     truth, streams = load_run(args.run)
     info, captures = carrier_captures(truth, streams, args.carrier)
     rng = np.random.default_rng(args.seed)
+    pps_captures = scenario_pps(args.run, args.carrier)
     output = []
     snapshots = []
     for entry, cell_truth in enumerate(info["cells"]):
@@ -72,7 +85,7 @@ def command_track(args):
                                tdd_config=cell_truth["tdd_config"], subframe_mask=args.mask,
                                carrier=args.carrier, entry=entry, params=params)
         slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples) - 1)
-        for result in track.track(cell, captures, slots):
+        for result in track.track(cell, captures, slots, pps_captures=pps_captures):
             output.append({"entry": entry, "slot_count": result["slot_count"], "fields": result["fields"],
                            "record": result["record"].hex(), "lock": result["lock"]})
             if args.snapshots:

@@ -56,4 +56,8 @@ package hoh_tb_pkg;
   `include "hoh_top_tests_receiver.svh"
   `include "hoh_top_tests_dma.svh"
   `include "hoh_top_tests_eq.svh"
+  `include "hoh_top_tests_sized.svh"
+  `include "hoh_top_tests_bw.svh"
+  `include "hoh_top_tests_corner.svh"
+  `include "hoh_top_tests_load.svh"
 endpackage

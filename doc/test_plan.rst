@@ -11,8 +11,8 @@ the make target that produced it.
 Every test is a make target ``test-<name>``. A test passes only when its log
 holds ``TEST PASSED`` and no error. ``make test`` runs all of them on fixed
 seeds with assertions on and fails when a test fails that is not listed in
-``dv/known_issues.txt``. A ``make measure`` target that runs the full seeded sets
-of the targets in parallel is planned and does not exist yet. A testbench
+``dv/known_issues.txt``. ``make measure`` runs the long runs and the seed
+sets outside CI (see Measurement runs below). A testbench
 fails through ``$fatal`` or ``$error`` on any mismatch and has a cycle
 watchdog that fails it.
 
@@ -275,6 +275,100 @@ The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 three frames at 1.4 MHz, entries 1 to 3 only because search never takes entry
 0) under ``make measure-rx-search``, both outside CI.
 
+Scanner feature tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests below run from ``dv/unit/toptest2/test.mk`` in the same two passes,
+with the run folder ``build/toptest2/<name>``. Plusargs set their length:
+``+frames`` is the waveform in radio frames, and ``+slots`` stops the run
+once every planted cell has that many records in the ring. Each per-landing
+run is the shortest that shows its case, and the same test at full length is
+a run of ``make measure``. The record latency is checked at every record
+against the table of the interface manual, which the test holds apart from
+the design's package. The interface manual does not say which slot a seeded
+cell reports first, and the design writes a record without a measurement for
+the slot before the seeded frame, which the model does not produce. A record
+outside the model's slots is therefore accepted only before the seeded frame
+start and with ``NO_MEAS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 12 10 14
+
+   * - Test
+     - Stimulus and checks
+     - Cycles
+     - Wall (s)
+     - Result
+   * - ``top_bw_1m4_3m``, ``top_bw_5m_10m``, ``top_bw_15m_20m``
+     - One seeded FDD cell on each carrier, at 1.4 and 3 MHz, at 5 and 10 MHz,
+       or at 15 and 20 MHz (1536-point transform and third-band stage), with
+       random timing, offset, power and path profile at 15 to 25 dB, eight
+       records each.
+     - 1,420,919, 1,420,919 and 1,440,919
+     - 1,203, 982 and 1,331
+     - passes
+   * - ``top_offset_half``
+     - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
+       1.4 MHz, eight records each. The integer part (``freq_offset`` less the
+       share of ``freq_word``) is whole, the same in every record and next to
+       the planted offset, and the frequency RMS against the truth is at most
+       0.01 subcarrier.
+     - 1,420,919
+     - 732
+     - passes: integer part 1 at +0.5 and 0 at -0.5, RMS 0.00015 and
+       0.00021 subcarrier
+   * - ``top_gap_window``
+     - 1.4 MHz, a seeded cell on each carrier. Three missing beats inside the
+       symbol-4 window of slot 3 on carrier 0, two overflow beats inside the
+       symbol-0 window of slot 4 on carrier 1, and a gap between reference
+       windows of slot 5. Only the slot holding a fault is flagged
+       ``INVALID`` and ``NO_MEAS``, later indices agree with the model and at
+       least three later slots are measured. Stream counters are checked.
+     - 1,760,916
+     - 446
+     - passes
+   * - ``top_wrap_pps``
+     - 1.4 MHz, preload 2^48 - 6,746, so that the symbol-4 window of slot 6
+       ends on index 2^48 - 1. PPS edges before the first frame start and in
+       the last cycle of that window. Captures of both carriers, the PPS fields
+       of every record, its PPS-relative time and frame start against the
+       planted cell (within 1/4 sample) on both sides of the wrap, 23 records.
+     - 5,000,000 (watchdog)
+     - 3,098
+     - fails, known issue
+   * - ``top_load_spread``
+     - Two 20 MHz carriers, eight seeded FDD cells each at -6 dB, one eighth
+       of a slot apart, three slots after all 16 are in TRACK. No
+       ``DEADLINE_DROPS``, ``IRQ.DEADLINE_DROP`` or ``DEADLINE`` flag, and
+       ``FFT_BUSY`` of every one-slot window printed.
+     - 700,561
+     - 1,171
+     - fails on the delay spread, known issue. No deadline drop.
+       ``FFT_BUSY`` read 71.7 % of a two-slot window in a run made before
+       the window was set to one slot.
+   * - ``top_soft_reset_load``
+     - As ``top_load_spread``. After two slots, carrier 1 is soft reset in
+       mid-traffic and released half a slot later by a write offered in an
+       exact cycle, with a register read and the first sample beat offered in
+       the next cycle. Carrier 0 keeps one record per cell and slot, and
+       carrier 1, seeded again, writes measured records.
+     - 1,256,850
+     - 1,434
+     - fails on the delay spread as ``top_load_spread``, known issue.
+       Every reset check passes.
+
+The cycles are those simulated and the wall times those of the make target,
+model and compile included, measured while the machine ran 40 to 50 other
+processes on its 8 cores. The eight tests add about 13 million simulated
+cycles to ``make test``. ``top_wrap_pps`` ends four slots after its records
+stop, or at its watchdog limit of 5 million cycles.
+
+``FFT_BUSY`` counts every cycle in which the FFT holds data of a job, its
+latency of 2,116 cycles included, while the architecture's budget of 48.5 %
+counts input cycles only. The register therefore reads above the budget when
+jobs do not follow each other back to back.
+
 Scenarios
 ~~~~~~~~~
 
@@ -452,10 +546,11 @@ Targets
      - At most one cell reaches TRACK
      - ``top_false_alarm``
      - ``measure-acq``
-   * - Load, two 20 MHz carriers, 16 cells, two frames
-     - No deadline drop, ``FFT_BUSY`` reported
-     - ``top_load_full``
-     - ``measure-load``
+   * - Load, two 20 MHz carriers, 16 cells, two frames after every cell
+       tracks, one cell per carrier found by search
+     - No deadline drop, ``FFT_BUSY`` reported beside the budget of 48.5 %
+     - ``top_load_spread_search``, ``top_load_aligned_search``
+     - ``measure-load_spread_search``, ``measure-load_aligned_search``
    * - FFT
      - SQNR at least 65 dB
      - ``fft_sqnr``
@@ -465,9 +560,80 @@ Targets
      - ``top_eq_evm``
      - ``measure-eq``
 
-``make test`` will run one seed of each target test. The full sets are planned
-under ``make measure``, which will depend on every ``measure-*`` target. None of
-these targets exists yet.
+The load target has a short run in ``make test`` (``top_load_spread``) and its
+full runs in ``make measure``. The timing, frequency, acquisition and false-cell
+tests and their ``measure-*`` runs do not exist yet.
+
+Measurement runs
+----------------
+
+``make measure`` runs the long runs and the seed sets outside CI, with
+``MEASURE_JOBS`` simulations at once (all cores by default). It then prints
+each run's verdict, simulated cycles and wall time, and under it every
+``FIGURE`` line of the run's log, which gives the figure beside its
+requirement and whether it is met. A make fragment adds a run by appending
+``measure-NAME`` to ``MEASURES``. The run must leave its log and verdict in
+``build/sim/NAME`` and its start time (seconds since the epoch) in
+``build/sim/NAME/started``, as the runs of ``dv/unit/toptest2/test.mk`` do. A
+test prints a figure with ``hoh_figure``. ``make measure`` fails when a run
+does not pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Run
+     - Test and length
+     - Figures
+   * - ``measure-bw_1m4_3m``, ``measure-bw_5m_10m``, ``measure-bw_15m_20m``
+     - The bandwidth tests on seed 2, two frames.
+     - Record latency at each bandwidth
+   * - ``measure-offset_half``, ``measure-offset_half_wide``
+     - ``top_offset_half`` and ``top_offset_half_wide`` (+2.5 and -1.5
+       subcarriers), two frames, so that the cells lock.
+     - Integer part, toggles and frequency RMS per cell
+   * - ``measure-gap_window_locked``
+     - ``top_gap_window`` with the faults in slot 25, after lock, so that the
+       faulty slot reads ``HOLDOVER``.
+     - Flagged records and measured records after the fault
+   * - ``measure-wrap_pps``
+     - ``top_wrap_pps`` over both frames.
+     - Records on each capture
+   * - ``measure-same_root_close``
+     - ``top_same_root_close``, 20 MHz, two cells of one root three samples
+       apart and 6 dB apart, found by search, four frames.
+     - Stronger cell confirmed and its timing RMS after lock against 1/16
+       sample, weaker cell with its own identity or none
+   * - ``measure-mixed_carriers``
+     - ``top_mixed_carriers``, an extended-prefix TDD cell at 20 MHz on
+       carrier 0 and a normal-prefix FDD cell at 15 MHz on carrier 1, both
+       found by search, four frames.
+     - Records with the planted prefix and duplex
+   * - ``measure-load_spread_search``, ``measure-load_aligned_search``
+     - Full load with seven seeded cells and one searched cell per carrier,
+       cells spread or all on one frame timing, two frames after every cell
+       tracks.
+     - Deadline drops, mean and peak ``FFT_BUSY``
+   * - ``measure-load_spread``, ``measure-load_aligned``
+     - Full load with 16 seeded cells, two frames.
+     - Deadline drops, mean and peak ``FFT_BUSY``
+   * - ``measure-soft_reset_load``, ``measure-disable_load``
+     - ``top_soft_reset_load`` and ``top_disable_load`` with 40 slots after
+       the restart.
+     - Slots missing on the other carrier, measured records after the
+       restart
+
+``make measure`` has not been run in full yet. Its 15 runs simulate about 130
+million cycles: about 6.9 million for each bandwidth, offset and wrap run,
+5.6 million for the locked gap run, 7 million for each seeded load and reset
+run and 13 to 14 million for each run with cells found by search. On the
+loaded machine above, where the feature tests ran at 600 (20 MHz, 16 cells)
+to 1,900 (1.4 MHz) cycles per second, the longest run would take about six
+hours and the set about 40 CPU-hours. An idle machine runs the scanner top 20
+to 25 times faster (47,000 cycles per second for ``top_seeded_track``), which
+gives about 20 minutes for the longest run and about half an hour for the set
+on 8 cores. These are estimates from the cycle counts, not a measured run
+time.
 
 Corner cases
 ------------
@@ -477,7 +643,7 @@ Corner cases
    :widths: 40 28 32
 
    * - Case
-     - Top-level test (planned)
+     - Top-level test
      - Unit tests
    * - Offset exactly half a subcarrier
      - ``top_offset_half``
@@ -495,6 +661,10 @@ Corner cases
    * - Sample index wrap with PPS in the cycle a window closes
      - ``top_wrap_pps``
      - ``frontend_wrap``
+
+``top_same_root_close`` and ``top_mixed_carriers`` find their cells by search,
+which takes a search cycle and a confirmation at 20 MHz, about one and a half
+radio frames, before the first record. They run in ``make measure`` only.
 
 Bring-up
 --------
@@ -594,6 +764,15 @@ Reset tests
        access in the first cycle after it ends, and a seed after it.
      - ``frontend_soft_reset``, ``search_soft_reset``, ``sss_reset``,
        ``loop_reset``, ``sched_sr2_late_release``
+   * - ``top_soft_reset_load``
+     - Soft reset of carrier 1 at full load in mid-traffic, carrier 0's
+       records without a missing slot and checked against the model, a
+       register read and the first sample beat in the cycle after the write
+       that ends it, and carrier 1 seeded and tracking again.
+     - ``top_soft_reset_each``
+   * - ``top_disable_load`` (``make measure`` only)
+     - As ``top_soft_reset_load`` with ``ENABLE`` cleared and set.
+     - none
    * - ``top_disable_each`` (planned)
      - ``ENABLE`` cleared and set in mid-traffic, counters kept.
      - none
@@ -714,5 +893,5 @@ minutes in the main simulator at that speed, and the tops hold far more logic
 than the FFT.
 One seed per target therefore stays in ``make test``, and the full seeded sets
 (eight acquisition trials, eight noise runs, 60 records after lock for the
-timing and frequency targets, two frames of full load) must run in parallel
-under the planned ``make measure``, outside the per-landing test.
+timing and frequency targets, two frames of full load) run in parallel under
+``make measure``, outside the per-landing test.

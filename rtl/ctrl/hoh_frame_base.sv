@@ -22,11 +22,13 @@ module hoh_frame_base
   localparam int unsigned WIDE_HALF_W = WIDE_W / 2;
   localparam int unsigned STEP_W = 6;
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(32);
+  localparam int unsigned WRAP_LSB = int'(LAST_STEP);
 
   typedef enum logic [2:0] {
     NORM_IDLE,
     NORM_DIFF_LO,
     NORM_DIFF_HI,
+    NORM_DIFF_WRAP,
     NORM_STEP_LO,
     NORM_STEP_HI,
     NORM_BASE_LO,
@@ -77,9 +79,15 @@ module hoh_frame_base
           logic [HALF_W-1:0] high;
           high = index_q[INDEX_W-1:HALF_W] - frame_start_q[INDEX_W-1:HALF_W] -
               HALF_W'(lo_q[HALF_W]);
-          // a negative distance gets the frame multiple 2^32 F added, which leaves the remainder
-          rem_q <= {{(WIDE_W - INDEX_W) {high[HALF_W-1]}}, high, lo_q[HALF_W-1:0]} +
-              (high[HALF_W-1] ? step_q : '0);
+          rem_q <= {{(WIDE_W - INDEX_W) {high[HALF_W-1]}}, high, lo_q[HALF_W-1:0]};
+          state_q <= NORM_DIFF_WRAP;
+        end
+        NORM_DIFF_WRAP: begin
+          // A negative distance gets the frame multiple 2^32 F added, which leaves the remainder.
+          // The low 32 bits of the step are zero, so only the upper bits take part in the add.
+          if (rem_q[WIDE_W-1]) begin
+            rem_q[WIDE_W-1:WRAP_LSB] <= rem_q[WIDE_W-1:WRAP_LSB] + step_q[WIDE_W-1:WRAP_LSB];
+          end
           count_q <= '0;
           state_q <= NORM_STEP_LO;
         end

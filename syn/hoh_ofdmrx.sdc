@@ -16,3 +16,7 @@ set_output_delay -clock clk -min $io_delay_min [all_outputs]
 # before placement and its timing means nothing until the reset tree is built. The reset
 # synchronizer's data pins and every other data pin stay timed.
 set_false_path -to [all_registers -async_pins]
+
+# The library's own slew limit, set on the design so that synthesis buffers wide nets itself
+# rather than leaving them to layout, and the timing report sees them buffered.
+set_max_transition 320 [current_design]

@@ -318,10 +318,10 @@ Latencies
      - Cycles
    * - sample valid
      - accumulation write of the window ending on it
-     - 181
+     - 182
    * - last sample of a cycle
      - ``search_ctrl_peaks_valid_o``
-     - 203
+     - 204
 
 Samples must be at least 129 cycles apart (176 in operation).
 

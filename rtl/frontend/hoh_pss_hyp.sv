@@ -524,16 +524,41 @@ module hoh_pss_hyp
     end
   end
 
-  logic [32:0] rounded;
+  // rounding add, then the shift and the limit in the next stage
+  logic                           round_valid_q;
+  logic        [             1:0] round_root_q;
+  logic signed [SEARCH_HYP_W-1:0] round_hypothesis_q;
+  logic        [            32:0] round_sum_q;
+  logic        [     RIGHT_W-1:0] round_right_q;
+  logic                           round_zero_q;
 
-  always_comb begin
-    rounded = {1'b0, product_q};
-    if (product_right_q >= RIGHT_W'(33)) begin
-      rounded = '0;
-    end else if (product_right_q != '0) begin
-      rounded = ({1'b0, product_q} + (33'd1 << (product_right_q - 1'b1))) >> product_right_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_valid_q      <= 1'b0;
+      round_root_q       <= '0;
+      round_hypothesis_q <= '0;
+      round_sum_q        <= '0;
+      round_right_q      <= '0;
+      round_zero_q       <= 1'b1;
+    end else begin
+      round_valid_q <= product_valid_q && !clear_i;
+      if (product_valid_q) begin
+        round_root_q       <= product_root_q;
+        round_hypothesis_q <= product_hypothesis_q;
+        round_right_q      <= product_right_q;
+        round_zero_q       <= product_zero_q || product_right_q >= RIGHT_W'(33);
+        if (product_right_q == '0) begin
+          round_sum_q <= {1'b0, product_q};
+        end else begin
+          round_sum_q <= {1'b0, product_q} + (33'd1 << (product_right_q - 1'b1));
+        end
+      end
     end
   end
+
+  logic [32:0] rounded;
+
+  assign rounded = round_sum_q >> round_right_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,11 +567,11 @@ module hoh_pss_hyp
       hyp_metric_o     <= '0;
       hyp_hypothesis_o <= '0;
     end else begin
-      hyp_valid_o <= product_valid_q && !clear_i;
-      if (product_valid_q) begin
-        hyp_root_o       <= product_root_q;
-        hyp_hypothesis_o <= product_hypothesis_q;
-        if (product_zero_q) begin
+      hyp_valid_o <= round_valid_q && !clear_i;
+      if (round_valid_q) begin
+        hyp_root_o       <= round_root_q;
+        hyp_hypothesis_o <= round_hypothesis_q;
+        if (round_zero_q) begin
           hyp_metric_o <= '0;
         end else if (rounded > 33'(2 ** HALF_METRIC_W - 1)) begin
           hyp_metric_o <= '1;
@@ -559,6 +584,6 @@ module hoh_pss_hyp
 
   assign hyp_busy_o = run_q || rotate_valid_q || split_valid_q || scale_valid_q || corr_valid_q
       || square_valid_q || power_valid_q || sum_valid_q || best_valid_q || mant_valid_q
-      || product_valid_q;
+      || product_valid_q || round_valid_q;
 
 endmodule

@@ -248,8 +248,8 @@ module tb_hoh_pss_search;
   end
 
   // fixed latencies from the sample that completes a window
-  localparam int WRITE_LATENCY = 181;
-  localparam int LIST_LATENCY = 203;
+  localparam int WRITE_LATENCY = 182;
+  localparam int LIST_LATENCY = 204;
 
   int arrival_cycle[longint];
   int last_arrival = 0;

@@ -1,149 +1,230 @@
 Timing
 ======
 
-Every unit top is synthesized on its own at the slow ASAP7 corner (RVT cells,
-slow NLDM libraries, RAM macros from their own Liberty files) against the
-2,959 ps clock of 337.92 MHz. The constraints in ``syn/hoh_unit.sdc`` give
-every data port an input and an output delay of a quarter period, so a path
-from a port to a port has half the period left. The reset is cut from these
-runs, because it is not buffered before placement. ``make synth-unit
-UNIT=<module>`` runs one unit and prints its worst setup slack, its cell count
-and its area.
+The scanner is synthesized and timed as one design at the slow ASAP7 corner
+(RVT cells, slow NLDM libraries, RAM macros from their own Liberty files)
+against the 2,959 ps clock of 337.92 MHz. ``make synth`` runs every shipped
+build from its file list (``rtl/hoh_scanner.f`` for ``hoh_scanner_top``) and
+fails if the worst setup slack is negative. ``make synth-unit UNIT=<module>``
+runs one unit alone with the same constraints. The hierarchy is kept for the
+figures by unit, but logic is optimized across unit borders before the cells
+are grouped, so the figures by unit add up to the whole.
+
+Constraints
+-----------
+
+The constraints are in ``syn/hoh_ofdmrx.sdc`` and serve the whole design and
+every unit alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Constraint
+     - Value
+   * - Clock ``clk``
+     - 2,959 ps
+   * - Input delay, every input but ``clk`` (``rst_n`` included)
+     - 739.75 ps maximum (a quarter period), 20 ps minimum
+   * - Output delay, every output
+     - 739.75 ps maximum, 20 ps minimum
+   * - Slew limit on the design
+     - 320 ps, the library's own limit
+   * - Exception
+     - recovery at the asynchronous reset pins is not timed
+
+A path from a port to a port has half the period left. The recovery checks
+at the asynchronous reset pins are cut because the reset net is not buffered
+before placement, so its timing means nothing until the reset tree is built.
+The reset synchronizer's data pins and every other data pin stay timed. The
+slew limit makes synthesis buffer wide nets itself instead of leaving them to
+layout, so most nets are timed as they will be driven. Nets to many macro
+pins are still left to layout.
+
+Slack is read from the static timing report of the synthesized netlist, with
+ideal clocks and wire loads estimated from fan-out and die area. Synthesis
+also gives its own estimate of the placed design, which includes a clock tree
+and the buffers that layout will add. Both are quoted below.
 
 Results
 -------
 
-Area is in square micrometres and includes the RAM macros, whose share is
-given in the last column. The cell count includes the macros too. The FFT
-engine has its own figures in the FFT manual.
+The figures below come from ``make synth SYNTH_EFFORT=medium``, which took
+about 35 minutes with four threads on a shared machine. The default effort
+``high`` builds at medium effort as well and keeps the better netlist, in
+several times the run time, and was not run on the whole scanner. The run
+was made before the frame-base and hypothesis-metric changes described below.
 
-.. list-table:: Worst setup slack at the slow corner, 2,959 ps clock
+The whole scanner misses the clock in the static timing report. Its worst
+setup slack is -370.0 ps and its total negative slack -200,763 ps, in seven
+units. Synthesis' own estimate of the placed design meets the clock with 47 ps
+to spare. The design has 999,477 cells, 228,859 of them registers, on an area
+of 450,470 um2. Of that, 786 RAM macros holding 7,440,256 bits take
+293,045 um2.
+
+The table gives each unit's worst setup slack at its own endpoints (register
+and macro inputs, and the output ports for the top), its cells and area, its
+RAM macros and the bits they hold. A unit with several copies is counted once
+with all its copies. Cells and area include the macros. Register arrays that
+synthesis builds from flip-flops count as cells, not as memory bits. The own
+logic of the core and of the carrier wrapper ends at other units, so it has no
+endpoints of its own.
+
+.. list-table:: Whole scanner by unit, ``make synth SYNTH_EFFORT=medium``
    :header-rows: 1
-   :widths: 20 12 11 11 11 11 24
+   :widths: 34 12 11 11 9 13
 
    * - Unit
      - Slack (ps)
      - Cells
-     - Registers
-     - Area
-     - Of it macros
-     - Measured by
-   * - ``hoh_timebase``
-     - +1,444.8
-     - 1,483
-     - 347
-     - 235
+     - Area (um2)
+     - Macros
+     - Memory bits
+   * - ``hoh_scanner_top`` (ports and top level)
+     - +1,123.7
+     - 707
+     - 79
      - 0
-     - ``make synth-unit UNIT=hoh_timebase``
-   * - ``hoh_ingress``
-     - +1,408.8
-     - 1,295
-     - 294
-     - 196
      - 0
-     - ``make synth-unit UNIT=hoh_ingress``
-   * - ``hoh_capture_ram``
-     - +1,907.3
-     - 1,807
-     - 325
-     - 13,660
-     - 13,415
-     - ``make synth-unit UNIT=hoh_capture_ram``
-   * - ``hoh_search_decim``
-     - +1,545.5
-     - 22,001
-     - 4,548
-     - 3,652
-     - 0
-     - ``make synth-unit UNIT=hoh_search_decim``
-   * - ``hoh_pss_gen``
-     - +1,239.1
-     - 35,871
-     - 8,606
-     - 5,345
-     - 0
-     - ``make synth-unit UNIT=hoh_pss_gen``
-   * - ``hoh_pss_search``
-     - +1,440.0
-     - 88,777
-     - 17,219
-     - 39,153
-     - 25,799
-     - ``make synth-unit UNIT=hoh_pss_search``
-   * - ``hoh_window_sched``
-     - +864.9
-     - 91,077
-     - 17,831
-     - 14,584
-     - 459
-     - ``make synth-unit UNIT=hoh_window_sched``
-   * - ``hoh_window_reader``
-     - +1,927.6
-     - 30,381
-     - 4,124
-     - 4,494
-     - 0
-     - ``make synth-unit UNIT=hoh_window_reader``
-   * - ``hoh_post_fft``
-     - +1,776.6
-     - 44,707
-     - 8,758
-     - 6,383
-     - 0
-     - ``make synth-unit UNIT=hoh_post_fft``
-   * - ``hoh_cp_corr``
-     - +352.4
-     - 96,233
-     - 18,483
-     - 99,980
-     - 85,859
-     - ``make synth-unit UNIT=hoh_cp_corr``
-   * - ``hoh_sss_detect``
-     - +1,094.4
-     - 192,969
-     - 36,282
-     - 29,766
-     - 1,651
-     - ``make synth-unit UNIT=hoh_sss_detect``
-   * - ``hoh_track_loop``
-     - +1,582.3
-     - 18,551
-     - 3,763
-     - 3,176
-     - 495
-     - ``make synth-unit UNIT=hoh_track_loop``
-   * - ``hoh_cell_ctrl``
-     - +674.9
-     - 84,776
-     - 21,110
-     - 14,298
-     - 0
-     - ``make synth-unit UNIT=hoh_cell_ctrl``
-   * - ``hoh_regs``
-     - +1,346.8
-     - 22,299
-     - 4,997
-     - 3,571
-     - 0
-     - ``make synth-unit UNIT=hoh_regs``
-   * - ``hoh_report_dma``
-     - +1,252.6
-     - 10,208
-     - 2,919
-     - 2,627
-     - 989
-     - ``make synth-unit UNIT=hoh_report_dma``
-   * - ``hoh_irq``
-     - +2,042.9
-     - 108
-     - 24
+   * - ``hoh_capture_ram`` x 4
+     - +2,063.7
+     - 5,332
+     - 54,434
      - 16
+     - 1,277,952
+   * - ``hoh_cell_ctrl``
+     - -123.8
+     - 76,704
+     - 13,572
      - 0
-     - ``make synth-unit UNIT=hoh_irq``
+     - 0
+   * - ``hoh_chan_est``
+     - -160.8
+     - 140,569
+     - 88,911
+     - 228
+     - 1,867,776
+   * - ``hoh_core_carrier`` (its own logic) x 2
+     - not timed
+     - 4,920
+     - 306
+     - 0
+     - 0
+   * - ``hoh_cp_corr``
+     - -128.0
+     - 77,030
+     - 97,878
+     - 252
+     - 2,064,384
+   * - ``hoh_fft``
+     - -370.0
+     - 101,972
+     - 46,238
+     - 114
+     - 917,504
+   * - ``hoh_fft_in_mux``
+     - +2,594.6
+     - 572
+     - 112
+     - 0
+     - 0
+   * - ``hoh_ingress`` x 4
+     - +588.8
+     - 3,446
+     - 617
+     - 0
+     - 0
+   * - ``hoh_ofdmrx_core`` (its own logic)
+     - not timed
+     - 8,580
+     - 864
+     - 0
+     - 0
+   * - ``hoh_post_fft``
+     - +428.4
+     - 31,963
+     - 5,276
+     - 0
+     - 0
+   * - ``hoh_pss_gen``
+     - +169.8
+     - 24,964
+     - 3,722
+     - 0
+     - 0
+   * - ``hoh_pss_search`` x 2
+     - -153.0
+     - 141,246
+     - 74,040
+     - 150
+     - 1,228,800
+   * - ``hoh_regs``
+     - +118.2
+     - 19,920
+     - 3,328
+     - 0
+     - 0
+   * - ``hoh_report_dma``
+     - +402.1
+     - 9,637
+     - 2,522
+     - 12
+     - 17,664
+   * - ``hoh_reset_sync``
+     - +2,816.7
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_search_decim`` x 4
+     - +164.0
+     - 61,092
+     - 11,904
+     - 0
+     - 0
+   * - ``hoh_sss_detect``
+     - +4.0
+     - 173,396
+     - 27,035
+     - 6
+     - 49,152
+   * - ``hoh_sync_2ff`` (PPS)
+     - +2,189.3
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_timebase`` x 2
+     - +1,473.8
+     - 2,338
+     - 426
+     - 0
+     - 0
+   * - ``hoh_track_loop``
+     - -114.5
+     - 15,029
+     - 2,826
+     - 6
+     - 8,832
+   * - ``hoh_window_reader``
+     - +243.5
+     - 22,233
+     - 3,606
+     - 0
+     - 0
+   * - ``hoh_window_sched``
+     - -182.8
+     - 77,821
+     - 12,771
+     - 2
+     - 8,192
 
-In every unit but the CP correlator the worst path begins or ends at a port,
-where the quarter-period port delay takes its share. In ``hoh_cp_corr`` it runs
-from the vectoring pipeline's valid flags to an accumulator RAM address.
+The channel estimator had not been synthesized before. Alone
+(``make synth-unit UNIT=hoh_chan_est``, at the default effort and before the
+slew limit was added to the constraints) it meets the clock with +65.2 ps of
+worst setup slack, at the hold register of a snapshot bank. It has 160,490
+cells (30,263 registers) on 91,147 um2, with 228 RAM macros holding 1,867,776
+bits.
 
 Paths mended in the RTL
 -----------------------
@@ -162,12 +243,74 @@ slot's cell. That chain made ``hoh_window_sched`` miss the clock by 1,794 ps.
 Each count is now an adder tree over per-slot flags. The counts are still
 registered one cycle behind the slots, so nothing that reads them changes.
 
+The frame-base normalizer of the record assembler (``hoh_frame_base``) formed
+the 48-bit distance from the frame start and added the frame multiple 2^32 F
+to a negative distance in the same cycle, a 24-bit subtract followed by a
+52-bit add. The add now has a cycle of its own and covers only the upper 20
+bits, because the low 32 bits of the multiple are zero. A normalization takes
+one cycle longer, which the record assembler's handshake absorbs.
+
+The normalization of the PSS hypotheses (``hoh_pss_hyp``) formed the rounding
+bit, added it to the 32-bit product, shifted the sum right and limited it to
+the metric width in one cycle. The rounding add now has a stage of its own, so
+a metric leaves one cycle later. The accumulation write and the peak list
+are one cycle later as well (182 and 204 cycles, as the search manual gives
+them). The searcher takes each metric by its valid, and search samples arrive
+at least 129 cycles apart, so the extra stage never holds two windows.
+
+Paths still failing
+-------------------
+
+Every unit met the clock when it was synthesized alone. In the whole design the wire loads grow with the die, and some paths
+cross from one unit to another. The failing paths are of two kinds. In the
+FFT and the CP correlator a net that synthesis leaves unbuffered drives many
+macro pins, and the buffers that layout adds would remove most of the delay.
+The others hold more logic than one cycle at the whole-design wire loads, and
+need a register stage in the RTL.
+
+.. list-table:: Worst failing path of each unit, ``make synth SYNTH_EFFORT=medium``
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Unit
+     - Slack (ps)
+     - Path
+   * - ``hoh_fft``
+     - -370.0
+     - Reorder read row, through an inverter driving 40 loads and an adder
+       whose sum drives 66, to the read enable of a main-bank macro
+   * - ``hoh_window_sched``
+     - -182.8
+     - EDF queue winner, through the fresh check and the executor readies to
+       the start valid, then through the 64-slot removal pick to the drop
+       report
+   * - ``hoh_chan_est``
+     - -160.8
+     - Cell table generation, through the stale compare, the hand-over pick
+       over 32 contexts, the context multiplexer and the aligned add of the
+       frequency sums, to the slot record
+   * - ``hoh_pss_search``
+     - -153.0
+     - Hypothesis products, through a 35-bit sum and the selection of the
+       largest hypothesis, to the hypothesis metric
+   * - ``hoh_cp_corr``
+     - -128.0
+     - Pipeline valid flag, through the bank select, to a macro address net
+       with 60 pins
+   * - ``hoh_cell_ctrl``
+     - -123.8
+     - Cell table load request, through core logic with a 41-load net, to a
+       record word of the record assembler
+   * - ``hoh_track_loop``
+     - -114.5
+     - The same load request, to the write data of the loop state memory
+
 What was not run
 ----------------
 
 These figures come from synthesis alone, with the wire and clock-tree
 estimates of the synthesis tool. No layout was run, so there is no routed
-timing, and no hold or fast-corner check was made. The units were timed one
-at a time, so no path that crosses from one unit to another has been timed,
-and there has been no run of the whole chip. The reset tree and its recovery
-timing are not covered.
+timing. Hold was not checked at the fast corner or anywhere else, because
+synthesis times setup only. No equivalence check of the netlist against the
+RTL and no gate-level simulation of the netlist were run. The reset tree and
+its recovery timing are not covered.

@@ -65,8 +65,8 @@ test:
 	echo "$$passed passed, $$failed failed" > $(SIM_DIR)/summary.txt; \
 	test $$unlisted -eq 0
 
-# Long runs and seed sets outside CI, each allowed ten hours. A run measure-NAME leaves its log,
-# verdict and start time in $(SIM_DIR)/NAME, and every FIGURE line of its log is printed.
+# Long runs and seed sets outside CI, each allowed ten hours. A run measure-NAME or test-NAME leaves
+# its log, verdict and start time in $(SIM_DIR)/NAME, and every FIGURE line of its log is printed.
 MEASURE_JOBS ?= $(JOBS)
 MEASURE_TIMEOUT ?= 36000
 
@@ -75,7 +75,7 @@ measure:
 	-@$(MAKE) --no-print-directory -k -j$(MEASURE_JOBS) SIM_TIMEOUT=$(MEASURE_TIMEOUT) $(MEASURES)
 	@failed=0; \
 	for target in $(MEASURES); do \
-	  run=$${target#measure-}; dir=$(SIM_DIR)/$$run; \
+	  run=$${target#measure-}; run=$${run#test-}; dir=$(SIM_DIR)/$$run; \
 	  verdict=$$(cat $$dir/verdict 2>/dev/null || echo "not run"); \
 	  wall=""; \
 	  if [ -f $$dir/verdict ] && [ -f $$dir/started ]; then \

@@ -572,7 +572,7 @@ Measurement runs
 each run's verdict, simulated cycles and wall time, and under it every
 ``FIGURE`` line of the run's log, which gives the figure beside its
 requirement and whether it is met. A make fragment adds a run by appending
-``measure-NAME`` to ``MEASURES``. The run must leave its log and verdict in
+``measure-NAME`` (or a test's ``test-NAME``) to ``MEASURES``. The run must leave its log and verdict in
 ``build/sim/NAME`` and its start time (seconds since the epoch) in
 ``build/sim/NAME/started``, as the runs of ``dv/unit/toptest2/test.mk`` do. A
 test prints a figure with ``hoh_figure``. ``make measure`` fails when a run

@@ -219,12 +219,14 @@ endpoints of its own.
      - 2
      - 8,192
 
-The channel estimator had not been synthesized before. Alone
-(``make synth-unit UNIT=hoh_chan_est``, at the default effort and before the
-slew limit was added to the constraints) it meets the clock with +65.2 ps of
-worst setup slack, at the hold register of a snapshot bank. It has 160,490
-cells (30,263 registers) on 91,147 um2, with 228 RAM macros holding 1,867,776
-bits.
+The channel estimator had not been synthesized before. Alone at the default
+effort, before the slew limit was added to the constraints, it met the clock
+with +65.2 ps of worst setup slack, at the hold register of a snapshot bank,
+with 160,490 cells (30,263 registers) on 91,147 um2. With the slew limit at
+medium effort (``make synth-unit UNIT=hoh_chan_est SYNTH_EFFORT=medium``) it
+misses by 61.8 ps at a hold register of the same bank, behind a net of 11
+loads that takes 1.4 ns, with 158,554 cells on 90,818 um2. It
+has 228 RAM macros holding 1,867,776 bits.
 
 Paths mended in the RTL
 -----------------------

@@ -8,13 +8,14 @@ SYNTH_SDC = syn/hoh_ofdmrx.sdc
 SYNTH_THREADS ?= 4
 SYNTH_EFFORT ?= high
 # instances whose own cells are not a unit in the figures by unit
-SYNTH_WRAPPERS = u_core,u_carrier
+SYNTH_WRAPPERS = u_core,u_carrier,u_control
 
 # the shared package, the leaf library and the group that holds the unit
 SYNTH_UNIT_LIST = $(firstword $(shell grep -l '/$(UNIT)\.sv' rtl/*/files.f 2>/dev/null))
 # packages that a group imports from another group
 SYNTH_IMPORTS_rtl/ctrl/files.f = rtl/sched/hoh_sched_pkg.sv
 SYNTH_IMPORTS_rtl/est/files.f = rtl/sched/hoh_sched_pkg.sv
+SYNTH_IMPORTS_rtl/eq/files.f = rtl/sched/hoh_sched_pkg.sv rtl/est/hoh_chan_pkg.sv
 # a top reads the whole shipped build, whose list already holds every group
 SYNTH_BUILD_LIST_rtl/top/files.f = rtl/hoh_scanner.f
 SYNTH_SOURCES = $(if $(SYNTH_BUILD_LIST_$(SYNTH_UNIT_LIST)),'-f $(SYNTH_BUILD_LIST_$(SYNTH_UNIT_LIST))', \

@@ -116,6 +116,22 @@ already checks the same rule it is named beside it.
      - 3,470,000
      - 1,103 (machine loaded)
      - passes
+   * - ``top_sectors_1m4``
+     - Three sectors of one TDD site at 1.4 MHz and 10 dB (one N1, roots 25,
+       29 and 34, one timing and offset, equal power, standard SSS), found by
+       search with two half-frames a cycle and ``SSS_THRESHOLD`` at 2 dB.
+       Every sector must reach PENDING with its planted identity, no other
+       identity and no second entry may, and the run ends when all three are
+       confirmed (at most four frames).
+     - up to 15,000,000
+     - 
+     - fails, known issue
+   * - ``top_sectors_20m``
+     - As ``top_sectors_1m4`` at 20 MHz, three frames. It is kept out of
+       ``make test`` because of its run time.
+     - up to 11,000,000
+     - 
+     - not run
 
 ``dv/known_issues.txt`` gives the reason for each failure. After lock
 ``top_seeded_track`` measured an RMS frame timing error of 0.0032 sample and

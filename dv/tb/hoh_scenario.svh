@@ -54,6 +54,7 @@ class hoh_scenario;
   int unsigned carriers = 2;
   int unsigned max_cells = 8;
   int unsigned seed = 1;
+  string sss_mode = "random";
 
   rand hoh_bw_e bw0;
   rand hoh_bw_e bw1;
@@ -146,7 +147,7 @@ class hoh_scenario;
 
   function string json();
     string text;
-    text = $sformatf("{\"seed\": %0d, \"sss_mode\": \"random\", \"carriers\": [", seed);
+    text = $sformatf("{\"seed\": %0d, \"sss_mode\": \"%s\", \"carriers\": [", seed, sss_mode);
     for (int c = 0; c < int'(carriers); c++) begin
       text = {text, (c > 0) ? ", " : "",
               $sformatf({"{\"bandwidth\": %0d, \"extended_cp\": %s, \"tdd\": %s, \"tdd_config\": %0d, ",

@@ -321,6 +321,8 @@ function automatic hoh_top_test hoh_make_test(string name, hoh_env env);
   hoh_test_reset_traffic reset;
   hoh_test_backpressure backpressure;
   hoh_test_receiver_smoke receiver_smoke;
+  test = hoh_make_sectors_test(name, env);
+  if (test != null) return test;
   case (name)
     "top_seeded_track": test = new(env);
     "top_smoke_1m4": begin

@@ -127,8 +127,8 @@ already checks the same rule it is named beside it.
      - 
      - fails, known issue
    * - ``top_sectors_20m``
-     - As ``top_sectors_1m4`` at 20 MHz, three frames. It is kept out of
-       ``make test`` because of its run time.
+     - As ``top_sectors_1m4`` at 20 MHz, three frames, under ``make
+       measure`` rather than ``make test`` because of its run time.
      - up to 11,000,000
      - 
      - not run

@@ -1,9 +1,9 @@
-# Three aligned sectors of one TDD site, found by search and confirmed. The 20 MHz run is kept out
-# of the per-landing list because it adds about half an hour of simulation; it belongs with the
-# long runs.
+# Three aligned sectors of one TDD site, found by search and confirmed. The 20 MHz run adds about
+# half an hour of simulation, so it runs with the long runs of make measure, not per landing.
 SECTORS_TESTS := top_sectors_1m4
 SECTORS_LONG := top_sectors_20m
 TESTS += $(SECTORS_TESTS)
+MEASURES += $(addprefix test-,$(SECTORS_LONG))
 
 SECTORS = $(BUILD)/sectors
 SECTORS_MODEL = $(wildcard dv/model/hoh_model/*.py) dv/tb/truth_table.py

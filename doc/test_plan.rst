@@ -359,10 +359,10 @@ start and with ``NO_MEAS``.
        ``DEADLINE_DROPS``, ``IRQ.DEADLINE_DROP`` or ``DEADLINE`` flag, and
        ``FFT_BUSY`` of every one-slot window printed.
      - 700,561
-     - 1,171
+     - 920
      - fails on the delay spread, known issue. No deadline drop.
-       ``FFT_BUSY`` read 71.7 % of a two-slot window in a run made before
-       the window was set to one slot.
+       ``FFT_BUSY`` 71.7 % (121,112 cycles) in each one-slot window after
+       the first.
    * - ``top_soft_reset_load``
      - As ``top_load_spread``. After two slots, carrier 1 is soft reset in
        mid-traffic and released half a slot later by a write offered in an

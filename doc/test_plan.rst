@@ -236,7 +236,8 @@ as well.
 Receiver tests
 ~~~~~~~~~~~~~~
 
-The receiver tests run on ``hoh_receiver_top`` from ``dv/unit/topeq/test.mk``.
+The receiver tests run on ``hoh_receiver_top`` from ``dv/unit/topeq/test.mk``,
+and those that have run on it are in ``make test`` (``TOPEQ_CI``).
 The serving cell is seeded as cell 0, alone unless named, at full power on a
 single path. The model (``python3 -m hoh_model receiver``) equalizes every
 downlink symbol with the rules of the interface manual and writes each element
@@ -257,32 +258,33 @@ must lie within 1 dB of the model's.
      - Result
    * - ``top_rx_evm_qpsk_mrc_1m4``
      - QPSK, one layer (MRC), 1.4 MHz, 10 dB, three slots.
-     - not run yet, no receiver top
+     - passes: EVM -11.09 dB against the model's -11.09 dB over 19
+       symbols, SINR 0.02 dB from the model's (657,000 cycles, 451 s)
    * - ``top_rx_evm_64qam_mmse_20m``
      - 64QAM, two layers (MMSE), 20 MHz, 30 dB, three slots.
-     - not run yet, no receiver top
+     - not run yet
    * - ``top_rx_tdd``
      - 16QAM, two layers, TDD with the reset value of ``DL_MASK``
        (subframes 0 and 5), so that the symbols before a masked subframe use
        the last estimate, 12 slots.
-     - not run yet, no receiver top
+     - not run yet
    * - ``top_rx_backpressure``
      - 20 MHz, sink ready 60 % of cycles with stalls of 40,000 cycles
        starting with a chance of 1 in 10,000 per cycle: every
        symbol on the stream whole, ``EQ_DROPS`` equal to the model's symbols
        missing from the stream, ``IRQ.EQ_DROP``, no deadline drop and every
        record on time.
-     - not run yet, no receiver top
+     - not run yet
    * - ``top_rx_reset``
      - ``rst_n`` inside a symbol on the stream, the element stream quiet in
        reset, an access and a beat in the first cycle after it, the run again
        against the model. Then the carrier's soft reset inside a symbol: at
        most the beat presented and one drop beat with ``tlast``, then nothing.
-     - not run yet, no receiver top
+     - not run yet
    * - ``top_rx_seeded``
      - The serving cell and three neighbours seeded, records of all four and
        the serving cell's elements against the model, six slots.
-     - not run yet, no receiver top
+     - not run yet
 
 The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 1.4 and 20 MHz, 10, 20 and 30 dB, 36 runs named

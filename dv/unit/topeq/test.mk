@@ -2,6 +2,10 @@
 # passes: bandwidth code, SNR in dB, layers (1 is MRC, 2 is MMSE) and QAM order.
 TOPEQ_NAMES := top_rx_evm_qpsk_mrc_1m4 top_rx_evm_64qam_mmse_20m top_rx_tdd top_rx_backpressure top_rx_reset \
                top_rx_seeded
+# in make test once they have run on the receiver top
+TOPEQ_CI := top_rx_evm_qpsk_mrc_1m4
+TESTS += $(TOPEQ_CI)
+
 TOPEQ = $(BUILD)/topeq
 TOPEQ_MODEL = $(wildcard dv/model/hoh_model/*.py) dv/tb/truth_table.py
 TOPEQ_SLOTS = 20

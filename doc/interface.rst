@@ -892,8 +892,8 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x02C
      - ``SSS_THRESHOLD``
      - RW/S
-     - 0x0000_0300
-     - [15:0] minimum SSS confidence, 1/256 dB (reset 3 dB).
+     - 0x0000_0200
+     - [15:0] minimum SSS confidence, 1/256 dB (reset 2 dB).
    * - 0x030
      - ``BACKOFF``
      - RW/S

@@ -222,7 +222,7 @@
 #define HOH_HINT_EXTENDED            2u
 
 #define HOH_SSS_THRESHOLD_MASK       0xFFFFu
-#define HOH_SSS_THRESHOLD_RESET      0x00000300u
+#define HOH_SSS_THRESHOLD_RESET      0x00000200u
 #define HOH_BACKOFF_MASK             0xFFu
 #define HOH_DL_MASK_MASK             0x3FFu
 #define HOH_DL_MASK_RESET            0x021u
@@ -233,7 +233,7 @@
 #define HOH_GAIN_KP_MASK             0xFFFFu
 #define HOH_GAIN_KI_SHIFT            16
 #define HOH_GAIN_KI_MASK             0xFFFFu
-#define HOH_DLL_ACQ_RESET            0x04004000u
+#define HOH_DLL_ACQ_RESET            0x08004000u
 #define HOH_DLL_TRK_RESET            0x00801000u
 #define HOH_FLL_ACQ_RESET            0x08004000u
 #define HOH_FLL_TRK_RESET            0x01001000u
@@ -247,14 +247,14 @@
 #define HOH_LOCK_TIMING_MASK         0xFFFFu
 #define HOH_LOCK_FREQ_SHIFT          16
 #define HOH_LOCK_FREQ_MASK           0xFFFFu
-#define HOH_LOCK_ERRORS_RESET        0x028F0040u
+#define HOH_LOCK_ERRORS_RESET        0x00830010u
 #define HOH_LOCK_SINR_MASK           0xFFFFu
 
 #define HOH_PEAK_FRACTION_SHIFT      0
 #define HOH_PEAK_FRACTION_MASK       0xFFu
 #define HOH_NOISE_MULTIPLE_SHIFT     8
 #define HOH_NOISE_MULTIPLE_MASK      0xFFu
-#define HOH_FIRSTPATH_CFG_RESET      0x00004010u
+#define HOH_FIRSTPATH_CFG_RESET      0x00004020u
 #define HOH_SPREAD_MULTIPLE_SHIFT    0
 #define HOH_SPREAD_MULTIPLE_MASK     0xFFu
 #define HOH_NOISE_CFG_RESET          0x00000020u

@@ -7,7 +7,9 @@ register file (``hoh_ram_1r1w``, 16 words), and a sequencer updates one cell
 at a time through one shared multiplier (16-bit unsigned by 16-bit signed,
 registered on both sides) and one shared sequential divider.
 Every update produces a loop command for the scheduler and a result for the
-record. The state format is ``hoh_track_state_t`` in ``hoh_track_pkg``.
+record. The state format is ``hoh_track_state_t`` in ``hoh_track_pkg``. The
+lock test and its settled sums are in ``hoh_track_lock`` and the result
+register in ``hoh_track_result``.
 
 Loop form
 ---------
@@ -40,6 +42,8 @@ without a frequency measurement.
 
 A slot is measured by the rule of the architecture manual. The frequency loop
 updates only in a measured slot with ``freq_valid``, and otherwise coasts.
+The settled sums of the lock test (below) are updated in the step after the
+frequency loop, and the lock state in the step after that.
 
 Formats
 -------
@@ -63,6 +67,8 @@ Formats
      - 32 bits, 2^-32 turn per sample
    * - Lock counters
      - 8 bits each, saturating
+   * - Settled sums
+     - 20 bits signed each, eight times the error code units, saturated
 
 KP e and KI e are exact in these units, so the state follows the model's
 loop to within the rounding of the outputs.
@@ -83,10 +89,21 @@ every slot of a tracked cell in order, with or without a measurement.
 Lock
 ----
 
-A slot passes the lock test when it is measured, abs(``timing_error``) <=
-``LOCK_ERRORS.TIMING``, abs(frequency error) <= ``LOCK_ERRORS.FREQ`` (the
-error counts as zero in a slot without a frequency measurement) and ``sinr``
->= ``LOCK_SINR``.
+The gain rule gives the two stages of the thesis: wide acquisition gains move
+the loops quickly onto the cell, and the narrow tracking gains take over only
+once the error has settled. Lock therefore tests settled errors rather than the
+error of one slot. Each cell keeps two settled sums, which hold eight times a
+leaky mean of the record's ``timing_error`` and ``freq_error`` codes:
+
+    S = S - (S >>> 3) + e
+
+The shift is arithmetic. ``S_t`` is updated in every measured slot and ``S_f``
+in every slot with ``FREQ_VALID``. The first update after a load writes 8 e, so
+a fresh sum never reads as settled. Both sums are 20-bit signed and saturate.
+
+A slot passes the lock test when it is measured, abs(``S_t``) <= 8 x
+``LOCK_ERRORS.TIMING``, abs(``S_f``) <= 8 x ``LOCK_ERRORS.FREQ`` (``S_f`` counts
+as zero before its first update) and ``sinr`` >= ``LOCK_SINR``.
 
 .. list-table::
    :header-rows: 1
@@ -101,6 +118,17 @@ error counts as zero in a slot without a frequency measurement) and ``sinr``
      - The run of failing slots is counted (a slot without a measurement
        fails). At ``UNLOCK_SLOTS`` the cell is LOST. Otherwise it is LOCKED
        when the slot was measured and HOLDOVER when not.
+
+Until its first frequency pair a cell can lock on the timing part alone, as
+a slot without ``FREQ_VALID`` could before.
+
+The reset values (``DLL_ACQ`` KP 1/4 and KI 1/32, ``LOCK_ERRORS`` 1/16 sample
+and 0.002 subcarrier, ``LOCK_SLOTS`` 20) keep a 0.4 sample seed error from
+being declared locked before the delay loop has settled, and still lock a
+1.4 MHz cell at 5 dB, whose single-slot timing error is about 0.07 sample.
+The loop takes effect on the next slot, and one more slot when the scheduler
+holds a command, so the acquisition gains are chosen stable with two slots
+of delay (KP 1/2 and KI 1/16 would ring at two slots).
 
 Loop commands
 -------------
@@ -246,10 +274,10 @@ chain of the commands seen before.
    * - ``test-loop_lock``
      - Noisy errors and SINR below ``LOCK_SINR`` for a third of the run on
        odd entries, short lock windows on carrier 1. Lock, loss and relock
-       (582 LOCKED and 170 LOST results).
+       (296 LOCKED and 229 LOST results).
    * - ``test-loop_holdover``
      - Random slots without a measurement or with invalid windows, and a
-       run of ten unmeasured slots on entries 0 to 3 (43 HOLDOVER and 96
+       run of ten unmeasured slots on entries 0 to 3 (21 HOLDOVER and 83
        LOST results).
    * - ``test-loop_hold``
      - The scheduler refuses commands for up to 400 cycles at random. 656

@@ -273,11 +273,6 @@ module hoh_track_loop
   logic tracking;
   logic [31:0] dll_gains;
   logic [31:0] fll_gains;
-  logic [RUN_W-1:0] lock_slots;
-  logic [RUN_W-1:0] unlock_slots;
-  logic [ERROR_W-1:0] timing_limit;
-  logic [ERROR_W-1:0] freq_limit;
-  logic signed [DB_W-1:0] sinr_limit;
   hoh_track_state_t st_rd;
 
   assign st_rd = hoh_track_state_t'(state_rd_data);
@@ -285,28 +280,34 @@ module hoh_track_loop
   assign tracking = st_rd.lock == LOCK_LOCKED || st_rd.lock == LOCK_HOLDOVER;
   assign dll_gains = tracking ? cfg_dll_trk_i[carrier_q] : cfg_dll_acq_i[carrier_q];
   assign fll_gains = tracking ? cfg_fll_trk_i[carrier_q] : cfg_fll_acq_i[carrier_q];
-  assign lock_slots = cfg_lock_windows_i[carrier_q][7:0];
-  assign unlock_slots = cfg_lock_windows_i[carrier_q][15:8];
-  assign timing_limit = cfg_lock_errors_i[carrier_q][15:0];
-  assign freq_limit = cfg_lock_errors_i[carrier_q][31:16];
-  assign sinr_limit = cfg_lock_sinr_i[carrier_q];
 
-  // lock test
-  logic [ERROR_W:0] timing_magnitude;
-  logic [ERROR_W:0] freq_magnitude;
-  logic lock_good;
+  // settled errors and lock
+  logic signed [SETTLED_W-1:0] settled_timing;
+  logic signed [SETTLED_W-1:0] settled_freq;
+  logic timing_seen;
+  logic freq_seen;
+  hoh_lock_e lock_next;
+  logic [RUN_W-1:0] good_run_next;
+  logic [RUN_W-1:0] fail_run_next;
 
-  always_comb begin
-    logic signed [ERROR_W-1:0] timing_code;
-    logic signed [ERROR_W-1:0] freq_code;
-    timing_code = measured_q ? meas_q.timing_error : '0;
-    freq_code = freq_use_q ? freq_error_q : '0;
-    timing_magnitude = timing_code < 0 ? -{timing_code[ERROR_W-1], timing_code} :
-        {1'b0, timing_code};
-    freq_magnitude = freq_code < 0 ? -{freq_code[ERROR_W-1], freq_code} : {1'b0, freq_code};
-    lock_good = measured_q && timing_magnitude <= {1'b0, timing_limit} &&
-        freq_magnitude <= {1'b0, freq_limit} && meas_q.sinr >= sinr_limit;
-  end
+  hoh_track_lock u_lock (
+      .state_i         (st_q),
+      .measured_i      (measured_q),
+      .freq_use_i      (freq_use_q),
+      .timing_error_i  (meas_q.timing_error),
+      .freq_error_i    (freq_error_q),
+      .sinr_i          (meas_q.sinr),
+      .lock_windows_i  (cfg_lock_windows_i[carrier_q]),
+      .lock_errors_i   (cfg_lock_errors_i[carrier_q]),
+      .lock_sinr_i     (cfg_lock_sinr_i[carrier_q]),
+      .settled_timing_o(settled_timing),
+      .settled_freq_o  (settled_freq),
+      .timing_seen_o   (timing_seen),
+      .freq_seen_o     (freq_seen),
+      .lock_o          (lock_next),
+      .good_run_o      (good_run_next),
+      .fail_run_o      (fail_run_next)
+  );
 
   // divider operands
   logic [DIV_NUM_W-1:0] angle_numerator;
@@ -559,33 +560,22 @@ module hoh_track_loop
           low = {1'b0, st_q.freq[OFFSET_W/2-1:0]} + {1'b0, delta_q[OFFSET_W/2-1:0]};
           st_q.freq[OFFSET_W/2-1:0] <= low[OFFSET_W/2-1:0];
           chunk_q <= (CHUNK_W + 1)'(low[OFFSET_W/2]);
+          st_q.settled_timing <= settled_timing;
+          st_q.settled_freq <= settled_freq;
+          st_q.timing_seen <= timing_seen;
+          st_q.freq_seen <= freq_seen;
           step_q <= ST_LOCK;
         end
 
         // lock, word divide and rounding
         ST_LOCK: begin
           logic [OFFSET_W/2-1:0] extend;
-          logic [RUN_W-1:0] good_run;
-          logic [RUN_W-1:0] fail_run;
           extend = {{(OFFSET_W - RATE_W - 1) {delta_q[RATE_W]}}, delta_q[RATE_W:OFFSET_W/2]};
           st_q.freq[OFFSET_W-1:OFFSET_W/2] <= st_q.freq[OFFSET_W-1:OFFSET_W/2] + extend +
               (OFFSET_W / 2)'(chunk_q[0]);
-          good_run = st_q.good_run;
-          fail_run = st_q.fail_run;
-          if (st_q.lock == LOCK_ACQUIRING || st_q.lock == LOCK_LOST) begin
-            good_run = !lock_good ? '0 : good_run == '1 ? good_run : good_run + 1'b1;
-            if (good_run >= lock_slots) begin
-              st_q.lock <= LOCK_LOCKED;
-              fail_run = '0;
-            end
-          end else begin
-            fail_run = lock_good ? '0 : fail_run == '1 ? fail_run : fail_run + 1'b1;
-            good_run = '0;
-            if (fail_run >= unlock_slots) st_q.lock <= LOCK_LOST;
-            else st_q.lock <= measured_q ? LOCK_LOCKED : LOCK_HOLDOVER;
-          end
-          st_q.good_run <= good_run;
-          st_q.fail_run <= fail_run;
+          st_q.lock <= lock_next;
+          st_q.good_run <= good_run_next;
+          st_q.fail_run <= fail_run_next;
           st_q.last_slot <= meas_q.slot;
           st_q.stepped <= 1'b1;
           mul_a_q <= MUL_W'(meas_q.slot) + MUL_W'(1);
@@ -686,41 +676,38 @@ module hoh_track_loop
   end
 
   // record results
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_valid_o <= 1'b0;
-      track_carrier_o <= '0;
-      track_entry_o <= '0;
-      track_gen_o <= '0;
-      track_slot_o <= '0;
-      track_frame_start_o <= '0;
-      track_frame_frac_o <= '0;
-      track_freq_offset_o <= '0;
-      track_freq_word_o <= '0;
-      track_lock_o <= LOCK_ACQUIRING;
-      track_timing_valid_o <= 1'b0;
-      track_freq_valid_o <= 1'b0;
-      track_timing_error_o <= '0;
-      track_freq_error_o <= '0;
-    end else begin
-      track_valid_o <= step_q == ST_PUSH && !abort_q && cmd_push_ready;
-      if (step_q == ST_PUSH) begin
-        track_carrier_o <= cmd_push_data.carrier;
-        track_entry_o <= cmd_push_data.entry;
-        track_gen_o <= meas_q.gen;
-        track_slot_o <= meas_q.slot;
-        track_frame_start_o <= rounded_q[INDEX_W+FRAC_W-1:FRAC_W];
-        track_frame_frac_o <= rounded_q[FRAC_W-1:0];
-        track_freq_offset_o <= freq_offset_q;
-        track_freq_word_o <= word_q;
-        track_lock_o <= st_q.lock;
-        track_timing_valid_o <= measured_q;
-        track_freq_valid_o <= freq_use_q;
-        track_timing_error_o <= measured_q ? meas_q.timing_error : '0;
-        track_freq_error_o <= freq_use_q ? freq_error_q : '0;
-      end
-    end
-  end
+  hoh_track_result u_result (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .push_i              (step_q == ST_PUSH),
+      .accept_i            (step_q == ST_PUSH && !abort_q && cmd_push_ready),
+      .carrier_i           (cmd_push_data.carrier),
+      .entry_i             (cmd_push_data.entry),
+      .gen_i               (meas_q.gen),
+      .slot_i              (meas_q.slot),
+      .rounded_i           (rounded_q),
+      .freq_offset_i       (freq_offset_q),
+      .freq_word_i         (word_q),
+      .lock_i              (st_q.lock),
+      .measured_i          (measured_q),
+      .freq_use_i          (freq_use_q),
+      .timing_error_i      (meas_q.timing_error),
+      .freq_error_i        (freq_error_q),
+      .track_valid_o       (track_valid_o),
+      .track_carrier_o     (track_carrier_o),
+      .track_entry_o       (track_entry_o),
+      .track_gen_o         (track_gen_o),
+      .track_slot_o        (track_slot_o),
+      .track_frame_start_o (track_frame_start_o),
+      .track_frame_frac_o  (track_frame_frac_o),
+      .track_freq_offset_o (track_freq_offset_o),
+      .track_freq_word_o   (track_freq_word_o),
+      .track_lock_o        (track_lock_o),
+      .track_timing_valid_o(track_timing_valid_o),
+      .track_freq_valid_o  (track_freq_valid_o),
+      .track_timing_error_o(track_timing_error_o),
+      .track_freq_error_o  (track_freq_error_o)
+  );
 
   assign track_stale_count_o = stale_count_q;
 

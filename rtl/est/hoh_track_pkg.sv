@@ -14,6 +14,8 @@ package hoh_track_pkg;
   localparam int unsigned ERROR_W = 16;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned RUN_W = 8;
+  localparam int unsigned SETTLED_W = 20;
+  localparam int unsigned SETTLE_SHIFT = 3;
   localparam int unsigned SPAN_W = SYMBOL_W + 8;
   localparam int unsigned POINTS_W = 12;
   localparam int unsigned SLOT_SAMPLES_W = 14;
@@ -24,18 +26,22 @@ package hoh_track_pkg;
 
   // per-cell loop state, one register-file word
   typedef struct packed {
-    logic [TIMING_W-1:0]        timing;
-    logic signed [RATE_W-1:0]   timing_rate;
-    logic signed [OFFSET_W-1:0] freq;
-    logic signed [RATE_W-1:0]   freq_rate;
-    logic [PHASE_W-1:0]         freq_word;
-    logic [PHASE_W-1:0]         phase_offset;
-    logic signed [IFO_W-1:0]    ifo;
-    hoh_lock_e                  lock;
-    logic [RUN_W-1:0]           good_run;
-    logic [RUN_W-1:0]           fail_run;
-    logic [SLOT_W-1:0]          last_slot;
-    logic                       stepped;
+    logic [TIMING_W-1:0]         timing;
+    logic signed [RATE_W-1:0]    timing_rate;
+    logic signed [OFFSET_W-1:0]  freq;
+    logic signed [RATE_W-1:0]    freq_rate;
+    logic [PHASE_W-1:0]          freq_word;
+    logic [PHASE_W-1:0]          phase_offset;
+    logic signed [IFO_W-1:0]     ifo;
+    hoh_lock_e                   lock;
+    logic [RUN_W-1:0]            good_run;
+    logic [RUN_W-1:0]            fail_run;
+    logic signed [SETTLED_W-1:0] settled_timing;
+    logic signed [SETTLED_W-1:0] settled_freq;
+    logic                        timing_seen;
+    logic                        freq_seen;
+    logic [SLOT_W-1:0]           last_slot;
+    logic                        stepped;
   } hoh_track_state_t;
 
   function automatic logic [POINTS_W-1:0] track_points(hoh_bw_e bw);

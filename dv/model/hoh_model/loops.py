@@ -5,21 +5,23 @@ from . import chanest
 LOCK_ACQUIRING, LOCK_LOCKED, LOCK_HOLDOVER, LOCK_LOST = range(4)
 LOCK_NAMES = ("ACQUIRING", "LOCKED", "HOLDOVER", "LOST")
 MAX_PAIR_SYMBOLS = 4
+SETTLE_SHIFT = 3
 
 
 class LoopParams:
     """defaults are the reset values of DLL_*, FLL_*, LOCK_WINDOWS, LOCK_ERRORS and LOCK_SINR"""
 
     def __init__(self, **overrides):
-        self.timing_gains = {"acquisition": (0x4000 / 65536, 0x0400 / 65536),
+        self.timing_gains = {"acquisition": (0x4000 / 65536, 0x0800 / 65536),
                              "tracking": (0x1000 / 65536, 0x0080 / 65536)}
         self.freq_gains = {"acquisition": (0x4000 / 65536, 0x0800 / 65536),
                            "tracking": (0x1000 / 65536, 0x0100 / 65536)}
         self.lock_slots = 20
         self.unlock_slots = 40
-        self.timing_lock = 64 / 256
-        self.freq_lock = 655 / 65536
+        self.timing_lock = 16 / 256
+        self.freq_lock = 131 / 65536
         self.sinr_lock = 0
+        self.settle_shift = SETTLE_SHIFT
         for name, value in overrides.items():
             setattr(self, name, value)
 
@@ -73,25 +75,55 @@ class SecondOrderLoop:
         self.value += self.rate
 
 
+SETTLED_MAX = (1 << 19) - 1
+
+
+def settle(settled, code, shift):
+    """leaky sum S <- S - floor(S / 2^shift) + e, which holds 2^shift times the mean error
+
+    The first error after a load fills the sum (S = e 2^shift), so a fresh sum never reads as
+    settled. S saturates to 20 bits.
+    """
+    if settled is None:
+        value = code << shift
+    else:
+        value = settled - (settled >> shift) + code
+    return int(np.clip(value, -SETTLED_MAX - 1, SETTLED_MAX))
+
+
 class LockDetector:
     def __init__(self, params):
         self.params = params
         self.state = LOCK_ACQUIRING
         self.good_run = 0
         self.fail_run = 0
+        self.settled_timing = None
+        self.settled_freq = None
 
     def mode(self):
         return "tracking" if self.state in (LOCK_LOCKED, LOCK_HOLDOVER) else "acquisition"
 
-    def passes(self, timing_code, freq_code, sinr_code):
+    def passes(self, sinr_code):
         params = self.params
-        return (abs(timing_code) <= round(params.timing_lock * 256)
-                and abs(freq_code) <= round(params.freq_lock * 65536)
+        shift = params.settle_shift
+        timing = self.settled_timing or 0
+        freq = self.settled_freq or 0
+        return (abs(timing) <= round(params.timing_lock * 256) << shift
+                and abs(freq) <= round(params.freq_lock * 65536) << shift
                 and sinr_code >= params.sinr_lock)
 
-    def update(self, measured, timing_code, freq_code, sinr_code):
-        """codes as in the record: timing_error, freq_error and sinr"""
-        good = measured and self.passes(timing_code, freq_code, sinr_code)
+    def update(self, measured, timing_code, freq_code, sinr_code, freq_valid=True):
+        """codes as in the record: timing_error, freq_error and sinr
+
+        The test is on the settled errors, so a loop still ringing after a seed error is not
+        declared locked while its single-slot error happens to be small.
+        """
+        shift = self.params.settle_shift
+        if measured:
+            self.settled_timing = settle(self.settled_timing, int(timing_code), shift)
+            if freq_valid:
+                self.settled_freq = settle(self.settled_freq, int(freq_code), shift)
+        good = measured and self.passes(sinr_code)
         if self.state in (LOCK_ACQUIRING, LOCK_LOST):
             self.good_run = self.good_run + 1 if good else 0
             if self.good_run >= self.params.lock_slots:

@@ -116,7 +116,7 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None):
     else:
         cell.timing.coast()
         cell.freq.coast()
-    state = cell.lock.update(measured, timing_code, freq_code, sinr_code)
+    state = cell.lock.update(measured, timing_code, freq_code, sinr_code, freq_error is not None)
 
     # loop command for the next slot
     effective = int(np.floor(cell.timing.value + (slot_count + 1) * num.slot_samples))

@@ -17,8 +17,8 @@ NUM_CARRIERS = 2
 ENTRIES = 8
 SPANS = (548, 412, 480)
 CARRIER_BW = (5, 4)
-DEFAULTS = {"dll_acq": 0x0400_4000, "dll_trk": 0x0080_1000, "fll_acq": 0x0800_4000,
-            "fll_trk": 0x0100_1000, "lock_windows": 0x2814, "lock_errors": 0x028F_0040,
+DEFAULTS = {"dll_acq": 0x0800_4000, "dll_trk": 0x0080_1000, "fll_acq": 0x0800_4000,
+            "fll_trk": 0x0100_1000, "lock_windows": 0x2814, "lock_errors": 0x0083_0010,
             "lock_sinr": 0}
 
 
@@ -97,7 +97,7 @@ def slot_step(cell, rng, planted_timing, planted_freq, measured=True, freq_valid
     else:
         cell.timing.coast()
         cell.freq.coast()
-    state = cell.lock.update(measured, timing_code, freq_code, sinr)
+    state = cell.lock.update(measured, timing_code, freq_code, sinr, use_freq)
     frame_timing = cell.timing.value + frames * num.frame_samples
     frame_start, frame_frac = record.timing_fields(frame_timing)
     frame_start += cell.frame_start

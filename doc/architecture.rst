@@ -398,17 +398,21 @@ Exponents of different jobs are aligned before values are combined.
   subcarriers. One grid per port and antenna goes to a staging grid, and each
   becomes a ``JOB_CIR`` of size M. The tap spacing is one native sample at
   every bandwidth.
+- Noise. The noise per element is measured on the LS pilots of each symbol
+  and port from the second difference of neighbouring pilots, which a flat
+  channel cancels. The signal is the mean pilot power less the noise.
 - PDP. The squared magnitude of the four CIRs accumulates in the slot's PDP
-  buffer. Noise is the mean tap power in the taps M/2 to 7M/8 - 1. The first
-  path is the earliest tap at or before the strongest tap whose power exceeds
-  both ``PEAK_FRACTION``/256 of the peak and ``NOISE_MULTIPLE``/16 of the
-  noise. Its fraction comes from interpolation over the three taps around the
-  first local maximum at or after it, corrected by a bias table to within 1/64
-  sample.
-- Delay spread uses the taps above ``SPREAD_MULTIPLE``/16 of the noise, with
-  the sequential divider and square root.
-- Power, noise and SINR go through the dB converter in 1/256 dB, so SINR is a
-  subtraction.
+  buffer. The first path is the earliest tap at or before the strongest tap
+  whose power exceeds both ``PEAK_FRACTION``/256 of the peak and
+  ``NOISE_MULTIPLE``/16 of the expected noise of a window tap, taken from the
+  measured noise and the interpolation's gain. Its fraction is the earlier
+  of the parabola through the three taps around the first local maximum,
+  corrected by a bias table, and a leading-edge estimate from the ratio of
+  that maximum to the tap before it.
+- Delay spread uses the taps above ``SPREAD_MULTIPLE``/16 of the window
+  noise, with the sequential divider and square root.
+- Power, noise and SINR go through the dB converter in 1/256 dB, and the
+  signal is formed from the received power and the noise by a table in dB.
 
 The estimator hands the loops one ``hoh_meas_t`` per tracked cell and slot.
 

@@ -24,6 +24,10 @@ Structure
    * - ``hoh_chan_store``
      - Previous-symbol store (16 cells x 4 x 200 complex), pair rule, stale
        marking, neighbour reads, frequency statistic and pilot power per job
+   * - ``hoh_chan_stat``
+     - Frequency statistic and pilot power of a job
+   * - ``hoh_chan_noise``
+     - Second differences of each port's pilots and their power per job
    * - ``hoh_chan_expand``
      - Frequency interpolation of one port onto the CIR grid (two instances)
    * - ``hoh_chan_grid``
@@ -34,15 +38,22 @@ Structure
    * - ``hoh_chan_slot``
      - Per cell and slot bookkeeping of results, drops and CIRs, hand-over to
        the measurement stage, PDP release of stale results
-   * - ``hoh_chan_path``, ``hoh_chan_spread``
-     - Noise, peak, first path with bias correction, delay spread, dB
-       conversion, frequency angle, measurement output
+   * - ``hoh_chan_path``
+     - Measurement sequence: levels, window noise, thresholds, fractions,
+       SINR, frequency angle, measurement output
+   * - ``hoh_chan_first``
+     - Window peak, first-path search and the taps around it
+   * - ``hoh_chan_window``, ``hoh_chan_lerp``
+     - Window noise in PDP words, leading-edge and SINR table interpolation
+   * - ``hoh_chan_moments``, ``hoh_chan_spread``
+     - Delay-spread moments, their dividers and the square root
    * - ``hoh_chan_snap``
      - Snapshot capture and the 64-bit word stream
    * - ``hoh_chan_acc``
      - Wide accumulator with a registered carry between its halves
 
-The constant tables (grid gain, level offsets, bias correction) are in
+The constant tables (grid gain, level offsets, bias and leading-edge
+correction, window noise, SINR and 2^f) are in
 ``hoh_chan_tables_pkg``, which ``rtl/est/gen_chan_tables.py`` writes.
 
 Ports
@@ -190,8 +201,8 @@ A forward symbol-4 job that is invalid, stale, or lacks its first reference
 symbol builds no grid. Its two grids are released with its owner when its
 result ends, and its CIRs are counted as finished.
 
-Power delay profile and measurement
------------------------------------
+Power delay profile
+-------------------
 
 The |h|^2 of the four CIRs of a slot (power divided by 8, 32-bit words) is
 accumulated in the slot's PDP buffer. Each CIR's exponent is 2 (e_FFT + e_grid)
@@ -199,38 +210,105 @@ plus 3, and the buffer keeps the larger exponent, shifting the stored or the
 new values as each tap is read, added and written back. Results of a stale
 generation never reach a buffer.
 
+Noise and power
+---------------
+
+Noise is measured on the LS estimates, not on the CIR, because the CIR
+sidelobes of a strong path fill any tap region at high SNR. For every job and
+port the store takes the pilots in resource-element order, six elements apart,
+and forms the second difference
+
+    d(x) = H(x) - (H(x - 6) + H(x + 6)) / 2
+
+at every pilot with both neighbours, so 2 N_RB - 2 terms per port and job. A
+flat channel cancels, and white noise of power N per element gives
+E|d|^2 = 1.5 N. The post-FFT order runs from k = 1 upward and then wraps to the
+lowest k, so the store keeps the last two pilots of each port and also the first
+two of the job, which complete the two triples that straddle DC after the last
+pilot. Each |d|^2 is formed from the aligned values and summed with eight more
+fraction bits than the power sum, because a clean channel gives terms of a few
+units, in a 40-bit accumulator. The job sum ``difference`` leaves with its own
+exponent beside ``power`` in the job summary, and the slot adds both over its
+four jobs with exponent alignment.
+
+With R the mean |H|^2 over the 16 N_RB pilots of the slot and C = 8 (2 N_RB - 2)
+terms,
+
+    noise N = sum |d|^2 / (1.5 C)
+    signal S = max(R - N, R / 64)
+
+``noise`` is N and ``rs_power`` is S, both in 1/256 dB from ``hoh_db_conv``
+after a table shift and less a table offset. The subtraction is done in dB.
+With x = R - N in 1/256 dB, ``sinr`` is F(x) = 10 log10(max(10^(x/10) - 1,
+10^(x/10) / 64)), read from a 129-entry table over x = 0 to 32 dB in 0.25 dB
+steps, linear between entries. Below zero F(x) is x - 18.06 dB and from 32 dB it
+is x. ``rs_power`` is ``noise`` plus ``sinr``. An unmeasured slot reports
+``0x8000`` for power and noise and zero SINR and spread.
+
+The pilot history of a port restarts at pilot m = 0, so no triple spans the
+band edge, and a checker counts 2 N_RB - 2 triples per port and job.
+
+Every tracked cell is taken to transmit ports 0 and 1. Multipath leaves part
+of the channel in d: a path at delay tau (samples) contributes about
+(1 - cos(2 pi 6 tau / N))^2 / 1.5 of its power. In the model a second path
+3 dB below the first at 20 MHz reads the noise 0.45 dB high at 25 dB SNR when
+it is 15 samples late, and 1.0 dB at 10 dB and 9.6 dB at 25 dB when it is 46
+samples late. The pilots next to DC lie 7 subcarriers apart, so a timing
+slope leaves a little signal in the two triples around DC.
+
+First path and delay spread
+---------------------------
+
 When all four CIRs of a slot are in, with every window valid, the measurement
-stage makes two passes over the buffer:
+stage makes two passes over the window taps -M/8 to M/2 - 1 of the buffer:
 
-1. Over all M taps, the noise sum over taps M/2 to 7M/8 - 1 and the strongest
-   tap of the window -M/8 to M/2 - 1 (first of equal values in window order).
-2. Over the window, the first path and the delay-spread moments.
+1. The strongest tap P (first of equal values in window order).
+2. The first path and the delay-spread moments.
 
-With P the peak, n the mean tap of the noise region and the register fields
-of the carrier, the thresholds are
+The noise of a window tap depends on the tap, because linear interpolation over
+pilots three elements apart colours the noise, and at 1.4 MHz the taps near zero
+hold about 20 times the noise of taps beyond M/2. The thresholds therefore use
+n_w = N G_w, the largest mean noise of a window tap per unit of pilot noise
+(G_w is 0.01372 at 1.4 MHz, 0.00357 at 5 MHz and 0.000897 at 20 MHz, and does not
+depend on port, prefix or v_shift). With the register fields of the carrier,
 
-    first path:   max(PEAK_FRACTION / 256 x P, NOISE_MULTIPLE / 16 x n)
-    delay spread: SPREAD_MULTIPLE / 16 x n
+    first path:   max(PEAK_FRACTION / 256 x P, NOISE_MULTIPLE / 16 x n_w)
+    delay spread: SPREAD_MULTIPLE / 16 x n_w
+
+n_w is formed from the noise in dB as 2^y PDP words, with
+y = k (N_dB + W_bw) - e_pdp, k = log2(10) / 2,560 and W_bw a table constant. The
+multiply by k is registered on both sides, the integer part of y is a shift and
+its six fraction bits read a 64-entry table of 2^f.
 
 The first path is the earliest window tap at or before the strongest tap that
-exceeds the first-path threshold, moved on to the first local maximum. The
-fraction is the parabola vertex through the powers of the three taps around it,
-0.5 (R - L) / (2C - L - R), clipped to half a tap, then corrected by the
-65-entry bias table of the bandwidth (raw offsets -1/2 to 1/2 in steps of 1/64,
-linear between entries, 1/4096 sample). The table is made from a noise-free
-single path through the same interpolation and CIR. ``timing_error`` is the
-corrected position in 1/256 sample relative to tap 0, saturated.
+exceeds the first-path threshold, moved on to the first local maximum c. Two
+fractions are formed there:
+
+- f_p, the parabola vertex through the powers L, C and R of taps c - 1, c and
+  c + 1, 0.5 (R - L) / (2C - L - R), clipped to half a tap and corrected by the
+  65-entry bias table of the bandwidth (raw offsets -1/2 to 1/2 in steps of
+  1/64, linear between entries, 1/4096 sample),
+- f_l, the leading-edge offset, read from a 65-entry table of the bandwidth at
+  the ratio C / L in dB (0 to 16 dB in 0.25 dB steps, linear between entries,
+  +1/2 at 16 dB and above, and for L = 0).
+
+``timing_error`` is c + min(f_p, f_l) in 1/256 sample relative to tap 0,
+saturated. A later path widens the lobe of the first on its trailing side and
+pulls f_p late, while L stays nearly clean, so the earlier of the two follows
+the leading edge. Both tables are made from a noise-free single path through the
+same interpolation and CIR. C and L are converted by ``hoh_db_conv``, so the
+ratio is a difference of codes.
+
+A first path more than PEAK_FRACTION below the strongest path is not found. The
+reset value (-9 dB) sits above the first CIR sidelobe (-13.3 dB, about -12.5 dB
+after interpolation), which noise would otherwise lift over the threshold.
+Taking the earlier fraction biases a single path early at low SNR: at 1.4 MHz
+and 0 dB the mean error with the loops held at the truth is -0.04 sample
+(-0.007 for the parabola alone), against an RMS of 0.075 sample.
 
 The delay spread uses the window taps above its threshold with 20-bit weights,
 mean and mean square from two sequential dividers, the variance and the
 sequential square root, in 1/256 sample.
-
-RS power is the mean |H|^2 of the LS estimates over both symbols, ports and
-antennas, and noise is the mean noise-region tap over the mean gain that the
-interpolation gives white pilot noise in that region (from the bandwidth and
-v_shift). Both are converted by ``hoh_db_conv`` after a table shift and less a
-table offset, in 1/256 dB, and SINR is their difference. An unmeasured slot
-reports ``0x8000`` for power and noise and zero SINR and spread.
 
 Releases, drops and resets
 --------------------------
@@ -297,9 +375,9 @@ Latency
    * - Element beat to LS estimate
      - 7
    * - Last beat of a symbol-4 result to its two CIR jobs queued
-     - 29 (57 at 1.4 MHz), budget 64
+     - 36 (63 at 1.4 MHz), budget 64
    * - Last beat of the fourth CIR to ``chest_meas_valid_o`` (M = 512)
-     - 629 (367 at M = 128), budget 1,024 with post-FFT and loops
+     - 507 (267 at M = 128), budget 1,024 with post-FFT and loops
    * - Start pulse to first FFT input beat
      - 16
 
@@ -346,11 +424,18 @@ model's interpolation, checks every release, and has a cycle watchdog.
        model's slot
    * - ``test-chanest_snapshot_cancel``
      - Register cancel right after the capture, no word offered after it
+   * - ``test-chanest_noise_edge``
+     - 20 MHz, single path at 25 dB with 0.4 sample timing, where a triple
+       across the band edge would dominate the noise
+   * - ``test-chanest_low_snr``
+     - 1.4 MHz, single path at 0 dB, reset thresholds
 
 Measured against the model (worst over all cases, simulator run of the targets
-above): first path 1/256 sample, RS power 1/256 dB, noise 1/256 dB, delay
-spread 6/256 sample, frequency angle 1/65,536 turn, snapshot taps 1e-4 of the
-peak. The first path against the planted delay on noise-free single paths is
+above): first path within 1/256 sample, RS power 3/256 dB, noise 7/256 dB,
+delay spread 52/256 sample, frequency angle 3/65,536 turn, snapshot taps 1e-4
+of the peak. Noise and SINR are not compared where the model's SINR is above
+50 dB, because there the noise of a noise-free case is the rounding of the
+16-bit pilot estimates rather than a property of the model. The first path against the planted delay on noise-free single paths is
 6/4096 sample (``test-chanest_first_path``, bound 1/64). The tolerances the
 testbench applies are those of the model manual's scoreboard table, with 100
 units of 2^-16 turn for the angle.
@@ -361,6 +446,6 @@ Limits
 - The store (12,800 words) is not a power of two deep, so the RAM wrapper's
   row select can address past its last macro row; synthesis warns about it.
 - Taps are searched one pass after another, so one slot's measurement takes
-  about 630 cycles at M = 512 and slots are measured one at a time.
+  about 500 cycles at M = 512 and slots are measured one at a time.
 - The second moment of the delay spread is joined from its two halves by one
   add of 56 bits in a stage.

@@ -916,7 +916,7 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x040
      - ``DLL_ACQ``
      - RW/S
-     - 0x0400_4000
+     - 0x0800_4000
      - [15:0] ``KP``, [31:16] ``KI``, U0.16, delay loop, acquisition.
    * - 0x044
      - ``DLL_TRK``
@@ -941,9 +941,9 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x054
      - ``LOCK_ERRORS``
      - RW/S
-     - 0x028F_0040
+     - 0x0083_0010
      - [15:0] ``TIMING``, 1/256 sample. [31:16] ``FREQ``, 1/65,536
-       subcarrier.
+       subcarrier. Limits on the settled errors (below).
    * - 0x058
      - ``LOCK_SINR``
      - RW/S
@@ -952,14 +952,16 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x060
      - ``FIRSTPATH_CFG``
      - RW/S
-     - 0x0000_4010
+     - 0x0000_4020
      - [7:0] ``PEAK_FRACTION``, 1/256 of the peak tap power. [15:8]
-       ``NOISE_MULTIPLE``, 1/16 of the noise tap power.
+       ``NOISE_MULTIPLE``, 1/16 of the expected noise of a search-window
+       tap.
    * - 0x064
      - ``NOISE_CFG``
      - RW/S
      - 0x0000_0020
-     - [7:0] ``SPREAD_MULTIPLE``, 1/16 of the noise tap power.
+     - [7:0] ``SPREAD_MULTIPLE``, 1/16 of the expected noise of a
+       search-window tap.
    * - 0x080
      - ``PPS0_COUNT``
      - RO
@@ -1411,7 +1413,7 @@ words, word 0 at the lowest address, each little endian (``hoh_record_t``).
    * - 5
      - [15:0]
      - ``rs_power``
-     - Reference signal power per element, signed, 1/256 dB.
+     - Reference signal power per element, noise removed, signed, 1/256 dB.
    * - 5
      - [31:16]
      - ``noise``
@@ -1419,7 +1421,8 @@ words, word 0 at the lowest address, each little endian (``hoh_record_t``).
    * - 5
      - [47:32]
      - ``sinr``
-     - ``rs_power`` - ``noise``, signed, 1/256 dB, saturated (below).
+     - Signal to noise ratio per element, signed, 1/256 dB, saturated
+       (below).
    * - 5
      - [63:48]
      - ``delay_spread``
@@ -1446,15 +1449,16 @@ entry's last frame start, fraction and offset (as in ``CELL_TIMING`` and
 ``CELL_FREQ``) and the last ``freq_word`` the loops reported for the entry.
 Sample means the carrier's own sample throughout.
 
-Powers are referred to the input scale. ``rs_power`` is the mean of
-``abs(H(k))**2`` over the pilots of both ports and both antennas, where H(k) is the LS
-estimate against unit pilots and the transform is scaled by 1/sqrt(N), in
-LSB^2. The LS estimates carry the noise of their pilots, so ``rs_power`` is
-signal plus noise per element, and ``sinr`` reads (S + N) / N. ``noise`` is
-the noise power per element in the same unit. A zero linear value is coded
-``0x8000``. ``sinr`` is ``0x8000`` when ``rs_power`` is ``0x8000``, and
-otherwise the difference saturated to -32,767 to +32,767 (a ``noise`` of
-``0x8000`` therefore gives +32,767).
+Powers are referred to the input scale, in LSB^2, with H(k) the LS estimate
+against unit pilots and the transform scaled by 1/sqrt(N). R is the mean of
+``abs(H(k))**2`` over the pilots of both ports, both antennas and both
+reference symbols, and ``noise`` is the noise power per element N, measured
+on the pilots as the channel estimator manual gives. ``rs_power`` is the
+signal S = max(R - N, R / 64) and ``sinr`` is S / N, so neither reads high
+at low SNR. A zero linear value is coded ``0x8000``. A ``noise`` of ``0x8000``
+gives ``rs_power`` = R and a ``sinr`` of +32,767, and a ``sinr`` is otherwise
+saturated to -32,767 to +32,767. ``sinr`` is ``0x8000`` when ``rs_power`` is
+``0x8000``.
 
 .. list-table:: Flag bits (``flags``)
    :header-rows: 1
@@ -1516,9 +1520,10 @@ of the 48-bit difference.
      - Lock lost (entry in LOST), acquisition gains.
 
 Lock is declared after ``LOCK_SLOTS`` consecutive measured slots in which
-the magnitude of ``timing_error`` is at most ``LOCK_ERRORS.TIMING``, the
-magnitude of ``freq_error`` is at most ``LOCK_ERRORS.FREQ`` and ``sinr`` is at
-least ``LOCK_SINR``. It is lost after
+the settled timing error is at most ``LOCK_ERRORS.TIMING`` in magnitude, the
+settled frequency error at most ``LOCK_ERRORS.FREQ`` and ``sinr`` at least
+``LOCK_SINR``. The settled errors are leaky means of ``timing_error`` and
+``freq_error`` with the rule of the tracking-loop manual. It is lost after
 ``UNLOCK_SLOTS`` consecutive slots that fail that test or have no measurement.
 
 Sequence numbers come from one 16-bit counter for the whole block, cleared by

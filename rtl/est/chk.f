@@ -1,4 +1,5 @@
 rtl/est/hoh_cp_corr_chk.sv
 rtl/est/hoh_track_loop_chk.sv
 rtl/est/hoh_sss_detect_chk.sv
+rtl/est/hoh_chan_noise_chk.sv
 rtl/est/hoh_chan_est_chk.sv

@@ -3,6 +3,8 @@ rtl/est/hoh_cp_slide.sv
 rtl/est/hoh_cp_accum.sv
 rtl/est/hoh_cp_corr.sv
 rtl/est/hoh_track_pkg.sv
+rtl/est/hoh_track_lock.sv
+rtl/est/hoh_track_result.sv
 rtl/est/hoh_track_loop.sv
 rtl/est/hoh_sss_pkg.sv
 rtl/est/hoh_sss_rom_pkg.sv
@@ -16,12 +18,18 @@ rtl/est/hoh_chan_pkg.sv
 rtl/est/hoh_chan_tables_pkg.sv
 rtl/est/hoh_chan_acc.sv
 rtl/est/hoh_chan_ls.sv
+rtl/est/hoh_chan_stat.sv
+rtl/est/hoh_chan_noise.sv
 rtl/est/hoh_chan_store.sv
 rtl/est/hoh_chan_expand.sv
 rtl/est/hoh_chan_grid.sv
 rtl/est/hoh_chan_pdp.sv
 rtl/est/hoh_chan_slot.sv
+rtl/est/hoh_chan_first.sv
+rtl/est/hoh_chan_moments.sv
 rtl/est/hoh_chan_spread.sv
+rtl/est/hoh_chan_window.sv
+rtl/est/hoh_chan_lerp.sv
 rtl/est/hoh_chan_path.sv
 rtl/est/hoh_chan_snap.sv
 rtl/est/hoh_chan_est.sv

@@ -44,47 +44,39 @@ module hoh_chan_path
 
   typedef enum logic [3:0] {
     PATH_IDLE,
+    PATH_LEVELS,
+    PATH_NOISE,
     PATH_PEAK,
-    PATH_MEAN,
     PATH_LIMITS,
     PATH_SEARCH,
     PATH_RATIOS,
-    PATH_ROOT,
-    PATH_LEVELS,
+    PATH_LEAD,
+    PATH_SINR,
     PATH_ANGLE,
     PATH_REPORT
   } path_state_e;
 
-  localparam int unsigned NOISE_W = 48;
-  localparam int unsigned MOMENT_W = 48;
   localparam int unsigned DRAIN = 6;
+  localparam logic signed [15:0] DB_ZERO = -16'sd32768;
+  localparam logic signed [16:0] LEAD_LAST = 17'sd4096;
 
-  path_state_e                            state_q;
-  hoh_chan_slot_t                         slot_q;
-  hoh_bw_e                                bw_q;
-  logic                 [        TAP_W:0] points_q;
-  hoh_chan_thresholds_t                   limits_q;
-  logic                 [  BANK_ADDR_W:0] address_count_q;
-  logic                 [BANK_ADDR_W-1:0] address_q;
-  logic                 [            3:0] drain_q;
-  logic                 [            3:0] step_q;
-
-  // signed tap of an address lane in window order
-  function automatic logic signed [TAP_W:0] signed_tap(logic [TAP_W-1:0] tap,
-                                                       logic [TAP_W:0] points);
-    logic [TAP_W:0] wide;
-    wide = {1'b0, tap};
-    if (wide >= (points >> 1)) return $signed(wide - points);
-    return $signed(wide);
-  endfunction
+  path_state_e                                            state_q;
+  hoh_chan_slot_t                                         slot_q;
+  hoh_bw_e                                                bw_q;
+  logic                 [        TAP_W:0]                 points_q;
+  hoh_chan_thresholds_t                                   limits_q;
+  logic                 [  BANK_ADDR_W:0]                 address_count_q;
+  logic                 [BANK_ADDR_W-1:0]                 address_q;
+  logic                 [            3:0]                 drain_q;
+  logic                 [            3:0]                 step_q;
 
   // pdp reads, data registered two cycles after the request
-  logic                                   read_q;
-  logic                                   data_valid_q;
-  logic [BANK_ADDR_W-1:0]                 read_address_q;
-  logic [BANK_ADDR_W-1:0]                 data_address_q;
-  logic [            1:0][PDP_WORD_W-1:0] data_q;
-  logic                                   reading;
+  logic                                                   read_q;
+  logic                                                   data_valid_q;
+  logic                 [BANK_ADDR_W-1:0]                 read_address_q;
+  logic                 [BANK_ADDR_W-1:0]                 data_address_q;
+  logic                 [            1:0][PDP_WORD_W-1:0] data_q;
+  logic                                                   reading;
 
   assign reading = (state_q == PATH_PEAK || state_q == PATH_SEARCH) && address_count_q != '0;
   assign path_read_valid_o = reading;
@@ -109,101 +101,11 @@ module hoh_chan_path
     end
   end
 
-  // noise sum and peak
-  logic                         noise_clear;
-  logic                         pair_valid_q;
-  logic signed [          33:0] pair_noise_q;
-  logic signed [   NOISE_W-1:0] noise_sum;
-  logic        [PDP_WORD_W-1:0] peak_q;
-  logic signed [       TAP_W:0] strongest_q;
-  logic                         peak_seen_q;
-
-  assign noise_clear = state_q == PATH_IDLE;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_valid_q <= 1'b0;
-      pair_noise_q <= '0;
-      peak_q <= '0;
-      strongest_q <= '0;
-      peak_seen_q <= 1'b0;
-    end else if (state_q == PATH_IDLE) begin
-      pair_valid_q <= 1'b0;
-      peak_q <= '0;
-      strongest_q <= '0;
-      peak_seen_q <= 1'b0;
-    end else begin
-      pair_valid_q <= data_valid_q && state_q == PATH_PEAK;
-      if (data_valid_q && state_q == PATH_PEAK) begin
-        logic [PDP_WORD_W-1:0] best;
-        logic signed [TAP_W:0] best_tap;
-        logic best_seen;
-        logic [TAP_W:0] noise_low;
-        logic [TAP_W:0] noise_high;
-        logic [1:0] in_noise;
-        noise_low  = points_q >> 1;
-        noise_high = points_q - (points_q >> 3);
-        pair_noise_q <= '0;
-        best = peak_q;
-        best_tap = strongest_q;
-        best_seen = peak_seen_q;
-        for (int lane = 0; lane < 2; lane++) begin
-          logic [TAP_W:0] tap;
-          tap = {1'b0, data_address_q, lane[0]};
-          in_noise[lane] = tap >= noise_low && tap < noise_high;
-          if (!in_noise[lane] && (!best_seen || data_q[lane] > best)) begin
-            best = data_q[lane];
-            best_tap = signed_tap(TAP_W'(tap), points_q);
-            best_seen = 1'b1;
-          end
-        end
-        pair_noise_q <= (in_noise[0] ? 34'(data_q[0]) : '0) + (in_noise[1] ? 34'(data_q[1]) : '0);
-        peak_q <= best;
-        strongest_q <= best_tap;
-        peak_seen_q <= best_seen;
-      end
-    end
-  end
-
-  hoh_chan_acc #(
-      .WIDTH(NOISE_W),
-      .IN_W (34)
-  ) u_noise (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear_i(noise_clear),
-      .add_i  (pair_valid_q),
-      .value_i(pair_noise_q),
-      .sum_o  (noise_sum)
-  );
-
-  // noise mean per tap
-  logic                  unused_mean_busy;
-  logic                  unused_mean_zero;
-  logic [           1:0] unused_busy;
-  logic [          49:0] unused_angle_out;
-  logic                  unused_angle_tag;
-  logic [          15:0] unused_wide;
-  logic                  mean_start;
-  logic                  mean_done;
-  logic [          39:0] mean_quotient;
-  logic [PDP_WORD_W-1:0] mean_q;
-
-  hoh_divider #(
-      .NUM_W(40),
-      .DEN_W(10),
-      .QUO_W(40)
-  ) u_mean (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_i      (mean_start),
-      .numerator_i  (noise_sum[39:0]),
-      .denominator_i((points_q >> 2) + (points_q >> 3)),
-      .busy_o       (unused_mean_busy),
-      .done_o       (mean_done),
-      .quotient_o   (mean_quotient),
-      .by_zero_o    (unused_mean_zero)
-  );
+  logic                        unused_ratio_busy;
+  logic                        unused_ratio_zero;
+  logic [          49:0]       unused_angle_out;
+  logic                        unused_angle_tag;
+  logic [PDP_WORD_W-1:0]       mean_q;
 
   // thresholds
   logic [PDP_WORD_W-1:0]       path_limit_q;
@@ -216,228 +118,63 @@ module hoh_chan_path
     return value > 48'(32'hffff_ffff) ? 32'hffff_ffff : value[31:0];
   endfunction
 
-  // first-path search and moments
-  typedef enum logic [1:0] {
-    FIRST_SEARCH,
-    FIRST_CLIMB,
-    FIRST_DONE
-  } first_state_e;
+  // first-path search and the moments' inputs
+  logic                                      first_found;
+  logic signed [       TAP_W:0]              first_tap;
+  logic        [PDP_WORD_W-1:0]              left;
+  logic        [PDP_WORD_W-1:0]              centre;
+  logic        [PDP_WORD_W-1:0]              right;
+  logic        [           1:0]              m1_valid;
+  logic        [           1:0][       19:0] m1_weight;
+  logic signed [           1:0][    TAP_W:0] m1_tap;
+  logic        [           1:0][2*TAP_W+1:0] m1_square;
 
-  first_state_e                               first_state_q;
-  logic signed  [       TAP_W:0]              first_tap_q;
-  logic         [PDP_WORD_W-1:0]              left_q;
-  logic         [PDP_WORD_W-1:0]              centre_q;
-  logic         [PDP_WORD_W-1:0]              right_q;
-  logic         [PDP_WORD_W-1:0]              previous_q;
-  logic signed  [       TAP_W:0]              search_tap_q;
+  logic        [PDP_WORD_W-1:0]              peak_q;
+  logic signed [       TAP_W:0]              strongest_q;
 
-  logic         [           1:0]              m1_valid_q;
-  logic         [           1:0][       19:0] m1_weight_q;
-  logic signed  [           1:0][    TAP_W:0] m1_tap_q;
-  logic         [           1:0][2*TAP_W+1:0] m1_square_q;
-  logic         [           1:0]              m2_valid_q;
-  logic         [           1:0][       19:0] m2_weight_q;
-  logic         [           1:0][ TAP_W+21:0] m2_first_q;
-  logic         [           1:0][       31:0] m2_second_low_q;
-  logic         [           1:0][       19:0] m2_second_high_q;
-  logic                                       m3_valid_q;
-  logic signed  [          33:0]              m3_weight_q;
-  logic signed  [          33:0]              m3_first_q;
-  logic signed  [          33:0]              m3_second_low_q;
-  logic signed  [          33:0]              m3_second_high_q;
-  logic signed  [  MOMENT_W-1:0]              weight_sum;
-  logic signed  [  MOMENT_W-1:0]              first_sum;
-  logic signed  [  MOMENT_W-1:0]              second_low_sum;
-  logic signed  [  MOMENT_W-1:0]              second_high_sum;
-  logic         [  MOMENT_W+7:0]              second_sum;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_state_q <= FIRST_SEARCH;
-      first_tap_q <= '0;
-      left_q <= '0;
-      centre_q <= '0;
-      right_q <= '0;
-      previous_q <= '0;
-      search_tap_q <= '0;
-      m1_valid_q <= '0;
-      m1_weight_q <= '0;
-      m1_tap_q <= '0;
-      m1_square_q <= '0;
-    end else if (state_q == PATH_LIMITS) begin
-      first_state_q <= FIRST_SEARCH;
-      previous_q <= '0;
-      search_tap_q <= -$signed((points_q >> 3) + (TAP_W + 1)'(2));
-      m1_valid_q <= '0;
-    end else begin
-      m1_valid_q <= '0;
-      if (data_valid_q && state_q == PATH_SEARCH) begin
-        first_state_e state;
-        logic signed [TAP_W:0] tap;
-        logic signed [TAP_W:0] candidate;
-        logic signed [TAP_W:0] window_low;
-        logic signed [TAP_W:0] window_high;
-        logic [PDP_WORD_W-1:0] left;
-        logic [PDP_WORD_W-1:0] centre;
-        logic [PDP_WORD_W-1:0] right;
-        logic [PDP_WORD_W-1:0] previous;
-        state = first_state_q;
-        candidate = first_tap_q;
-        left = left_q;
-        centre = centre_q;
-        right = right_q;
-        previous = previous_q;
-        window_low = -$signed(points_q >> 3);
-        window_high = $signed(points_q >> 1) - (TAP_W + 1)'(1);
-        for (int lane = 0; lane < 2; lane++) begin
-          logic [PDP_WORD_W-1:0] power;
-          logic in_window;
-          tap = search_tap_q + (TAP_W + 1)'(lane);
-          power = data_q[lane];
-          in_window = tap >= window_low && tap <= window_high;
-          case (state)
-            FIRST_SEARCH: begin
-              if (in_window && tap <= strongest_q && power > path_limit_q) begin
-                state = FIRST_CLIMB;
-                candidate = tap;
-                left = previous;
-                centre = power;
-              end
-            end
-            FIRST_CLIMB: begin
-              if (power > centre) begin
-                candidate = tap;
-                left = centre;
-                centre = power;
-              end else begin
-                right = power;
-                state = FIRST_DONE;
-              end
-            end
-            default: ;
-          endcase
-          previous = power;
-          m1_valid_q[lane] <= in_window && power > spread_limit_q;
-          m1_weight_q[lane] <= 20'(power >> weight_shift_q);
-          m1_tap_q[lane] <= tap;
-          m1_square_q[lane] <= (2 * TAP_W + 2)'(tap * tap);
-        end
-        first_state_q <= state;
-        first_tap_q <= candidate;
-        left_q <= left;
-        centre_q <= centre;
-        right_q <= right;
-        previous_q <= previous;
-        search_tap_q <= search_tap_q + (TAP_W + 1)'(2);
-      end
-    end
-  end
-
-  // weighted moments
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m2_valid_q <= '0;
-      m2_weight_q <= '0;
-      m2_first_q <= '0;
-      m2_second_low_q <= '0;
-      m2_second_high_q <= '0;
-      m3_valid_q <= 1'b0;
-      m3_weight_q <= '0;
-      m3_first_q <= '0;
-      m3_second_low_q <= '0;
-      m3_second_high_q <= '0;
-    end else begin
-      m2_valid_q <= m1_valid_q;
-      for (int lane = 0; lane < 2; lane++) begin
-        m2_weight_q[lane] <= m1_weight_q[lane];
-        m2_first_q[lane] <= (TAP_W + 22)'($signed(
-            {1'b0, m1_weight_q[lane]}
-        ) * $signed(
-            m1_tap_q[lane]
-        ));
-        m2_second_low_q[lane] <= 32'(m1_weight_q[lane][15:0]) * 32'(m1_square_q[lane][15:0]);
-        m2_second_high_q[lane] <= 20'(m1_weight_q[lane][19:16]) * 20'(m1_square_q[lane][15:0]);
-      end
-      m3_valid_q <= |m2_valid_q;
-      m3_weight_q <= (m2_valid_q[0] ? 34'(m2_weight_q[0]) : '0) +
-          (m2_valid_q[1] ? 34'(m2_weight_q[1]) : '0);
-      m3_first_q <= (m2_valid_q[0] ? 34'($signed(
-          m2_first_q[0]
-      )) : '0) + (m2_valid_q[1] ? 34'($signed(
-          m2_first_q[1]
-      )) : '0);
-      m3_second_low_q <= (m2_valid_q[0] ? 34'(m2_second_low_q[0]) : '0) +
-          (m2_valid_q[1] ? 34'(m2_second_low_q[1]) : '0);
-      m3_second_high_q <= (m2_valid_q[0] ? 34'(m2_second_high_q[0]) : '0) +
-          (m2_valid_q[1] ? 34'(m2_second_high_q[1]) : '0);
-    end
-  end
-
-  hoh_chan_acc #(
-      .WIDTH(MOMENT_W),
-      .IN_W (34)
-  ) u_weight (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear_i(state_q == PATH_LIMITS),
-      .add_i  (m3_valid_q),
-      .value_i(m3_weight_q),
-      .sum_o  (weight_sum)
+  hoh_chan_first u_first (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .idle_i        (state_q == PATH_IDLE),
+      .peak_valid_i  (data_valid_q && state_q == PATH_PEAK),
+      .address_i     (data_address_q),
+      .peak_o        (peak_q),
+      .strongest_o   (strongest_q),
+      .clear_i       (state_q == PATH_LIMITS),
+      .search_valid_i(data_valid_q && state_q == PATH_SEARCH),
+      .data_i        (data_q),
+      .points_i      (points_q),
+      .path_limit_i  (path_limit_q),
+      .spread_limit_i(spread_limit_q),
+      .weight_shift_i(weight_shift_q),
+      .found_o       (first_found),
+      .first_tap_o   (first_tap),
+      .left_o        (left),
+      .centre_o      (centre),
+      .right_o       (right),
+      .m1_valid_o    (m1_valid),
+      .m1_weight_o   (m1_weight),
+      .m1_tap_o      (m1_tap),
+      .m1_square_o   (m1_square)
   );
 
-  hoh_chan_acc #(
-      .WIDTH(MOMENT_W),
-      .IN_W (34)
-  ) u_first (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear_i(state_q == PATH_LIMITS),
-      .add_i  (m3_valid_q),
-      .value_i(m3_first_q),
-      .sum_o  (first_sum)
+  // delay-spread moments
+  logic [29:0] weight_sum;
+  logic [39:0] first_magnitude;
+  logic [47:0] second_sum;
+
+  hoh_chan_moments u_moments (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear_i          (state_q == PATH_LIMITS),
+      .m1_valid_i       (m1_valid),
+      .m1_weight_i      (m1_weight),
+      .m1_tap_i         (m1_tap),
+      .m1_square_i      (m1_square),
+      .weight_sum_o     (weight_sum),
+      .first_magnitude_o(first_magnitude),
+      .second_sum_o     (second_sum)
   );
-
-  hoh_chan_acc #(
-      .WIDTH(MOMENT_W),
-      .IN_W (34)
-  ) u_second_low (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear_i(state_q == PATH_LIMITS),
-      .add_i  (m3_valid_q),
-      .value_i(m3_second_low_q),
-      .sum_o  (second_low_sum)
-  );
-
-  hoh_chan_acc #(
-      .WIDTH(MOMENT_W),
-      .IN_W (34)
-  ) u_second_high (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear_i(state_q == PATH_LIMITS),
-      .add_i  (m3_valid_q),
-      .value_i(m3_second_high_q),
-      .sum_o  (second_high_sum)
-  );
-
-  // The two parts of the second moment are joined while the search drains, low half first.
-  logic [24:0] second_join_low_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_join_low_q <= '0;
-      second_sum <= '0;
-    end else begin
-      second_join_low_q <= {1'b0, second_low_sum[23:0]} + {1'b0, second_high_sum[7:0], 16'h0000};
-      second_sum <= {
-        (MOMENT_W + 8 - 24)'(second_low_sum[MOMENT_W-1:24]) +
-                     (MOMENT_W + 8 - 24)'(second_high_sum[MOMENT_W-1:8]) +
-                     (MOMENT_W + 8 - 24)'(second_join_low_q[24]),
-        second_join_low_q[23:0]
-      };
-    end
-  end
 
   // three-tap fraction and the two moments, all by sequential dividers
   logic                  ratio_start;
@@ -453,11 +190,11 @@ module hoh_chan_path
 
   always_comb begin
     logic [PDP_WORD_W+2:0] twice;
-    fraction_up = right_q > left_q;
-    fraction_numerator = fraction_up ? (PDP_WORD_W + 1)'(right_q - left_q) :
-        (PDP_WORD_W + 1)'(left_q - right_q);
-    twice = (PDP_WORD_W + 3)'(centre_q) << 1;
-    fraction_denominator = (twice - (PDP_WORD_W + 3)'(left_q) - (PDP_WORD_W + 3)'(right_q)) << 1;
+    fraction_up = right > left;
+    fraction_numerator = fraction_up ? (PDP_WORD_W + 1)'(right - left) :
+        (PDP_WORD_W + 1)'(left - right);
+    twice = (PDP_WORD_W + 3)'(centre) << 1;
+    fraction_denominator = (twice - (PDP_WORD_W + 3)'(left) - (PDP_WORD_W + 3)'(right)) << 1;
   end
 
   hoh_divider #(
@@ -471,37 +208,37 @@ module hoh_chan_path
       .start_i      (ratio_start),
       .numerator_i  (fraction_numerator),
       .denominator_i(fraction_denominator),
-      .busy_o       (unused_busy[0]),
+      .busy_o       (unused_ratio_busy),
       .done_o       (fraction_done),
       .quotient_o   (fraction_quotient),
-      .by_zero_o    (unused_busy[1])
+      .by_zero_o    (unused_ratio_zero)
   );
 
-  logic [MOMENT_W-1:0] first_magnitude;
-  logic [        15:0] spread_q;
-  logic                spread_done;
-  logic [        15:0] spread;
+  logic [15:0] spread_q;
+  logic        spread_done;
+  logic [15:0] spread;
 
-  assign first_magnitude = first_sum[MOMENT_W-1] ? -first_sum : first_sum;
-  assign unused_wide = {noise_sum[47:40], second_sum[55:48]} ^ {first_magnitude[47:40], 8'd0};
 
   hoh_chan_spread u_spread (
       .clk              (clk),
       .rst_n            (rst_n),
       .start_i          (ratio_start),
-      .weight_sum_i     (weight_sum[29:0]),
-      .first_magnitude_i(first_magnitude[39:0]),
-      .second_sum_i     (second_sum[47:0]),
+      .weight_sum_i     (weight_sum),
+      .first_magnitude_i(first_magnitude),
+      .second_sum_i     (second_sum),
       .spread_valid_o   (spread_done),
       .spread_o         (spread)
   );
 
-  // bias-corrected first path, 1/4096 sample
+  // parabola and leading-edge fractions, 1/4096 sample
+  logic signed [      15:0] centred_q;
+  logic signed [      15:0] lead_q;
   logic signed [TAP_W+13:0] timing_q;
   logic signed [      15:0] timing_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      centred_q <= '0;
       timing_q <= '0;
       timing_code_q <= '0;
     end else begin
@@ -522,8 +259,9 @@ module hoh_chan_path
       low_entry = chan_bias(bw_q, index);
       high_entry = index == 7'd64 ? low_entry : chan_bias(bw_q, index + 7'd1);
       slope = (24'(high_entry) - 24'(low_entry)) * $signed({18'd0, fraction});
-      timing_q <= ((TAP_W + 14)'(first_tap_q) <<< 12) + (TAP_W + 14)'(raw) +
-          (TAP_W + 14)'(low_entry) + (TAP_W + 14)'(slope >>> 6);
+      centred_q <= 16'(raw) + low_entry + 16'(slope >>> 6);
+      timing_q <= ((TAP_W + 14)'(first_tap) <<< 12) +
+          (TAP_W + 14)'(lead_q < centred_q ? lead_q : centred_q);
       rounded = ((TAP_W + 16)'(timing_q) + (TAP_W + 16)'(8)) >>> 4;
       if (rounded > 32767) timing_code_q <= 16'sd32767;
       else if (rounded < -32768) timing_code_q <= -16'sd32768;
@@ -537,9 +275,13 @@ module hoh_chan_path
   logic signed [ 7:0] level_exponent;
   logic               db_valid;
   logic signed [15:0] db_value;
-  logic signed [15:0] power_db_q;
+  logic signed [15:0] received_db_q;
   logic signed [15:0] noise_db_q;
-  logic               power_db_seen_q;
+  logic signed [15:0] power_db_q;
+  logic signed [15:0] sinr_q;
+  logic               first_db_seen_q;
+  logic signed [15:0] centre_db_q;
+  logic signed [15:0] left_db_q;
 
   hoh_db_conv #(
       .IN_W(40)
@@ -608,27 +350,19 @@ module hoh_chan_path
   );
 
   // control
-  logic [2:0] v_shift;
-  logic       stale_now;
+  logic stale_now;
 
   always_comb begin
-    logic [CELL_ID_W-1:0] cell_id;
-    logic [CELL_ID_W+15:0] scaled;
-    logic [CELL_ID_W-1:0] sixth;
     int unsigned cell_index;
     cell_index = slot_q.carrier * NUM_ENTRIES + 32'(slot_q.entry);
-    cell_id = cell_cfg_i[cell_index].cell_id;
-    scaled = (CELL_ID_W + 16)'(cell_id) * (CELL_ID_W + 16)'(10923);
-    sixth = CELL_ID_W'(scaled >> 16);
-    v_shift = 3'(cell_id - (sixth << 2) - (sixth << 1));
-    stale_now = cell_cfg_i[cell_index].gen != slot_q.gen || soft_reset_i[slot_q.carrier];
+    stale_now  = cell_cfg_i[cell_index].gen != slot_q.gen || soft_reset_i[slot_q.carrier];
   end
 
   assign slot_ready_o = state_q == PATH_IDLE;
-  assign mean_start   = state_q == PATH_MEAN && step_q == '0;
   assign ratio_start  = state_q == PATH_RATIOS && step_q == '0;
   assign angle_start  = state_q == PATH_ANGLE && step_q == '0 && slot_q.freq_valid;
 
+  // dB conversions: power and difference sums, then the two leading-edge taps
   always_comb begin
     level_valid = 1'b0;
     level_value = '0;
@@ -639,10 +373,53 @@ module hoh_chan_path
       level_exponent = slot_q.power_exponent - chan_power_shift(bw_q);
     end else if (state_q == PATH_LEVELS && step_q == 4'd1) begin
       level_valid = slot_q.measured;
-      level_value = noise_sum[39:0];
-      level_exponent = pdp_exponent_i[slot_q.pdp] - chan_noise_shift(bw_q);
+      level_value = 40'(slot_q.difference);
+      level_exponent = slot_q.difference_exponent - chan_noise_shift(bw_q);
+    end else if (state_q == PATH_RATIOS && step_q == '0) begin
+      level_valid = 1'b1;
+      level_value = 40'(centre);
+    end else if (state_q == PATH_RATIOS && step_q == 4'd1) begin
+      level_valid = 1'b1;
+      level_value = 40'(left);
     end
   end
+
+  // window noise in pdp words, from the noise in dB
+  logic [PDP_WORD_W-1:0] window_noise;
+
+  hoh_chan_window u_window (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .noise_db_i    (noise_db_q),
+      .bw_i          (bw_q),
+      .pdp_exponent_i(pdp_exponent_i[slot_q.pdp]),
+      .window_noise_o(window_noise)
+  );
+
+  // leading-edge and sinr tables
+  logic               lerp_start;
+  logic signed [16:0] ratio_q;
+  logic signed [15:0] lerp_value;
+
+  assign lerp_start = (state_q == PATH_LEAD || state_q == PATH_SINR) && step_q == 4'd1;
+
+  hoh_chan_lerp u_lerp (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(lerp_start),
+      .sinr_i (state_q == PATH_SINR),
+      .bw_i   (bw_q),
+      .ratio_i(ratio_q),
+      .value_o(lerp_value)
+  );
+
+  function automatic logic signed [15:0] db_add(logic signed [15:0] a, logic signed [15:0] b);
+    logic signed [16:0] sum;
+    sum = 17'(a) + 17'(b);
+    if (sum < -17'sd32767) return -16'sd32767;
+    if (sum > 17'sd32767) return 16'sd32767;
+    return 16'(sum);
+  endfunction
 
   logic report;
   logic release_pdp;
@@ -670,9 +447,15 @@ module hoh_chan_path
       fraction_done_q <= 1'b0;
       spread_done_q <= 1'b0;
       spread_q <= '0;
-      power_db_q <= '0;
+      received_db_q <= '0;
       noise_db_q <= '0;
-      power_db_seen_q <= 1'b0;
+      power_db_q <= '0;
+      sinr_q <= '0;
+      first_db_seen_q <= 1'b0;
+      centre_db_q <= '0;
+      left_db_q <= '0;
+      lead_q <= '0;
+      ratio_q <= '0;
       angle_q <= '0;
     end else begin
       case (state_q)
@@ -685,19 +468,37 @@ module hoh_chan_path
             points_q <= (TAP_W + 1)'(bw_cir_points(bw));
             limits_q <= carrier_thresholds_i[slot_i.carrier];
             step_q <= '0;
-            power_db_seen_q <= 1'b0;
+            first_db_seen_q <= 1'b0;
             spread_q <= '0;
             angle_q <= '0;
-            if (slot_i.discard) begin
-              state_q <= PATH_REPORT;
-            end else if (!slot_i.measured) begin
-              state_q <= PATH_LEVELS;
-            end else begin
-              address_q <= BANK_ADDR_W'(bw_cir_points(bw) * 7 / 16);
-              address_count_q <= (BANK_ADDR_W + 1)'(bw_cir_points(bw) / 2);
-              drain_q <= 4'(DRAIN);
-              state_q <= PATH_PEAK;
-            end
+            lead_q <= 16'sd2048;
+            if (slot_i.discard) state_q <= PATH_REPORT;
+            else state_q <= PATH_LEVELS;
+          end
+        end
+        PATH_LEVELS: begin
+          if (step_q != 4'd15) step_q <= step_q + 4'd1;
+          if (db_valid && !first_db_seen_q) begin
+            received_db_q   <= db_less(db_value, chan_power_offset(bw_q));
+            first_db_seen_q <= 1'b1;
+          end else if (db_valid) begin
+            noise_db_q <= db_less(db_value, chan_noise_offset(bw_q));
+          end
+          if (step_q == 4'd12) begin
+            step_q <= '0;
+            first_db_seen_q <= 1'b0;
+            state_q <= slot_q.measured ? PATH_NOISE : PATH_ANGLE;
+          end
+        end
+        PATH_NOISE: begin
+          step_q <= step_q + 4'd1;
+          if (step_q == 4'd4) begin
+            mean_q <= window_noise;
+            address_q <= BANK_ADDR_W'(bw_cir_points(bw_q) * 7 / 16);
+            address_count_q <= (BANK_ADDR_W + 1)'(bw_cir_points(bw_q) * 5 / 16);
+            drain_q <= 4'(DRAIN);
+            step_q <= '0;
+            state_q <= PATH_PEAK;
           end
         end
         PATH_PEAK: begin
@@ -706,15 +507,7 @@ module hoh_chan_path
             address_count_q <= address_count_q - 1'b1;
           end else begin
             drain_q <= drain_q - 4'd1;
-            if (drain_q == '0) state_q <= PATH_MEAN;
-          end
-        end
-        PATH_MEAN: begin
-          step_q <= 4'd1;
-          if (mean_done) begin
-            mean_q  <= saturate_word(48'(mean_quotient));
-            step_q  <= '0;
-            state_q <= PATH_LIMITS;
+            if (drain_q == '0) state_q <= PATH_LIMITS;
           end
         end
         PATH_LIMITS: begin
@@ -768,27 +561,44 @@ module hoh_chan_path
           end
         end
         PATH_RATIOS: begin
-          step_q <= 4'd1;
+          if (step_q != 4'd15) step_q <= step_q + 4'd1;
           if (fraction_done) fraction_done_q <= 1'b1;
           if (spread_done) begin
             spread_done_q <= 1'b1;
             spread_q <= spread;
           end
-          if ((fraction_done_q || fraction_done) && (spread_done_q || spread_done)) begin
+          if (db_valid && !first_db_seen_q) begin
+            centre_db_q <= db_value;
+            first_db_seen_q <= 1'b1;
+          end else if (db_valid) begin
+            left_db_q <= db_value;
+          end
+          if ((fraction_done_q || fraction_done) && (spread_done_q || spread_done) &&
+              step_q >= 4'd12) begin
             step_q  <= '0;
-            state_q <= PATH_LEVELS;
+            state_q <= PATH_LEAD;
           end
         end
-        PATH_LEVELS: begin
-          if (step_q != 4'd15) step_q <= step_q + 4'd1;
-          if (db_valid && !power_db_seen_q) begin
-            power_db_q <= db_less(db_value, chan_power_offset(bw_q));
-            power_db_seen_q <= 1'b1;
-          end else if (db_valid) begin
-            noise_db_q <= db_less(db_value, chan_noise_offset(bw_q, v_shift));
+        PATH_LEAD: begin
+          step_q <= step_q + 4'd1;
+          if (step_q == '0) begin
+            ratio_q <= left_db_q == DB_ZERO ? LEAD_LAST : 17'(centre_db_q) - 17'(left_db_q);
           end
-          if (step_q == 4'd12) begin
+          if (step_q == 4'd4) begin
+            lead_q  <= lerp_value;
             step_q  <= '0;
+            state_q <= PATH_SINR;
+          end
+        end
+        PATH_SINR: begin
+          step_q <= step_q + 4'd1;
+          if (step_q == '0) ratio_q <= 17'(received_db_q) - 17'(noise_db_q);
+          if (step_q == 4'd4) begin
+            sinr_q <= noise_db_q == DB_ZERO ? db_less(received_db_q, noise_db_q) : lerp_value;
+          end
+          if (step_q == 4'd5) begin
+            power_db_q <= noise_db_q == DB_ZERO ? received_db_q : db_add(noise_db_q, sinr_q);
+            step_q <= '0;
             state_q <= PATH_ANGLE;
           end
         end
@@ -823,7 +633,7 @@ module hoh_chan_path
       path_first_tap_o <= '0;
     end else begin
       logic found;
-      found = slot_q.measured && first_state_q != FIRST_SEARCH;
+      found = slot_q.measured && first_found;
       chest_meas_valid_o <= report && !slot_q.discard && !stale_now;
       path_first_valid_o <= report && !slot_q.discard && !stale_now;
       chest_pdp_release_valid_o <= release_pdp;
@@ -842,7 +652,7 @@ module hoh_chan_path
         chest_meas_o.freq_span <= slot_q.freq_valid ? slot_q.span : '0;
         chest_meas_o.rs_power <= slot_q.measured ? power_db_q : -16'sd32768;
         chest_meas_o.noise <= slot_q.measured ? noise_db_q : -16'sd32768;
-        chest_meas_o.sinr <= slot_q.measured ? db_less(power_db_q, noise_db_q) : '0;
+        chest_meas_o.sinr <= slot_q.measured ? sinr_q : '0;
         chest_meas_o.delay_spread <= slot_q.measured ? spread_q : '0;
         chest_pdp_release_pdp_o <= slot_q.pdp;
         chest_pdp_release_owner_o.carrier <= slot_q.carrier;

@@ -88,6 +88,8 @@ package hoh_chan_pkg;
     hoh_xexp_t               fll_exponent;
     logic [SPAN_UNITS_W-1:0] span;
     logic [ACC_W-1:0]        power;
+    logic [ACC_W-1:0]        difference;
+    hoh_xexp_t               difference_exponent;
     hoh_xexp_t               power_exponent;
     hoh_xexp_t               grid_exponent;
   } hoh_chan_summary_t;
@@ -120,6 +122,8 @@ package hoh_chan_pkg;
     logic [SPAN_UNITS_W-1:0] span;
     logic [ACC_W-1:0]        power;
     hoh_xexp_t               power_exponent;
+    logic [ACC_W-1:0]        difference;
+    hoh_xexp_t               difference_exponent;
   } hoh_chan_slot_t;
 
   typedef struct packed {

@@ -145,6 +145,8 @@ module hoh_chan_slot
   logic      [NUM_CONTEXTS-1:0][ ACC_W-1:0]                   power_q;
   hoh_xexp_t [NUM_CONTEXTS-1:0]                               power_exponent_q;
   logic      [NUM_CONTEXTS-1:0]                               power_seen_q;
+  logic      [NUM_CONTEXTS-1:0][ ACC_W-1:0]                   difference_q;
+  hoh_xexp_t [NUM_CONTEXTS-1:0]                               difference_exponent_q;
 
   function automatic logic [CONTEXT_W-1:0] context_of(
       logic [CARRIER_W-1:0] carrier, logic [ENTRY_W-1:0] entry, logic [SLOT_W-1:0] slot);
@@ -281,6 +283,8 @@ module hoh_chan_slot
       power_q <= '0;
       power_exponent_q <= '0;
       power_seen_q <= '0;
+      difference_q <= '0;
+      difference_exponent_q <= '0;
     end else begin
       // a cir result or drop never opens a slot, so a late one after a reset is ignored
       if (event_take && !event_stale && !(event_fresh && (event_now.kind inside {EVENT_CIR,
@@ -351,12 +355,24 @@ module hoh_chan_slot
               if (event_fresh || !power_seen_q[ctx]) begin
                 power_q[ctx] <= summary.power;
                 power_exponent_q[ctx] <= summary.power_exponent;
+                difference_q[ctx] <= summary.difference;
+                difference_exponent_q[ctx] <= summary.difference_exponent;
               end else begin
                 logic [ACC_W+XEXP_W-1:0] sum;
+                logic [ACC_W+XEXP_W-1:0] difference_sum;
                 sum = aligned_add(power_q[ctx], power_exponent_q[ctx], summary.power,
                                   summary.power_exponent, 1'b0);
+                difference_sum = aligned_add(
+                  difference_q[ctx],
+                  difference_exponent_q[ctx],
+                  summary.difference,
+                  summary.difference_exponent,
+                  1'b0
+                );
                 power_q[ctx] <= sum[ACC_W-1:0];
                 power_exponent_q[ctx] <= sum[ACC_W+:XEXP_W];
+                difference_q[ctx] <= difference_sum[ACC_W-1:0];
+                difference_exponent_q[ctx] <= difference_sum[ACC_W+:XEXP_W];
               end
               power_seen_q[ctx] <= 1'b1;
             end
@@ -454,6 +470,8 @@ module hoh_chan_slot
         end
         slot_o.power <= power_q[ctx];
         slot_o.power_exponent <= power_exponent_q[ctx];
+        slot_o.difference <= difference_q[ctx];
+        slot_o.difference_exponent <= difference_exponent_q[ctx];
       end else if (event_take && stale_release) begin
         slot_valid_o <= 1'b1;
         slot_o <= '0;

@@ -32,7 +32,7 @@ module hoh_chan_store
   localparam int unsigned STORE_DEPTH = NUM_CELLS * 4 * PILOTS_MAX;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned PILOT_QUEUE_DEPTH = 16;
-  localparam int unsigned DRAIN_CYCLES = 7;
+  localparam int unsigned DRAIN_CYCLES = 14;
 
   typedef enum logic [2:0] {
     STORE_IDLE,
@@ -97,7 +97,7 @@ module hoh_chan_store
   logic          [            4:0]              shift_previous_q;
   logic          [    STAMP_W-1:0]              job_span_q;
   logic          [    PILOT_W-1:0]              job_pilots_q;
-  logic          [            2:0]              drain_q;
+  logic          [            3:0]              drain_q;
   logic                                         read_second_q;
   logic                                         late_stale;
 
@@ -290,12 +290,12 @@ module hoh_chan_store
           end
           if (queue_out_valid && head.last && !(head.pilot_valid && job_active_q && !issue_last))
           begin
-            drain_q <= 3'(DRAIN_CYCLES);
+            drain_q <= 4'(DRAIN_CYCLES);
             state_q <= STORE_DRAIN;
           end
         end
         STORE_DRAIN: begin
-          drain_q <= drain_q - 3'd1;
+          drain_q <= drain_q - 4'd1;
           if (drain_q == '0) state_q <= STORE_SUMMARY;
         end
         default: begin
@@ -457,113 +457,43 @@ module hoh_chan_store
     end
   end
 
-  // previous symbol at the current pilot, then the products
-  logic      b_valid_q;
-  hoh_cplx_t b_current_q;
-  hoh_cplx_t b_previous_q;
+  // frequency statistic and pilot power of the job
+  logic signed [ACC_W-1:0] fll_re;
+  logic signed [ACC_W-1:0] fll_im;
+  logic        [ACC_W-1:0] power;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_current_q <= '0;
-      b_previous_q <= '0;
-    end else begin
-      b_valid_q <= a_valid_q;
-      if (a_valid_q) begin
-        logic signed [SAMPLE_W:0] sum_re;
-        logic signed [SAMPLE_W:0] sum_im;
-        sum_re = (SAMPLE_W + 1)'(a_q.lower.re) + (SAMPLE_W + 1)'(a_q.upper.re);
-        sum_im = (SAMPLE_W + 1)'(a_q.lower.im) + (SAMPLE_W + 1)'(a_q.upper.im);
-        b_current_q <= a_q.current;
-        if (a_q.lower_valid && a_q.upper_valid) begin
-          b_previous_q.re <= SAMPLE_W'(sum_re >>> 1);
-          b_previous_q.im <= SAMPLE_W'(sum_im >>> 1);
-        end else if (a_q.lower_valid) begin
-          b_previous_q <= a_q.lower;
-        end else begin
-          b_previous_q <= a_q.upper;
-        end
-      end
-    end
-  end
+  hoh_chan_stat u_stat (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_i     (state_q == STORE_SETUP),
+      .item_valid_i(a_valid_q),
+      .item_i      (a_q),
+      .fll_re_o    (fll_re),
+      .fll_im_o    (fll_im),
+      .power_o     (power)
+  );
 
-  logic                         c_valid_q;
-  logic signed [2*SAMPLE_W-1:0] c_rr_q;
-  logic signed [2*SAMPLE_W-1:0] c_ii_q;
-  logic signed [2*SAMPLE_W-1:0] c_ir_q;
-  logic signed [2*SAMPLE_W-1:0] c_ri_q;
-  logic signed [2*SAMPLE_W-1:0] c_pr_q;
-  logic signed [2*SAMPLE_W-1:0] c_pi_q;
+  // noise from the second differences of each port's pilots
+  logic             job_finish;
+  logic [ACC_W-1:0] difference;
+  logic [      3:0] difference_shift;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid_q <= 1'b0;
-      c_rr_q <= '0;
-      c_ii_q <= '0;
-      c_ir_q <= '0;
-      c_ri_q <= '0;
-      c_pr_q <= '0;
-      c_pi_q <= '0;
-    end else begin
-      c_valid_q <= b_valid_q;
-      if (b_valid_q) begin
-        c_rr_q <= b_current_q.re * b_previous_q.re;
-        c_ii_q <= b_current_q.im * b_previous_q.im;
-        c_ir_q <= b_current_q.im * b_previous_q.re;
-        c_ri_q <= b_current_q.re * b_previous_q.im;
-        c_pr_q <= b_current_q.re * b_current_q.re;
-        c_pi_q <= b_current_q.im * b_current_q.im;
-      end
-    end
-  end
+  assign job_finish = state_q == STORE_RUN && queue_out_valid && head.last &&
+      !(head.pilot_valid && job_active_q && !issue_last);
 
-  logic                    d_valid_q;
-  logic signed [ACC_W-1:0] d_re_q;
-  logic signed [ACC_W-1:0] d_im_q;
-  logic        [ACC_W-1:0] d_power_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_valid_q <= 1'b0;
-      d_re_q <= '0;
-      d_im_q <= '0;
-      d_power_q <= '0;
-    end else begin
-      d_valid_q <= c_valid_q;
-      if (c_valid_q) begin
-        logic signed [2*SAMPLE_W:0] product_re;
-        logic signed [2*SAMPLE_W:0] product_im;
-        logic [2*SAMPLE_W:0] power;
-        product_re = (2 * SAMPLE_W + 1)'(c_rr_q) + (2 * SAMPLE_W + 1)'(c_ii_q);
-        product_im = (2 * SAMPLE_W + 1)'(c_ir_q) - (2 * SAMPLE_W + 1)'(c_ri_q);
-        power = (2 * SAMPLE_W + 1)'(unsigned'(c_pr_q)) + (2 * SAMPLE_W + 1)'(unsigned'(c_pi_q));
-        d_re_q <= ACC_W'(product_re >>> PRODUCT_SHIFT);
-        d_im_q <= ACC_W'(product_im >>> PRODUCT_SHIFT);
-        d_power_q <= ACC_W'(power >> PRODUCT_SHIFT);
-      end
-    end
-  end
-
-  // job sums
-  logic signed [ACC_W-1:0] fll_re_q;
-  logic signed [ACC_W-1:0] fll_im_q;
-  logic        [ACC_W-1:0] power_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fll_re_q <= '0;
-      fll_im_q <= '0;
-      power_q  <= '0;
-    end else if (state_q == STORE_SETUP) begin
-      fll_re_q <= '0;
-      fll_im_q <= '0;
-      power_q  <= '0;
-    end else if (d_valid_q) begin
-      fll_re_q <= fll_re_q + d_re_q;
-      fll_im_q <= fll_im_q + d_im_q;
-      power_q  <= power_q + d_power_q;
-    end
-  end
+  hoh_chan_noise u_noise (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear_i           (state_q == STORE_SETUP),
+      .pilot_valid_i     (a_valid_q),
+      .pilot_port_i      (a_port_q),
+      .pilot_lowest_i    (a_q.lowest),
+      .pilot_value_i     (a_q.current),
+      .finish_i          (job_finish),
+      .pilots_i          (job_pilots_q),
+      .difference_o      (difference),
+      .difference_shift_o(difference_shift)
+  );
 
   // items and markers for the grids
   always_ff @(posedge clk or negedge rst_n) begin
@@ -612,11 +542,14 @@ module hoh_chan_store
         store_summary_o.stale <= late_stale;
         store_summary_o.paired <= job_paired_q && !late_stale;
         store_summary_o.built <= job_built_q && !late_stale;
-        store_summary_o.fll_re <= fll_re_q;
-        store_summary_o.fll_im <= fll_im_q;
+        store_summary_o.fll_re <= fll_re;
+        store_summary_o.fll_im <= fll_im;
         store_summary_o.fll_exponent <= (job_common_q <<< 1) + XEXP_W'(PRODUCT_SHIFT);
         store_summary_o.span <= span_units(carrier_bw_i[job_q.carrier], job_span_q);
-        store_summary_o.power <= power_q;
+        store_summary_o.power <= power;
+        store_summary_o.difference <= difference;
+        store_summary_o.difference_exponent <= (job_common_q <<< 1) +
+            XEXP_W'(PRODUCT_SHIFT - 8) + XEXP_W'(difference_shift);
         store_summary_o.power_exponent <= (job_common_q <<< 1) + XEXP_W'(PRODUCT_SHIFT);
         store_summary_o.grid_exponent <= job_common_q;
       end

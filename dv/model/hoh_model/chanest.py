@@ -6,12 +6,16 @@ from . import lte
 
 DB_STEPS = 2560.0
 DB_MIN = -32768
+DIFFERENCE_GAIN = 1.5
+SIGNAL_FLOOR = 1 / 64
+LEAD_STEP_DB = 0.25
+LEAD_ENTRIES = 65
 
 
 class EstimatorParams:
     """defaults are the reset values of FIRSTPATH_CFG and NOISE_CFG"""
 
-    def __init__(self, peak_fraction=16 / 256, noise_multiple=64 / 16, spread_multiple=32 / 16,
+    def __init__(self, peak_fraction=32 / 256, noise_multiple=64 / 16, spread_multiple=32 / 16,
                  pre_taps=None, post_taps=None):
         self.peak_fraction = peak_fraction
         self.noise_multiple = noise_multiple
@@ -62,11 +66,11 @@ def grid_subcarriers(num):
 
 
 @functools.lru_cache(maxsize=None)
-def noise_gain(bw, extended_cp, cell_mod6, port):
-    """mean tap power in the noise region per unit of white pilot noise
+def tap_noise_gain(bw, extended_cp, cell_mod6, port):
+    """power of each tap t = 0..M-1 of one CIR per unit of white pilot noise
 
-    Linear interpolation colours the noise across the taps, so the region mean is not the
-    all-tap mean; the factor is taken from the interpolation weights themselves.
+    Linear interpolation colours the noise, so taps near zero hold far more of it than the
+    far taps; the profile is taken from the interpolation weights themselves.
     """
     num = lte.Numerology(bw, extended_cp)
     k_known = np.concatenate([lte.crs_positions(num, cell_mod6, symbol, port)
@@ -77,9 +81,30 @@ def noise_gain(bw, extended_cp, cell_mod6, port):
         unit = np.zeros(k_known.size)
         unit[column] = 1.0
         weights[:, column] = interpolate(num, k_known, unit, k[occupied]).real
-    taps = noise_region(num)
+    taps = np.arange(num.cir_points)
     transform = np.exp(2j * np.pi * np.outer(taps, q[occupied]) / num.cir_points) / num.cir_points
-    return float(np.mean(np.sum(np.abs(transform @ weights) ** 2, axis=1)))
+    return np.sum(np.abs(transform @ weights) ** 2, axis=1)
+
+
+@functools.lru_cache(maxsize=None)
+def window_noise_gain(bw):
+    """largest mean tap noise of the four CIRs in the search window, per unit of pilot noise
+
+    The profile does not depend on the port, the prefix or v_shift, which only move the
+    pilots by whole subcarriers, so the normal-prefix port-0 profile of v_shift 0 stands for all.
+    """
+    num = lte.Numerology(bw)
+    pre, post = EstimatorParams().window(num)
+    taps = np.arange(-pre, post + 1) % num.cir_points
+    return float(np.max(tap_noise_gain(bw, False, 0, 0)[taps]))
+
+
+def pilot_differences(num, k, values):
+    """sum of |H(x) - (H(x - 6) + H(x + 6)) / 2|^2 over consecutive pilots of one symbol and port"""
+    order = np.argsort(k_to_re(num, k))
+    ordered = np.asarray(values)[order]
+    difference = ordered[1:-1] - 0.5 * (ordered[:-2] + ordered[2:])
+    return float(np.sum(np.abs(difference) ** 2)), difference.size
 
 
 def cir(num, k_known, values):
@@ -123,7 +148,34 @@ def correct_bias(bw, offset):
     return offset + float(np.interp(offset, grid, correction))
 
 
+@functools.lru_cache(maxsize=None)
+def lead_table(bw):
+    """tap offset of a single path against the leading-edge ratio C / L in dB
+
+    Entry i holds the offset for a ratio of i x LEAD_STEP_DB, made from a noise-free single path
+    through the same interpolation and CIR as the bias table.
+    """
+    num = lte.Numerology(bw)
+    k_known = np.concatenate([lte.crs_positions(num, 0, symbol, 0) for symbol in num.reference_symbols()])
+    true = np.linspace(-0.5, 0.5, 401)
+    ratio = []
+    for delay in true:
+        pdp = np.abs(cir(num, k_known, np.exp(-2j * np.pi * k_known * delay / num.n_fft))) ** 2
+        ratio.append(10 * np.log10(pdp[0] / pdp[-1]))
+    grid = np.arange(LEAD_ENTRIES) * LEAD_STEP_DB
+    return grid, np.interp(grid, np.array(ratio), true)
+
+
+def lead_offset(bw, left, centre):
+    """offset of the first path from the leading edge alone, which a later path barely reaches"""
+    grid, offsets = lead_table(bw)
+    if left <= 0:
+        return 0.5
+    return float(np.interp(10 * np.log10(centre / left), grid, offsets))
+
+
 def first_path(num, pdp, noise, params):
+    """noise is the expected noise of a search-window tap of the PDP"""
     pre, post = params.window(num)
     points = num.cir_points
     window = np.arange(-pre, post + 1)
@@ -136,9 +188,12 @@ def first_path(num, pdp, noise, params):
     position = int(above[0])
     while position + 1 < values.size and values[position + 1] > values[position]:
         position += 1
-    raw = three_tap_offset(pdp, window[position])
-    return {"tap": int(window[position]), "raw": raw,
-            "timing": window[position] + correct_bias(num.bw, raw), "threshold": threshold}
+    tap = int(window[position])
+    raw = three_tap_offset(pdp, tap)
+    centred = correct_bias(num.bw, raw)
+    lead = lead_offset(num.bw, pdp[(tap - 1) % points], pdp[tap % points])
+    return {"tap": tap, "raw": raw, "centred": centred, "lead": lead,
+            "timing": tap + min(centred, lead), "threshold": threshold}
 
 
 def delay_spread(num, pdp, noise, params):
@@ -154,17 +209,13 @@ def delay_spread(num, pdp, noise, params):
     return float(np.sqrt(np.sum(weights * (taps - mean) ** 2) / weights.sum()))
 
 
-def noise_region(num):
-    points = num.cir_points
-    return np.arange(points // 2, 7 * points // 8)
-
-
 def measure_slot(num, cell_id, slot, spectra, codes, params):
     """spectra[reference][antenna] logical spectra of one slot's reference symbols"""
     references = num.reference_symbols()
     pilot_power = []
     pdp = np.zeros(num.cir_points)
-    gain = 0.0
+    difference_sum = 0.0
+    difference_count = 0
     ls = {}
     for antenna in range(2):
         for port in range(2):
@@ -175,16 +226,19 @@ def measure_slot(num, cell_id, slot, spectra, codes, params):
                 k_all.append(k)
                 h_all.append(values)
                 pilot_power.append(np.mean(np.abs(values) ** 2))
+                total, count = pilot_differences(num, k, values)
+                difference_sum += total
+                difference_count += count
             taps = cir(num, np.concatenate(k_all), np.concatenate(h_all))
             pdp += np.abs(taps) ** 2 / 4
-            gain += noise_gain(num.bw, num.extended_cp, cell_id % 6, port) / 4
 
-    noise_tap = float(np.mean(pdp[noise_region(num)]))
-    noise = noise_tap / gain
-    power = float(np.mean(pilot_power))
+    noise = difference_sum / (DIFFERENCE_GAIN * difference_count)
+    received = float(np.mean(pilot_power))
+    power = max(received - noise, SIGNAL_FLOOR * received)
+    noise_tap = noise * window_noise_gain(num.bw)
     path = first_path(num, pdp, noise_tap, params)
     spread = delay_spread(num, pdp, noise_tap, params)
-    return {"pdp": pdp, "noise_tap": noise_tap, "noise": noise, "power": power,
+    return {"pdp": pdp, "noise_tap": noise_tap, "noise": noise, "power": power, "received": received,
             "rs_power_db": db_code(power), "noise_db": db_code(noise),
             "sinr_db": db_code(power) - db_code(noise), "first_path": path,
             "delay_spread": spread, "ls": ls}

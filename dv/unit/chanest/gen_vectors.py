@@ -47,6 +47,8 @@ CASES = {
     "gen_discard": Case(2, 6, snr_db=20.0, seed=13, stale={2, 3}),
     "reset_mid": Case(2, 7, snr_db=20.0, seed=15, reset_after=2, soft_reset_after=4),
     "snapshot": Case(3, 3, snr_db=30.0, seed=17, paths=((0.0, 0.0), (5.2, -3.0)), snapshot=True),
+    "noise_edge": Case(5, 4, snr_db=25.0, seed=19, delays=[0.4, 0.4, -0.45, 0.3]),
+    "low_snr": Case(0, 8, snr_db=0.0, seed=21, thresholds=(32, 64, 32)),
 }
 
 

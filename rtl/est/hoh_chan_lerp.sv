@@ -1,0 +1,71 @@
+module hoh_chan_lerp
+  import hoh_pkg::*;
+  import hoh_chan_tables_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic               start_i,
+    input logic               sinr_i,
+    input hoh_bw_e            bw_i,
+    input logic signed [16:0] ratio_i,
+
+    output logic signed [15:0] value_o
+);
+
+  localparam logic signed [16:0] LEAD_LAST = 17'sd4096;
+  localparam logic signed [16:0] SINR_LAST = 17'sd8192;
+  localparam logic signed [15:0] LEAD_HALF = 16'sd2048;
+
+  // entries, then the slope, then the sum: the value is ready three cycles after start
+  logic signed [15:0] low_q;
+  logic signed [15:0] high_q;
+  logic        [ 5:0] fraction_q;
+  logic               direct_q;
+  logic signed [15:0] direct_value_q;
+  logic signed [23:0] slope_q;
+  logic signed [15:0] base_q;
+  logic               direct_slope_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_q <= '0;
+      high_q <= '0;
+      fraction_q <= '0;
+      direct_q <= 1'b0;
+      direct_value_q <= '0;
+      slope_q <= '0;
+      base_q <= '0;
+      direct_slope_q <= 1'b0;
+      value_o <= '0;
+    end else begin
+      if (start_i) begin
+        logic [6:0] lead_index;
+        logic [7:0] sinr_index;
+        logic signed [16:0] floored;
+        lead_index = 7'(ratio_i[12:6]);
+        sinr_index = 8'(ratio_i[13:6]);
+        floored = ratio_i + 17'(SINR_FLOOR_DB);
+        fraction_q <= ratio_i[5:0];
+        if (sinr_i) begin
+          direct_q <= ratio_i < 0 || ratio_i >= SINR_LAST;
+          direct_value_q <= ratio_i >= SINR_LAST ? (ratio_i > 17'sd32767 ? 16'sd32767 : 16'(ratio_i)) :
+              (floored < -17'sd32767 ? -16'sd32767 : 16'(floored));
+          low_q <= chan_sinr(sinr_index);
+          high_q <= chan_sinr(sinr_index + 8'd1);
+        end else begin
+          direct_q <= ratio_i >= LEAD_LAST;
+          direct_value_q <= LEAD_HALF;
+          low_q <= ratio_i < 0 ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, lead_index);
+          high_q <= ratio_i < 0 ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, lead_index + 7'd1);
+          if (ratio_i < 0) fraction_q <= '0;
+        end
+      end
+      slope_q <= (24'(high_q) - 24'(low_q)) * $signed({18'd0, fraction_q});
+      base_q <= direct_q ? direct_value_q : low_q;
+      direct_slope_q <= direct_q;
+      value_o <= direct_slope_q ? base_q : base_q + 16'(slope_q >>> 6);
+    end
+  end
+
+endmodule

@@ -4,10 +4,11 @@ Design review
 The plan was reviewed against the requirements by working concrete cases
 through it, recomputing its budgets and looking for operations that meet on one
 state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
-come from the first review, rows SR1 to SR5 from the second and rows SD1 to SD4
-from the review of the joint PSS channel estimate of SSS detection. Each fix is
-part of the architecture and interface manuals. A covering test marked
-"planned" is named as in the test plan and does not exist yet.
+come from the first review, rows SR1 to SR5 from the second, rows SD1 to
+SD4 from the review of the joint PSS channel estimate of SSS detection, and
+rows ER1 to ER7 from the review of the changed estimator and loop methods.
+Each fix is part of the architecture and interface manuals. A covering test
+marked "planned" is named as in the test plan and does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -226,3 +227,66 @@ part of the architecture and interface manuals. A covering test marked
        Holding the elements of a second detection while the first is swept
        is listed as a known issue.
      - ``top_sectors_1m4``, ``top_sectors_20m``
+   * - ER1
+     - A cell seeded 0.4 sample late at full load. A command held one slot
+       because a window of the cell is still queued adds a slot of loop delay.
+       With acquisition gains KP 1/2 and KI 1/16 the delay loop rings and
+       grows at two slots of delay.
+     - high
+     - ``DLL_ACQ`` resets to KP 1/4 and KI 1/32, which settles within about
+       40 slots and after lock leaves at most 0.016 sample RMS at zero, one
+       and two slots of delay. The model applies a command at the next slot.
+     - ``loop_step`` (unit, model vectors), model probe of seed errors;
+       top-level run with a held command (planned)
+   * - ER2
+     - 20 MHz cell with a second path 15 samples late and 3 dB weaker at
+       25 dB. The second difference keeps part of that path, so the noise
+       reads high, and a path at 46 samples leaks about -12 dB of the signal.
+     - medium
+     - None in this change. The targets are set on the planted single path,
+       where the old noise-region method read up to 14 dB high and the new
+       one reads within 0.3 dB. The leak is stated as a limit in the
+       channel-estimator manual with its formula and the model's figures,
+       and it is listed as a known issue.
+     - model probe ``noise_bias`` with delay spread
+   * - ER3
+     - Pilots wrap from the highest positive subcarrier to the lowest
+       negative one. A triple across that wrap spans the whole band and, with
+       any timing slope, reads a large part of the signal as noise.
+     - medium
+     - The pilot history of a port restarts at pilot m = 0, and the two
+       triples around DC are completed from the first two pilots of the job.
+       A checker asserts 2 N_RB - 2 triples per port and job.
+     - ``chanest_noise_edge`` (20 MHz, 25 dB, 0.4 sample timing),
+       ``hoh_chan_noise_chk``
+   * - ER4
+     - The pilots next to DC lie 7 subcarriers apart, so a timing slope
+       leaves part of the signal in the two triples around DC.
+     - low
+     - None needed. At 20 MHz and 0.1 sample of slope the effect is far
+       below the noise, and during acquisition it reaches -30 dB of the
+       signal in two of 8 (2 N_RB - 2) triples. Stated as a limit.
+     - none
+   * - ER5
+     - The earlier of the parabola and leading-edge fractions is biased
+       early at low SNR, and the loop integrates the bias.
+     - low
+     - Measured in the model at 1.4 MHz and 0 dB with the loop frozen
+       (manual figure). The mean error stays far below the targets, so the
+       rule is kept.
+     - model probe ``review`` figure in the channel-estimator manual
+   * - ER6
+     - A cell whose frequency pairs are all stale passes the frequency half
+       of the lock test on a settled sum that was never written.
+     - low
+     - Stated: lock needs only the timing part until the first frequency
+       pair, as a slot without ``FREQ_VALID`` did before.
+     - ``loop_ramp`` and ``loop_holdover`` (slots without a frequency
+       measurement)
+   * - ER7
+     - A one-port cell. The port-1 pilot positions carry data, which the
+       second difference reads as noise.
+     - low
+     - Stated: every tracked cell is taken to transmit ports 0 and 1, as
+       before.
+     - none

@@ -270,12 +270,13 @@ Each is a single constant or function in the named module.
      - Linear in the occupied-element index (DC skipped), flat beyond the
        outer pilots. The CIR uses the union of both reference symbols' pilots
        of a port.
-   * - Noise per element
-     - Mean PDP over the noise region divided by the mean gain of that region
-       for white pilot noise, computed from the interpolation weights for the
-       bandwidth, prefix, v_shift and port.
+   * - Window noise gain
+     - Computed from the interpolation weights of port 0, normal prefix and
+       v_shift 0 for every bandwidth, as the largest tap noise in the window.
    * - Three-tap fraction
-     - Parabola through the PDP values (power, not magnitude).
+     - Parabola through the PDP values (power, not magnitude). The
+       leading-edge table is interpolated in floating point, not in its
+       0.25 dB steps.
    * - Frequency error of a slot
      - Angle of the sum of the slot's pair statistics times N / (2 pi) over
        the mean pair spacing in samples.
@@ -284,8 +285,8 @@ Each is a single constant or function in the named module.
        Without a measurement the value advances by the rate. The gains of the
        state before the update are used.
    * - Lock test
-     - A slot without ``FREQ_VALID`` passes the frequency part of the test
-       (the field is zero).
+     - A slot without ``FREQ_VALID`` leaves the settled frequency sum as it
+       is, and a sum not yet written passes.
    * - Loop command
      - Effective at the first sample of the next slot.
    * - Slot without measurement
@@ -319,10 +320,10 @@ manuals. The table gives the rule and where the model stands against it.
        SSS unit testbench zeroes those bins, while the chain in ``confirm``
        passes whole spectra and so keeps them.
    * - ``rs_power`` and ``sinr``
-     - ``rs_power`` is the mean LS power, signal plus noise, so ``sinr`` reads
-       (S + N) / N (interface manual, Records).
-     - Same, except that ``sinr`` saturates at -32,768 rather than -32,767
-       and is zero rather than ``0x8000`` when both powers are ``0x8000``.
+     - ``rs_power`` is the signal S = max(R - N, R / 64) and ``sinr`` is
+       S / N (interface manual, Records).
+     - Same, with F(x) computed exactly rather than from its table, and
+       ``sinr`` saturating at -32,768 rather than -32,767.
    * - ``sinr`` and ``delay_spread`` of a slot without a measurement
      - ``sinr`` is ``0x8000`` and ``delay_spread`` zero.
      - ``sinr`` is zero (Assumptions above), which differs.
@@ -347,11 +348,13 @@ are from that target.
    * - Check
      - Result
    * - First-path timing, 20 MHz, 10 dB, single path, 95 slots
-     - RMS 0.0059 sample (bound 1/32)
+     - RMS 0.0063 sample (bound 1/32)
    * - Delay loop, 60 records after lock, seed 0.1 sample late
-     - RMS 0.0227 sample (bound 1/16)
+     - lock at slot 25, RMS 0.0007 sample (bound 1/16)
    * - Frequency loop after lock
-     - RMS 0.00002 subcarrier
+     - RMS 0.00003 subcarrier
+   * - SINR, 20 MHz, planted 10 dB
+     - mean 9.98 dB
    * - Search, 1.4 MHz, 0 dB, two cells, four half-frames
      - both found at the planted position and hypothesis
    * - Noise only, reset threshold
@@ -367,11 +370,13 @@ are from that target.
    * - Record packing, rotator continuity, decimator alias rejection
      - exact, exact, 54.1 dB worst
 
-Limits found by probes
-----------------------
+Probes
+------
 
-``python3 dv/model/probes.py`` runs these cases outside CI. They concern the
-specified methods, so the design is expected to show them too.
+``python3 dv/model/probes.py`` runs these cases outside CI, with the methods of
+the channel-estimator and tracking-loop manuals and the reset register values.
+They concern the specified methods, so the design is expected to show them too.
+The top-level figures of the requirements come from ``make measure``.
 
 .. list-table::
    :header-rows: 1
@@ -380,25 +385,38 @@ specified methods, so the design is expected to show them too.
    * - Case
      - Result
    * - Single path, 20 MHz, 10 dB, seed 0.1, 0.25 and 0.4 sample late
-     - Loop RMS 0.023, 0.053 and 0.071 sample over 60 records after lock,
-       with the reset gains. The reset ``LOCK_ERRORS.TIMING`` (0.25 sample)
-       declares lock before the loop has settled.
+     - Lock at slot 30, 30 and 31, RMS 0.0043, 0.0022 and 0.0028 sample
+       over 60 records after lock (target 1/16).
    * - Three paths at 0 (-3 dB), s (0 dB) and 3s (-6 dB) samples, 20 MHz,
-       10 dB, two seeds each
-     - Loop RMS 1.33 and 1.70 sample at s = 1.7, 0.25 and 0.03 at s = 3.3,
-       0.13 and 0.02 at s = 6.5. Paths closer than the main lobe merge into
-       one first local maximum.
+       10 dB, two seeds each, RMS over 60 records after lock
+     - RMS 0.82 and 1.15 sample at s = 1.7, 0.23 and 0.028 at 2.5, 0.174 and
+       0.036 at 3.3 (target 1/4), 0.036 and 0.009 at 4.5, 0.113 and 0.012 at
+       6.5, 0.059 and 0.010 at 13.
+   * - Loop equilibrium over 60 random path phases, same channel, no noise
+     - RMS 0.057, 0.089, 0.070 and 0.053 sample, largest 0.30, 0.227, 0.21
+       and 0.13, at s = 2.5, 3.3, 4.5 and 6.5. At s = 3.3 the error is the
+       cross term of the first two paths in the four CIRs, which moves the
+       parabola and the leading edge alike.
+   * - First path with the loops frozen at the truth, 38 slots, fractions 0
+       and 0.5
+     - More than one sample off in 0 slots at 1.4 MHz and 0, 5 and 10 dB,
+       and at 20 MHz and 0 and 10 dB.
+   * - Mean of ``rs_power``, ``noise`` and ``sinr`` over 20 records less the
+       planted values, single path, 0, 10 and 25 dB
+     - Within 0.52 dB at every bandwidth and SNR. The largest are at 1.4 MHz
+       and 0 dB (``rs_power`` -0.52 dB, ``sinr`` -0.51 dB), and at 25 dB the
+       noise reads at most 0.25 dB high.
+   * - Frequency, 5 dB, planted -2.2, -0.5, +1.5 and +2.2 subcarrier, seeded
+       0.02 subcarrier and 0.2 sample off, RMS over 60 records after lock
+     - Lock at slot 32 in every case, residual 0.00012 to 0.00047
+       subcarrier at 1.4 MHz and 0.00011 to 0.00036 at 20 MHz (target
+       0.01).
+   * - Acquisition, 1.4 MHz, 0 dB, eight trials, top four peaks confirmed
+     - 8 of 8 correct with the reset ``SSS_THRESHOLD`` of 512. With the
+       former 768 two trials were lost, whose right identities came out at
+       confidence 712 and 665.
    * - Three time-aligned sectors of one N1, 1.4 MHz, 10 dB, three seeds
      - With the element-wise PSS channel all nine identities are wrong,
        because each root's estimate holds the other two PSS element by
        element. With the joint estimate all nine are right, with confidences
        of 2.8 to 5.8 dB.
-   * - Noise per element with one path, 25 dB
-     - +4.2 dB at 20 MHz, +8.2 dB at 5 MHz and +14.4 dB at 1.4 MHz, from the
-       CIR sidelobes in the noise region.
-   * - Acquisition, 1.4 MHz, 0 dB, eight trials, top four peaks confirmed
-     - 6 of 8 correct.
-   * - First path with the loops frozen at the truth, 1.4 MHz, 38 slots
-     - More than one sample off in 23 slots at 0 dB, 0 or 1 at 5 dB, none at
-       10 dB. The reset ``PEAK_FRACTION`` (-12 dB) sits just above the first
-       CIR sidelobe (-13.3 dB), and pre-cursor noise taps cross it at 0 dB.

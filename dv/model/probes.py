@@ -12,6 +12,14 @@ def captures_of(streams, truth):
     return [ingress.from_generated(stream, 0) for stream in streams[:2]]
 
 
+def timing_rms(results, planted, num):
+    """RMS of the record timing over 60 records after lock, or after slot 35 without lock"""
+    locked = next((r["slot_count"] for r in results if r["lock"] == "LOCKED"), None)
+    first = 35 if locked is None else locked
+    errors = [r["timing"] - planted["timing"] - r["slot_count"] * num.slot_samples for r in results[first:first + 60]]
+    return locked, float(np.sqrt(np.mean(np.square(errors))))
+
+
 def three_path_timing(seed, spacing):
     taps = [[0.0, -3.0], [spacing, 0.0], [3 * spacing, -6.0]]
     scenario = {"seed": seed, "carriers": [{"bandwidth": "20", "frames": 5, "snr_db": 10.0, "cells": [
@@ -20,11 +28,25 @@ def three_path_timing(seed, spacing):
     planted = truth["carriers"][0]["cells"][0]
     num = lte.Numerology(5)
     cell = track.CellState(num, 88, planted["timing"] + 0.1, -0.7, planted["pilot_codes"])
+    return timing_rms(track.track(cell, captures_of(streams, truth), 95), planted, num)
+
+
+def frequency_residual(bandwidth, offset, seed=11, snr_db=5.0):
+    """RMS of freq_offset against the planted offset over 60 records after lock
+
+    The cell is seeded 0.02 subcarrier and 0.2 sample off its truth.
+    """
+    scenario = {"seed": seed, "carriers": [{"bandwidth": bandwidth, "frames": 5, "snr_db": snr_db, "cells": [
+        {"cell_id": 77, "timing": 700.3, "freq_offset": offset}]}]}
+    streams, truth, _ = waveform.generate(scenario)
+    planted = truth["carriers"][0]["cells"][0]
+    num = lte.Numerology(bandwidth)
+    cell = track.CellState(num, 77, planted["timing"] + 0.2, offset + 0.02, planted["pilot_codes"])
     results = track.track(cell, captures_of(streams, truth), 95)
     locked = next((r["slot_count"] for r in results if r["lock"] == "LOCKED"), None)
     if locked is None:
         return None, None
-    errors = [r["timing"] - planted["timing"] - r["slot_count"] * num.slot_samples for r in results[locked:locked + 60]]
+    errors = [r["fields"]["freq_offset"] / 65536 - offset for r in results[locked:locked + 60]]
     return locked, float(np.sqrt(np.mean(np.square(errors))))
 
 
@@ -47,16 +69,19 @@ def aligned_sectors(seed):
     return decoded
 
 
-def noise_bias(bandwidth, snr_db):
-    scenario = {"seed": 3, "carriers": [{"bandwidth": bandwidth, "frames": 1, "snr_db": snr_db, "cells": [
+def level_bias(bandwidth, snr_db):
+    """mean of rs_power, noise and sinr over 20 records less the planted values, dB"""
+    scenario = {"seed": 3, "carriers": [{"bandwidth": bandwidth, "frames": 2, "snr_db": snr_db, "cells": [
         {"cell_id": 12, "timing": 500.25}]}]}
     streams, truth, _ = waveform.generate(scenario)
     planted = truth["carriers"][0]["cells"][0]
     num = lte.Numerology(bandwidth)
     cell = track.CellState(num, 12, planted["timing"], 0.0, planted["pilot_codes"])
-    meas = track.track(cell, captures_of(streams, truth), 4)[-1]["meas"]
-    true_noise = 10 ** (-snr_db / 10) * truth["carriers"][0]["scale"] ** 2
-    return 10 * np.log10(meas["noise"] / true_noise)
+    results = track.track(cell, captures_of(streams, truth), 20)
+    scale = truth["carriers"][0]["scale"] ** 2
+    planted_db = {"rs_power": 10 * np.log10(scale), "noise": 10 * np.log10(scale) - snr_db, "sinr": snr_db}
+    return {field: float(np.mean([r["fields"][field] for r in results]) / 256 - planted_db[field])
+            for field in planted_db}
 
 
 def acquisition_1m4(seed, table, signs):
@@ -110,9 +135,7 @@ def seed_error_timing(seed_error):
     num = lte.Numerology(5)
     cell = track.CellState(num, 57, planted["timing"] + seed_error, 0.31, planted["pilot_codes"])
     results = track.track(cell, captures_of(streams, truth), 95)
-    locked = next((r["slot_count"] for r in results if r["lock"] == "LOCKED"), None)
-    errors = [r["timing"] - planted["timing"] - r["slot_count"] * num.slot_samples for r in results[locked:locked + 60]]
-    return locked, float(np.sqrt(np.mean(np.square(errors))))
+    return timing_rms(results, planted, num)
 
 
 def main():
@@ -137,19 +160,26 @@ def main():
               f"{'TDD' if planted['tdd'] else 'FDD'} offset {planted['freq_offset']:+.2f}, "
               f"accepted {accepted}, frame errors {np.round(errors, 2).tolist()}")
     print(f"acquisition, 1.4 MHz, 0 dB: {correct} of 8 correct")
-    for spacing in (1.7, 3.3, 6.5, 13.0):
+    for spacing in (1.7, 2.5, 3.3, 4.5, 6.5, 13.0):
         for seed in (1, 2):
             locked, rms = three_path_timing(seed, spacing)
             print(f"paths at 0 (-3 dB), {spacing:g} (0 dB) and {3 * spacing:g} (-6 dB) samples, 20 MHz, 10 dB, "
-                  f"seed {seed}: lock at slot {locked}, loop RMS {rms:.4f} sample over 60 records")
+                  f"seed {seed}: lock at slot {locked}, RMS {rms:.4f} sample over 60 records")
     for seed in (1, 2, 3):
         decoded = aligned_sectors(seed)
         for joint, name in ((False, "element-wise"), (True, "joint")):
             print(f"three time-aligned sectors of N1 = 55, 1.4 MHz, 10 dB, seed {seed}, {name} PSS channel: "
                   f"(N1, position, confidence) {decoded[joint]}")
-    for bandwidth in ("1.4", "5", "20"):
-        for snr_db in (10.0, 25.0):
-            print(f"noise estimate bias, {bandwidth} MHz, single path, {snr_db} dB: {noise_bias(bandwidth, snr_db):+.2f} dB")
+    for bandwidth in ("1.4", "3", "5", "10", "15", "20"):
+        for snr_db in (0.0, 10.0, 25.0):
+            bias = level_bias(bandwidth, snr_db)
+            print(f"mean level less planted, {bandwidth} MHz, single path, {snr_db} dB: "
+                  + ", ".join(f"{field} {value:+.2f} dB" for field, value in bias.items()))
+    for bandwidth in ("1.4", "20"):
+        for offset in (-2.2, -0.5, 1.5, 2.2):
+            locked, rms = frequency_residual(bandwidth, offset)
+            print(f"frequency, {bandwidth} MHz, 5 dB, planted {offset:+.1f} subcarrier: lock at slot {locked}, "
+                  f"residual RMS {rms} subcarrier over 60 records")
 
 
 if __name__ == "__main__":

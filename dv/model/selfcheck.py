@@ -54,7 +54,7 @@ def timing_20mhz():
     rms_freq = float(np.sqrt(np.mean(offsets ** 2)))
     check("frequency loop after lock", rms_freq <= 0.01, f"RMS {rms_freq:.5f} subcarrier")
     sinr = np.mean([r["meas"]["sinr_db"] for r in results if r["meas"]]) / 256
-    check("reported SINR near planted 10 dB", abs(sinr - 10.4) < 1.0, f"mean {sinr:.2f} dB (signal plus noise over noise)")
+    check("reported SINR near planted 10 dB", abs(sinr - 10.0) < 1.0, f"mean {sinr:.2f} dB")
 
 
 def search_1m4():

@@ -1649,7 +1649,8 @@ longer cancels the snapshot.
 
 CIR q = 2a + p holds antenna a and port p. Tap j is tap ``first_tap`` + j of
 the CIR (modulo M), where tap 0 is the cell's timing and ``first_tap`` is the
-integer part of the first path less 8. A tap's value is its mantissa times
+first path rounded down to a whole tap, less 8 (a first path at -0.4 gives
+-9). A tap's value is its mantissa times
 2^exponent, with the CIR normalized so that the sum of ``abs(h)**2`` over all M taps
 equals the mean of ``abs(H)**2`` over the CIR grid.
 

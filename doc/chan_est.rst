@@ -309,6 +309,9 @@ and 0 dB the mean error with the loops held at the truth is -0.04 sample
 The delay spread uses the window taps above its threshold with 20-bit weights,
 mean and mean square from two sequential dividers, the variance and the
 sequential square root, in 1/256 sample.
+Below about 10 dB SINR many window taps are noise near the spread threshold,
+so a small difference in the noise moves taps in or out and the spread is not
+repeatable to the model's tolerance there.
 
 Releases, drops and resets
 --------------------------

@@ -53,14 +53,14 @@ The figures below come from ``make synth SYNTH_EFFORT=medium``, which took
 about 35 minutes with four threads on a shared machine. The default effort
 ``high`` builds at medium effort as well and keeps the better netlist, in
 several times the run time, and was not run on the whole scanner. The run
-was made before the frame-base and hypothesis-metric changes described below.
+includes the frame-base and hypothesis-metric changes described below.
 
-The whole scanner misses the clock in the static timing report. Its worst
-setup slack is -370.0 ps and its total negative slack -200,763 ps, in seven
-units. Synthesis' own estimate of the placed design meets the clock with 47 ps
-to spare. The design has 999,477 cells, 228,859 of them registers, on an area
-of 450,470 um2. Of that, 786 RAM macros holding 7,440,256 bits take
-293,045 um2.
+The whole scanner misses the clock. Its worst setup slack in the static timing
+report is -417.7 ps and its total negative slack -375,528 ps, in seven units.
+Synthesis' own estimate of the placed design misses by 236 ps, on the
+first-path interpolation of the channel estimator. The design has 1,000,993
+cells, 228,955 of them registers, on an area of 450,378 um2. Of that, 786 RAM
+macros holding 7,440,256 bits take 293,045 um2.
 
 The table gives each unit's worst setup slack at its own endpoints (register
 and macro inputs, and the output ports for the top), its cells and area, its
@@ -70,7 +70,7 @@ synthesis builds from flip-flops count as cells, not as memory bits. The own
 logic of the core and of the carrier wrapper ends at other units, so it has no
 endpoints of its own.
 
-.. list-table:: Whole scanner by unit, ``make synth SYNTH_EFFORT=medium``
+.. list-table:: Whole scanner by unit, ``make synth``
    :header-rows: 1
    :widths: 34 12 11 11 9 13
 
@@ -81,93 +81,93 @@ endpoints of its own.
      - Macros
      - Memory bits
    * - ``hoh_scanner_top`` (ports and top level)
-     - +1,123.7
-     - 707
-     - 79
+     - +1,249.1
+     - 710
+     - 87
      - 0
      - 0
    * - ``hoh_capture_ram`` x 4
-     - +2,063.7
-     - 5,332
-     - 54,434
+     - +1,916.3
+     - 5,314
+     - 54,431
      - 16
      - 1,277,952
    * - ``hoh_cell_ctrl``
-     - -123.8
-     - 76,704
-     - 13,572
+     - -141.6
+     - 76,363
+     - 13,545
      - 0
      - 0
    * - ``hoh_chan_est``
-     - -160.8
-     - 140,569
-     - 88,911
+     - -278.7
+     - 141,897
+     - 88,946
      - 228
      - 1,867,776
    * - ``hoh_core_carrier`` (its own logic) x 2
      - not timed
-     - 4,920
+     - 4,916
      - 306
      - 0
      - 0
    * - ``hoh_cp_corr``
      - -128.0
-     - 77,030
-     - 97,878
+     - 77,163
+     - 97,885
      - 252
      - 2,064,384
    * - ``hoh_fft``
-     - -370.0
-     - 101,972
-     - 46,238
+     - -417.7
+     - 101,847
+     - 46,224
      - 114
      - 917,504
    * - ``hoh_fft_in_mux``
-     - +2,594.6
-     - 572
+     - +2,512.6
+     - 573
      - 112
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +588.8
-     - 3,446
-     - 617
+     - +675.8
+     - 3,472
+     - 616
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 8,580
-     - 864
+     - 8,481
+     - 868
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +428.4
-     - 31,963
-     - 5,276
+     - +409.3
+     - 31,891
+     - 5,258
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +169.8
-     - 24,964
-     - 3,722
+     - +193.4
+     - 25,229
+     - 3,748
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - -153.0
-     - 141,246
-     - 74,040
+     - +309.0
+     - 141,072
+     - 73,976
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +118.2
-     - 19,920
-     - 3,328
+     - +269.5
+     - 19,752
+     - 3,324
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +402.1
-     - 9,637
-     - 2,522
+     - +465.5
+     - 9,598
+     - 2,496
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -177,15 +177,15 @@ endpoints of its own.
      - 0
      - 0
    * - ``hoh_search_decim`` x 4
-     - +164.0
-     - 61,092
-     - 11,904
+     - +86.8
+     - 62,230
+     - 11,912
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +4.0
-     - 173,396
-     - 27,035
+     - -136.8
+     - 173,403
+     - 27,002
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -195,27 +195,27 @@ endpoints of its own.
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,473.8
-     - 2,338
-     - 426
+     - +1,650.9
+     - 2,334
+     - 425
      - 0
      - 0
    * - ``hoh_track_loop``
-     - -114.5
-     - 15,029
-     - 2,826
+     - -170.2
+     - 15,025
+     - 2,833
      - 6
      - 8,832
    * - ``hoh_window_reader``
-     - +243.5
-     - 22,233
-     - 3,606
+     - +145.0
+     - 22,277
+     - 3,608
      - 0
      - 0
    * - ``hoh_window_sched``
-     - -182.8
-     - 77,821
-     - 12,771
+     - -110.7
+     - 77,440
+     - 12,773
      - 2
      - 8,192
 
@@ -263,8 +263,8 @@ at least 129 cycles apart, so the extra stage never holds two windows.
 Paths still failing
 -------------------
 
-Every unit met the clock when it was synthesized alone. In the whole design the wire loads grow with the die, and some paths
-cross from one unit to another. The failing paths are of two kinds. In the
+In the whole design the wire loads grow with the die, and some paths cross
+from one unit to another. The failing paths are of two kinds. In the
 FFT and the CP correlator a net that synthesis leaves unbuffered drives many
 macro pins, and the buffers that layout adds would remove most of the delay.
 The others hold more logic than one cycle at the whole-design wire loads, and
@@ -278,34 +278,35 @@ need a register stage in the RTL.
      - Slack (ps)
      - Path
    * - ``hoh_fft``
-     - -370.0
+     - -417.7
      - Reorder read row, through an inverter driving 40 loads and an adder
        whose sum drives 66, to the read enable of a main-bank macro
-   * - ``hoh_window_sched``
-     - -182.8
-     - EDF queue winner, through the fresh check and the executor readies to
-       the start valid, then through the 64-slot removal pick to the drop
-       report
    * - ``hoh_chan_est``
-     - -160.8
-     - Cell table generation, through the stale compare, the hand-over pick
-       over 32 contexts, the context multiplexer and the aligned add of the
-       frequency sums, to the slot record
-   * - ``hoh_pss_search``
-     - -153.0
-     - Hypothesis products, through a 35-bit sum and the selection of the
-       largest hypothesis, to the hypothesis metric
+     - -278.7
+     - First-path interpolation, from the left tap to the path timing, 61
+       cells deep
+   * - ``hoh_track_loop``
+     - -170.2
+     - Cell table load request, through core logic with a 41-load net, to
+       the write data of the loop state memory
+   * - ``hoh_cell_ctrl``
+     - -141.6
+     - Confirmation sequencer, from its phase register to the effective index
+       of a window, 57 cells deep
+   * - ``hoh_sss_detect``
+     - -136.8
+     - PSS exponent register to the chosen shift of the PSS check
    * - ``hoh_cp_corr``
      - -128.0
      - Pipeline valid flag, through the bank select, to a macro address net
        with 60 pins
-   * - ``hoh_cell_ctrl``
-     - -123.8
-     - Cell table load request, through core logic with a 41-load net, to a
-       record word of the record assembler
-   * - ``hoh_track_loop``
-     - -114.5
-     - The same load request, to the write data of the loop state memory
+   * - ``hoh_window_sched``
+     - -110.7
+     - EDF queue slot keys to the first level of the comparator tree, two
+       compares of 32-bit deadlines in one stage
+
+The PSS searcher's hypothesis metric missed by 153.0 ps in the run before the
+hypothesis-metric change and now meets the clock with +309.0 ps.
 
 What was not run
 ----------------

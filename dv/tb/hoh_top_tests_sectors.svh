@@ -109,6 +109,9 @@ class hoh_test_sectors extends hoh_top_test;
     hoh_tb_log::require("sector_identity");
     // equal sectors confirm at 2 to 5 dB, so the threshold is 2 dB rather than 3
     env.bus.write_ok(env.firmware.carrier_reg(0, HOH_SSS_THRESHOLD), 32'h200);
+    // The search metric is normalized by the whole received energy, so each of three equal sectors
+    // reaches at most a third of a lone cell's and stays below the reset detection threshold.
+    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_DETECT_THRESHOLD), 32'h4000);
     bring_up();
     watch(env.pins.cb.cycle + env.run_cycles());
     env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CONFIRM_STARTS), starts);

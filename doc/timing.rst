@@ -228,6 +228,49 @@ misses by 61.8 ps at a hold register of the same bank, behind a net of 11
 loads that takes 1.4 ns, with 158,554 cells on 90,818 um2. It
 has 228 RAM macros holding 1,867,776 bits.
 
+Receiver
+~~~~~~~~
+
+The receiver (``hoh_receiver_top``) was synthesized in the same run of
+``make synth SYNTH_EFFORT=medium``. It has 855,280 cells, 189,678 of them
+registers, on 380,788 um2, with 742 RAM macros holding 6,546,688 bits on
+249,002 um2. Synthesis' estimate of the placed design misses the clock by
+43 ps. The static timing report gives a worst setup slack of -4,020.4 ps and a
+total negative slack of -722,886 ps, in eight units.
+
+.. list-table:: Receiver units that miss the clock, ``make synth SYNTH_EFFORT=medium``
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Unit
+     - Slack (ps)
+     - Worst endpoint
+   * - ``hoh_chan_est``
+     - -4,020.4
+     - read enable of a channel-store macro, behind one unbuffered net of 26
+       macro pins that takes 4.2 ns
+   * - ``hoh_fft``
+     - -705.8
+     - read enable of a reorder main-bank macro
+   * - ``hoh_equalizer``
+     - -459.7
+     - read enable of a symbol-buffer macro
+   * - ``hoh_window_sched``
+     - -333.9
+     - EDF queue winner read register
+   * - ``hoh_sss_detect``
+     - -238.9
+     - chosen shift of the PSS check
+   * - ``hoh_cell_ctrl``
+     - -163.4
+     - confirmation sequencer word
+   * - ``hoh_cp_corr``
+     - -128.0
+     - accumulator macro address
+   * - ``hoh_track_loop``
+     - -120.2
+     - loop state register
+
 Paths mended in the RTL
 -----------------------
 

@@ -352,9 +352,9 @@ start and with ``NO_MEAS``.
        the last cycle of that window. Captures of both carriers, the PPS fields
        of every record, its PPS-relative time and frame start against the
        planted cell (within 1/4 sample) on both sides of the wrap, 23 records.
-     - 5,000,000 (watchdog)
-     - 3,098
-     - fails, known issue
+     - 4,134,641
+     - 1,393
+     - fails, known issue: no record after the frame that holds the wrap
    * - ``top_load_spread``
      - Two 20 MHz carriers, eight seeded FDD cells each at -6 dB, one eighth
        of a slot apart, three slots after all 16 are in TRACK. No
@@ -380,7 +380,7 @@ The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
 processes on its 8 cores. The eight tests add about 13 million simulated
 cycles to ``make test``. ``top_wrap_pps`` ends four slots after its records
-stop, or at its watchdog limit of 5 million cycles.
+stop.
 
 ``FFT_BUSY`` counts every cycle in which the FFT holds data of a job, its
 latency of 2,116 cycles included, while the architecture's budget of 48.5 %

@@ -85,8 +85,9 @@ loops on the load port until accepted.
 Rotator words are formed from a frequency f in 1/65,536 subcarrier as
 f * 2^16 / N by a shift for the power-of-two sizes and as
 floor(f * 43,691 / 1,024) at 1536 points, which is within 8 ppm of 2^16/1536.
-The load word removes the fractional offset, as the loops' words do, so it is
-formed from the negated fraction (IFO 65,536 less the frequency).
+Every word removes the offset it is formed for, as the loops' words do, so it
+is formed from the negated frequency. The load word takes IFO 65,536 less the
+frequency, and the confirmation words take -h 32,768 and -FFO.
 
 Confirmation
 ------------
@@ -123,8 +124,8 @@ phase of one entry at a time.
        ``CP_SYMBOLS`` and S = N + N 9/128, moved on by 5 ms until s lies more
        than 64 samples ahead of the index.
    * - rotator
-     - Loop command for the entry: word of the hypothesis frequency
-       (h / 2 subcarrier), effective from s.
+     - Loop command for the entry with the word that removes the hypothesis
+       frequency (h / 2 subcarrier), effective from s.
    * - CP jobs
      - Once ``ctrl_confirm_room_i`` is at least K, K ``JOB_CP`` windows at
        s + i S, i = 0 to K - 1, on antenna 0.
@@ -137,7 +138,8 @@ phase of one entry at a time.
        than 64 samples ahead of the index. At most ``CONFIRM_MAX`` entries of
        a carrier are between this phase and the SSS result.
    * - rotator
-     - Loop command with the word of FFO, effective from q - 15N/4.
+     - Loop command with the word that removes FFO, effective from
+       q - 15N/4.
    * - FD jobs
      - Once the room is at least 2P + 2 for P allowed positions, a detection
        request to the SSS detector (root, IFO, position mask), and after it is

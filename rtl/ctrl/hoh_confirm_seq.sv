@@ -351,13 +351,14 @@ module hoh_confirm_seq
                 );
                 engine_q <= ENG_ADD_LO;
               end
+              // the words remove the offset, so they take the negated frequency
               PH_ROT_CP: begin
-                word_freq_q <= $signed(hyp_q[wants_cell]) * 32'sd32768;
+                word_freq_q <= $signed(hyp_q[wants_cell]) * -32'sd32768;
                 effective_q <= anchor_q[wants_cell];
                 engine_q <= ENG_WORD_PARTS;
               end
               PH_ROT_FD: begin
-                word_freq_q <= FREQ_W'(ffo_q[wants_cell]);
+                word_freq_q <= -FREQ_W'($signed(ffo_q[wants_cell]));
                 effective_q <= anchor_q[wants_cell] - INDEX_W'(sss_before(bw, 2'd0));
                 engine_q <= ENG_WORD_PARTS;
               end
@@ -431,7 +432,7 @@ module hoh_confirm_seq
           end
         end
 
-        // rotator word freq 2^16 / N, split in two partial products at 15 MHz
+        // rotator word of the frequency, 2^16 / N, split in two partial products at 15 MHz
         ENG_WORD_PARTS: begin
           word_low_q <= WORD_W'(word_freq_q) * 48'sd171;
           word_high_q <= WORD_W'(word_freq_q) * 48'sd170;
@@ -595,7 +596,8 @@ module hoh_confirm_seq
     confirm_hw_o.params.dl_mask = sss_q[cell_q].tdd ? regs_dl_mask_i[carrier_q] : 10'h3ff;
     confirm_hw_o.params.frame_start = acc_q;
     confirm_hw_o.params.frame_frac = '0;
-    confirm_hw_o.params.freq = (FREQ_W'(sss_q[cell_q].ifo) <<< 16) + FREQ_W'(ffo_q[cell_q]);
+    confirm_hw_o.params.freq = (FREQ_W'(sss_q[cell_q].ifo) <<< 16) +
+        FREQ_W'($signed(ffo_q[cell_q]));
   end
 
 endmodule

@@ -865,6 +865,22 @@ function automatic longint signed48(input longint value);
   return masked[47] ? masked - (longint'(1) << 48) : masked;
 endfunction
 
+// a confirmation word removes the offset it names: round(-f 2^32 / N) as in the reference model,
+// within 8 ppm at 1536 points
+function automatic bit removes_offset(input longint word, input real subcarriers, input hoh_bw_e bw);
+  real exact;
+  longint expected;
+  longint difference;
+  longint limit;
+  exact = -subcarriers / real'(bw_fft_points(bw)) * 4294967296.0;
+  expected = longint'(exact) & 32'hFFFF_FFFF;
+  difference = (word - expected) & 32'hFFFF_FFFF;
+  if (difference >= 64'h8000_0000) difference = 64'h1_0000_0000 - difference;
+  limit = 0;
+  if (bw == BW_15M) limit = longint'(exact < 0 ? -exact : exact) / 125000 + 1;
+  return difference <= limit;
+endfunction
+
 // word the loops are loaded with, which removes the fractional part left by the integer split
 function automatic longint load_word_of(input longint freq, input hoh_bw_e bw);
   longint ifo;
@@ -918,8 +934,9 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
     check_equal(cp.start_index, wrap48(first_cp + job_index * spacing), "cp window start");
   end
   check(loops_seen.size() >= first_loop + 1, "rotator set prior the cp windows");
-  check_equal(loops_seen[first_loop].freq_word, word_of(longint'(hypothesis) * 32768, bw),
-              "rotator at the hypothesis frequency");
+  check(removes_offset(loops_seen[first_loop].freq_word, real'(hypothesis) / 2.0, bw),
+        $sformatf("rotator word 0x%08x removes the hypothesis frequency %0d/2",
+                  loops_seen[first_loop].freq_word, hypothesis));
   check_equal(loops_seen[first_loop].effective_index, first_cp,
               "rotator set from the first cp window");
 
@@ -992,8 +1009,9 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
         jobs_seen[first_job+symbols+fd_jobs-2].job.job_type == JOB_PSS &&
             jobs_seen[first_job+symbols+fd_jobs-1].job.antenna == 1,
         "pss windows on both antennas");
-    check_equal(loops_seen[first_loop+1].freq_word, word_of(ffo, bw),
-                "rotator at the fractional offset");
+    check(removes_offset(loops_seen[first_loop+1].freq_word, real'(ffo) / 65536.0, bw),
+          $sformatf("rotator word 0x%08x removes the fractional offset %0d/65536",
+                    loops_seen[first_loop+1].freq_word, ffo));
   end
 
   // detection
@@ -1026,7 +1044,7 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
                 pss - model_pss_in_frame(bw, sss_tdd, sss_extended) - (sss_half ? half : 0)
                 ) & 32'hFFFF_FFFF, "confirmed frame start");
     read_ok(cell_reg(0, expect_entry, 16'h0C), data);
-    check_equal(data, (sss_ifo * 65536 + ffo) & 32'hFFFF_FFFF, "confirmed frequency");
+    check_equal(data, (int'(sss_ifo) * 65536 + ffo) & 32'hFFFF_FFFF, "confirmed frequency");
   end else begin
     check(state_of(0, expect_entry) == CELL_FREE, "rejected entry free");
     check_equal(gen_of(0, expect_entry), (gen + 1) % 16, "rejected entry generation");
@@ -1062,6 +1080,14 @@ task automatic test_confirm_flow();
   confirm_one(2, 48'h0000_1234_0000 + 90000, 4, 1'b0, 1);
   read_ok(car_reg(0, 16'h148), data);
   check_equal(data, 1, "CONFIRM_REJECTS");
+
+  // 10 MHz, a negative fractional offset in the words and the reported frequency
+  tb_bw[0] = BW_10M;
+  sss_group = 20;
+  sss_half = 1'b0;
+  sss_ifo = -1;
+  cp_residual = 16'sd1200;
+  confirm_one(0, 48'h0000_1234_0000 + 30000, -3, 1'b1, 1);
 endtask
 
 // test: peaks match every entry in use, also one pending past the next search cycle

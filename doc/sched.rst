@@ -158,6 +158,16 @@ with slot, symbol and the antenna still owed.
        in 2^-32 turn that moves tap 0 from the window start onto the cell's
        timing (at 1536 points two rounded constant products)
 
+After a timing load the cursor skips, without jobs or drops, every slot whose
+last reference window (symbol 4, or 3 with extended prefix) is already complete
+when the entry is visited at the slot's symbol 0. The first slot not skipped
+starts the entry's windows, so a cell loaded in mid-frame starts with a slot it
+can measure rather than a burst of old windows. Slot 19 of the loaded frame is
+never skipped, which keeps the first measured slot in the frame the loops were
+loaded with. The cell control loads a frame whose slot 19 has not begun, so
+slot 19 is reached this way only when the load waits more than about a slot on
+its way to the scheduler.
+
 A timing command for an entry that already runs waits in the entry until the
 cursor reaches its effective index m. From that visit on the cursor is moved
 by the difference between the new and the old frame start, taken modulo one
@@ -545,6 +555,9 @@ in the testbench and every sample with a floating-point rotation.
    * - ``sched_replica_soft_reset``
      - Replica jobs kept across a soft reset of carrier 0 and new generations
        of entries 0 to 2, a CP job of carrier 0 removed
+   * - ``sched_catch_up``
+     - A load in slot 5 starts with slot 5, a load past the last reference
+       window of slot 19 keeps slot 19 and reports its old symbol 0 as drops
    * - ``sched_rotator_sfdr``
      - Spur level
 

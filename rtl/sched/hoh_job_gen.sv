@@ -66,6 +66,7 @@ module hoh_job_gen
     logic [SLOT_W-1:0]     slot;
     logic [SYMBOL_W-1:0]   symbol;
     logic                  antenna;
+    logic                  catchup;
   } visit_t;
 
   // Per-subcarrier ramp (backoff + fraction) * 2^32 / N that moves tap 0 from the window start
@@ -102,6 +103,7 @@ module hoh_job_gen
   logic [NUM_CELLS-1:0] loaded_q;
   logic [NUM_CELLS-1:0][GEN_W-1:0] loaded_gen_q;
   logic [NUM_CELLS-1:0] dirty_q;
+  logic [NUM_CELLS-1:0] catchup_q;
 
   logic [WALK_W-1:0] walk_q;
   visit_t stage_q[1:STAGES-1];
@@ -139,6 +141,7 @@ module hoh_job_gen
       visit0.slot = slot_q[cell_index];
       visit0.symbol = symbol_q[cell_index];
       visit0.antenna = antenna_q[cell_index];
+      visit0.catchup = catchup_q[cell_index];
       if (!loaded_q[cell_index] || loaded_gen_q[cell_index] != cell_cfg_i[cell_index].gen ||
           soft_reset_i[carrier_of(
               cell_index
@@ -164,6 +167,7 @@ module hoh_job_gen
   logic [SPAN_W-1:0] step_q;
   logic [SYMBOL_W-1:0] next_symbol_q;
   logic [SLOT_W-1:0] next_slot_q;
+  logic [SPAN_W-1:0] reference_span_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,6 +180,7 @@ module hoh_job_gen
       step_q <= '0;
       next_symbol_q <= '0;
       next_slot_q <= '0;
+      reference_span_q <= '0;
     end else begin
       logic last_symbol;
       diff_lo_q <= {1'b0, visit0.index[CYCLE_W-1:0]} - {1'b0, visit0.cursor[CYCLE_W-1:0]};
@@ -202,6 +207,19 @@ module hoh_job_gen
       ) : sched_cp_other(
           visit0.bw
       ));
+
+      // from the symbol 0 start to the end of the slot's last reference window
+      reference_span_q <= sched_points(
+          visit0.bw
+      ) + (visit0.cfg.extended_cp ? SPAN_W'(3) * (sched_points(
+          visit0.bw
+      ) + sched_cp_extended(
+          visit0.bw
+      )) : SPAN_W'(4) * (sched_points(
+          visit0.bw
+      ) + sched_cp_other(
+          visit0.bw
+      )));
     end
   end
 
@@ -214,6 +232,7 @@ module hoh_job_gen
   logic [SPAN_W-1:0] step2_q;
   logic [SYMBOL_W-1:0] next_symbol2_q;
   logic [SLOT_W-1:0] next_slot2_q;
+  logic [SPAN_W-1:0] reference_span2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,6 +244,7 @@ module hoh_job_gen
       step2_q <= '0;
       next_symbol2_q <= '0;
       next_slot2_q <= '0;
+      reference_span2_q <= '0;
     end else begin
       /* verilator lint_off UNUSEDSIGNAL */
       visit_t visit;
@@ -258,11 +278,13 @@ module hoh_job_gen
       step2_q <= step_q;
       next_symbol2_q <= next_symbol_q;
       next_slot2_q <= next_slot_q;
+      reference_span2_q <= reference_span_q;
     end
   end
 
   // g3: window decisions
   logic ready3_q;
+  logic passed3_q;
   logic reached3_q;
   logic stale3_q;
   logic needed3_q;
@@ -278,6 +300,7 @@ module hoh_job_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready3_q <= 1'b0;
+      passed3_q <= 1'b0;
       reached3_q <= 1'b0;
       stale3_q <= 1'b0;
       needed3_q <= 1'b0;
@@ -304,6 +327,7 @@ module hoh_job_gen
       lag = {1'b0, diff_q[CYCLE_W-1:0]} + (CYCLE_W + 1)'(visit.backoff);
       reached3_q <= reached2_q;
       ready3_q <= !negative && (far || lag >= (CYCLE_W + 1)'(sched_points(visit.bw)));
+      passed3_q <= !negative && (far || lag >= (CYCLE_W + 1)'(reference_span2_q));
       stale3_q <= far || lag >= (CYCLE_W + 1)'(STALE_LAG - SPAN_W'(8));
       remaining3_q <= STALE_LAG - SPAN_W'(START_SAMPLES) - lag[SPAN_W-1:0];
       reference = (visit.symbol == '0) ||
@@ -323,6 +347,7 @@ module hoh_job_gen
 
   // g4: overwrite limit in cycles
   logic ready4_q;
+  logic passed4_q;
   logic reached4_q;
   logic stale4_q;
   logic needed4_q;
@@ -337,6 +362,7 @@ module hoh_job_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready4_q <= 1'b0;
+      passed4_q <= 1'b0;
       reached4_q <= 1'b0;
       stale4_q <= 1'b0;
       needed4_q <= 1'b0;
@@ -350,6 +376,7 @@ module hoh_job_gen
       next_slot4_q <= '0;
     end else begin
       ready4_q <= ready3_q;
+      passed4_q <= passed3_q;
       reached4_q <= reached3_q;
       stale4_q <= stale3_q;
       needed4_q <= needed3_q;
@@ -372,6 +399,10 @@ module hoh_job_gen
   logic [CYCLE_W-1:0] budget5;
   logic [CYCLE_W-1:0] deadline5;
   logic window5;
+  logic visit5;
+  logic skip5;
+  logic settle5;
+  logic normal5;
   logic emit5;
   logic advance5;
   logic flip5;
@@ -384,9 +415,23 @@ module hoh_job_gen
     budget5 = sched_record_budget(visit.bw);
     deadline5 = (CYCLE_W'(overwrite4_q) < budget5) ? now_i + CYCLE_W'(overwrite4_q) :
         now_i + budget5;
-    window5 = (visit.visit == VISIT_WINDOW || (visit.visit == VISIT_ADJUST && !reached4_q)) &&
-        ready4_q && !soft_reset_i[visit.carrier];
-    job_valid_o = window5 && needed4_q && !stale4_q;
+    visit5 = (visit.visit == VISIT_WINDOW || (visit.visit == VISIT_ADJUST && !reached4_q)) &&
+        !soft_reset_i[visit.carrier];
+    window5 = visit5 && ready4_q;
+
+    // After a timing load, slots whose last reference window is already complete are skipped
+    // whole, without jobs or drops. Slot 19 is never skipped, so the first measured slot lies in
+    // the frame that the loops were loaded with.
+    if (visit.symbol != '0) begin
+      skip5   = visit5 && visit.catchup && ready4_q;
+      settle5 = 1'b0;
+    end else begin
+      skip5   = visit5 && visit.catchup && passed4_q && visit.slot != SLOT_W'(19);
+      settle5 = visit5 && visit.catchup && !(passed4_q && visit.slot != SLOT_W'(19));
+    end
+    normal5 = !visit.catchup || settle5;
+
+    job_valid_o = window5 && normal5 && needed4_q && !stale4_q;
     job_o = '0;
     job_o.job_type = visit.cfg.serving ? JOB_DATA : JOB_TRACK;
     job_o.carrier = visit.carrier;
@@ -402,7 +447,7 @@ module hoh_job_gen
     job_o.ramp_step = ramp4_q;
     job_o.ready_time = now_i;
     job_o.deadline = deadline5;
-    late_valid_o = window5 && needed4_q && stale4_q;
+    late_valid_o = window5 && normal5 && needed4_q && stale4_q;
     late_job_o = job_o;
   end
 
@@ -411,11 +456,12 @@ module hoh_job_gen
     emit5 = job_valid_o && job_ready_i;
     taken = emit5 || (late_valid_o && late_ready_i);
     flip5 = taken && !stage_q[4].antenna;
-    advance5 = window5 && (!needed4_q || (taken && stage_q[4].antenna));
+    advance5 = skip5 || (window5 && normal5 && (!needed4_q || (taken && stage_q[4].antenna)));
   end
 
   // g6: write back
   logic advance6_q;
+  logic settle6_q;
   logic reached6_q;
   logic flip6_q;
   logic [CYCLE_W:0] cursor_lo6_q;
@@ -423,11 +469,13 @@ module hoh_job_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       advance6_q <= 1'b0;
+      settle6_q <= 1'b0;
       reached6_q <= 1'b0;
       flip6_q <= 1'b0;
       cursor_lo6_q <= '0;
     end else begin
       advance6_q <= advance5;
+      settle6_q <= settle5;
       reached6_q <= reached4_q;
       flip6_q <= flip5;
       cursor_lo6_q <= {1'b0, stage_q[4].cursor[CYCLE_W-1:0]} + (CYCLE_W + 1)'(step4_q);
@@ -488,6 +536,7 @@ module hoh_job_gen
       loaded_q <= '0;
       loaded_gen_q <= '0;
       dirty_q <= '0;
+      catchup_q <= '0;
     end else begin
       /* verilator lint_off UNUSEDSIGNAL */
       visit_t visit;
@@ -503,6 +552,7 @@ module hoh_job_gen
           armed_q[visit.cell_index] <= 1'b1;
           armed_gen_q[visit.cell_index] <= visit.cfg.gen;
           dirty_q[visit.cell_index] <= 1'b0;
+          catchup_q[visit.cell_index] <= 1'b1;
           cursor_frac_q[visit.cell_index] <= visit.frame_frac;
         end
         // a new timing waits for the first window at or after its effective index
@@ -513,6 +563,7 @@ module hoh_job_gen
             cursor_frac_q[visit.cell_index] <= visit.frame_frac;
             dirty_q[visit.cell_index] <= 1'b0;
           end else begin
+            if (settle6_q) catchup_q[visit.cell_index] <= 1'b0;
             if (flip6_q) antenna_q[visit.cell_index] <= 1'b1;
             if (advance6_q) begin
               cursor_q[visit.cell_index] <= {

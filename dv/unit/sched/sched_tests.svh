@@ -801,6 +801,81 @@ task automatic test_timing_frame_wrap();
   end
 endtask
 
+// first window started, starts and drops of every cell
+int first_slot[NUM_CELLS] = '{default: -1};
+int first_symbol[NUM_CELLS];
+int cell_starts[NUM_CELLS];
+int cell_drops[NUM_CELLS];
+always @(posedge clk) begin
+  if (rst_n && reader_start && reader_job.job_type inside {JOB_TRACK, JOB_DATA}) begin
+    int number;
+    number = reader_job.carrier * NUM_ENTRIES + reader_job.entry;
+    if (first_slot[number] < 0) begin
+      first_slot[number] = reader_job.slot;
+      first_symbol[number] = reader_job.symbol;
+    end
+    cell_starts[number]++;
+  end
+  if (rst_n && drop_valid) cell_drops[drop_report.carrier*NUM_ENTRIES+drop_report.entry]++;
+end
+
+// After a load, slots whose last reference window has completed are skipped without jobs or
+// drops, except slot 19 of the loaded frame.
+task automatic test_catch_up();
+  longint index_a;
+  longint index_b;
+  longint frame_a;
+  longint frame_b;
+  int number_a;
+  int number_b;
+  chest_model_on = 1'b1;
+  carrier_bw[1] = BW_20M;
+  carrier_backoff[1] = SPAN_W'(16);
+  cycles_per_sample[1] = 11;
+  wait_cycles(40);
+  number_a = cell_number(0, 4);
+  number_b = cell_number(1, 5);
+
+  // cell a: 3,000 samples into slot 5, whose symbol 4 window is still to come
+  index_a = longint'(carrier_index[0]);
+  frame_a = index_a - 5 * 15360 - 3000;
+  set_cell(0, 4, CELL_TRACK, 1'b0, 1'b0, 10'h3ff);
+  window_frame[number_a] = frame_a;
+  window_check[number_a] = 1'b1;
+  load_cell(0, 4, frame_a, '0, '0);
+
+  // cell b: 11,500 samples into slot 19, past its symbol 4 window, with symbol 0 already too old
+  index_b = longint'(carrier_index[1]);
+  frame_b = index_b - 19 * 15360 - 11500;
+  set_cell(1, 5, CELL_TRACK, 1'b0, 1'b0, 10'h3ff);
+  window_frame[number_b] = frame_b;
+  window_check[number_b] = 1'b1;
+  load_cell(1, 5, frame_b, '0, '0);
+
+  // skipping 19 slots takes 133 visits of 16 cycles
+  wait_cycles(4000);
+  cell_cfg[number_b].state = CELL_PENDING;
+  wait_index(0, frame_a + 5 * 15360 + window_last_offset(4, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number_a].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (first_slot[number_a] != 5 || first_symbol[number_a] != 0 || cell_starts[number_a] != 4 ||
+      cell_drops[number_a] != 0) begin
+    $error("catch-up: cell a started at slot %0d symbol %0d, %0d starts, %0d drops",
+           first_slot[number_a], first_symbol[number_a], cell_starts[number_a],
+           cell_drops[number_a]);
+    errors++;
+  end
+  if (first_slot[number_b] != 19 || first_symbol[number_b] != 4 || cell_starts[number_b] != 2 ||
+      cell_drops[number_b] != 2) begin
+    $error("catch-up: cell b started at slot %0d symbol %0d, %0d starts, %0d drops",
+           first_slot[number_b], first_symbol[number_b], cell_starts[number_b],
+           cell_drops[number_b]);
+    errors++;
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "sched_edf_deadlines": test_edf_random();
@@ -817,6 +892,7 @@ task automatic run_test(string name);
     "sched_timing_cmd": test_timing_cmd();
     "sched_timing_frame_wrap": test_timing_frame_wrap();
     "sched_replica_soft_reset": test_replica_soft_reset();
+    "sched_catch_up": test_catch_up();
     default: begin
       $error("unknown test %s", name);
       errors++;

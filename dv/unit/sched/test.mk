@@ -57,3 +57,8 @@ TESTS += sched_replica_soft_reset
 
 test-sched_replica_soft_reset:
 	$(call sim_run,sched_replica_soft_reset,tb_sched,dv/unit/sched/tb.f,25,+test=sched_replica_soft_reset)
+
+TESTS += sched_catch_up
+
+test-sched_catch_up:
+	$(call sim_run,sched_catch_up,tb_sched,dv/unit/sched/tb.f,27,+test=sched_catch_up)

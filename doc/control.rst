@@ -18,6 +18,8 @@ describes how the units implement them and the timing seen at their ports.
        the cell view given to the scheduler.
    * - ``hoh_cell_table``
      - Entries, generations and the command pipeline.
+   * - ``hoh_cell_load``
+     - Frame of the initial load and the load port to the loops.
    * - ``hoh_peak_match``
      - Peak lists, PSS positions of the entries in use and FREE to CONFIRM.
    * - ``hoh_confirm_seq``
@@ -78,9 +80,17 @@ PENDING and raises its request at the wrap that reaches ``PENDING_TIMEOUT``.
 Results of the loops (``track_*``) write the frame start, fraction, frequency
 and lock of a TRACK or LOST entry of the same generation. A lock of LOST
 requests TRACK to LOST, and a lock of LOCKED on a LOST entry requests LOST to
-TRACK. Table-ready sets a load request, and the entry's frame start, fraction,
-frequency, IFO and the rotator word of its fractional offset are offered to the
-loops on the load port until accepted.
+TRACK. Table-ready sets a load request, and the entry's fraction, frequency,
+IFO and the rotator word of its fractional offset are offered to the loops on
+the load port until accepted, with the start of the frame that holds the first
+slot the scheduler will measure. A shared unit (``hoh_cell_load``, one request
+at a time, lowest entry first) forms that frame from the entry's frame start
+and a mark one slot after the carrier index. When the entry names a frame start
+after the mark, the first frame start after the mark is loaded. Otherwise the
+frame around the mark is loaded, and the scheduler skips its slots that have
+already passed. The mark keeps a load made in slot 19 from starting a frame
+whose slots have all passed. A request of an entry that is freed or whose
+carrier stops before the load is accepted is withdrawn.
 
 Rotator words are formed from a frequency f in 1/65,536 subcarrier as
 f * 2^16 / N by a shift for the power-of-two sizes and as
@@ -110,8 +120,9 @@ list of the carrier is walked replaces it afterwards.
 Windows
 ~~~~~~~
 
-An entry in CONFIRM moves through these phases, and one engine serves one
-phase of one entry at a time.
+An entry in CONFIRM moves through these phases. One engine serves one step of
+one entry at a time (a plan, a rotator setting, one job or the report) and
+takes the entries that want it in turn, starting after the last one served.
 
 .. list-table::
    :header-rows: 1
@@ -127,8 +138,9 @@ phase of one entry at a time.
      - Loop command for the entry with the word that removes the hypothesis
        frequency (h / 2 subcarrier), effective from s.
    * - CP jobs
-     - Once ``ctrl_confirm_room_i`` is at least K, K ``JOB_CP`` windows at
-       s + i S, i = 0 to K - 1, on antenna 0.
+     - K ``JOB_CP`` windows at s + i S, i = 0 to K - 1, on antenna 0, each
+       offered while ``ctrl_confirm_room_i`` covers every job of the phase not
+       yet offered.
    * - CP result
      - epsilon = h 32,768 + residual, IFO = floor((epsilon + 32,768) / 65,536),
        FFO = epsilon - 65,536 IFO. The PSS estimate is T + 5 (N + L), with T
@@ -141,10 +153,11 @@ phase of one entry at a time.
      - Loop command with the word that removes FFO, effective from
        q - 15N/4.
    * - FD jobs
-     - Once the room is at least 2P + 2 for P allowed positions, a detection
-       request to the SSS detector (root, IFO, position mask), and after it is
-       taken ``JOB_SSS`` windows earliest first, both antennas, then
-       ``JOB_PSS`` at q, all with the IFO.
+     - With room for all 2P + 2 jobs of P allowed positions, a detection
+       request to the SSS detector (root, IFO, position mask). After it is
+       taken, ``JOB_SSS`` windows earliest first, both antennas, then
+       ``JOB_PSS`` at q, all with the IFO, each offered while the room covers
+       every job not yet offered.
    * - report
      - PENDING request with identity 3 N1 + root, prefix, duplex, the
        carrier's ``DL_MASK`` for TDD (``0x3FF`` for FDD), frame start
@@ -156,6 +169,14 @@ The SSS windows start 15N/4, 412N/128, 5N/4 and 137N/128 before q for TDD
 extended, TDD normal, FDD extended and FDD normal prefix. ``DUPLEX_HINT`` and
 ``PREFIX_HINT`` remove positions. Job deadlines are left to the scheduler
 (``deadline`` is all ones, ``ready_time`` zero).
+
+A job is offered only once the carrier index has reached its window start plus
+its span (N, or 5N/2 for ``JOB_CP``), and until then the engine turns to other
+entries. The scheduler holds a confirmation job in one register until its
+window is captured, so a job offered earlier would stop the engine and every
+other confirmation behind it. Two confirmations started from one list (a cell
+and an ambiguity peak of it, for example) therefore place their windows on the
+same PSS occurrences.
 
 Records
 -------
@@ -461,14 +482,15 @@ test also runs in Verilator with assertions.
    * - ``test-ctrl_pending_timeout``
      - Timeout after the programmed wraps, none after table-ready.
    * - ``test-ctrl_confirm_flow``
-     - Every confirmation window, rotator word, IFO split and outcome at 20
-       and 15 MHz, pass and rejection.
+     - Every confirmation window, offered only once captured, rotator words
+       against the reference model's formula, IFO split and outcome at 20, 15
+       and 10 MHz, pass and rejection, a negative fractional offset.
    * - ``test-ctrl_dr6_pending_match``
      - Peaks of the next search cycle against a confirmed PENDING entry, a
        seeded PENDING and a TRACK entry.
    * - ``test-ctrl_dr8_confirm_room``
-     - CP and FD jobs held until the room covers all of them, at most two
-       confirmations per list.
+     - CP and FD jobs held until the room covers all of them, also when their
+       windows are captured, at most two confirmations per list.
    * - ``test-ctrl_record_20m``, ``_1m4``, ``_15m``
      - Release exactly D\ :sub:`bw` after the tick, ascending order in one
        cycle, first slot after table-ready, last index, slots in sequence,
@@ -485,6 +507,10 @@ test also runs in Verilator with assertions.
      - 17 bursts after the snapshot's record and before the next record.
    * - ``test-ctrl_reset_traffic``
      - Reset during a burst, an access in the first cycle after it.
+   * - ``test-ctrl_load_frame``
+     - Frame loaded for named frame starts long past, within the next slot,
+       later in the frame, several frames ahead and in slot 19 of the frame in
+       progress.
 
 Limitations
 -----------

@@ -3,6 +3,7 @@ rtl/ctrl/hoh_irq.sv
 rtl/ctrl/hoh_report_dma.sv
 rtl/ctrl/hoh_cell_table.sv
 rtl/ctrl/hoh_frame_base.sv
+rtl/ctrl/hoh_cell_load.sv
 rtl/ctrl/hoh_peak_match.sv
 rtl/ctrl/hoh_confirm_seq.sv
 rtl/ctrl/hoh_record_asm.sv

@@ -151,79 +151,81 @@ module hoh_cell_ctrl
   logic [CELL_W-1:0] hw_cell;
   logic unused_apply_valid;
   logic [CELL_W-1:0] unused_apply_cell;
+  logic [NUM_CELLS-1:0] load_req;
+  logic load_done;
+  logic [CELL_IDX_W-1:0] load_done_cell;
 
   hoh_cell_table #(
       .NUM_CARRIERS (NUM_CARRIERS),
       .NUM_ENTRIES  (NUM_ENTRIES),
       .SERVING_ENTRY(SERVING_ENTRY)
   ) cell_table (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .carrier_active_i        (carrier_active_i),
-      .timebase_frame_wrap_i   (timebase_frame_wrap_i),
-      .regs_pending_timeout_i  (pending_timeout),
-      .regs_cmd_valid_i        (regs_cmd_valid_i),
-      .table_cmd_ready_o       (table_cmd_ready_o),
-      .regs_cmd_i              (regs_cmd_i),
-      .table_cmd_done_o        (table_cmd_done_o),
-      .table_cmd_cell_o        (table_cmd_cell_o),
-      .table_cmd_status_o      (table_cmd_status_o),
-      .confirm_hw_valid_i      (hw_valid),
-      .table_hw_ready_o        (hw_ready),
-      .confirm_hw_i            (hw_req),
-      .table_hw_done_o         (hw_done),
-      .table_hw_ok_o           (hw_ok),
-      .table_hw_cell_o         (hw_cell),
-      .track_valid_i           (track_valid_i),
-      .track_carrier_i         (track_carrier_i),
-      .track_entry_i           (track_entry_i),
-      .track_gen_i             (track_gen_i),
-      .track_frame_start_i     (track_frame_start_i),
-      .track_frame_frac_i      (track_frame_frac_i),
-      .track_freq_offset_i     (track_freq_offset_i),
-      .track_lock_i            (track_lock_i),
-      .table_load_valid_o      (ctrl_load_valid_o),
-      .load_ready_i            (load_ready_i),
-      .table_load_carrier_o    (ctrl_load_carrier_o),
-      .table_load_entry_o      (ctrl_load_entry_o),
-      .table_load_gen_o        (ctrl_load_gen_o),
-      .table_load_frame_start_o(ctrl_load_frame_start_o),
-      .table_load_frame_frac_o (ctrl_load_frame_frac_o),
-      .table_load_freq_o       (ctrl_load_freq_o),
-      .table_load_ifo_o        (ctrl_load_ifo_o),
-      .table_entries_o         (entries),
-      .table_freed_o           (table_freed_o),
-      .table_irq_pending_o     (table_irq_pending_o),
-      .table_irq_lost_o        (table_irq_lost_o),
-      .table_irq_timeout_o     (table_irq_timeout_o),
-      .table_confirm_start_o   (table_confirm_start_o),
-      .table_confirm_reject_o  (table_confirm_reject_o),
-      .table_pending_timeout_o (table_pending_timeout_o),
-      .table_command_reject_o  (table_command_reject_o),
-      .table_apply_valid_o     (unused_apply_valid),
-      .table_apply_cell_o      (unused_apply_cell)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .carrier_active_i       (carrier_active_i),
+      .timebase_frame_wrap_i  (timebase_frame_wrap_i),
+      .regs_pending_timeout_i (pending_timeout),
+      .regs_cmd_valid_i       (regs_cmd_valid_i),
+      .table_cmd_ready_o      (table_cmd_ready_o),
+      .regs_cmd_i             (regs_cmd_i),
+      .table_cmd_done_o       (table_cmd_done_o),
+      .table_cmd_cell_o       (table_cmd_cell_o),
+      .table_cmd_status_o     (table_cmd_status_o),
+      .confirm_hw_valid_i     (hw_valid),
+      .table_hw_ready_o       (hw_ready),
+      .confirm_hw_i           (hw_req),
+      .table_hw_done_o        (hw_done),
+      .table_hw_ok_o          (hw_ok),
+      .table_hw_cell_o        (hw_cell),
+      .track_valid_i          (track_valid_i),
+      .track_carrier_i        (track_carrier_i),
+      .track_entry_i          (track_entry_i),
+      .track_gen_i            (track_gen_i),
+      .track_frame_start_i    (track_frame_start_i),
+      .track_frame_frac_i     (track_frame_frac_i),
+      .track_freq_offset_i    (track_freq_offset_i),
+      .track_lock_i           (track_lock_i),
+      .table_load_req_o       (load_req),
+      .load_done_i            (load_done),
+      .load_done_cell_i       (load_done_cell),
+      .table_entries_o        (entries),
+      .table_freed_o          (table_freed_o),
+      .table_irq_pending_o    (table_irq_pending_o),
+      .table_irq_lost_o       (table_irq_lost_o),
+      .table_irq_timeout_o    (table_irq_timeout_o),
+      .table_confirm_start_o  (table_confirm_start_o),
+      .table_confirm_reject_o (table_confirm_reject_o),
+      .table_pending_timeout_o(table_pending_timeout_o),
+      .table_command_reject_o (table_command_reject_o),
+      .table_apply_valid_o    (unused_apply_valid),
+      .table_apply_cell_o     (unused_apply_cell)
   );
 
-  // initial rotator word of a load, -FFO 2^16 / N from the split of the seed frequency
-  always_comb begin
-    logic signed [FREQ_W-1:0] ffo;
-    logic signed [47:0] product;
-    hoh_bw_e bw;
-    bw = carrier_bw_i[ctrl_load_carrier_o];
-
-    // the word removes the offset, so it takes the negated fraction as the loops' words do
-    ffo = (FREQ_W'(ctrl_load_ifo_o) <<< 16) - ctrl_load_freq_o;
-    product = 48'(ffo) * 48'sd43691;
-    case (bw)
-      BW_1M4:  ctrl_load_freq_word_o = ffo <<< 9;
-      BW_3M:   ctrl_load_freq_word_o = ffo <<< 8;
-      BW_5M:   ctrl_load_freq_word_o = ffo <<< 7;
-      BW_10M:  ctrl_load_freq_word_o = ffo <<< 6;
-      BW_15M:  ctrl_load_freq_word_o = PHASE_W'(product >>> 10);
-      default: ctrl_load_freq_word_o = ffo <<< 5;
-    endcase
-  end
-  assign ctrl_load_lock_o = LOCK_ACQUIRING;
+  hoh_cell_load #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ENTRIES (NUM_ENTRIES)
+  ) cell_load (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .carrier_active_i       (carrier_active_i),
+      .carrier_bw_i           (carrier_bw_i),
+      .timebase_index_i       (timebase_index_i),
+      .table_entries_i        (entries),
+      .table_load_req_i       (load_req),
+      .load_done_o            (load_done),
+      .load_done_cell_o       (load_done_cell),
+      .ctrl_load_valid_o      (ctrl_load_valid_o),
+      .load_ready_i           (load_ready_i),
+      .ctrl_load_carrier_o    (ctrl_load_carrier_o),
+      .ctrl_load_entry_o      (ctrl_load_entry_o),
+      .ctrl_load_gen_o        (ctrl_load_gen_o),
+      .ctrl_load_frame_start_o(ctrl_load_frame_start_o),
+      .ctrl_load_frame_frac_o (ctrl_load_frame_frac_o),
+      .ctrl_load_freq_o       (ctrl_load_freq_o),
+      .ctrl_load_ifo_o        (ctrl_load_ifo_o),
+      .ctrl_load_freq_word_o  (ctrl_load_freq_word_o),
+      .ctrl_load_lock_o       (ctrl_load_lock_o)
+  );
 
   // peak lists and confirmation share the hardware port, one owner at a time
   logic match_valid;

@@ -42,15 +42,9 @@ module hoh_cell_table
     input hoh_lock_e                   track_lock_i,
 
     // initial load of a tracked entry into the loops
-    output logic                        table_load_valid_o,
-    input  logic                        load_ready_i,
-    output logic        [CARRIER_W-1:0] table_load_carrier_o,
-    output logic        [  ENTRY_W-1:0] table_load_entry_o,
-    output logic        [    GEN_W-1:0] table_load_gen_o,
-    output logic        [  INDEX_W-1:0] table_load_frame_start_o,
-    output logic        [   FRAC_W-1:0] table_load_frame_frac_o,
-    output logic signed [   FREQ_W-1:0] table_load_freq_o,
-    output logic signed [    IFO_W-1:0] table_load_ifo_o,
+    output logic [ NUM_CELLS-1:0] table_load_req_o,
+    input  logic                  load_done_i,
+    input  logic [CELL_IDX_W-1:0] load_done_cell_i,
 
     // table and events
     output hoh_entry_t [   NUM_CELLS-1:0] table_entries_o,
@@ -94,7 +88,6 @@ module hoh_cell_table
   endfunction
 
   hoh_entry_t [NUM_CELLS-1:0] entry_q;
-  logic [CELL_IDX_W-1:0] load_index;
   logic [NUM_CELLS-1:0][TIMEOUT_W-1:0] frames_q;
   logic [NUM_CELLS-1:0] timeout_req_q;
   logic [NUM_CELLS-1:0] lost_req_q;
@@ -336,6 +329,7 @@ module hoh_cell_table
         entry_q[op_index] <= op_entry_next;
         if (op_entry_next.state != op_entry_now.state) frames_q[op_index] <= '0;
         if (op_load) load_req_q[op_index] <= 1'b1;
+        if (op_free) load_req_q[op_index] <= 1'b0;
       end
       // an internal request leaves its bit when it enters the pipeline
       if (internal_any) begin
@@ -379,7 +373,7 @@ module hoh_cell_table
         end
       end
 
-      if (table_load_valid_o && load_ready_i) load_req_q[load_index] <= 1'b0;
+      if (load_done_i) load_req_q[load_done_cell_i] <= 1'b0;
 
       // a carrier that stops frees all its entries once
       for (int index = 0; index < NUM_CELLS; index++) begin
@@ -398,25 +392,7 @@ module hoh_cell_table
     end
   end
 
-  // loop loads, lowest entry first
-  always_comb begin
-    load_index = '0;
-    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
-      if (load_req_q[index]) load_index = CELL_IDX_W'(index);
-    end
-  end
-
-  assign table_load_valid_o   = |load_req_q;
-  assign table_load_carrier_o = CARRIER_W'(carrier_of(int'(load_index)));
-  always_comb begin
-    table_load_entry_o = '0;
-    table_load_entry_o[ENTRY_BITS-1:0] = load_index[ENTRY_BITS-1:0];
-  end
-  assign table_load_gen_o = entry_q[load_index].gen;
-  assign table_load_frame_start_o = entry_q[load_index].params.frame_start;
-  assign table_load_frame_frac_o = entry_q[load_index].params.frame_frac;
-  assign table_load_freq_o = entry_q[load_index].params.freq;
-  assign table_load_ifo_o = entry_q[load_index].ifo;
+  assign table_load_req_o = load_req_q;
 
   // results and events, one cycle after the operation
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,5 +1,6 @@
 module hoh_confirm_seq
   import hoh_pkg::*;
+  import hoh_sched_pkg::job_span;
   import hoh_ctrl_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
@@ -92,6 +93,8 @@ module hoh_confirm_seq
     ENG_SSS_REQ,
     ENG_JOB_ADD_LO,
     ENG_JOB_ADD_HI,
+    ENG_JOB_CHECK_LO,
+    ENG_JOB_CHECK_HI,
     ENG_JOB_PUSH,
     ENG_REPORT
   } engine_e;
@@ -165,6 +168,10 @@ module hoh_confirm_seq
   logic [NUM_CELLS-1:0][IFO_W-1:0] ifo_q;
   hoh_sss_result_t [NUM_CELLS-1:0] sss_q;
   logic [NUM_CELLS-1:0] pass_q;
+  logic [NUM_CELLS-1:0][3:0] issued_q;
+  logic [NUM_CELLS-1:0][2:0] next_position_q;
+  logic [NUM_CELLS-1:0] requested_q;
+  logic [CELL_IDX_W-1:0] turn_q;
 
   // engine
   engine_e engine_q;
@@ -197,33 +204,42 @@ module hoh_confirm_seq
         fd_busy[carrier_of(index)] = fd_busy[carrier_of(index)] + 1'b1;
       end
     end
-    wants_any  = 1'b0;
-    wants_cell = '0;
-    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
+    for (int index = 0; index < NUM_CELLS; index++) begin
       wants[index] = phase_q[index] inside {PH_PLAN_CP, PH_ROT_CP, PH_CP_JOBS, PH_ROT_FD,
                                             PH_FD_JOBS, PH_REPORT} ||
           (phase_q[index] == PH_PLAN_FD &&
            fd_busy[carrier_of(index)] < 3'(regs_confirm_max_i[carrier_of(index)]));
+    end
+
+    // round robin from turn_q, so an entry waiting for its window never holds the others back
+    wants_any  = 1'b0;
+    wants_cell = '0;
+    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
       if (wants[index]) begin
         wants_any  = 1'b1;
         wants_cell = CELL_IDX_W'(index);
       end
     end
+    for (int index = NUM_CELLS - 1; index >= 0; index--) begin
+      if (wants[index] && CELL_IDX_W'(index) >= turn_q) wants_cell = CELL_IDX_W'(index);
+    end
   end
 
-  // fd jobs: allowed sss positions on both antennas, then the pss window
-  logic [2:0] fd_positions;
-  logic [3:0] fd_jobs;
+  // fd jobs of a carrier: allowed sss positions on both antennas, then the pss window
+  logic [NUM_CARRIERS-1:0][3:0] fd_jobs;
   always_comb begin
-    fd_positions = '0;
-    for (int position = 0; position < 4; position++) begin
-      if (position_allowed(
-              2'(position), regs_duplex_hint_i[carrier_q], regs_prefix_hint_i[carrier_q]
-          )) begin
-        fd_positions = fd_positions + 1'b1;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      logic [2:0] positions;
+      positions = '0;
+      for (int position = 0; position < 4; position++) begin
+        if (position_allowed(
+                2'(position), regs_duplex_hint_i[carrier], regs_prefix_hint_i[carrier]
+            )) begin
+          positions = positions + 1'b1;
+        end
       end
+      fd_jobs[carrier] = {positions, 1'b0} + 4'd2;
     end
-    fd_jobs = {fd_positions, 1'b0} + 4'd2;
   end
 
   // the allowed position at or after fd_slot_q, as the job to issue next
@@ -272,6 +288,10 @@ module hoh_confirm_seq
       ifo_q <= '0;
       sss_q <= '0;
       pass_q <= '0;
+      issued_q <= '0;
+      next_position_q <= '0;
+      requested_q <= '0;
+      turn_q <= '0;
       engine_q <= ENG_IDLE;
       cell_q <= '0;
       carrier_q <= '0;
@@ -321,6 +341,7 @@ module hoh_confirm_seq
             carrier = CARRIER_W'(carrier_of(int'(wants_cell)));
             bw = carrier_bw_i[carrier];
             cell_q <= wants_cell;
+            turn_q <= wants_cell + 1'b1;
             carrier_q <= carrier;
             bw_q <= bw;
             acc_q <= anchor_q[wants_cell];
@@ -362,22 +383,25 @@ module hoh_confirm_seq
                 effective_q <= anchor_q[wants_cell] - INDEX_W'(sss_before(bw, 2'd0));
                 engine_q <= ENG_WORD_PARTS;
               end
+              // jobs one at a time, each while the queue has room for all that remain
               PH_CP_JOBS: begin
                 job_total_q <= regs_cp_symbols_i[carrier];
-                job_count_q <= '0;
+                job_count_q <= issued_q[wants_cell];
                 job_base_q  <= anchor_q[wants_cell];
-                if (32'(ctrl_confirm_room_i) >= 32'(regs_cp_symbols_i[carrier])) begin
+                if (32'(ctrl_confirm_room_i) + 32'(issued_q[wants_cell]) >=
+                    32'(regs_cp_symbols_i[carrier])) begin
                   offset_q <= '0;
                   engine_q <= ENG_JOB_ADD_LO;
                 end
               end
               PH_FD_JOBS: begin
-                job_total_q <= fd_jobs;
-                job_count_q <= '0;
-                fd_slot_q   <= '0;
+                job_total_q <= fd_jobs[carrier];
+                job_count_q <= issued_q[wants_cell];
+                fd_slot_q   <= next_position_q[wants_cell];
                 job_base_q  <= anchor_q[wants_cell];
-                if (32'(ctrl_confirm_room_i) >= 32'(fd_jobs)) begin
-                  engine_q <= ENG_SSS_REQ;
+                if (32'(ctrl_confirm_room_i) + 32'(issued_q[wants_cell]) >=
+                    32'(fd_jobs[carrier])) begin
+                  engine_q <= requested_q[wants_cell] ? ENG_JOB_ADD_LO : ENG_SSS_REQ;
                 end
               end
               PH_REPORT: begin
@@ -452,12 +476,18 @@ module hoh_confirm_seq
         ENG_ROT: begin
           if (ctrl_loop_cmd_ready_i) begin
             phase_q[cell_q] <= (phase_q[cell_q] == PH_ROT_CP) ? PH_CP_JOBS : PH_FD_JOBS;
+            issued_q[cell_q] <= '0;
+            next_position_q[cell_q] <= '0;
+            requested_q[cell_q] <= 1'b0;
             engine_q <= ENG_IDLE;
           end
         end
 
         ENG_SSS_REQ: begin
-          if (sss_req_ready_i) engine_q <= ENG_JOB_ADD_LO;
+          if (sss_req_ready_i) begin
+            requested_q[cell_q] <= 1'b1;
+            engine_q <= ENG_JOB_ADD_LO;
+          end
         end
 
         // window start of the next job
@@ -498,18 +528,38 @@ module hoh_confirm_seq
             job.extended_cp = !next_slot[2] && (next_slot[1:0] == 2'd0 || next_slot[1:0] == 2'd2);
           end
           job_q <= job;
-          engine_q <= ENG_JOB_PUSH;
+          engine_q <= ENG_JOB_CHECK_LO;
         end
+
+        // The scheduler holds a confirmation job until its window is captured, so a job is
+        // pushed only once that is so, and otherwise the engine turns to the next entry.
+        ENG_JOB_CHECK_LO: begin
+          lo_q <= {1'b0, now_index[HALF_W-1:0]} - {1'b0, job_q.start_index[HALF_W-1:0]};
+          engine_q <= ENG_JOB_CHECK_HI;
+        end
+        ENG_JOB_CHECK_HI: begin
+          logic [HALF_W-1:0] high;
+          high = now_index[INDEX_W-1:HALF_W] - job_q.start_index[INDEX_W-1:HALF_W] -
+              HALF_W'(lo_q[HALF_W]);
+          if (!high[HALF_W-1] && (high != '0 ||
+                                  lo_q[HALF_W-1:0] >= HALF_W'(job_span(job_q.job_type, job_q.size))))
+          begin
+            engine_q <= ENG_JOB_PUSH;
+          end else begin
+            engine_q <= ENG_IDLE;
+          end
+        end
+
         ENG_JOB_PUSH: begin
           if (ctrl_job_ready_i) begin
-            job_count_q <= job_count_q + 1'b1;
-            if (phase_q[cell_q] == PH_FD_JOBS && job_count_q[0]) fd_slot_q <= next_slot + 1'b1;
+            issued_q[cell_q] <= job_count_q + 1'b1;
+            if (phase_q[cell_q] == PH_FD_JOBS && job_count_q[0]) begin
+              next_position_q[cell_q] <= next_slot + 1'b1;
+            end
             if (job_count_q + 1'b1 == job_total_q) begin
               phase_q[cell_q] <= (phase_q[cell_q] == PH_CP_JOBS) ? PH_CP_WAIT : PH_SSS_WAIT;
-              engine_q <= ENG_IDLE;
-            end else begin
-              engine_q <= ENG_JOB_ADD_LO;
             end
+            engine_q <= ENG_IDLE;
           end
         end
 

@@ -602,6 +602,60 @@ task automatic seed_to_track(input int carrier, input int entry, input int cell_
   check_equal(status, status_word(1, 2, 0), "table-ready accepted");
 endtask
 
+// loads offered to the loops, with the index of the cycle they were taken
+longint loaded_frame[int];
+longint loaded_index[int];
+always @(posedge clk) begin
+  if (rst_n && load_valid && tb_load_ready) begin
+    loaded_frame[8*load_carrier+load_entry] = load_frame_start;
+    loaded_index[8*load_carrier+load_entry] = tb_index[load_carrier];
+  end
+end
+
+// test: the loops get the frame that holds the first slot the scheduler can measure, the
+// named frame when it has not begun one slot after the index, otherwise the frame in progress
+task automatic test_load_frame();
+  longint frame;
+  longint slot;
+  longint named[6];
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_20M;
+  frame = 20 * bw_slot_samples(BW_20M);
+  slot = bw_slot_samples(BW_20M);
+  index_load[0] = 48'hFFFF_FFFF_0000;
+  tb_run[0] = 1'b1;
+  tb_running[0] = 1'b1;
+  cycles(4);
+
+  // frame starts against the index: long past, within the next slot, later in this frame,
+  // several frames ahead, and the last slot of a frame in progress
+  named[0] = -3 * frame - 5000;
+  named[1] = 2000;
+  named[2] = 100000;
+  named[3] = 5 * frame + 777;
+  named[4] = -(19 * slot + 1000);
+  named[5] = -1000 * frame + 40000;
+  for (int entry = 0; entry < 6; entry++) begin
+    longint mark;
+    longint start;
+    longint expected;
+    longint distance;
+    start = wrap48(tb_index[0] + named[entry]);
+    seed_to_track(0, entry, 40 + entry, start, 1'b0);
+    while (!loaded_frame.exists(entry)) @(negedge clk);
+
+    // the index of the load differs from the one of the decision by a few samples only, and
+    // every named start lies far from the boundaries of the rule
+    mark = loaded_index[entry] + slot;
+    distance = signed48(mark - start);
+    if (distance < 0) expected = start - ((-distance) / frame) * frame;
+    else expected = mark - distance % frame;
+    check_equal(loaded_frame[entry], wrap48(expected),
+                $sformatf("frame start loaded for a named start %0d samples from the index",
+                          named[entry]));
+  end
+endtask
+
 // test: command pipeline against hardware transitions on one entry
 task automatic test_cmd_meet();
   logic [31:0] status;
@@ -881,6 +935,29 @@ function automatic bit removes_offset(input longint word, input real subcarriers
   return difference <= limit;
 endfunction
 
+// capture samples a confirmation job reads from its start: N, or 5N/2 for a cp job
+function automatic longint window_span(input hoh_job_t job);
+  longint points;
+  points = bw_fft_points(tb_bw[job.carrier]);
+  return (job.job_type == JOB_CP) ? points * 5 / 2 : points;
+endfunction
+
+// a confirmation job is offered only once its whole window is captured
+task automatic check_captured(input int first, input int count);
+  for (int job_index = first; job_index < first + count; job_index++) begin
+    check(signed48(jobs_seen[job_index].index - jobs_seen[job_index].job.start_index -
+                   window_span(jobs_seen[job_index].job)) >= 0,
+          $sformatf("job %0d offered with its window captured", job_index - first));
+  end
+endtask
+
+// peak index whose first cp window lies 2,000 samples ahead of the index
+function automatic longint near_peak(input hoh_bw_e bw);
+  int symbols;
+  symbols = regs_shadow[0][SHADOW_CONFIRM_CFG][7:4];
+  return wrap48(tb_index[0] + (4 + symbols) * model_symbol(bw) + 5 * bw_fft_points(bw) / 16 + 2000);
+endfunction
+
 // word the loops are loaded with, which removes the fractional part left by the integer split
 function automatic longint load_word_of(input longint freq, input hoh_bw_e bw);
   longint ifo;
@@ -906,6 +983,8 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   int ifo;
   int ffo;
   int gen;
+  longint list_index;
+  longint cp_index;
   bw = tb_bw[0];
   points = bw_fft_points(bw);
   half = model_half_frame(bw);
@@ -913,6 +992,7 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   symbols = regs_shadow[0][SHADOW_CONFIRM_CFG][7:4];
   first_job = jobs_seen.size();
   first_loop = loops_seen.size();
+  list_index = tb_index[0];
   send_peaks(0, '{make_peak(root, peak_index, hypothesis)});
   while (jobs_seen.size() < first_job + symbols) @(negedge clk);
   gen = gen_of(0, expect_entry);
@@ -923,9 +1003,10 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   check(
       ((first_cp + (4 + symbols) * spacing + 5 * points / 16 - peak_index) % half + half) % half == 0,
       "first cp window on a pss occurrence of the peak");
-  check(signed48(first_cp - jobs_seen[first_job].index) > 0, "first cp window ahead of the index");
-  check(signed48(first_cp - half - jobs_seen[first_job].index) < 64 + 8 * points,
+  check(signed48(first_cp - list_index) > 0, "first cp window ahead of the index");
+  check(signed48(first_cp - half - list_index) < 64 + 8 * points,
         "cp windows on the first occurrence with room");
+  check_captured(first_job, symbols);
   for (int job_index = 0; job_index < symbols; job_index++) begin
     hoh_job_t cp;
     cp = jobs_seen[first_job+job_index].job;
@@ -943,6 +1024,7 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   // cp result: timing on the symbol of the last cp window
   timing = first_cp + (symbols - 1) * spacing + 5 * points / 16 + cp_timing_offset;
   @(negedge clk);
+  cp_index = tb_index[0];
   tb_cp_valid = 1'b1;
   tb_cp = '0;
   tb_cp.carrier = 0;
@@ -993,8 +1075,9 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
     check(((pss - reference) % half + half) % half == 0,
           "pss window on an occurrence of the cp timing");
     check(signed48(pss - reference) >= half, "pss window on a later occurrence");
-    check(signed48(pss - model_sss_before(bw, 0) - jobs_seen[first_job+symbols].index) > 0,
+    check(signed48(pss - model_sss_before(bw, 0) - cp_index) > 0,
           "earliest sss window ahead of the index");
+    check_captured(first_job + symbols, fd_jobs);
     foreach (positions[index]) begin
       for (int antenna = 0; antenna < 2; antenna++) begin
         hoh_job_t sss;
@@ -1066,7 +1149,7 @@ task automatic test_confirm_flow();
   sss_ifo = 2;
   cp_residual = -16'sd1200;
   cp_timing_offset = 3;
-  confirm_one(1, 48'h0000_1234_0000 + 5000, -3, 1'b1, 0);
+  confirm_one(1, near_peak(BW_20M), -3, 1'b1, 0);
   read_ok(20'h00028, data);
   check_equal(data[4], 1, "CELL_PENDING interrupt");
   read_ok(car_reg(0, 16'h144), data);
@@ -1077,7 +1160,7 @@ task automatic test_confirm_flow();
   tb_bw[0] = BW_15M;
   sss_tdd = 1'b0;
   cp_residual = 16'sd20000;
-  confirm_one(2, 48'h0000_1234_0000 + 90000, 4, 1'b0, 1);
+  confirm_one(2, near_peak(BW_15M), 4, 1'b0, 1);
   read_ok(car_reg(0, 16'h148), data);
   check_equal(data, 1, "CONFIRM_REJECTS");
 
@@ -1087,7 +1170,7 @@ task automatic test_confirm_flow();
   sss_half = 1'b0;
   sss_ifo = -1;
   cp_residual = 16'sd1200;
-  confirm_one(0, 48'h0000_1234_0000 + 30000, -3, 1'b1, 1);
+  confirm_one(0, near_peak(BW_10M), -3, 1'b1, 1);
 endtask
 
 // test: peaks match every entry in use, also one pending past the next search cycle
@@ -1150,6 +1233,10 @@ endtask
 // test: confirmation jobs wait until the queue has room for all of them
 task automatic test_dr8_confirm_room();
   int first;
+  longint peak;
+  longint last_cp;
+  longint timing;
+  longint pss;
   enable_carriers(2'b01);
   tb_bw[0] = BW_20M;
   tb_run[0] = 1'b1;
@@ -1157,31 +1244,44 @@ task automatic test_dr8_confirm_room();
   tb_confirm_room = 3;
   cycles(4);
   first = jobs_seen.size();
-  send_peaks(0, '{make_peak(0, 48'h10_0000 + 9000, 0)});
+  peak = near_peak(BW_20M);
+  send_peaks(0, '{make_peak(0, peak, 0)});
+
+  // the cp windows are all captured while the room is short by one
+  last_cp = peak - 5 * model_symbol(BW_20M) - 5 * 2048 / 16 + 5 * 2048 / 2;
+  while (signed48(tb_index[0] - last_cp) < 0) @(negedge clk);
   cycles(3000);
   check(state_of(0, 0) == CELL_CONFIRM, "entry in confirm");
   check_equal(jobs_seen.size(), first, "cp jobs queued without room for all four");
   check(loops_seen.size() == 1, "rotator set prior the room check");
   tb_confirm_room = 4;
-  cycles(100);
+  cycles(300);
   check_equal(jobs_seen.size(), first + 4, "cp jobs queued once room for all four");
+  check_captured(first, 4);
 
   // fd phase needs ten places with both hints open
   @(negedge clk);
+  timing = jobs_seen[first+3].job.start_index + 640;
   tb_cp_valid = 1'b1;
   tb_cp = '0;
   tb_cp.entry = 0;
   tb_cp.gen = gen_of(0, 0);
   tb_cp.valid = 1'b1;
-  tb_cp.timing = jobs_seen[first+3].job.start_index + 640;
+  tb_cp.timing = timing;
   @(negedge clk);
   tb_cp_valid = 1'b0;
   tb_confirm_room = 9;
+  pss = timing + 5 * model_symbol(BW_20M) + model_half_frame(BW_20M);
+  while (signed48(pss - model_sss_before(BW_20M, 0) - tb_index[0]) <= 64) begin
+    pss += model_half_frame(BW_20M);
+  end
+  while (signed48(tb_index[0] - pss - 2048) < 0) @(negedge clk);
   cycles(3000);
   check_equal(jobs_seen.size(), first + 4, "sss jobs queued without room for ten");
   tb_confirm_room = 10;
-  cycles(300);
+  cycles(600);
   check_equal(jobs_seen.size(), first + 14, "sss and pss jobs queued with room for ten");
+  check_captured(first + 4, 10);
 
   // at most CONFIRM_MAX confirmations start on one list
   tb_confirm_room = 0;
@@ -1872,6 +1972,7 @@ initial begin
     "ctrl_ring_error": test_ring_error();
     "ctrl_snapshot": test_snapshot();
     "ctrl_reset_traffic": test_reset_traffic();
+    "ctrl_load_frame": test_load_frame();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

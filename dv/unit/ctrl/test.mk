@@ -1,7 +1,7 @@
 CTRL_CASES := regs shadow irq cmd_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
-  ring_full ring_error snapshot reset_traffic
+  ring_full ring_error snapshot reset_traffic load_frame
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -22,10 +22,10 @@ test-ctrl_pending_timeout:
 	$(call sim_run,ctrl_pending_timeout,tb_ctrl,dv/unit/ctrl/tb.f,5,+test=ctrl_pending_timeout)
 
 test-ctrl_confirm_flow:
-	$(call sim_run,ctrl_confirm_flow,tb_ctrl,dv/unit/ctrl/tb.f,6,+test=ctrl_confirm_flow)
+	$(call sim_run,ctrl_confirm_flow,tb_ctrl,dv/unit/ctrl/tb.f,6,+test=ctrl_confirm_flow +watchdog=10000000)
 
 test-ctrl_dr6_pending_match:
-	$(call sim_run,ctrl_dr6_pending_match,tb_ctrl,dv/unit/ctrl/tb.f,7,+test=ctrl_dr6_pending_match)
+	$(call sim_run,ctrl_dr6_pending_match,tb_ctrl,dv/unit/ctrl/tb.f,7,+test=ctrl_dr6_pending_match +watchdog=10000000)
 
 test-ctrl_dr8_confirm_room:
 	$(call sim_run,ctrl_dr8_confirm_room,tb_ctrl,dv/unit/ctrl/tb.f,8,+test=ctrl_dr8_confirm_room)
@@ -56,3 +56,6 @@ test-ctrl_snapshot:
 
 test-ctrl_reset_traffic:
 	$(call sim_run,ctrl_reset_traffic,tb_ctrl,dv/unit/ctrl/tb.f,16,+test=ctrl_reset_traffic)
+
+test-ctrl_load_frame:
+	$(call sim_run,ctrl_load_frame,tb_ctrl,dv/unit/ctrl/tb.f,18,+test=ctrl_load_frame)

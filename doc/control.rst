@@ -25,15 +25,21 @@ describes how the units implement them and the timing seen at their ports.
    * - ``hoh_confirm_seq``
      - Confirmation windows, rotator settings and the confirmation outcome.
    * - ``hoh_record_asm``
-     - Slot schedule of every tracked entry, record assembly and release.
+     - Record assembly and release.
+   * - ``hoh_record_slots``
+     - Slot schedule of every tracked entry, inside ``hoh_record_asm``.
    * - ``hoh_report_dma``
      - Record queue, ring and snapshot bursts on the AXI4 master.
-   * - ``hoh_regs``, ``hoh_regs_carrier``, ``hoh_regs_cells``
-     - AXI4-Lite slave, global, carrier and cell registers, table windows.
+   * - ``hoh_regs``
+     - AXI4-Lite slave, access engine, table windows.
+   * - ``hoh_regs_global``, ``hoh_regs_carrier``, ``hoh_regs_cells``
+     - Global registers with the ring, snapshot and interrupt settings,
+       carrier registers, cell registers.
    * - ``hoh_irq``
      - Raw status, enables and the interrupt level.
 
-Types shared by these modules are in ``hoh_ctrl_pkg``. A cell number is
+Types shared by these modules are in ``hoh_ctrl_pkg``, and the window offsets
+of the confirmation in ``hoh_confirm_pkg``. A cell number is
 ``8 * carrier + entry`` at every port, and the tables inside the units are
 indexed densely (``NUM_ENTRIES`` entries per carrier).
 
@@ -445,9 +451,11 @@ Checkers
    * - ``hoh_cell_table_chk``
      - At most one entry changed per cycle, firmware held while hardware is
        offered, generation moving only to FREE.
+   * - ``hoh_record_slots_chk``
+     - Exact slot end found two cycles after its tick.
    * - ``hoh_record_asm_chk``
-     - Exact slot end found two cycles after its tick, release cycle set
-       D\ :sub:`bw` after the tick, fixed assembly latency.
+     - Release cycle set D\ :sub:`bw` after the tick of every slot end found,
+       fixed assembly latency.
    * - ``hoh_irq_chk``
      - Every event recorded, absent sources never set, the level output.
 

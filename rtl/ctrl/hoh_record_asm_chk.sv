@@ -14,10 +14,8 @@ module hoh_record_asm_chk
     input logic                                    clk,
     input logic                                    rst_n,
     input hoh_bw_e [NUM_CARRIERS-1:0]              carrier_bw_i,
-    input logic    [NUM_CARRIERS-1:0]              timebase_tick_i,
     input logic    [     CYCLE_W-1:0]              now_q,
     input logic    [   NUM_CELLS-1:0]              fire,
-    input logic    [   NUM_CELLS-1:0]              cmp2_exact_q,
     input logic    [   NUM_CELLS-1:0]              due,
     input logic                                    select_valid,
     input logic    [  CELL_IDX_W-1:0]              select_cell,
@@ -27,18 +25,11 @@ module hoh_record_asm_chk
     input logic    [  CELL_IDX_W-1:0]              release_cell
 );
 
+  // every slot end found sets its release D after the cycle of its tick, two cycles before
   for (genvar index = 0; index < NUM_CELLS; index++) begin : g_cell
-    // an exact slot end is found two cycles after its tick, and its release set D later
-    fire_after_tick_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     fire[index] && cmp2_exact_q[index] |->
-                     $past(
-        timebase_tick_i[index>>ENTRY_BITS], 2
-    ));
-
     release_cycle_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     fire[index] && cmp2_exact_q[index] |=>
+                     fire[index] |=>
                      rel_pending_q[index] && rel_cycle_q[index] ==
                      $past(
         now_q

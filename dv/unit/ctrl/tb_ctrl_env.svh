@@ -270,6 +270,7 @@ end
 // table ports of the sss detector and the channel estimator: the detector takes a request
 // after a random wait and answers in the next cycle, the estimator answers reads at once
 int tbl_stall;
+int tbl_waited;
 logic [31:0] sss_table[2048];
 logic [31:0] pilot_table[int];
 always @(posedge clk) begin
@@ -292,7 +293,11 @@ always @(posedge clk) begin
       ) ? pilot_table[{regs_pilot_cell, regs_pilot_addr}] : 32'hDEAD_0000;
     end
   end
-  tb_sss_tbl_ready <= (tbl_stall == 0) || (tbl_stall == 1 && $urandom_range(0, 3) == 0);
+  // the random wait stays within the register block's 12-cycle table limit
+  if (regs_sss_tbl_en && !tb_sss_tbl_ready) tbl_waited++;
+  else tbl_waited = 0;
+  tb_sss_tbl_ready <= (tbl_stall == 0) ||
+      (tbl_stall == 1 && ($urandom_range(0, 3) == 0 || tbl_waited >= 6));
 end
 
 // reset and idle values

@@ -347,7 +347,8 @@ module hoh_confirm_seq
                 job_base_q  <= anchor_q[wants_cell];
                 if (32'(ctrl_confirm_room_i) + 32'(issued_q[wants_cell]) >=
                     32'(fd_jobs[carrier])) begin
-                  engine_q <= requested_q[wants_cell] ? ENG_JOB_ADD_LO : ENG_SSS_REQ;
+                  if (requested_q[wants_cell]) engine_q <= ENG_JOB_ADD_LO;
+                  else if (sss_req_ready_i) engine_q <= ENG_SSS_REQ;
                 end
               end
               PH_REPORT: begin
@@ -429,10 +430,14 @@ module hoh_confirm_seq
           end
         end
 
+        // The detector takes one request at a time, and the entry it serves may still have jobs
+        // to offer, so a refused request lets the engine go instead of waiting for it.
         ENG_SSS_REQ: begin
           if (sss_req_ready_i) begin
             requested_q[cell_q] <= 1'b1;
             engine_q <= ENG_JOB_ADD_LO;
+          end else begin
+            engine_q <= ENG_IDLE;
           end
         end
 

@@ -515,6 +515,10 @@ test also runs in Verilator with assertions.
      - 17 bursts after the snapshot's record and before the next record.
    * - ``test-ctrl_reset_traffic``
      - Reset during a burst, an access in the first cycle after it.
+   * - ``test-ctrl_confirm_pair``
+     - Two confirmations of one list with a detector that takes one request
+       at a time: the FD windows of the entry being detected are all offered,
+       the other entry follows after the result, and both reach PENDING.
    * - ``test-ctrl_load_frame``
      - Frame loaded for named frame starts long past, within the next slot,
        later in the frame, several frames ahead and in slot 19 of the frame in

@@ -1173,6 +1173,103 @@ task automatic test_confirm_flow();
   confirm_one(0, near_peak(BW_10M), -3, 1'b1, 1);
 endtask
 
+// the detector takes one request and refuses others until its result
+bit detector_single;
+always @(posedge clk) begin
+  if (rst_n && detector_single && sss_req_valid && tb_sss_req_ready) tb_sss_req_ready <= 1'b0;
+end
+
+function automatic int jobs_of(input int first, input int entry, input hoh_job_type_e job_type);
+  int count;
+  count = 0;
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    if (jobs_seen[index].job.entry == entry &&
+        (jobs_seen[index].job.job_type == job_type ||
+         (job_type == JOB_SSS && jobs_seen[index].job.job_type == JOB_PSS))) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+task automatic send_sss(input int entry, input int group, input bit pass);
+  @(negedge clk);
+  tb_sss_valid = 1'b1;
+  tb_sss = '0;
+  tb_sss.carrier = 0;
+  tb_sss.entry = entry;
+  tb_sss.gen = gen_of(0, entry);
+  tb_sss.valid = 1'b1;
+  tb_sss.group = group;
+  tb_sss.confidence = pass ? regs_shadow[0][SHADOW_SSS_THRESHOLD][15:0] : '0;
+  @(negedge clk);
+  tb_sss_valid = 1'b0;
+endtask
+
+// test: two confirmations of one list, with a detector that serves one request at a time,
+// both offer all their windows and reach PENDING
+task automatic test_confirm_pair();
+  int first;
+  int served;
+  int other;
+  longint peak;
+  longint limit;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_5M;
+  tb_run[0] = 1'b1;
+  index_load[0] = 48'h0000_0300_0000;
+  cycles(4);
+  detector_single = 1'b1;
+  first = jobs_seen.size();
+  peak = near_peak(BW_5M);
+  send_peaks(0, '{make_peak(0, peak, 0), make_peak(1, wrap48(peak + 40), 0)});
+
+  // cp windows of both, then their results
+  while (jobs_of(first, 0, JOB_CP) < 4 || jobs_of(first, 1, JOB_CP) < 4) @(negedge clk);
+  for (int entry = 0; entry < 2; entry++) begin
+    longint last_cp;
+    last_cp = 0;
+    foreach (jobs_seen[index]) begin
+      if (index >= first && jobs_seen[index].job.entry == entry &&
+          jobs_seen[index].job.job_type == JOB_CP) begin
+        last_cp = jobs_seen[index].job.start_index;
+      end
+    end
+    @(negedge clk);
+    tb_cp_valid = 1'b1;
+    tb_cp = '0;
+    tb_cp.carrier = 0;
+    tb_cp.entry = entry;
+    tb_cp.gen = gen_of(0, entry);
+    tb_cp.valid = 1'b1;
+    tb_cp.timing = wrap48(last_cp + 5 * 512 / 16);
+    tb_cp.residual = 16'sd300;
+    @(negedge clk);
+    tb_cp_valid = 1'b0;
+  end
+
+  // the detector serves one entry, whose fd windows must all be offered
+  while (sss_requests.size() == 0) @(negedge clk);
+  served = sss_requests[0].entry;
+  other = 1 - served;
+  limit = now + 3_000_000;
+  while (jobs_of(first, served, JOB_SSS) < 10 && now < limit) @(negedge clk);
+  check_equal(jobs_of(first, served, JOB_SSS), 10, "fd windows of the entry being detected");
+  check_equal(jobs_of(first, other, JOB_SSS), 0, "no fd window before the detector takes the request");
+  check_equal(sss_requests.size(), 1, "one request taken at a time");
+  send_sss(served, 12, 1'b1);
+  tb_sss_req_ready = 1'b1;
+
+  // then the other entry, on the same occurrence
+  limit = now + 100_000;
+  while (jobs_of(first, other, JOB_SSS) < 10 && now < limit) @(negedge clk);
+  check_equal(jobs_of(first, other, JOB_SSS), 10, "fd windows of the second entry");
+  send_sss(other, 13, 1'b1);
+  cycles(12);
+  check(state_of(0, 0) == CELL_PENDING && state_of(0, 1) == CELL_PENDING, "both entries pending");
+  detector_single = 1'b0;
+endtask
+
 // test: peaks match every entry in use, also one pending past the next search cycle
 task automatic test_dr6_pending_match();
   logic [31:0] data;
@@ -1973,6 +2070,7 @@ initial begin
     "ctrl_snapshot": test_snapshot();
     "ctrl_reset_traffic": test_reset_traffic();
     "ctrl_load_frame": test_load_frame();
+    "ctrl_confirm_pair": test_confirm_pair();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

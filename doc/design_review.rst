@@ -31,6 +31,7 @@ marked "planned" is named as in the test plan and does not exist yet.
        elements each are held. The PSS window of the same occurrence then
        gives the IFO check and the channel.
      - ``ctrl_confirm_flow`` (unit level, window placement),
+       ``top_smoke_1m4`` (an FDD cell at 1.4 MHz from search to tracking),
        ``top_confirm_tdd_fdd`` (planned)
    * - DR2
      - Three cells of one site, identities 30, 31 and 32. The SSS is scrambled
@@ -82,7 +83,8 @@ marked "planned" is named as in the test plan and does not exist yet.
      - medium
      - Peaks and identities are matched against every entry that is not FREE.
      - ``ctrl_dr6_pending_match`` (unit level only). ``top_pending_delay``
-       exists and fails, listed as a known issue.
+       exists and is listed as a known issue: the causes of its failure are
+       fixed, and it has not been run on the fixed design yet.
    * - DR7
      - Noise only, two half-frames per cycle, an overflow burst in the first
        half-frame. Skipped positions keep the previous cycle's sum or reset
@@ -98,9 +100,11 @@ marked "planned" is named as in the test plan and does not exist yet.
        due within about 40,000.
      - medium
      - At most ``CONFIRM_MAX`` (1 or 2) confirmations start per carrier per
-       occurrence, and their jobs are queued only when the queue has room for
-       all of them.
-     - ``ctrl_dr8_confirm_room`` (unit level),
+       occurrence. Each job of a confirmation phase is queued only while the
+       queue has room for all the jobs of the phase not yet queued, and only
+       once its window is captured, so a waiting job holds back no other
+       confirmation.
+     - ``ctrl_dr8_confirm_room``, ``ctrl_confirm_pair`` (unit level),
        ``top_startup_aligned_search`` (planned)
    * - DR9
      - The targets need about 170 million simulated cycles, several hours at
@@ -118,7 +122,8 @@ marked "planned" is named as in the test plan and does not exist yet.
      - low
      - D\ :sub:`bw` is counted from the nominal tick of the last sample index.
      - ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m`` (unit
-       level only), ``top_latency_all_bw`` (planned)
+       level), ``top_smoke_1m4`` (every record at 1.4 MHz),
+       ``top_latency_all_bw`` (planned)
    * - DR11
      - A 1.4 MHz cell. An 8-bit fraction of a native sample is 1/16 of the
        resolution of 1/256 of a 30.72 Msps sample.

@@ -1246,7 +1246,8 @@ differs from the entry's current one.
        fractional part. No interrupt.
    * - Table-ready
      - Entry PENDING, generation matches.
-     - Entry goes to TRACK, lock ACQUIRING.
+     - Entry goes to TRACK, lock ACQUIRING. Tracking starts as given
+       below the table.
    * - Drop
      - Entry not FREE, generation matches.
      - Entry goes to FREE, generation advances, its queued jobs, reservations
@@ -1278,6 +1279,15 @@ differs from the entry's current one.
    * - LOST to TRACK
      - Lock declared again.
      - unchanged
+
+At table-ready the loops take one frame of the entry's timing. With m the
+carrier index plus one slot, this is the first frame start after m when the
+entry's frame start lies after m, and otherwise the last frame start at or
+before m. The first slot measured is the first slot of that frame whose last reference
+window (symbol 4, or 3 with extended prefix) is not yet complete when the
+scheduler takes the timing, or slot 19 of that frame at the latest. Records
+start with the first slot whose ``last_index`` follows the command, so the
+records before the first measured slot carry ``NO_MEAS``.
 
 The pending timeout counts the frame wraps of the entry's carrier after the
 cycle in which the entry entered PENDING, using the active copy of

@@ -76,9 +76,9 @@ already checks the same rule it is named beside it.
    * - ``top_smoke_1m4``
      - One FDD cell at 1.4 MHz found by search, confirmed, answered and
        tracked, three frames.
-     - 10,220,000
-     - 1,019
-     - fails, known issue
+     - 10,224,000
+     - 2,830
+     - passes
    * - ``top_seeded_track``
      - One seeded FDD cell at 1.4 MHz, two frames, records against the model
        and after lock against the truth.
@@ -91,7 +91,7 @@ already checks the same rule it is named beside it.
        PENDING, and one entry holds the identity at the end.
      - 13,600,000
      - 867
-     - fails, known issue
+     - known issue, not run since the fix of the loaded frame
    * - ``top_reset_traffic``
      - A seeded cell on each carrier, ``rst_n`` asserted while a record
        burst is in its data beats and register accesses and sample beats
@@ -133,7 +133,10 @@ already checks the same rule it is named beside it.
      - 
      - not run
 
-``dv/known_issues.txt`` gives the reason for each failure. After lock
+``dv/known_issues.txt`` gives the reason for each failure. ``top_smoke_1m4``
+reaches PENDING 6.2 ms after the first peak list and has 8 records after lock
+with an RMS frame timing error of 0.0228 sample and an RMS frequency error of
+0.00033 subcarrier against the planted cell. After lock
 ``top_seeded_track`` measured an RMS frame timing error of 0.0032 sample and
 an RMS frequency error of 0.00002 subcarrier over 19 records against the
 planted cell. These are not target figures, which need the conditions of the
@@ -468,10 +471,12 @@ and give its measured results.
        ``sched_invalid_propagation``, ``sched_gen_discard``,
        ``sched_reset_mid_traffic``, ``sched_loop_cmd``,
        ``sched_serving_extended``, ``sched_timing_cmd``,
+       ``sched_timing_frame_wrap``, ``sched_catch_up``,
        ``sched_rotator_phase_exact``, ``sched_rotator_sfdr``
      - EDF order and drops against a reference, aligned 16-cell burst,
        queue places, reservations and their release, invalid flag, stale
-       jobs, loop and timing commands at m, exact rotator phase, spurs
+       jobs, loop and timing commands at m, passed slots skipped after a
+       load, exact rotator phase, spurs
    * - Post-FFT
      - ``post_shift``, ``post_half``, ``post_pilots``, ``post_inverse``,
        ``post_mixed``
@@ -514,11 +519,13 @@ and give its measured results.
        ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
        ``ctrl_dr6_pending_match``, ``ctrl_dr8_confirm_room``,
        ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
-       ``ctrl_ring_backpressure``, ``ctrl_ring_full``, ``ctrl_ring_error``,
-       ``ctrl_snapshot``, ``ctrl_reset_traffic``
+       ``ctrl_record_borrow``, ``ctrl_ring_backpressure``,
+       ``ctrl_ring_full``, ``ctrl_ring_error``, ``ctrl_snapshot``,
+       ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_confirm_pair``
      - Register map, shadows, interrupts, command meetings, pending
-       timeout, confirmation windows, record release and fields, ring,
-       snapshot, reset during a burst
+       timeout, confirmation windows and rotator words against the model,
+       record release and fields, ring, snapshot, reset during a burst,
+       frame of the initial load
    * - Model and framework
      - ``model_selfcheck``, ``tb_framework_selftest``,
        ``tb_framework_speed``

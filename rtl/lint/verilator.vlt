@@ -29,3 +29,5 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/est/hoh_track_loop.sv" -match "*'entry'[2
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_cell_table.sv" -match "*'entry'[2]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_record_asm.sv" -match "*'entry'[2]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_regs.sv" -match "*'number'[2]*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_regs_global.sv" -match "*'number'[2]*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_record_slots.sv" -match "*'track_entry_i'[2]*"

@@ -4,8 +4,11 @@ Architecture
 Hoheria-OFDMRX finds LTE downlink cells on up to two carriers, confirms their
 identity and then tracks the frame timing and frequency of every confirmed cell
 from its reference signals. One core, ``hoh_ofdmrx_core``, is wrapped by the
-scanner and receiver tops described in the interface manual. All widths,
-enumerations and structures that cross a unit boundary are in ``hoh_pkg``.
+scanner and receiver tops described in the interface manual. The core holds
+the datapath and estimation units itself, one ``hoh_core_carrier`` per carrier
+for the front end and search, and ``hoh_core_control`` for the cell control,
+SSS detector, registers and record DMA. All widths, enumerations and
+structures that cross a unit boundary are in ``hoh_pkg``.
 
 Methods follow the thesis "Long Term Evolution - Orthogonal Frequency Division
 Multiplexing Time and Frequency Synchronization Techniques": the PSS definition

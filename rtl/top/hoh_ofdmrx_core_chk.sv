@@ -160,6 +160,11 @@ bind hoh_ofdmrx_core hoh_ofdmrx_core_chk #(
 ) u_chk (
     .sched_now(u_sched.now_q),
     .chest_now(u_chan_est.now_q),
-    .asm_now  (u_cell_ctrl.record_asm.now_q),
+    .asm_now  (u_control.u_cell_ctrl.record_asm.now_q),
+    .asm_dma_rec_valid   (u_control.asm_dma_rec_valid),
+    .dma_irq_record      (u_control.dma_irq_record),
+    .dma_regs_full_drops (u_control.dma_regs_full_drops),
+    .dma_regs_stop_drops (u_control.dma_regs_stop_drops),
+    .dma_regs_queue_drops(u_control.dma_regs_queue_drops),
     .*
 );

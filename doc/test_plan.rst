@@ -289,7 +289,11 @@ must lie within 1 dB of the model's.
    * - ``top_rx_seeded``
      - The serving cell and three neighbours seeded, records of all four and
        the serving cell's elements against the model, six slots.
-     - not run yet
+     - fails, known issue: the elements agree (EVM -0.02 dB against the
+       model's 0.06 dB, with the neighbours as interference), but four
+       records of a neighbour at about -10 dB SINR have no first path, which
+       the model flags ``NO_MEAS`` and the design does not (1,164,000 cycles,
+       260 s)
 
 The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 1.4 and 20 MHz, 10, 20 and 30 dB, 36 runs named

@@ -279,7 +279,13 @@ must lie within 1 dB of the model's.
        symbol on the stream whole, ``EQ_DROPS`` equal to the model's symbols
        missing from the stream, ``IRQ.EQ_DROP``, no deadline drop and every
        record on time.
-     - not run yet
+     - fails, known issue: every symbol on the stream is whole and the EVM
+       agrees (-19.93 dB against -19.94 dB), but the element SINR is 13 dB
+       above the model's as in ``top_rx_evm_64qam_mmse_20m``, and
+       ``EQ_DROPS`` reads 14 where 11 symbols are missing between the first
+       and the last symbol received; the test does not count symbols lost
+       before the first or after the last, so that difference is not yet
+       explained (826,000 cycles)
    * - ``top_rx_reset``
      - ``rst_n`` inside a symbol on the stream, the element stream quiet in
        reset, an access and a beat in the first cycle after it, the run again

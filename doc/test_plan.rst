@@ -285,7 +285,7 @@ must lie within 1 dB of the model's.
        ``EQ_DROPS`` reads 14 where 11 symbols are missing between the first
        and the last symbol received; the test does not count symbols lost
        before the first or after the last, so that difference is not yet
-       explained (826,000 cycles)
+       explained (826,000 cycles, 247 s)
    * - ``top_rx_reset``
      - ``rst_n`` inside a symbol on the stream, the element stream quiet in
        reset, an access and a beat in the first cycle after it, the run again

@@ -25,6 +25,11 @@ module hoh_job_gen
     input  logic [   INDEX_W-1:0] timing_effective_i,
     output logic [ NUM_CELLS-1:0] cell_inflight_o,
 
+    // cursor of every entry, for the loop command hold
+    output logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_cursor_o,
+    output logic [NUM_CELLS-1:0]              cell_armed_o,
+    output logic [NUM_CELLS-1:0]              cell_moving_o,
+
     output logic     job_valid_o,
     input  logic     job_ready_i,
     output hoh_job_t job_o,
@@ -599,5 +604,16 @@ module hoh_job_gen
       end
     end
   end
+
+  always_comb begin
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      cell_armed_o[cell_index] = armed_q[cell_index] &&
+          armed_gen_q[cell_index] == cell_cfg_i[cell_index].gen && loaded_q[cell_index] &&
+          loaded_gen_q[cell_index] == cell_cfg_i[cell_index].gen;
+    end
+  end
+
+  assign cell_cursor_o = cursor_q;
+  assign cell_moving_o = dirty_q;
 
 endmodule

@@ -343,11 +343,27 @@ Loop commands
 -------------
 
 ``hoh_loop_params`` keeps per cell the set (fw\ :sub:`old`,
-offset\ :sub:`old`, fw\ :sub:`new`, offset\ :sub:`new`, m). A command is taken
-only while no window of its cell is queued, waiting in the holding register,
-in the generator's pipeline, being started or being read. Until then
-``loop_cmd_ready_o`` stays low. A command whose generation is stale is taken
-and dropped.
+offset\ :sub:`old`, fw\ :sub:`new`, offset\ :sub:`new`, m). A later command
+replaces the old set with the new one, so it must wait until no window that
+needs the old set can still be rotated. A command for a cell is therefore
+taken only when both of these hold:
+
+- The cell's cursor has passed m, so that every window the generator makes
+  from now on starts at or after m (cursor - backoff >= m, with no timing move
+  pending). A cell whose cursor is not armed for its generation passes.
+- No window of the cell that reads a sample before m is queued, waiting in
+  the holding register, in the generator's pipeline, being started or being
+  read.
+
+Until then ``loop_cmd_ready_o`` stays low, and the loop keeps the command. A
+command whose generation is stale is taken and dropped.
+
+Each queue place carries an old flag. A generator window is flagged when it is
+queued while its cell's cursor has not passed m, and a cell-control window is
+always flagged. When a command is taken, every place of its cell is flagged
+and so is every window of the cell queued while the command is applied,
+because the new m can lie inside them. A window that reads only samples at or
+after m therefore never holds a command back.
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +384,8 @@ and dropped.
 
 The offset is formed over four cycles (difference, three 16 x 16 partial
 products, sum, write), during which the cell's capture jobs are not started.
+Two more cycles let the cursor comparison see the new m before the next
+command is taken.
 
 Window reader
 -------------
@@ -541,6 +559,11 @@ in the testbench and every sample with a floating-point rotation.
    * - ``sched_loop_cmd``
      - Command held while a window is queued, continuity at m, samples across
        m
+   * - ``sched_loop_cmd_early``
+     - A command sent before the cursor has passed the previous m waits until
+       it has, a command behind queued windows that read only samples after m
+       is taken at once, and every sample of four slots is checked against the
+       history of sets
    * - ``sched_serving_extended``
      - Serving cell data jobs, extended prefix reference symbols, window
        starts and capture limits

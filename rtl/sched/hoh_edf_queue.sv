@@ -14,6 +14,12 @@ module hoh_edf_queue
     // enqueue, room checked by the caller
     input logic     enq_valid_i,
     input hoh_job_t enq_job_i,
+    input logic     enq_old_i,
+
+    // places that read samples before their cell's switch index, and a mark of every place of a
+    // cell whose switch index moves
+    input  logic [NUM_CELLS-1:0] mark_old_i,
+    output logic [NUM_CELLS-1:0] old_jobs_o,
 
     // executors, exact and a few cycles ahead
     input logic fft_free_i,
@@ -35,6 +41,7 @@ module hoh_edf_queue
     // start decision, taken in this cycle
     output logic                 start_valid_o,
     output hoh_job_t             start_job_o,
+    output logic                 start_old_o,
     output logic                 start_pdp_new_o,
     output logic     [PDP_W-1:0] start_pdp_o,
 
@@ -45,8 +52,7 @@ module hoh_edf_queue
 
     output logic [QUEUE_SLOT_W:0] occupancy_o,
     output logic [QUEUE_SLOT_W:0] grid_jobs_o,
-    output logic [QUEUE_SLOT_W:0] confirm_jobs_o,
-    output logic [QUEUE_SLOT_W:0] capture_jobs_o[NUM_CELLS]
+    output logic [QUEUE_SLOT_W:0] confirm_jobs_o
 );
 
   localparam int unsigned DEPTH = QUEUE_DEPTH;
@@ -90,6 +96,7 @@ module hoh_edf_queue
   // storage
   logic        [       DEPTH-1:0]              slot_valid_q;
   logic        [       DEPTH-1:0]              slot_epoch_q;
+  logic        [       DEPTH-1:0]              slot_old_q;
   slot_small_t [       DEPTH-1:0]              slot_small_q;
 
   // stage a, per slot
@@ -340,6 +347,7 @@ module hoh_edf_queue
       end
     end
     start_job_o = winner_job;
+    start_old_o = slot_old_q[level_d_q.slot];
   end
 
   // one removal a cycle, lowest slot first
@@ -396,6 +404,23 @@ module hoh_edf_queue
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_old_q <= '0;
+    end else begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (slot_enter[index]) begin
+          slot_old_q[index] <= enq_old_i ||
+              mark_old_i[cell_of(enq_job_i.carrier, enq_job_i.entry)];
+        end else if (mark_old_i[cell_of(
+                slot_small_q[index].carrier, slot_small_q[index].entry
+            )]) begin
+          slot_old_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // removal report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,7 +452,7 @@ module hoh_edf_queue
 
   logic [DEPTH-1:0] grid_flags;
   logic [DEPTH-1:0] confirm_flags;
-  logic [DEPTH-1:0] capture_flags [NUM_CELLS];
+  logic [NUM_CELLS-1:0] old_flags;
 
   always_comb begin
     for (int index = 0; index < DEPTH; index++) begin
@@ -438,9 +463,13 @@ module hoh_edf_queue
       grid_flags[index] = slot_valid_q[index] &&
           is_grid_job(fields.job_type, fields.extended_cp, fields.symbol);
       confirm_flags[index] = slot_valid_q[index] && is_confirm_job(fields.job_type);
-      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
-        capture_flags[cell_index][index] = slot_valid_q[index] && is_capture_job(fields.job_type) &&
-            cell_of(fields.carrier, fields.entry) == CELL_IDX_W'(cell_index);
+    end
+    old_flags = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (slot_valid_q[index] && slot_old_q[index] && is_capture_job(
+              slot_small_q[index].job_type
+          )) begin
+        old_flags[cell_of(slot_small_q[index].carrier, slot_small_q[index].entry)] = 1'b1;
       end
     end
   end
@@ -450,14 +479,12 @@ module hoh_edf_queue
       occupancy_o <= '0;
       grid_jobs_o <= '0;
       confirm_jobs_o <= '0;
-      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
-      capture_jobs_o[cell_index] <= '0;
+      old_jobs_o <= '0;
     end else begin
       occupancy_o <= count_set(slot_valid_q);
       grid_jobs_o <= count_set(grid_flags);
       confirm_jobs_o <= count_set(confirm_flags);
-      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
-      capture_jobs_o[cell_index] <= count_set(capture_flags[cell_index]);
+      old_jobs_o <= old_flags;
     end
   end
 

@@ -11,8 +11,16 @@ module hoh_loop_params
     input logic                    rst_n,
     input logic [NUM_CARRIERS-1:0] soft_reset_i,
 
-    input logic [NUM_CELLS-1:0][GEN_W-1:0] cell_gen_i,
-    input logic [NUM_CELLS-1:0]            cell_busy_i,
+    input logic [   NUM_CELLS-1:0][  GEN_W-1:0] cell_gen_i,
+    input logic [NUM_CARRIERS-1:0][ SPAN_W-1:0] carrier_backoff_i,
+
+    // windows of a cell that read samples before its switch index, and the generator's cursors
+    input  logic [NUM_CELLS-1:0]              cell_old_i,
+    input  logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_cursor_i,
+    input  logic [NUM_CELLS-1:0]              cell_armed_i,
+    input  logic [NUM_CELLS-1:0]              cell_moving_i,
+    output logic [NUM_CELLS-1:0]              cell_passed_o,
+    output logic [NUM_CELLS-1:0]              mark_old_o,
 
     input  logic          loop_cmd_valid_i,
     output logic          loop_cmd_ready_o,
@@ -32,7 +40,9 @@ module hoh_loop_params
     CMD_DIFF     = 3'd1,
     CMD_MULTIPLY = 3'd2,
     CMD_SUM      = 3'd3,
-    CMD_WRITE    = 3'd4
+    CMD_WRITE    = 3'd4,
+    CMD_SETTLE   = 3'd5,
+    CMD_PASSED   = 3'd6
   } cmd_state_e;
 
   cmd_state_e cmd_state_q;
@@ -52,15 +62,57 @@ module hoh_loop_params
   logic loop_stale;
   logic loop_accept;
 
-  // a stale command is taken and dropped, so the loop never waits on a freed entry
+  // cursor past the switch index, in two halves
+  localparam int unsigned HALF_W = INDEX_W / 2;
+
+  logic [NUM_CELLS-1:0][HALF_W+1:0] passed_low_q;
+  logic [NUM_CELLS-1:0][HALF_W-1:0] passed_high_q;
+  logic [NUM_CELLS-1:0] passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_low_q <= '0;
+      passed_high_q <= '0;
+      passed_q <= '0;
+    end else begin
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+        logic [INDEX_W-1:0] cursor;
+        logic [INDEX_W-1:0] switch_index;
+        logic [HALF_W-1:0] high;
+        cursor = cell_cursor_i[cell_index];
+        switch_index = params_q[cell_index].effective_index;
+        passed_low_q[cell_index] <= {2'b00, cursor[HALF_W-1:0]} -
+            {2'b00, switch_index[HALF_W-1:0]} -
+            (HALF_W + 2)'(carrier_backoff_i[cell_index/NUM_ENTRIES]);
+        passed_high_q[cell_index] <= cursor[INDEX_W-1:HALF_W] - switch_index[INDEX_W-1:HALF_W];
+        high = passed_high_q[cell_index] +
+            {{(HALF_W - 2) {passed_low_q[cell_index][HALF_W+1]}}, passed_low_q[cell_index][HALF_W+1:HALF_W]};
+        passed_q[cell_index] <= !params_loaded_q[cell_index] || !cell_armed_i[cell_index] ||
+            (!cell_moving_i[cell_index] && !high[HALF_W-1]);
+      end
+    end
+  end
+
+  assign cell_passed_o = passed_q;
+
+  // A command waits until the generator will make no more windows before the cell's switch index
+  // and no window of the cell that reads samples before it is left, because the command
+  // overwrites the set those samples need. A stale command is taken and dropped, so the loop
+  // never waits on a freed entry.
   always_comb begin
     loop_cell = CELL_IDX_W'(32'(loop_cmd_i.carrier) * NUM_ENTRIES + 32'(loop_cmd_i.entry));
     loop_stale = loop_cmd_i.gen != cell_gen_i[loop_cell];
     loop_accept = loop_cmd_valid_i && cmd_state_q == CMD_IDLE &&
-        !soft_reset_i[loop_cmd_i.carrier] && (loop_stale || !cell_busy_i[loop_cell]);
+        !soft_reset_i[loop_cmd_i.carrier] &&
+        (loop_stale || (!cell_old_i[loop_cell] && passed_q[loop_cell]));
     timing_valid_o = loop_accept && !loop_stale && loop_cmd_i.set_timing;
     cell_hold_o = '0;
-    if (cmd_state_q != CMD_IDLE) cell_hold_o[cmd_cell_q] = 1'b1;
+    mark_old_o = '0;
+    if (cmd_state_q != CMD_IDLE) begin
+      cell_hold_o[cmd_cell_q] = 1'b1;
+      mark_old_o[cmd_cell_q]  = 1'b1;
+    end
+    if (loop_accept && !loop_stale && loop_cmd_i.set_freq) mark_old_o[loop_cell] = 1'b1;
   end
 
   assign loop_cmd_ready_o = rst_n && loop_accept;
@@ -103,6 +155,9 @@ module hoh_loop_params
           cmd_offset_q <= cmd_low_q + {cmd_cross_a_q + cmd_cross_b_q, (PHASE_W / 2)'(0)};
           cmd_state_q  <= CMD_WRITE;
         end
+        // the cursor comparison takes two cycles to see the new switch index
+        CMD_WRITE: cmd_state_q <= CMD_SETTLE;
+        CMD_SETTLE: cmd_state_q <= CMD_PASSED;
         default: begin
           cmd_state_q <= CMD_IDLE;
         end

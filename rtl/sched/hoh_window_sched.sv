@@ -111,6 +111,7 @@ module hoh_window_sched
   hoh_job_t enq_job;
   logic start_valid;
   hoh_job_t start_job;
+  logic start_old;
   logic start_pdp_new;
   logic [PDP_W-1:0] start_pdp;
   logic queue_drop_valid;
@@ -119,7 +120,9 @@ module hoh_window_sched
   logic [QUEUE_SLOT_W:0] occupancy;
   logic [QUEUE_SLOT_W:0] grid_jobs;
   logic [QUEUE_SLOT_W:0] confirm_jobs;
-  logic [QUEUE_SLOT_W:0] capture_jobs[NUM_CELLS];
+  logic enq_old;
+  logic [NUM_CELLS-1:0] mark_old;
+  logic [NUM_CELLS-1:0] old_jobs;
   logic [NUM_CELLS-1:0] cell_hold;
 
   // executor occupancy, in cycles until the next start may come
@@ -172,6 +175,9 @@ module hoh_window_sched
       .now_i          (now_q),
       .enq_valid_i    (enq_valid),
       .enq_job_i      (enq_job),
+      .enq_old_i      (enq_old),
+      .mark_old_i     (mark_old),
+      .old_jobs_o     (old_jobs),
       .fft_free_i     (fft_count_q == '0),
       .fft_soon_i     (fft_count_q <= BUSY_W'(LOOKAHEAD)),
       .reader_free_i  (reader_count_q == '0),
@@ -187,6 +193,7 @@ module hoh_window_sched
       .cell_gen_i     (cell_gen),
       .start_valid_o  (start_valid),
       .start_job_o    (start_job),
+      .start_old_o    (start_old),
       .start_pdp_new_o(start_pdp_new),
       .start_pdp_o    (start_pdp),
       .drop_valid_o   (queue_drop_valid),
@@ -194,8 +201,7 @@ module hoh_window_sched
       .drop_job_o     (queue_drop_job),
       .occupancy_o    (occupancy),
       .grid_jobs_o    (grid_jobs),
-      .confirm_jobs_o (confirm_jobs),
-      .capture_jobs_o (capture_jobs)
+      .confirm_jobs_o (confirm_jobs)
   );
 
   // window generator
@@ -206,6 +212,10 @@ module hoh_window_sched
   hoh_job_t gen_late_job;
   logic timing_valid;
   logic [NUM_CELLS-1:0] gen_inflight;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] gen_cursor;
+  logic [NUM_CELLS-1:0] gen_armed;
+  logic [NUM_CELLS-1:0] gen_moving;
+  logic [NUM_CELLS-1:0] cell_passed;
 
   hoh_job_gen #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -225,6 +235,9 @@ module hoh_window_sched
       .timing_frame_frac_i (loop_cmd_i.frame_frac),
       .timing_effective_i  (loop_cmd_i.effective_index),
       .cell_inflight_o     (gen_inflight),
+      .cell_cursor_o       (gen_cursor),
+      .cell_armed_o        (gen_armed),
+      .cell_moving_o       (gen_moving),
       .job_valid_o         (gen_job_valid),
       .job_ready_i         (gen_job_ready),
       .job_o               (gen_job),
@@ -316,7 +329,7 @@ module hoh_window_sched
   logic [1:0] enq_weight_q;
   logic enq_confirm_q;
   logic [CELL_IDX_W-1:0] enq_cell_q;
-  logic enq_capture_q;
+  logic enq_old_q;
   logic [7:0] weight;
   logic chest_has_place;
   logic chest_accept;
@@ -356,6 +369,9 @@ module hoh_window_sched
     gen_job_ready = gen_accept;
     hold_take = hold_accept;
     mark_cir_valid = chest_accept && chest_job_i.grid_valid;
+
+    // a cell-control window counts as old, a generator window while its cursor is short of m
+    enq_old = hold_accept || (gen_accept && !cell_passed[cell_of(gen_job.carrier, gen_job.entry)]);
   end
 
   assign chest_job_ready_o  = rst_n && chest_accept;
@@ -379,12 +395,12 @@ module hoh_window_sched
       enq_weight_q <= '0;
       enq_confirm_q <= 1'b0;
       enq_cell_q <= '0;
-      enq_capture_q <= 1'b0;
+      enq_old_q <= 1'b0;
     end else begin
       enq_weight_q <= !enq_valid ? 2'd0 : (gen_accept && gen_grid) ? 2'd2 : 2'd1;
       enq_confirm_q <= hold_accept;
       enq_cell_q <= cell_of(enq_job.carrier, enq_job.entry);
-      enq_capture_q <= enq_valid && is_capture_job(enq_job.job_type);
+      enq_old_q <= enq_old;
     end
   end
 
@@ -409,33 +425,37 @@ module hoh_window_sched
         fft_count_q <= fft_count_q - 1'b1;
       end
       if (start_valid && is_capture_job(start_job.job_type)) begin
-        reader_count_q  <= job_busy(start_job.job_type, start_job.size) - 1'b1;
-        reader_flight_q <= job_busy(start_job.job_type, start_job.size) + BUSY_W'(FFT_SRC_LATENCY);
-        reader_cell_q   <= cell_of(start_job.carrier, start_job.entry);
-      end else begin
-        if (reader_count_q != '0) reader_count_q <= reader_count_q - 1'b1;
-        if (reader_flight_q != '0) reader_flight_q <= reader_flight_q - 1'b1;
+        reader_count_q <= job_busy(start_job.job_type, start_job.size) - 1'b1;
+      end else if (reader_count_q != '0) begin
+        reader_count_q <= reader_count_q - 1'b1;
+      end
+
+      // an old window in the reader, until its last sample is rotated
+      if (start_valid && is_capture_job(start_job.job_type)) begin
+        reader_flight_q <= start_old ?
+            job_busy(start_job.job_type, start_job.size) + BUSY_W'(FFT_SRC_LATENCY) : '0;
+        reader_cell_q <= cell_of(start_job.carrier, start_job.entry);
+      end else if (reader_flight_q != '0) begin
+        reader_flight_q <= reader_flight_q - 1'b1;
       end
     end
   end
 
-  // loop commands wait while any window of their cell is queued, running or on its way in
-  logic [NUM_CELLS-1:0] cell_busy;
+  // Loop commands wait while a window of their cell that reads samples before its switch index is
+  // queued, waiting, in the generator, entering the queue, being started or read. The place flags
+  // lag one cycle, so the enqueue of the last cycle is added here.
+  logic [NUM_CELLS-1:0] cell_old;
   hoh_rot_params_t [NUM_CELLS-1:0] params;
 
   always_comb begin
-    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
-      cell_busy[cell_index] = capture_jobs[cell_index] != '0 || gen_inflight[cell_index];
-    end
-    if (enq_capture_q) cell_busy[enq_cell_q] = 1'b1;
-    if (enq_valid && is_capture_job(enq_job.job_type)) begin
-      cell_busy[cell_of(enq_job.carrier, enq_job.entry)] = 1'b1;
-    end
-    if (reader_flight_q != '0) cell_busy[reader_cell_q] = 1'b1;
+    cell_old = old_jobs | gen_inflight;
+    if (enq_old_q) cell_old[enq_cell_q] = 1'b1;
+    if (enq_valid && enq_old) cell_old[cell_of(enq_job.carrier, enq_job.entry)] = 1'b1;
     if (start_valid && is_capture_job(start_job.job_type)) begin
-      cell_busy[cell_of(start_job.carrier, start_job.entry)] = 1'b1;
+      cell_old[cell_of(start_job.carrier, start_job.entry)] = 1'b1;
     end
-    if (hold_valid_q) cell_busy[cell_of(hold_job_q.carrier, hold_job_q.entry)] = 1'b1;
+    if (reader_flight_q != '0) cell_old[reader_cell_q] = 1'b1;
+    if (hold_valid_q) cell_old[cell_of(hold_job_q.carrier, hold_job_q.entry)] = 1'b1;
   end
 
   hoh_loop_params #(
@@ -445,8 +465,14 @@ module hoh_window_sched
       .clk             (clk),
       .rst_n           (rst_n),
       .soft_reset_i    (soft_reset_i),
-      .cell_gen_i      (cell_gen),
-      .cell_busy_i     (cell_busy),
+      .cell_gen_i       (cell_gen),
+      .carrier_backoff_i(carrier_backoff_i),
+      .cell_old_i       (cell_old),
+      .cell_cursor_i    (gen_cursor),
+      .cell_armed_i     (gen_armed),
+      .cell_moving_i    (gen_moving),
+      .cell_passed_o    (cell_passed),
+      .mark_old_o       (mark_old),
       .loop_cmd_valid_i(loop_cmd_valid_i),
       .loop_cmd_ready_o(loop_cmd_ready_o),
       .loop_cmd_i      (loop_cmd_i),

@@ -893,6 +893,7 @@ task automatic run_test(string name);
     "sched_timing_frame_wrap": test_timing_frame_wrap();
     "sched_replica_soft_reset": test_replica_soft_reset();
     "sched_catch_up": test_catch_up();
+    "sched_loop_cmd_early": test_loop_cmd_early();
     default: begin
       $error("unknown test %s", name);
       errors++;
@@ -939,6 +940,108 @@ task automatic test_replica_soft_reset();
   if (replica_starts != 3 || cp_starts != 0 || queue_depth != 0) begin
     $error("replica: %0d replica and %0d cp starts, %0d left queued", replica_starts, cp_starts,
            queue_depth);
+    errors++;
+  end
+endtask
+
+// next set of a cell's history, continuous at m as the scheduler forms it
+function automatic phase_set_t next_set(int number, longint effective, logic [31:0] freq);
+  phase_set_t last;
+  logic [63:0] product;
+  last = cell_history[number][$];
+  product = 64'(last.freq - freq) * 64'(effective[31:0]);
+  return '{effective, freq, last.offset + product[31:0]};
+endfunction
+
+// A command sent before the cursor has passed the last command's index must wait for it, or the
+// windows before that index would be rotated with the newer set. A queued window that reads only
+// samples at or after the index must not hold a command.
+task automatic test_loop_cmd_early();
+  localparam int SLOT = 15360;
+  longint frame;
+  longint taken_index;
+  hoh_loop_cmd_t cmd;
+  hoh_job_t job;
+  int number;
+  int waited;
+  chest_model_on = 1'b1;
+  expect_no_drops = 1'b1;
+  rotation_check = 1'b1;
+  number = cell_number(0, 4);
+  frame = longint'(carrier_index[0]) + 1500 - window_last_offset(0, 16);
+  set_cell(0, 4, CELL_PENDING, 1'b0, 1'b0, 10'h003);
+  load_cell(0, 4, frame, 32'h0040_0000, 32'h1234_5678);
+  cell_history[number].push_back('{0, 32'h0040_0000, 32'h1234_5678});
+  window_frame[number] = frame;
+  window_check[number] = 1'b1;
+  wait_cycles(600);
+  enable_cell(0, 4);
+
+  // set 1 from slot 2, sent while the cursor is in slot 0
+  cmd = '0;
+  cmd.carrier = 1'b0;
+  cmd.entry = 3'd4;
+  cmd.gen = cell_cfg[number].gen;
+  cmd.set_freq = 1'b1;
+  cmd.freq_word = 32'hffd0_0000;
+  cmd.effective_index = INDEX_W'(frame + 2 * SLOT);
+  send_loop(cmd);
+  cell_history[number].push_back(next_set(number, frame + 2 * SLOT, cmd.freq_word));
+
+  // set 2 from slot 3, sent at once, waits until the cursor passes slot 2's start
+  cmd.freq_word = 32'h0011_0000;
+  cmd.effective_index = INDEX_W'(frame + 3 * SLOT);
+  @(posedge clk);
+  loop_valid <= 1'b1;
+  loop_cmd   <= cmd;
+  @(posedge clk);
+  while (!loop_ready) @(posedge clk);
+  loop_valid  <= 1'b0;
+  taken_index = longint'(carrier_index[0]);
+  cell_history[number].push_back(next_set(number, frame + 3 * SLOT, cmd.freq_word));
+  // the last window before slot 2 is complete 16 samples before it
+  if (taken_index < frame + 2 * SLOT - 16 || taken_index > frame + 2 * SLOT + 16) begin
+    $error("early: command taken at index %0d, slot 2 starts at %0d", taken_index,
+           frame + 2 * SLOT);
+    errors++;
+  end
+
+  // a cp job of another entry keeps the reader busy while slot 3's first windows are queued
+  wait_index(0, frame + 3 * SLOT + 144 + 2048 - 200);
+  job = make_job(JOB_CP, 0, 0, 5, 1, longint'(carrier_index[0]) - 5120 - 10, FFT_2048,
+                 now + 40_000);
+  push_ctrl(job);
+  wait_index(0, frame + 3 * SLOT + 144 + 2048 + 4);
+  if (queue_depth == 0 || !reader_busy) begin
+    $error("early: no window of slot 3 queued behind the cp job (%0d queued)", queue_depth);
+    errors++;
+  end
+  cmd.freq_word = 32'h0020_0000;
+  cmd.effective_index = INDEX_W'(frame + 5 * SLOT);
+  @(posedge clk);
+  loop_valid <= 1'b1;
+  loop_cmd   <= cmd;
+  @(posedge clk);
+  waited = 0;
+  while (!loop_ready) begin
+    @(posedge clk);
+    waited++;
+  end
+  loop_valid <= 1'b0;
+  cell_history[number].push_back(next_set(number, frame + 5 * SLOT, cmd.freq_word));
+  if (waited > 40 || queue_depth == 0) begin
+    $error("early: command behind windows of the new set waited %0d cycles, %0d queued", waited,
+           queue_depth);
+    errors++;
+  end
+
+  wait_index(0, frame + 3 * SLOT + window_last_offset(6, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (track_starts != 16 || cp_starts != 1) begin
+    $error("early: %0d track and %0d cp starts", track_starts, cp_starts);
     errors++;
   end
 endtask

@@ -366,8 +366,30 @@ module tb_sched;
   bit rotation_check;
   hoh_rot_params_t cell_params[NUM_CELLS];
 
+  // or, where a cell has a history, every set it was given with the index it took effect at
+  typedef struct {
+    longint from_index;
+    logic [31:0] freq;
+    logic [31:0] offset;
+  } phase_set_t;
+  phase_set_t cell_history[NUM_CELLS][$];
+
+  function automatic logic [31:0] history_phase(int cell_index, longint index);
+    phase_set_t set;
+    logic [63:0] product;
+    set = cell_history[cell_index][0];
+    for (int number = 1; number < cell_history[cell_index].size(); number++) begin
+      if (index >= cell_history[cell_index][number].from_index) set = cell_history[cell_index][number];
+    end
+    product = 64'(set.freq) * 64'(index[31:0]);
+    return product[31:0] + set.offset;
+  endfunction
+
   function automatic hoh_cplx_t expected_sample(int stream, longint index, int cell_index);
     if (!rotation_check) return sample_value(stream, index);
+    if (cell_history[cell_index].size() != 0) begin
+      return rotator_sample(sample_value(stream, index), history_phase(cell_index, index));
+    end
     return rotator_sample(
         sample_value(stream, index), rotator_phase(cell_params[cell_index], index)
     );

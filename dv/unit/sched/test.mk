@@ -62,3 +62,8 @@ TESTS += sched_catch_up
 
 test-sched_catch_up:
 	$(call sim_run,sched_catch_up,tb_sched,dv/unit/sched/tb.f,27,+test=sched_catch_up)
+
+TESTS += sched_loop_cmd_early
+
+test-sched_loop_cmd_early:
+	$(call sim_run,sched_loop_cmd_early,tb_sched,dv/unit/sched/tb.f,28,+test=sched_loop_cmd_early)

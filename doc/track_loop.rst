@@ -144,9 +144,53 @@ to the loaded frame start.
 
 Commands leave through a four-entry FIFO. A command that the scheduler
 refuses stays at the head unchanged until it is accepted, and later commands,
-of any cell, wait behind it. A full FIFO stalls the sequencer, and the
-16-entry measurement FIFO then fills before ``meas_ready_o`` drops, so no
-measurement is lost.
+of any cell, wait behind it. A full FIFO stalls the sequencer.
+
+Measurement queue
+-----------------
+
+The channel estimator sends measurements without a handshake, so the queue in
+front of the sequencer is sized to the most that can ever wait: one place per
+cell (16 in the scanner, 4 in the receiver). That bound holds when no cell's
+measurement arrives while its previous one still waits or is being served,
+which the bound checker ``hoh_meas_path_chk`` asserts. With one place per cell
+the queue can then never be full when a measurement arrives. The checker is
+bound in the builds and in the path test, but not in the loop's own unit
+tests, which send a cell's measurements faster than the estimator can.
+
+The worst case is the scanner's main use, 16 cells on one frame timing at
+20 MHz. Their measurements can come in one burst, one a cycle, for example
+when a deadline drop ends every cell's slot at once. The sequencer then serves
+them one after another. Two measurements of one cell are at least one slot
+(168,960 cycles) less the record latency D\ :sub:`20` = 82,432 cycles apart,
+which is 86,528 cycles, because a slot's measurement must come between the
+tick of its last sample and its record release. Other bandwidths have the same
+slot length and a shorter record latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Quantity
+     - Cycles
+     - Measured by
+   * - Service time of one measurement, both loops and both divides, the
+       scheduler taking one command every 13 cycles
+     - at most 102
+     - ``make test-meas_aligned_burst``
+   * - 16 measurements in one burst, first arrival to last result
+     - 1,634
+     - ``make test-meas_aligned_burst``
+   * - Closest two measurements of one cell
+     - 86,528
+     - from D\ :sub:`20`
+
+A burst is served in under 2 % of the time before any of its cells can send
+again, so the highest level is 15 (the first measurement goes straight to the
+sequencer). The margin also covers the scheduler holding commands, which in
+normal tracking lasts at most 13 cycles a command, because a slot's
+measurement exists only after the slot's windows have left the queue and the
+cursor has passed the previous command's index.
 
 Loads, generations and resets
 -----------------------------
@@ -286,3 +330,8 @@ chain of the commands seen before.
      - A stale measurement, a reset with measurements queued and one in
        progress, then a soft reset of carrier 1 with eight measurements that
        must be dropped, new generations and reloads.
+   * - ``test-meas_aligned_burst``
+     - Three bursts of 16 measurements, one a cycle, 86,528 cycles apart, with
+       the scheduler taking one command every 13 cycles. No measurement is
+       refused, every cell gets three results, and each burst is served
+       before the next.

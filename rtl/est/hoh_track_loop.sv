@@ -60,7 +60,7 @@ module hoh_track_loop
   localparam int unsigned STATE_W = $bits(hoh_track_state_t);
   localparam int unsigned MEAS_W = $bits(hoh_meas_t);
   localparam int unsigned CMD_W = $bits(hoh_loop_cmd_t);
-  localparam int unsigned MEAS_DEPTH = 16;
+  localparam int unsigned MEAS_DEPTH = NUM_CELLS;
   localparam int unsigned CMD_DEPTH = 4;
   localparam logic signed [RATE_W:0] RATE_MAX = (RATE_W + 1)'(2 ** (RATE_W - 1) - 1);
   localparam logic signed [RATE_W:0] RATE_MIN = -(RATE_W + 1)'(2 ** (RATE_W - 1));
@@ -110,7 +110,7 @@ module hoh_track_loop
     return value[RATE_W-1:0];
   endfunction
 
-  // the queue levels, the divider's busy and the product's top bits are not needed
+  // the command queue level, the divider's busy and the product's top bits are not needed
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(MEAS_DEPTH+1)-1:0] meas_level;
   logic [$clog2(CMD_DEPTH+1)-1:0] cmd_level;
@@ -118,7 +118,9 @@ module hoh_track_loop
   logic signed [2*MUL_W-1:0] mul_p_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  // measurement queue
+  // Measurement queue, one place a cell. A cell's next measurement comes at least one slot less
+  // the record latency later, and the loop serves every cell in a small part of that, so no more
+  // can wait (the path checker asserts it). The estimator has no ready to wait on.
   logic meas_out_valid;
   logic meas_out_ready;
   logic [MEAS_W-1:0] meas_out_data;

@@ -32,9 +32,6 @@ module hoh_ofdmrx_core_chk
 
     input logic [FFT_SOURCES-1:0] fft_src_valid,
 
-    input logic meas_valid,
-    input logic meas_ready,
-
     input logic chest_dma_snap_valid,
     input logic chest_dma_snap_ready,
     input logic chest_snap_last,
@@ -90,10 +87,6 @@ module hoh_ofdmrx_core_chk
   // the fft input is never driven by two executors at once
   a_one_fft_source :
   assert property (disable iff (!core_rst_n) $onehot0(fft_src_valid));
-
-  // The estimator sends measurements without a handshake, so the loops may never refuse one.
-  a_meas_ready :
-  assert property (disable iff (!core_rst_n) meas_valid |-> meas_ready);
 
   // The dma counts the 136 snapshot beats itself, so the estimator's last flag must fall on the
   // beat that the count ends with.

@@ -1,0 +1,9 @@
+rtl/pkg/hoh_pkg.sv
+-f rtl/lib/files.f
+-f rtl/macros/files.f
+rtl/est/hoh_track_pkg.sv
+rtl/est/hoh_track_loop.sv
+-f rtl/lib/chk.f
+rtl/est/hoh_track_loop_chk.sv
+rtl/est/hoh_meas_path_chk.sv
+dv/unit/meas/tb_meas_path.sv

@@ -6,8 +6,8 @@ of a confirming cell from the redundancy of the cyclic prefix, with the
 maximum-likelihood metric of the thesis "Long Term Evolution - Orthogonal
 Frequency Division Multiplexing Time and Frequency Synchronization
 Techniques", section 4.4.1. It evaluates the normal and the extended prefix at
-every candidate position of a window, averages over 1 to 14 symbols and
-returns one result per entry.
+the candidate positions that the PSS position leaves open, averages over 1 to
+14 symbols and returns one result per entry.
 
 Operation
 ---------
@@ -15,8 +15,8 @@ Operation
 Each ``JOB_CP`` job covers one symbol. The window reader delivers its 1.5 N
 pairs in order, pair i holding early = r(s + i) and late = r(s + i + N), where
 s is ``tag.start_index``. At most one pair arrives per cycle and gaps between
-pairs are allowed. For each prefix length L and each candidate position d from
-0 to 1.25 N - 1, the job gives::
+pairs are allowed. For each prefix length L and each window position d from
+0 to 1.25 N - 1, the job forms::
 
     gamma_L(d) = sum over i = d .. d + L - 1 of r(s + i) r*(s + i + N)
 
@@ -26,9 +26,10 @@ with L = 9N/128 for the normal prefix (the length of symbols 1 to 6) and
 L = N/4 for the extended one. Both sums slide: each pair adds its own terms
 and removes those of the pair L earlier, which two cascaded delay RAMs supply.
 
-The sums of every position are added into an accumulator RAM, one word per
-position, prefix and averaging context. When the configured number of valid
-symbols has been reached, the last job also computes for every position::
+Only N/4 positions of each prefix are kept (see Candidate range). Their sums
+are added into an accumulator RAM, one word per position, prefix and averaging
+context. When the configured number of valid symbols has been reached, the
+last job also computes for every kept position::
 
     metric_L(d) = |gamma_L(d)| - rho phi_L(d)
 
@@ -36,17 +37,60 @@ with ``|gamma|`` from a CORDIC in vectoring mode, and keeps the first position o
 the largest metric for each prefix. The result gives:
 
 - the better prefix, chosen as described below
-- the timing, the sample index of the FFT start of the last job's symbol,
-  s + d + L, with s of the job that completed the average
+- the timing, the sample index of the FFT start of the last job's own symbol,
+  with s of the job that completed the average (see Candidate range)
 - the residual offset -angle(gamma_L(d)) / 2 pi in subcarriers, from the
   CORDIC angle at the chosen position, as a signed 16-bit value in 2^-16
   subcarrier
 
-For the average to be meaningful, every job of one entry must start at the
-same offset from its symbol's FFT start. The cell control places the windows
-that way. For symbol 0 of a normal-prefix slot, whose prefix is N/128 longer,
-the estimated FFT start can lie up to N/128 samples early, which is still
-inside the prefix.
+Candidate range
+~~~~~~~~~~~~~~~
+
+The PSS position p already places every symbol start to within a few search
+samples, because the decimators remove their group delay from the index they
+deliver (search manual), so only N/4 positions per prefix are evaluated. Positions are counted
+in steps of N/128 samples, one search sample. The cell control places job j of
+an average over K symbols at
+
+  s = p - (4 + K - j) S - 5N/16, with S = N + 9N/128 (control manual)
+
+and gives j in ``tag.symbol``. The job's symbol lies i = 4 + K - j symbols
+before the PSS. Its FFT start is then expected 40 steps after s for the normal
+prefix, and 40 - 23 i steps after s for the extended prefix, whose symbols are
+23 steps longer than S. The extended start is taken modulo one extended
+symbol (160 steps), which is also the span of window positions, so every
+expected start has exactly one place in the window. Kept position a, from 0 to
+N/4 - 1, is the window position
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Prefix
+     - Window position d of kept position a
+   * - Normal
+     - 15 steps + a
+   * - Extended
+     - (-8 - 23 i steps + a) modulo 160 steps
+
+which puts the expected start 16 steps into the range and leaves 16 steps on
+either side for the PSS position error (at most two search samples), the
+longer prefix of symbol 0 (one step for every slot boundary that the average
+spans) and delay spread. The range is 128 samples either side at 20 MHz. The
+same a then means the same offset from the symbol start in every job, so the
+average stays aligned for both prefixes. The timing result is
+
+  T = s + a + 24 steps (normal), T = s + a + 24 steps - 23 i steps (extended)
+
+with s and i of the job that completed the average, which is the FFT start of
+that job's own symbol. For K jobs placed as above the last job has i = 5, and
+the PSS follows T by five symbols of the chosen prefix. A job whose symbol
+lies more than 4 + K symbols back is taken as i = 0, and one with K above 14
+as i = 19 at most.
+
+For symbol 0 of a normal-prefix slot, whose prefix is N/128 longer, the
+expected FFT start is one step late, so an average over symbols on both sides
+of a slot boundary is spread over two neighbouring steps.
 
 Residual range
 ~~~~~~~~~~~~~~
@@ -171,8 +215,8 @@ Fixed point
      - 512 x 75
      - the normal delay's output, L_ext - L_normal pairs further back
    * - Accumulator banks (``hoh_ram_sp``), 2 per prefix
-     - 4 x 5,120 x 96
-     - gamma and phi of 2,560 positions for 2 contexts
+     - 4 x 1,024 x 96
+     - gamma and phi of 512 positions for 2 contexts
 
 Ports
 -----
@@ -225,8 +269,11 @@ The testbench ``dv/unit/cp/tb_cp_corr.sv`` drives pairs from vector files
 written by ``dv/unit/cp/gen_vectors.py``. The generator builds OFDM symbols
 with random QPSK on the occupied subcarriers, a frequency offset and white
 noise, quantizes them to 16 bits, and computes the expected results with a
-floating-point NumPy version of the metric, the prefix choice and the context
-rules above. A result must name the reference's prefix (unless the reference's
+floating-point NumPy version of the metric, the candidate range, the prefix
+choice and the context rules above. Each window is placed at the offset from
+its own symbol that the placement rule gives for its job number, shifted by a
+PSS position error of up to two search samples, so the slot-boundary spread
+does not enter the unit test. A result must name the reference's prefix (unless the reference's
 margin is within 0.2 % of phi_ext) and a timing among the positions whose
 reference metric is within 2 x 10^-4 phi of the maximum, with the residual at
 that position within 128 x 2^-20 subcarrier. At 10 dB and above the timing must
@@ -236,7 +283,7 @@ pair framing and count, a constant tag within a job, one result per completed
 average within 256 cycles, and that no accumulator bank is read and written in
 one cycle.
 
-.. list-table:: Measured results against the planted truth (the simulator and Verilator agree)
+.. list-table:: Measured results against the planted truth (simulator)
    :header-rows: 1
    :widths: 22 48 30
 
@@ -246,17 +293,25 @@ one cycle.
    * - ``make test-cp_snr``
      - 1.4 and 20 MHz, both prefixes, 20, 10, 5 and 0 dB, 4 symbols
      - all 16 prefixes right, timing error 0 (1 sample at 0 dB with the
-       normal prefix), residual error at most 0.0034 subcarrier at 20 MHz and
-       0.010 at 1.4 MHz down to 5 dB, 0.014 and 0.065 at 0 dB
+       normal prefix at 1.4 MHz), residual error at most 0.011 subcarrier at
+       20 MHz and 0.026 at 1.4 MHz down to 5 dB, 0.003 and 0.088 at 0 dB
    * - ``make test-cp_half``
      - planted +0.5 and -0.5 subcarrier at 10 dB, both prefixes
-     - residual within 0.015 of 0.5 modulo 1, both signs seen
+     - residual within 0.016 of 0.5 modulo 1, both signs seen
    * - ``make test-cp_average``
      - 1, 4 and 14 symbols at 5 dB, two entries at different bandwidths
        (1.4, 5, 15 and 20 MHz), jobs interleaved
-     - timing error 0, residual error at most 0.012
+     - timing error 0, residual error at most 0.023
    * - ``make test-cp_invalid``
      - invalid jobs, a generation change in mid-average, a stale job, a third
        entry with no context, reset in mid-job
      - counts 2 invalid, 1 dropped, 1 stale as expected, residual error at most
-       0.007
+       0.013
+   * - ``make test-cp_metric``
+     - 14 symbols at 20 MHz and 30 dB, both prefixes, against a rho of 10 dB
+     - result metrics 3,891 and 1,067, as the reference gives them, timing
+       error 0
+
+With the candidate range, ``make synth-unit UNIT=hoh_cp_corr`` gives a worst
+setup slack of +1,465.7 ps at the slow corner with 93,297 cells and an area of
+33,584 square micrometres.

@@ -106,6 +106,8 @@ module hoh_cp_corr
   logic job_score_q;
   logic job_invalid_q;
   logic [PAIR_W-1:0] job_pair_q;
+  logic [PAIR_W-1:0] job_extended_base_q;
+  logic [4:0] job_symbols_before_q;
   hoh_bw_e job_bw_q;
   logic [RHO_W-1:0] job_rho_q;
   logic [15:0] job_bias_q;
@@ -114,12 +116,22 @@ module hoh_cp_corr
   logic [SYMBOLS_W-1:0] start_count;
   logic [SYMBOLS_W-1:0] start_target;
   hoh_bw_e start_bw;
+  logic [4:0] start_symbols_before;
+  logic [PAIR_W-1:0] start_extended_base;
 
   assign start_active = job_current && context_found;
   assign start_count = context_new ? '0 : context_q[context_id].count;
   assign start_target = (cfg_symbols_i[pair_q.tag.carrier] == '0) ? SYMBOLS_W'(1) :
       cfg_symbols_i[pair_q.tag.carrier];
   assign start_bw = cfg_bw_i[pair_q.tag.carrier];
+
+  // symbols between the job's symbol and the pss, 4 + K - j
+  always_comb begin
+    logic signed [6:0] distance;
+    distance = 7'sd4 + $signed({3'b000, start_target}) - $signed({3'b000, pair_q.tag.symbol});
+    start_symbols_before = distance < 0 ? '0 : distance > 7'sd31 ? 5'd31 : 5'(distance);
+    start_extended_base = PAIR_W'(cp_steps(start_bw, cp_extended_base_steps(start_symbols_before)));
+  end
 
   // state of the job at its last pair
   logic active;
@@ -145,6 +157,8 @@ module hoh_cp_corr
       job_score_q <= 1'b0;
       job_invalid_q <= 1'b0;
       job_pair_q <= '0;
+      job_extended_base_q <= '0;
+      job_symbols_before_q <= '0;
       job_bw_q <= BW_20M;
       job_rho_q <= '0;
       job_bias_q <= '0;
@@ -159,6 +173,8 @@ module hoh_cp_corr
         job_zero_read_q <= start_count == '0;
         job_score_q <= start_count + SYMBOLS_W'(1) >= start_target;
         job_bw_q <= start_bw;
+        job_extended_base_q <= start_extended_base;
+        job_symbols_before_q <= start_symbols_before;
         job_rho_q <= cfg_rho_i;
         job_bias_q <= cfg_prefix_bias_i;
       end
@@ -204,6 +220,7 @@ module hoh_cp_corr
   assign side.score = pair_q.first ? start_count + SYMBOLS_W'(1) >= start_target : job_score_q;
   assign side.pair = pair_q.first ? '0 : job_pair_q;
   assign side.bw = pair_q.first ? start_bw : job_bw_q;
+  assign side.extended_base = pair_q.first ? start_extended_base : job_extended_base_q;
   assign side.rho = pair_q.first ? cfg_rho_i : job_rho_q;
 
   logic normal_valid;
@@ -303,13 +320,14 @@ module hoh_cp_corr
   logic [ENTRY_W-1:0] result_entry_q;
   logic [GEN_W-1:0] result_gen_q;
   logic [INDEX_W-1:0] result_start_q;
+  logic [OFFSET_W-1:0] result_drift_q;
   hoh_bw_e result_bw_q;
   logic [15:0] result_bias_code_q;
   logic result_extended_q;
-  logic [PAIR_W-1:0] result_offset_q;
+  logic signed [OFFSET_W-1:0] result_offset_q;
   logic signed [ACC_W-1:0] result_metric_q;
   logic signed [15:0] result_angle_q;
-  logic [RESULT_LOW_W:0] result_low_q;
+  logic [RESULT_LOW_W+1:0] result_low_q;
   logic [ACC_W-1:0] result_bias_hi_q;
   logic [ACC_W-1:0] result_bias_lo_q;
   logic signed [ACC_W:0] result_gap_q;
@@ -333,6 +351,7 @@ module hoh_cp_corr
       result_entry_q <= '0;
       result_gen_q <= '0;
       result_start_q <= '0;
+      result_drift_q <= '0;
       result_bw_q <= BW_20M;
       result_bias_code_q <= '0;
       result_extended_q <= 1'b0;
@@ -357,6 +376,7 @@ module hoh_cp_corr
             result_entry_q <= pair_q.tag.entry;
             result_gen_q <= pair_q.tag.gen;
             result_start_q <= pair_q.tag.start_index;
+            result_drift_q <= cp_steps(job_bw_q, 9'(job_symbols_before_q) * EXTENDED_DRIFT_STEPS);
             result_bw_q <= job_bw_q;
             result_bias_code_q <= job_bias_q;
           end
@@ -380,18 +400,17 @@ module hoh_cp_corr
           logic extended;
           extended = prefix_found[1] && (!prefix_found[0] || result_margin_q > 0);
           result_extended_q <= extended;
-          result_offset_q <= prefix_index[extended] + (extended ? cp_extended_length(
-              result_bw_q
-          ) : cp_normal_length(
-              result_bw_q
-          ));
+          // the fft start of the job's own symbol, for the extended prefix i symbols back
+          result_offset_q <= $signed(OFFSET_W'(prefix_index[extended])) +
+              $signed(cp_steps(result_bw_q, FFT_START_STEPS)) -
+              (extended ? $signed(result_drift_q) : '0);
           result_metric_q <= prefix_metric[extended];
           result_angle_q <= prefix_angle[extended];
           result_state_q <= RESULT_LOW;
         end
         RESULT_LOW: begin
-          result_low_q <= (RESULT_LOW_W + 1)'(result_start_q[RESULT_LOW_W-1:0]) +
-              (RESULT_LOW_W + 1)'(result_offset_q);
+          result_low_q <= (RESULT_LOW_W + 2)'(result_start_q[RESULT_LOW_W-1:0]) +
+              (RESULT_LOW_W + 2)'(result_offset_q);
           result_state_q <= RESULT_HIGH;
         end
         RESULT_HIGH: begin
@@ -404,7 +423,8 @@ module hoh_cp_corr
             cp_result_o.valid <= 1'b1;
             cp_result_o.extended_cp <= result_extended_q;
             cp_result_o.timing <= {
-              result_start_q[INDEX_W-1:RESULT_LOW_W] + (INDEX_W - RESULT_LOW_W)'(result_low_q[RESULT_LOW_W]),
+              result_start_q[INDEX_W-1:RESULT_LOW_W] +
+                  (INDEX_W - RESULT_LOW_W)'($signed(result_low_q[RESULT_LOW_W+1:RESULT_LOW_W])),
               result_low_q[RESULT_LOW_W-1:0]
             };
             // -angle / 2 pi in subcarriers, wrapping +0.5 onto -0.5

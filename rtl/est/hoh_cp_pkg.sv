@@ -9,7 +9,8 @@ package hoh_cp_pkg;
   localparam int unsigned SUM_W = 30;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned RHO_W = 16;
-  localparam int unsigned CANDIDATES_MAX = 2560;
+  localparam int unsigned CANDIDATES_MAX = 512;
+  localparam int unsigned OFFSET_W = 14;
   localparam int unsigned SYMBOLS_W = 4;
 
   // correlation and energy terms of one pair, or their sums
@@ -41,6 +42,7 @@ package hoh_cp_pkg;
     logic              zero_read;
     logic              score;
     logic [PAIR_W-1:0] pair;
+    logic [PAIR_W-1:0] extended_base;
     hoh_bw_e           bw;
     logic [RHO_W-1:0]  rho;
   } hoh_cp_side_t;
@@ -68,6 +70,57 @@ package hoh_cp_pkg;
   // candidate positions, one extended-prefix symbol period
   function automatic logic [PAIR_W-1:0] cp_candidates(hoh_bw_e bw);
     return cp_points(bw) + (cp_points(bw) >> 2);
+  endfunction
+
+  // positions evaluated per prefix, N/4 around the expected one
+  function automatic logic [PAIR_W-1:0] cp_range(hoh_bw_e bw);
+    return cp_points(bw) >> 2;
+  endfunction
+
+  // a count of N/128 steps in samples, the search sample spacing
+  function automatic logic [OFFSET_W-1:0] cp_steps(hoh_bw_e bw, logic [8:0] steps);
+    case (bw)
+      BW_1M4:  return OFFSET_W'(steps);
+      BW_3M:   return OFFSET_W'(steps) << 1;
+      BW_5M:   return OFFSET_W'(steps) << 2;
+      BW_10M:  return OFFSET_W'(steps) << 3;
+      BW_15M:  return (OFFSET_W'(steps) << 3) + (OFFSET_W'(steps) << 2);
+      default: return OFFSET_W'(steps) << 4;
+    endcase
+  endfunction
+
+  // The cell control places job j of K at p - (4 + K - j) S - 5N/16 (S = N + 9N/128), so the
+  // normal-prefix symbol starts 40 steps into the window and the extended-prefix symbol, i = 4 +
+  // K - j symbols before the pss, 40 - 23 i steps in. The first evaluated position of a prefix
+  // lies 16 steps and one prefix length before that.
+  localparam logic [8:0] NORMAL_BASE_STEPS = 9'd15;
+  localparam logic [8:0] FFT_START_STEPS = 9'd24;
+  localparam logic [8:0] EXTENDED_DRIFT_STEPS = 9'd23;
+
+  // (-8 - 23 i) mod 160 steps, the first extended position of the window of symbol i
+  function automatic logic [8:0] cp_extended_base_steps(logic [4:0] symbols_before);
+    case (symbols_before)
+      5'd0: return 9'd152;
+      5'd1: return 9'd129;
+      5'd2: return 9'd106;
+      5'd3: return 9'd83;
+      5'd4: return 9'd60;
+      5'd5: return 9'd37;
+      5'd6: return 9'd14;
+      5'd7: return 9'd151;
+      5'd8: return 9'd128;
+      5'd9: return 9'd105;
+      5'd10: return 9'd82;
+      5'd11: return 9'd59;
+      5'd12: return 9'd36;
+      5'd13: return 9'd13;
+      5'd14: return 9'd150;
+      5'd15: return 9'd127;
+      5'd16: return 9'd104;
+      5'd17: return 9'd81;
+      5'd18: return 9'd58;
+      default: return 9'd35;
+    endcase
   endfunction
 
   // right shift of each pair's terms, so that a sum over the extended prefix stays below 2^27

@@ -276,26 +276,36 @@ module hoh_cp_slide
     end
   end
 
-  // a position is complete once its whole prefix has been summed
-  function automatic logic is_position(logic [PAIR_W-1:0] pair, logic [PAIR_W-1:0] length,
-                                       hoh_bw_e bw);
-    return (pair >= length - PAIR_W'(1)) && (pair - (length - PAIR_W'(1)) < cp_candidates(bw));
-  endfunction
+  // A position is complete once its whole prefix has been summed. Only the range around the
+  // expected symbol start is kept, and its positions are numbered from the first one. The
+  // extended range is taken modulo one extended symbol, as it may wrap past the window's end.
+  logic [PAIR_W-1:0] normal_start;
+  logic [PAIR_W-1:0] normal_offset;
+  logic [PAIR_W-1:0] extended_start;
+  logic [PAIR_W:0] extended_offset;
+  logic [PAIR_W-1:0] extended_wrapped;
+
+  always_comb begin
+    normal_start = side_q[8].pair - (cp_normal_length(side_q[8].bw) - PAIR_W'(1));
+    normal_offset = normal_start - PAIR_W'(cp_steps(side_q[8].bw, NORMAL_BASE_STEPS));
+    extended_start = side_q[10].pair - (cp_extended_length(side_q[10].bw) - PAIR_W'(1));
+    extended_offset = {1'b0, extended_start} - {1'b0, side_q[10].extended_base};
+    extended_wrapped = extended_offset[PAIR_W] ?
+        extended_offset[PAIR_W-1:0] + cp_candidates(side_q[10].bw) : extended_offset[PAIR_W-1:0];
+  end
 
   assign normal_valid_o = valid_q[8];
   assign normal_side_o = side_q[8];
   assign normal_sum_o = normal_sum_q;
-  assign normal_position_o = is_position(
-      side_q[8].pair, cp_normal_length(side_q[8].bw), side_q[8].bw
-  );
-  assign normal_index_o = side_q[8].pair - (cp_normal_length(side_q[8].bw) - PAIR_W'(1));
+  assign normal_position_o = side_q[8].pair >= cp_normal_length(side_q[8].bw) - PAIR_W'(1) &&
+      normal_offset < cp_range(side_q[8].bw);
+  assign normal_index_o = normal_offset;
 
   assign extended_valid_o = valid_q[10];
   assign extended_side_o = side_q[10];
   assign extended_sum_o = extended_sum_q;
-  assign extended_position_o = is_position(
-      side_q[10].pair, cp_extended_length(side_q[10].bw), side_q[10].bw
-  );
-  assign extended_index_o = side_q[10].pair - (cp_extended_length(side_q[10].bw) - PAIR_W'(1));
+  assign extended_position_o = side_q[10].pair >= cp_extended_length(side_q[10].bw) - PAIR_W'(1) &&
+      extended_start < cp_candidates(side_q[10].bw) && extended_wrapped < cp_range(side_q[10].bw);
+  assign extended_index_o = extended_wrapped;
 
 endmodule

@@ -26,6 +26,38 @@ def lengths(bw):
     return n * 9 // 128, n // 4
 
 
+# Window placement by the cell control: job j of K starts at p - (4 + K - j) S - 5N/16, with
+# S = 137N/128 and p the pss start. In steps of N/128, a normal-prefix symbol then starts 40 steps
+# into its window and an extended-prefix one 40 - 23 i steps, i = 4 + K - j symbols before the pss.
+# The correlator evaluates N/4 positions per prefix, the first 16 steps and one prefix before that.
+def symbols_before(symbols, job):
+    return max(0, 4 + max(1, symbols) - job)
+
+
+def fft_start_steps(extended, before):
+    return 40 - 23 * before if extended else 40
+
+
+def first_position(bw, extended, before):
+    """the window position of evaluated position 0, modulo one extended symbol"""
+    n = BANDWIDTHS[bw][0]
+    step = n // 128
+    length = lengths(bw)[extended]
+    return (fft_start_steps(extended, before) * step - 16 * step - length) % (n * 5 // 4)
+
+
+def positions(bw, extended, before):
+    """window positions of the N/4 evaluated positions"""
+    n = BANDWIDTHS[bw][0]
+    return (first_position(bw, extended, before) + np.arange(n // 4)) % (n * 5 // 4)
+
+
+def timing_offset(bw, extended, before):
+    """the job's own fft start relative to its window, for evaluated position 0"""
+    n = BANDWIDTHS[bw][0]
+    return (fft_start_steps(extended, before) - 16) * (n // 128)
+
+
 def rho_codes(snr_db):
     """rho = SNR / (SNR + 1) in U1.15 and the prefix bias (23/32) k(rho) in U0.16"""
     snr = 10.0 ** (snr_db / 10.0)
@@ -115,7 +147,7 @@ def metric_codes(fixed_terms, rho_code):
     return np.clip(np.floor(metric / 128.0), 0, METRIC_MAX).astype(np.int64)
 
 
-def reference_result(bw, jobs_terms, last_start, rho_code, bias_code):
+def reference_result(bw, jobs_terms, last_start, last_before, rho_code, bias_code):
     """timing, residual and prefix of an average, and every timing within the tolerance"""
     rho = rho_code / 2.0 ** 15
     bias = bias_code / 2.0 ** 16
@@ -144,11 +176,13 @@ def reference_result(bw, jobs_terms, last_start, rho_code, bias_code):
     chosen = outcome[extended]
     accept = []
     for d in chosen["near"]:
-        accept.append((last_start + d + chosen["length"], chosen["residual"][d], int(chosen["codes"][d])))
+        accept.append((last_start + d + timing_offset(bw, extended, last_before), chosen["residual"][d],
+                       int(chosen["codes"][d])))
     if not certain:
         other = outcome[not extended]
         for d in other["near"]:
-            accept.append((last_start + d + other["length"], other["residual"][d], int(other["codes"][d])))
+            accept.append((last_start + d + timing_offset(bw, not extended, last_before),
+                           other["residual"][d], int(other["codes"][d])))
     return extended, certain, accept
 
 
@@ -164,23 +198,34 @@ class Scenario:
         self.offset = offset
         self.symbols = symbols
         n = BANDWIDTHS[bw][0]
-        self.stream = Stream(rng, bw, extended, snr_db, offset, symbols + extra + 2, int(rng.integers(0, 2 ** 40)))
-        candidates = n * 5 // 4
-        long = n // 4
-        self.shift = int(rng.integers(long + 4, candidates - 4))
+        self.stream = Stream(rng, bw, extended, snr_db, offset, symbols + extra + 9,
+                             int(rng.integers(0, 2 ** 40)))
+        self.n = n
+        # the pss position is off by up to two search samples
+        self.error = int(rng.integers(-2 * n // 128, 2 * n // 128 + 1))
         self.next = 2
+        self.job_number = 0
 
-    def take(self):
-        """window start of the next symbol, the truth for it"""
+    def restart(self):
+        """a new plan, whose first job is job 0"""
+        self.job_number = 0
+
+    def take(self, symbols):
+        """window start of the next symbol, its job number and the truth for it"""
         index = self.next
         self.next += 1
+        job = self.job_number
+        self.job_number += 1
         fft_start = self.stream.fft_starts[index]
-        return fft_start - self.shift, fft_start
+        before = symbols_before(symbols, job)
+        start = fft_start - fft_start_steps(self.extended, before) * (self.n // 128) + self.error
+        return start, job, fft_start
 
 
-def write_job(stimulus, scenario, gen, start, invalid_at=-1, gap=1, reset_at=-1):
+def write_job(stimulus, scenario, gen, start, job, invalid_at=-1, gap=1, reset_at=-1):
     early, late = scenario.stream.pairs(start)
-    stimulus.write(f"1 {scenario.carrier} {scenario.entry} {gen} {invalid_at} {start} {gap} {reset_at}\n")
+    stimulus.write(f"1 {scenario.carrier} {scenario.entry} {gen} {invalid_at} {start} {gap} {reset_at} "
+                   f"{job}\n")
     for e, l in zip(early, late):
         stimulus.write(f"2 {int(e.real)} {int(e.imag)} {int(l.real)} {int(l.imag)}\n")
     return early, late
@@ -224,8 +269,10 @@ class Writer:
     def job(self, scenario, invalid_at=-1, gap=1, reset_at=-1, gen=None):
         key = (scenario.carrier, scenario.entry)
         gen = self.gens[scenario.carrier * ENTRIES + scenario.entry] if gen is None else gen
-        start, truth_start = scenario.take()
-        early, late = write_job(self.stimulus, scenario, gen, start, invalid_at, gap, reset_at)
+        symbols = self.symbols[scenario.carrier]
+        start, job, truth_start = scenario.take(symbols)
+        before = symbols_before(symbols, job)
+        early, late = write_job(self.stimulus, scenario, gen, start, job, invalid_at, gap, reset_at)
         if reset_at >= 0:
             self.reset()
             return
@@ -244,14 +291,17 @@ class Writer:
         bw = self.bw[scenario.carrier]
         n = BANDWIDTHS[bw][0]
         candidates = n * 5 // 4
-        terms = {extended: job_terms(early, late, length, candidates) +
-                 (fixed_job_terms(early, late, bw, length, candidates),)
-                 for extended, length in zip((False, True), lengths(bw))}
+        terms = {}
+        for extended, length in zip((False, True), lengths(bw)):
+            kept = positions(bw, extended, before)
+            gamma, energy = job_terms(early, late, length, candidates)
+            fixed = fixed_job_terms(early, late, bw, length, candidates)
+            terms[extended] = (gamma[kept], energy[kept], [term[kept] for term in fixed])
         context = self.contexts[key]
         context["terms"].append(terms)
         if len(context["terms"]) >= max(1, self.symbols[scenario.carrier]):
-            extended, certain, accept = reference_result(bw, context["terms"], start, self.rho_code,
-                                                         self.bias_code)
+            extended, certain, accept = reference_result(bw, context["terms"], start, before,
+                                                         self.rho_code, self.bias_code)
             del self.contexts[key]
             self.results += 1
             self.expect.write(f"1 {scenario.carrier} {scenario.entry} {gen} {int(extended)} {int(certain)} "
@@ -314,6 +364,7 @@ def case_invalid(rng, writer):
     writer.job(second, gap=1)
     writer.set_gen(1, 4, 3)
     writer.job(second, gap=1, gen=0)
+    second.restart()
     for _ in range(4):
         writer.job(second, gap=1)
 
@@ -336,6 +387,7 @@ def case_invalid(rng, writer):
     d = Scenario(rng, 0, 1, 1, True, 10, 0.25, 4, extra=5)
     writer.job(d)
     writer.job(d, reset_at=int(rng.integers(10, 300)))
+    d.restart()
     for _ in range(4):
         writer.job(d, gap=0)
 

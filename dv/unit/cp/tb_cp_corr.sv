@@ -110,18 +110,19 @@ module tb_cp_corr;
         entry_gen[index] <= GEN_W'(gen);
         @(posedge clk);
       end else if (code == 1) begin
-        int carrier, entry, gen, invalid_at, gap, reset_at, pairs;
+        int carrier, entry, gen, invalid_at, gap, reset_at, pairs, symbol;
         longint   start;
         hoh_tag_t tag;
-        items = $fscanf(fd, "%d %d %d %d %d %d %d", carrier, entry, gen, invalid_at, start, gap,
-                        reset_at);
-        if (items != 7) $fatal(1, "TEST FAILED: unreadable job");
+        items = $fscanf(fd, "%d %d %d %d %d %d %d %d", carrier, entry, gen, invalid_at, start, gap,
+                        reset_at, symbol);
+        if (items != 8) $fatal(1, "TEST FAILED: unreadable job");
         tag = '0;
         tag.job_type = JOB_CP;
         tag.carrier = CARRIER_W'(carrier);
         tag.entry = ENTRY_W'(entry);
         tag.gen = GEN_W'(gen);
         tag.start_index = INDEX_W'(start);
+        tag.symbol = SYMBOL_W'(symbol);
         tag.size = size_of(cfg_bw[carrier]);
         pairs = fft_size_points(tag.size) * 3 / 2;
         for (int i = 0; i < pairs; i++) begin

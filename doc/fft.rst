@@ -198,12 +198,18 @@ Reorder buffer and block exponent
 The reorder buffer writes each job at rows given by the cycle in which its
 first beat arrives and reads it out in natural order exactly 1,032 cycles
 after that beat. This read delay covers the longest job (1,024 beats) and the
-settling of its exponent. The bins of one beat go to two banks of 4,096 words
-selected by bit 0 of the bin index XOR its top bit, so both writes and both
-reads of a beat fall in different banks. Parts A1 and A2 of a 1536-point job go
-to two further pairs of banks of 1,024 words, in one of four slots, so the
-radix-3 sum reads all six words of a beat at once. All memories are
-``hoh_ram_1r1w``. ``hoh_fft_reorder_chk`` asserts that no word is overwritten
+settling of its exponent. The bins of one beat go to two banks selected by bit
+0 of the bin index XOR its top bit, so both writes and both reads of a beat
+fall in different banks. Rows are counted modulo 2,560. A row is written at
+most 977 cycles before its row time (bin 2j of a 2,048-point job, in the
+bit-reversed output order) and read for the last time 1,544 cycles after it
+(the third pass over part A0 of a 1536-point job), so a row is never reused
+while it still holds a word to be read. Parts A1 and A2 of a 1536-point job go
+to two further pairs of banks of 512 words, in one of two slots, so the
+radix-3 sum reads all six words of a beat at once. A 1536-point job starts at
+least 768 cycles after the one before, so the next job that takes the same
+slot writes its parts at least 15 cycles after the last read. All memories
+are ``hoh_ram_1r1w``. ``hoh_fft_reorder_chk`` asserts that no word is overwritten
 before its last read and that no word is read before it was written.
 
 While a job is written, the OR of the magnitudes (the word XOR its sign) of
@@ -229,17 +235,23 @@ Memory
      - (512 + 256 + 128 + 64 + 32) x 93
      - 95
    * - Reorder banks
-     - 2 x 4,096 x 42
-     - 344
+     - 2 x 2,560 x 42
+     - 215
    * - 1536-point part banks
-     - 4 x 1,024 x 42
-     - 172
+     - 4 x 512 x 42
+     - 86
    * - Tags
      - 64 x 122
      - 8
 
 Stages 6 to 10 and the 32-word delay are registers. The total is about
-620 kbit.
+404 kbit, above the architecture's estimate of about 330 kbit for the reorder
+buffer and delay lines. The difference comes from two features the estimate
+did not count. The fixed latency for every size reads each job a fixed 1,032
+cycles after its first beat, so rows are indexed by time and a row stays in
+use for up to 2,521 cycles rather than one 2,048-point block. The 1536-point
+size needs its two further parts in banks of their own for the radix-3 sum.
+The stored word keeps the full 42 bits of the pipeline's internal word.
 
 Verification
 ------------
@@ -269,6 +281,11 @@ cycle watchdog ends a run that does not finish.
    * - ``fft_reset``
      - reset within a job and with jobs in flight, next job in the first
        cycle after reset
+   * - ``fft_reuse``
+     - ordered pairs of 128, 1024, 2048 and 1536 points and three
+       1536-point jobs before 2048-point ones, all back to back, so that
+       reorder rows and part slots are reused at the earliest cycle the job
+       order allows (the bound checker's overwrite assertion watches them)
 
 SQNR measured by ``make test-fft_sqnr`` (worst of three jobs):
 

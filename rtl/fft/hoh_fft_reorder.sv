@@ -14,9 +14,13 @@ module hoh_fft_reorder
     output hoh_cplx_t   [      1:0] out_bins_o
 );
 
+  // A main row lives from its write, at most 977 cycles before its row time, to its last read,
+  // READ_DELAY + 512 cycles after it for the third pass of a 1536-point job, so rows are reused
+  // modulo 2,560 (20 register-file tiles) rather than 4,096. Two part slots suffice, because a
+  // 1536-point job two jobs later writes its parts at least 15 cycles after the last read.
   localparam int unsigned TIME_W = 12;
-  localparam int unsigned MAIN_ROWS = 2 ** TIME_W;
-  localparam int unsigned BUFFER_SLOT_W = 2;
+  localparam int unsigned MAIN_ROWS = 2560;
+  localparam int unsigned BUFFER_SLOT_W = 1;
   localparam int unsigned PART_ROW_W = 8;
   localparam int unsigned SIDE_ROWS = 2 ** (BUFFER_SLOT_W + PART_ROW_W);
   localparam int unsigned SIDE_ROW_W = BUFFER_SLOT_W + PART_ROW_W;
@@ -38,14 +42,19 @@ module hoh_fft_reorder
     logic signed [EXP_W-1:0]   exponent;
   } job_t;
 
-  // cycle time
+  // cycle time modulo the main rows
+  function automatic logic [TIME_W-1:0] wrap_row(logic [TIME_W:0] row);
+    return (row >= (TIME_W + 1)'(MAIN_ROWS)) ? TIME_W'(row - (TIME_W + 1)'(MAIN_ROWS)) :
+        TIME_W'(row);
+  endfunction
+
   logic [TIME_W-1:0] time_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_q <= '0;
     end else begin
-      time_q <= time_q + 1'b1;
+      time_q <= wrap_row((TIME_W + 1)'(time_q) + 1'b1);
     end
   end
 
@@ -92,8 +101,10 @@ module hoh_fft_reorder
   assign row_offset1 = row_offset0 + BEAT_W'(1 << (in_ctrl_i.log_points - 2));
 
   always_comb begin
-    main_row[0] = row_base + TIME_W'(lane_swap ? row_offset1 : row_offset0);
-    main_row[1] = row_base + TIME_W'(lane_swap ? row_offset0 : row_offset1);
+    main_row[0] = wrap_row((TIME_W + 1)'(row_base) + (TIME_W + 1)'(lane_swap ? row_offset1 :
+                                                                     row_offset0));
+    main_row[1] = wrap_row((TIME_W + 1)'(row_base) + (TIME_W + 1)'(lane_swap ? row_offset0 :
+                                                                     row_offset1));
     side_row[0] = {job_slot_q, PART_ROW_W'(lane_swap ? row_offset1 : row_offset0)};
     side_row[1] = {job_slot_q, PART_ROW_W'(lane_swap ? row_offset0 : row_offset1)};
   end
@@ -217,7 +228,8 @@ module hoh_fft_reorder
 
   assign job_last_ptr = job_write_ptr_q[JOB_PTR_W-1:0] - 1'b1;
   assign head = jobs_q[job_read_ptr_q[JOB_PTR_W-1:0]];
-  assign head_due = job_write_ptr_q != job_read_ptr_q && time_q == head.start + TIME_W'(READ_DELAY);
+  assign head_due = job_write_ptr_q != job_read_ptr_q &&
+      time_q == wrap_row((TIME_W + 1)'(head.start) + (TIME_W + 1)'(READ_DELAY));
 
   always_comb begin
     finish_scale = jobs_q[job_finish_ptr_q].split ? LOG_POINTS_W'(LOG_POINTS_MAX)
@@ -297,10 +309,10 @@ module hoh_fft_reorder
   always_comb begin
     read_part_row = read_beat_q[PART_ROW_W-1:0];
     if (read_job_q.split) begin
-      read_main_row = read_job_q.start + TIME_W'(read_part_row);
+      read_main_row = wrap_row((TIME_W + 1)'(read_job_q.start) + (TIME_W + 1)'(read_part_row));
       read_swap     = read_part_row[PART_ROW_W-1];
     end else begin
-      read_main_row = read_job_q.start + TIME_W'(read_beat_q);
+      read_main_row = wrap_row((TIME_W + 1)'(read_job_q.start) + (TIME_W + 1)'(read_beat_q));
       case (read_job_q.log_points)
         LOG_POINTS_W'(7): read_swap = read_beat_q[5];
         LOG_POINTS_W'(8): read_swap = read_beat_q[6];

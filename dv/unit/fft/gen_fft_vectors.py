@@ -112,6 +112,16 @@ def case_tag(rng):
     return jobs
 
 
+def case_reuse(rng):
+    # ordered pairs of the shortest and the longest sizes back to back, then three 1536-point jobs
+    # before 2048-point ones, so that reorder rows and part slots are reused as early as they can be
+    ends = (128, 1024, 2048, 1536)
+    sequence = [size for first in ends for second in ends for size in (first, second)]
+    sequence += [1536, 1536, 1536, 2048, 128, 2048, 1536, 2048, 2048]
+    return [Job(points, int(rng.integers(2)), 0, random_samples(rng, points, FULL_SCALE), SQNR_TARGET_DB)
+            for points in sequence]
+
+
 def case_reset(rng):
     jobs = []
     sizes = list(SIZES)
@@ -133,6 +143,7 @@ CASES = {
     "latency": case_latency,
     "tag": case_tag,
     "reset": case_reset,
+    "reuse": case_reuse,
 }
 
 

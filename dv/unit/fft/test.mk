@@ -23,3 +23,8 @@ test-fft_tag: $(FFT_VECTORS)/tag/jobs.txt
 
 test-fft_reset: $(FFT_VECTORS)/reset/jobs.txt
 	$(call sim_run,fft_reset,tb_fft,dv/unit/fft/tb.f,6,+vectors=$(FFT_VECTORS)/reset)
+
+TESTS += fft_reuse
+
+test-fft_reuse: $(FFT_VECTORS)/reuse/jobs.txt
+	$(call sim_run,fft_reuse,tb_fft,dv/unit/fft/tb.f,7,+vectors=$(FFT_VECTORS)/reuse)

@@ -5,10 +5,11 @@ The plan was reviewed against the requirements by working concrete cases
 through it, recomputing its budgets and looking for operations that meet on one
 state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
 come from the first review, rows SR1 to SR5 from the second, rows SD1 to
-SD4 from the review of the joint PSS channel estimate of SSS detection, and
-rows ER1 to ER7 from the review of the changed estimator and loop methods.
-Each fix is part of the architecture and interface manuals. A covering test
-marked "planned" is named as in the test plan and does not exist yet.
+SD4 from the review of the joint PSS channel estimate of SSS detection, rows
+ER1 to ER7 from the review of the changed estimator and loop methods, and rows
+RR1 to RR4 from a read of the landed RTL. Each fix is part of the architecture
+and interface manuals. A covering test marked "planned" is named as in the
+test plan and does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -295,3 +296,44 @@ marked "planned" is named as in the test plan and does not exist yet.
      - Stated: every tracked cell is taken to transmit ports 0 and 1, as
        before.
      - none
+   * - RR1
+     - A loop command is taken before its cell's cursor has passed the
+       previous command's index m. The new command makes the previous new set
+       the old one, so windows still to come before m are rotated with the
+       wrong word.
+     - high
+     - A command waits until the cursor has passed m and no window that reads
+       a sample before m is queued or in flight. Windows that read only
+       samples at or after m no longer hold a command back.
+     - ``sched_loop_cmd_early``, ``sched_loop_cmd``
+   * - RR2
+     - 16 time-aligned cells at 20 MHz. The channel estimator sends
+       measurements without a handshake, and the loops' queue was trusted
+       never to refuse one on the strength of the load budget alone.
+     - medium
+     - The queue has one place per cell, and a checker asserts that no
+       measurement of a cell arrives while the cell's previous one waits or
+       is served. A burst is served in 1,634 cycles against 86,528 before a
+       cell can send again (tracking loop manual).
+     - ``meas_aligned_burst``
+   * - RR3
+     - The CP correlator accumulates all 2,560 positions of a 20 MHz symbol,
+       about 2 Mbit, although the PSS position fixes the symbol start to a
+       few search samples. For an extended-prefix cell its full-period search
+       also returned the symbol after the intended one, so the PSS estimate
+       was one symbol late, and averages over several windows were not
+       aligned.
+     - medium
+     - Only N/4 positions per prefix around the start expected from the
+       window placement are evaluated, aligned per job for both prefixes,
+       and the accumulators shrink to 4 x 1,024 x 96.
+     - ``cp_snr``, ``cp_average``, ``cp_metric``, ``cp_half``, ``cp_invalid``
+   * - RR4
+     - The FFT reorder banks are 2 x 4,096 x 42, twice a 2,048-point
+       ping-pong, and the FFT holds about 620 kbit against an estimate of
+       330 kbit.
+     - low
+     - Rows are reused modulo 2,560 and the 1536-point parts use two slots,
+       for about 404 kbit. The rest is the cost of the fixed latency and the
+       1536-point size (FFT manual).
+     - ``fft_reuse``, ``fft_sqnr``, ``fft_latency``

@@ -217,6 +217,7 @@ module hoh_fft_reorder
 
   // job table
   job_t        [   JOB_SLOTS-1:0] jobs_q;
+  logic        [   JOB_SLOTS-1:0][TIME_W-1:0] job_due_q;
   logic        [     JOB_PTR_W:0] job_write_ptr_q;
   logic        [     JOB_PTR_W:0] job_read_ptr_q;
   logic        [   JOB_PTR_W-1:0] job_finish_ptr_q;
@@ -229,7 +230,7 @@ module hoh_fft_reorder
   assign job_last_ptr = job_write_ptr_q[JOB_PTR_W-1:0] - 1'b1;
   assign head = jobs_q[job_read_ptr_q[JOB_PTR_W-1:0]];
   assign head_due = job_write_ptr_q != job_read_ptr_q &&
-      time_q == wrap_row((TIME_W + 1)'(head.start) + (TIME_W + 1)'(READ_DELAY));
+      time_q == job_due_q[job_read_ptr_q[JOB_PTR_W-1:0]];
 
   always_comb begin
     finish_scale = jobs_q[job_finish_ptr_q].split ? LOG_POINTS_W'(LOG_POINTS_MAX)
@@ -256,6 +257,9 @@ module hoh_fft_reorder
   always_ff @(posedge clk) begin
     if (job_first) begin
       jobs_q[job_write_ptr_q[JOB_PTR_W-1:0]].start      <= time_q;
+      job_due_q[job_write_ptr_q[JOB_PTR_W-1:0]] <= wrap_row(
+          (TIME_W + 1)'(time_q) + (TIME_W + 1)'(READ_DELAY)
+      );
       jobs_q[job_write_ptr_q[JOB_PTR_W-1:0]].slot       <= split_count_q;
       jobs_q[job_write_ptr_q[JOB_PTR_W-1:0]].split      <= in_ctrl_i.split;
       jobs_q[job_write_ptr_q[JOB_PTR_W-1:0]].inverse    <= in_ctrl_i.inverse;
@@ -276,6 +280,7 @@ module hoh_fft_reorder
   logic                  read_last;
   logic [PART_ROW_W-1:0] read_part_row;
   logic [    TIME_W-1:0] read_main_row;
+  logic [    TIME_W-1:0] read_row_q;
   logic [SIDE_ROW_W-1:0] read_side_row;
   logic                  read_swap;
 
@@ -297,6 +302,21 @@ module hoh_fft_reorder
     end
   end
 
+  // The read row is kept in a register, so that no add or wrap sits before the macro selects.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_q <= '0;
+    end else if (head_due) begin
+      read_row_q <= head.start;
+    end else if (read_active_q) begin
+      if (read_job_q.split && read_part_row == '1) begin
+        read_row_q <= read_job_q.start;
+      end else begin
+        read_row_q <= wrap_row((TIME_W + 1)'(read_row_q) + 1'b1);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (head_due) begin
       read_job_q <= head;
@@ -308,11 +328,10 @@ module hoh_fft_reorder
 
   always_comb begin
     read_part_row = read_beat_q[PART_ROW_W-1:0];
+    read_main_row = read_row_q;
     if (read_job_q.split) begin
-      read_main_row = wrap_row((TIME_W + 1)'(read_job_q.start) + (TIME_W + 1)'(read_part_row));
-      read_swap     = read_part_row[PART_ROW_W-1];
+      read_swap = read_part_row[PART_ROW_W-1];
     end else begin
-      read_main_row = wrap_row((TIME_W + 1)'(read_job_q.start) + (TIME_W + 1)'(read_beat_q));
       case (read_job_q.log_points)
         LOG_POINTS_W'(7): read_swap = read_beat_q[5];
         LOG_POINTS_W'(8): read_swap = read_beat_q[6];

@@ -328,13 +328,16 @@ ASAP7 corner with a 2,959 ps clock (``syn/hoh_ofdmrx.sdc``).
      - Registers
      - Register-file macros
      - Area (um2)
-   * - +817.8 ps
-     - 151,110
-     - 20,387
-     - 114
-     - 51,859 (31,188 of it macros)
+   * - +124.8 ps
+     - 115,032
+     - 21,241
+     - 74
+     - 36,682 (20,180 of it macros)
 
-The worst path runs inside the memory wrapper to a macro read enable.
+The worst path runs from a twiddle register of the radix-3 combine, with a
+fanout of 48 before placement, into its complex multiplier. The reorder rows
+are kept below 2,560, so the reads of the 20-tile banks never reach the
+missing tile rows that synthesis warns about.
 
 Simulation speed
 ----------------

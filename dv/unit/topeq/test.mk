@@ -37,6 +37,7 @@ $(foreach name,$(TOPEQ_SWEEP),$(eval TOPEQ_CYCLES_$(name) = 2000000))
 TOPEQ_ARGS_top_rx_search =
 TOPEQ_CYCLES_top_rx_search = 12000000
 TOPEQ_MEASURES := $(TOPEQ_SWEEP) top_rx_search
+MEASURES += $(addprefix test-,$(TOPEQ_MEASURES))
 
 topeq_mode = $(if $(findstring eq_layers=1,$(TOPEQ_ARGS_$(1))),mrc,mmse)
 

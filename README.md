@@ -47,8 +47,9 @@ check the record latency at every record. What works at the top level:
   tracked (`top_smoke_1m4`);
 - seeded tracking, reset in mid-traffic and random AXI4 backpressure on the records
   (`top_seeded_track`, `top_reset_traffic`, `top_backpressure`);
-- one cell at every bandwidth from 1.4 to 20 MHz, 15 MHz through the 1536-point transform
-  and the third-band stage (`top_bw_1m4_3m`, `top_bw_5m_10m`, `top_bw_15m_20m`);
+- one cell at every bandwidth from 1.4 to 10 MHz (`top_bw_1m4_3m`, `top_bw_5m_10m`), and at 15 and
+  20 MHz, 15 MHz through the 1536-point transform and the third-band stage, with one delay-spread
+  mismatch listed below (`top_bw_15m_20m`);
 - planted offsets of exactly +0.5 and -0.5 subcarrier (`top_offset_half`), and a gap and a
   converter overflow inside an FFT window (`top_gap_window`);
 - ring full, the CIR snapshot and each carrier's soft reset alone in mid-traffic with an
@@ -149,6 +150,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | `top_dma_error` | the ring stops, counts and resumes on an error response, but `IRQ.DMA_ERROR` is never set |
 | `top_irq` | a cell sent to LOST by an unmeasured slot is never measured again |
 | `top_load_spread`, `top_soft_reset_load` | the delay spread of some records differs from the model's at a record SINR near 0.5 dB (eight equal cells per carrier); no job is dropped |
+| `top_bw_15m_20m` | since the change of the first-path and noise thresholds, the delay spread of one 20 MHz record during acquisition (SINR 14.1 dB) differs from the model's by 69/256 sample, beyond the 64/256 tolerance; the test passed before that change |
 | `top_sectors_1m4` | the energy-normalized search metric of each of three equal aligned sectors is at most a third of a lone cell's, so none reaches the peak list at the reset detection threshold |
 | receiver element SINR (`top_rx_evm_64qam_mmse_20m`, `top_rx_backpressure`) | estimates and EVM agree with the model, but the MMSE element SINR reads about 13.7 dB high, and `EQ_DROPS` counts 14 where the test sees 11 symbols missing |
 | `top_rx_seeded` | a neighbour with no first path in a slot is NO_MEAS in the model and measured in the design; the interface manual does not decide it |

@@ -44,7 +44,8 @@ compare every record in the host ring against the reference model and the plante
 check the record latency at every record. What works at the top level:
 
 - cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware and
-  tracked (`top_smoke_1m4`);
+  tracked with records at the fixed latency (`top_smoke_1m4`, whose run now ends before the cell
+  locks, listed below);
 - seeded tracking, reset in mid-traffic and random AXI4 backpressure on the records
   (`top_seeded_track`, `top_reset_traffic`, `top_backpressure`);
 - one cell at every bandwidth from 1.4 to 10 MHz (`top_bw_1m4_3m`, `top_bw_5m_10m`), and at 15 and
@@ -110,7 +111,7 @@ frequency, acquisition and false cells have not been measured on the design yet.
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
 | seeded 1.4 MHz cell, timing RMS after lock | 0.0037 sample | | `make test-top_seeded_track` |
-| cold search at 1.4 MHz | PENDING 6.2 ms after the first peak list, then 8 records after lock with 0.0228 sample timing RMS and 0.00033 subcarrier frequency RMS | | `make test-top_smoke_1m4` |
+| cold search at 1.4 MHz | PENDING 6.2 ms after the first peak list; before the lock-rule change, 8 records after lock with 0.0228 sample timing RMS and 0.00033 subcarrier frequency RMS | | `make test-top_smoke_1m4` |
 | offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
 | full load, 16 seeded cells at 20 MHz, three slots | no deadline drop, `FFT_BUSY` 71.7 % of a one-slot window (it counts the FFT latency of every job) | no drop over two frames | `make test-top_load_spread` |
 | CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot` |
@@ -145,6 +146,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | issue | reason |
 |---|---|
 | Targets not measured on the design | frame timing RMS (1/16 sample single path, 1/4 sample three-path), frequency RMS at 5 dB, acquisition at 1.4 MHz and 0 dB and false cells on noise have no top-level run in `make measure` yet; only model figures exist |
+| `top_smoke_1m4` | with the settled-error lock rule a cell locks about 30 slots after loading, and the three-frame run leaves 28 slots after table-ready, so the checks against the planted frame start and offset never run; search, confirmation and the latency of every record pass |
 | `top_pending_delay` | the delayed table-ready case was fixed at unit level (`ctrl_load_frame`, `sched_catch_up`) but the top-level test has not passed yet |
 | `top_wrap_pps` | no record is written after the radio frame that holds the 48-bit index wrap |
 | `top_dma_error` | the ring stops, counts and resumes on an error response, but `IRQ.DMA_ERROR` is never set |

@@ -272,7 +272,9 @@ must lie within 1 dB of the model's.
      - 16QAM, two layers, TDD with the reset value of ``DL_MASK``
        (subframes 0 and 5), so that the symbols before a masked subframe use
        the last estimate, 12 slots.
-     - not run yet
+     - passes: 24 symbols, EVM -12.97 dB against the model's -12.97 dB,
+       SINR 0.42 dB below the model's, 12 records against the model
+       (2,178,000 cycles, 650 s)
    * - ``top_rx_backpressure``
      - 20 MHz, sink ready 60 % of cycles with stalls of 40,000 cycles
        starting with a chance of 1 in 10,000 per cycle: every

@@ -10,6 +10,7 @@ define sim_run_poppy
 	@mkdir -p $(SIM_DIR)/$(1)
 	@rm -f $(SIM_DIR)/$(1)/verdict
 	@echo "sim $(1)"
+	@date +%s > $(SIM_DIR)/$(1)/sim_started
 	@poppy sim --lint-only -f $(3) --top $(2) $(SIM_START_OPTIONS) > $(SIM_DIR)/$(1)/sim.log 2>&1 \
 	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error, see $(SIM_DIR)/$(1)/sim.log"; exit 1; }
 	@status=0; timeout $(SIM_TIMEOUT) poppy sim --threads $(SIM_THREADS) -f $(3) --top $(2) --seed $(4) $(SIM_START_OPTIONS) $(5) \

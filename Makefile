@@ -44,21 +44,26 @@ lint-build-%: rtl/hoh_%.f
 	$(VERILATOR_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top-module hoh_$*_top
 	$(SLANG_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top hoh_$*_top
 
-# test
+# test, the long top-level runs started first so that they do not finish last
+TEST_ORDER = $(filter top_%,$(TESTS)) $(filter mutants,$(TESTS)) $(filter-out top_% mutants,$(TESTS))
+
 test:
 	@mkdir -p $(SIM_DIR)
 	@rm -f $(SIM_DIR)/*/verdict $(SIM_DIR)/summary.txt
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TEST_ORDER))
 	@failed=0; passed=0; unlisted=0; \
 	for test in $(TESTS); do \
 	  reason=$$(sed -n "s/^$$test: *//p" dv/known_issues.txt); \
-	  if [ "$$(cat $(SIM_DIR)/$$test/verdict 2>/dev/null)" = pass ]; then \
+	  dir=$(SIM_DIR)/$$test; wall=""; \
+	  if [ -f $$dir/verdict ] && [ -f $$dir/sim_started ]; then \
+	    wall=" [$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/sim_started) )) s]"; fi; \
+	  if [ "$$(cat $$dir/verdict 2>/dev/null)" = pass ]; then \
 	    passed=$$((passed + 1)); \
-	    echo "PASS   $$test$${reason:+   (listed as a known issue, but passes)}"; \
+	    echo "PASS   $$test$$wall$${reason:+   (listed as a known issue, but passes)}"; \
 	  elif [ -n "$$reason" ]; then \
-	    failed=$$((failed + 1)); echo "KNOWN  $$test   $$reason"; \
+	    failed=$$((failed + 1)); echo "KNOWN  $$test$$wall   $$reason"; \
 	  else \
-	    failed=$$((failed + 1)); unlisted=$$((unlisted + 1)); echo "FAIL   $$test"; \
+	    failed=$$((failed + 1)); unlisted=$$((unlisted + 1)); echo "FAIL   $$test$$wall"; \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
@@ -119,6 +124,7 @@ define sim_run_verilator
 	@mkdir -p $(SIM_DIR)/$(1)
 	@rm -f $(SIM_DIR)/$(1)/verdict
 	@echo "sim $(1) (verilator)"
+	@date +%s > $(SIM_DIR)/$(1)/sim_started
 	@verilator --binary --timing --assert -Wno-fatal -j $(JOBS) $(VERILATOR_SIM_FLAGS) \
 	  $(if $(SIM_RANDOM_START),--x-assign unique --x-initial unique) \
 	  -f $(3) --top-module $(2) -Mdir $(SIM_DIR)/$(1)/obj -o sim > $(SIM_DIR)/$(1)/sim.log 2>&1 \

@@ -7,3 +7,4 @@ dv/tb/hoh_axi_wr_if.sv
 dv/tb/hoh_eq_if.sv
 dv/tb/hoh_tb_pkg.sv
 dv/tb/hoh_quiet_checker.sv
+dv/tb/hoh_deadline_checker.sv

@@ -85,6 +85,15 @@ module tb_scanner;
               axil.bvalid, axil.rvalid, axi.awvalid, axi.wvalid, pins.irq})
   );
 
+  hoh_deadline_checker deadline (
+    .clk   (clk),
+    .rst_n (pins.rst_n),
+    .wvalid(axi.wvalid),
+    .wready(axi.wready),
+    .wlast (axi.wlast),
+    .wdata (axi.wdata)
+  );
+
   initial begin
     hoh_env env;
     env = new(1'b0, pins, axil, axi);

@@ -23,7 +23,7 @@ endef
 
 # per landing: one seed, the fewest slots that show each case
 TOPTEST2_TESTS := top_bw_1m4_3m top_bw_5m_10m top_bw_15m_20m top_offset_half top_gap_window top_wrap_pps
-TOPTEST2_TESTS += top_load_spread top_soft_reset_load
+TOPTEST2_TESTS += top_load_spread top_soft_reset_load top_disable_load
 TESTS += $(TOPTEST2_TESTS)
 
 $(eval $(call toptest2_run,test,top_bw_1m4_3m,top_bw_1m4_3m,1,3000000,40,+frames=1 +slots=8))
@@ -34,8 +34,11 @@ $(eval $(call toptest2_run,test,top_gap_window,top_gap_window,1,3500000,40,+fram
 $(eval $(call toptest2_run,test,top_wrap_pps,top_wrap_pps,1,5000000,40,+frames=2 +slots=23))
 
 # full load for three slots after every cell tracks, with an occupancy window of one slot
-$(eval $(call toptest2_run,test,top_load_spread,top_load_spread,1,2000000,20,+frames=1 +slots=3 +fft_window=168960))
-$(eval $(call toptest2_run,test,top_soft_reset_load,top_soft_reset_load,1,2500000,20,+frames=1))
+$(eval $(call toptest2_run,test,top_load_spread,top_load_spread,1,2000000,20,+frames=1 +no_deadline_drop +slots=3 +fft_window=168960))
+
+# one carrier soft reset or disabled under full load
+$(eval $(call toptest2_run,test,top_soft_reset_load,top_soft_reset_load,1,2500000,20,+frames=1 +no_deadline_drop))
+$(eval $(call toptest2_run,test,top_disable_load,top_disable_load,1,2500000,20,+frames=1 +no_deadline_drop))
 
 # outside CI: two frames of tracking, full load, and seed sets
 MEASURES += measure-bw_1m4_3m measure-bw_5m_10m measure-bw_15m_20m
@@ -56,9 +59,9 @@ MEASURES += measure-soft_reset_load measure-disable_load
 
 $(eval $(call toptest2_run,measure,same_root_close,top_same_root_close,1,16000000,60,+frames=4))
 $(eval $(call toptest2_run,measure,mixed_carriers,top_mixed_carriers,1,16000000,80,+frames=4))
-$(eval $(call toptest2_run,measure,load_spread_search,top_load_spread_search,1,24000000,100,+frames=5))
-$(eval $(call toptest2_run,measure,load_aligned_search,top_load_aligned_search,1,24000000,100,+frames=5))
-$(eval $(call toptest2_run,measure,load_spread,top_load_spread,1,12000000,60,+frames=3))
-$(eval $(call toptest2_run,measure,load_aligned,top_load_aligned,1,12000000,60,+frames=3))
-$(eval $(call toptest2_run,measure,soft_reset_load,top_soft_reset_load,1,12000000,60,+frames=3 +slots=40))
-$(eval $(call toptest2_run,measure,disable_load,top_disable_load,1,12000000,60,+frames=3 +slots=40))
+$(eval $(call toptest2_run,measure,load_spread_search,top_load_spread_search,1,24000000,100,+frames=5 +no_deadline_drop))
+$(eval $(call toptest2_run,measure,load_aligned_search,top_load_aligned_search,1,24000000,100,+frames=5 +no_deadline_drop))
+$(eval $(call toptest2_run,measure,load_spread,top_load_spread,1,12000000,60,+frames=3 +no_deadline_drop))
+$(eval $(call toptest2_run,measure,load_aligned,top_load_aligned,1,12000000,60,+frames=3 +no_deadline_drop))
+$(eval $(call toptest2_run,measure,soft_reset_load,top_soft_reset_load,1,12000000,60,+frames=3 +no_deadline_drop +slots=40))
+$(eval $(call toptest2_run,measure,disable_load,top_disable_load,1,12000000,60,+frames=3 +no_deadline_drop +slots=40))

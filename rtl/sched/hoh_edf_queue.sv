@@ -253,14 +253,40 @@ module hoh_edf_queue
     end
   end
 
-  // comparator tree, two levels a stage
+  // comparator tree, four ways a stage
   // A key is deadline - now of the cycle before stage a, so the winner's deadline is still ahead
   // when its key exceeds the cycles it spent in stage a and the tree.
   localparam int unsigned TREE_AGE = 4;
 
-  function automatic candidate_t pick(candidate_t a, candidate_t b);
-    if (a.eligible && (!b.eligible || a.key <= b.key)) return a;
-    return b;
+  function automatic logic first_wins(logic first_eligible, logic [CYCLE_W-1:0] first_key,
+                                      logic second_eligible, logic [CYCLE_W-1:0] second_key);
+    return first_eligible && (!second_eligible || first_key <= second_key);
+  endfunction
+
+  // Every pair of the four is compared at once and the winner taken one-hot, so each tree level
+  // holds one key compare, not two in series. The winner is the one that a pairwise pick of
+  // 0 with 1, 2 with 3 and then the two winners gives.
+  function automatic candidate_t pick4(candidate_t [3:0] four);
+    logic [3:0][3:0] beats;
+    logic [3:0] chosen;
+    candidate_t winner;
+    beats = '0;
+    for (int first = 0; first < 4; first++) begin
+      for (int second = first + 1; second < 4; second++) begin
+        beats[first][second] = first_wins(four[first].eligible, four[first].key,
+                                          four[second].eligible, four[second].key);
+      end
+    end
+    winner = '0;
+    for (int member = 0; member < 4; member++) begin
+      chosen[member] = 1'b1;
+      for (int other = 0; other < 4; other++) begin
+        if (other > member) chosen[member] &= beats[member][other];
+        if (other < member) chosen[member] &= !beats[other][member];
+      end
+      winner |= chosen[member] ? four[member] : '0;
+    end
+    return winner;
   endfunction
 
   candidate_t level_d;
@@ -276,7 +302,7 @@ module hoh_edf_queue
       level_d_q <= '0;
     end else begin
       for (int group = 0; group < 16; group++) begin
-        candidate_t leaf[4];
+        candidate_t [3:0] leaf;
         for (int member = 0; member < 4; member++) begin
           int unsigned index;
           index = group * 4 + member;
@@ -286,23 +312,17 @@ module hoh_edf_queue
               !slot_overdue_q[index] && !slot_stale_q[index];
           leaf[member].key = slot_key_q[index];
         end
-        level_b_q[group] <= pick(pick(leaf[0], leaf[1]), pick(leaf[2], leaf[3]));
+        level_b_q[group] <= pick4(leaf);
       end
       for (int group = 0; group < 4; group++) begin
-        level_c_q[group] <= pick(
-            pick(
-                level_b_q[4*group], level_b_q[4*group+1]
-            ),
-            pick(
-                level_b_q[4*group+2], level_b_q[4*group+3])
-        );
+        level_c_q[group] <= pick4(level_b_q[4*group+:4]);
       end
       level_d_q <= level_d;
     end
   end
 
   // the winner's ram word is read as it enters the last register
-  assign level_d = pick(pick(level_c_q[0], level_c_q[1]), pick(level_c_q[2], level_c_q[3]));
+  assign level_d = pick4(level_c_q);
 
   hoh_ram_1r1w #(
       .DEPTH(DEPTH),

@@ -18,7 +18,11 @@ module hoh_sss_detect_chk
     input logic            z_write,
     input logic            z_write_set,
     input logic            sweep_term,
-    input logic            sweep_term_set
+    input logic            sweep_term_set,
+    input logic            pss_beat,
+    input logic            check_busy,
+    input logic            shift_start,
+    input logic            shift_busy
 );
 
   localparam int unsigned RESULT_WITHIN = 1700;
@@ -37,6 +41,14 @@ module hoh_sss_detect_chk
   a_z_set_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(z_write && sweep_term && z_write_set == sweep_term_set));
+
+  // The shift pass reads a bound of the check sums that is registered two cycles ahead, so the
+  // sums and exponents must be still from the cycle before the pass starts.
+  a_shift_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_start |-> $past(!check_busy));
+
+  a_shift_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_busy |-> !pss_beat);
 
   // results
   a_result_from_step :
@@ -87,5 +99,9 @@ bind hoh_sss_detect hoh_sss_detect_chk u_hoh_sss_detect_chk (
     .z_write           (u_products.z_valid_q[3]),
     .z_write_set       (u_products.z_pipe_set_q[3]),
     .sweep_term        (u_sweep.valid_q[1]),
-    .sweep_term_set    (u_sweep.tag_q[1].set)
+    .sweep_term_set    (u_sweep.tag_q[1].set),
+    .pss_beat          (beat_pss),
+    .check_busy        (check_busy),
+    .shift_start       (shift_start),
+    .shift_busy        (u_pss.shift_busy_q)
 );

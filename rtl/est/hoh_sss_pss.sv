@@ -228,48 +228,54 @@ module hoh_sss_pss
   logic [2:0][31:0] check_score_q;
   logic select_valid_q;
   logic square_valid_q;
-  logic [4:0] pss_align;
-  logic pss_align_first;
+  logic [4:0] pss_align_q;
+  logic pss_align_first_q;
+  logic [ACC_W-1:0] combined_q;
   logic [2:0] select_group;
 
-  always_comb begin
+  // Alignment and the bound of the sums run freely two cycles ahead of the shift pass. The sums
+  // and exponents settle in the cycle after the check drains, and the pass starts two cycles
+  // later, so the bound it reads is already that of the final sums.
+  always_ff @(posedge clk) begin
     logic signed [EXP_W:0] difference;
+    logic [ACC_W-1:0] combined;
     difference = (EXP_W + 1)'(exponent_i[0]) - (EXP_W + 1)'(exponent_i[1]);
-    pss_align_first = difference < 0;
-    pss_align = difference < 0 ? 5'(-difference) : 5'(difference);
-    if (difference > 30 || difference < -30) pss_align = 5'd30;
+    pss_align_first_q <= difference < 0;
+    if (difference > 30 || difference < -30) pss_align_q <= 5'd30;
+    else pss_align_q <= difference < 0 ? 5'(-difference) : 5'(difference);
+
+    combined = '0;
+    for (int a = 0; a < 2; a++) begin
+      for (int s = 0; s < 3; s++) begin
+        for (int g = 0; g < CHANNEL_GROUPS; g++) begin
+          logic [4:0] align;
+          logic signed [ACC_W-1:0] re;
+          logic signed [ACC_W-1:0] im;
+          align = (a == 0) == pss_align_first_q ? pss_align_q : 5'd0;
+          re = acc_re_q[a][s][g] >>> align;
+          im = acc_im_q[a][s][g] >>> align;
+          combined = combined | (re < 0 ? -re : re) | (im < 0 ? -im : im);
+        end
+      end
+    end
+    combined_q <= combined;
   end
 
   assign select_group = shift_step_q >= 4'd1 && shift_step_q <= 4'(CHANNEL_GROUPS) ?
       3'(shift_step_q - 4'd1) : 3'd0;
 
   always_ff @(posedge clk) begin
-    logic [30:0] combined;
-    logic [ 4:0] lead;
+    logic [4:0] lead;
     if (shift_busy_q) begin
-      combined = '0;
-      for (int a = 0; a < 2; a++) begin
-        for (int s = 0; s < 3; s++) begin
-          for (int g = 0; g < CHANNEL_GROUPS; g++) begin
-            logic [4:0] align;
-            logic signed [ACC_W-1:0] re;
-            logic signed [ACC_W-1:0] im;
-            align = (a == 0) == pss_align_first ? pss_align : 5'd0;
-            re = acc_re_q[a][s][g] >>> align;
-            im = acc_im_q[a][s][g] >>> align;
-            combined = combined | (re < 0 ? -re : re) | (im < 0 ? -im : im);
-          end
-        end
-      end
       lead = 5'd0;
       for (int bit_index = 0; bit_index < 31; bit_index++) begin
-        if (combined[bit_index]) lead = 5'(bit_index);
+        if (combined_q[bit_index]) lead = 5'(bit_index);
       end
       check_shift_q <= lead > 5'd14 ? lead - 5'd14 : 5'd0;
       for (int a = 0; a < 2; a++) begin
         for (int s = 0; s < 3; s++) begin
           logic [5:0] total;
-          total = 6'(check_shift_q) + ((a == 0) == pss_align_first ? 6'(pss_align) : 6'd0);
+          total = 6'(check_shift_q) + ((a == 0) == pss_align_first_q ? 6'(pss_align_q) : 6'd0);
           check_re_q[a][s] <= 16'(acc_re_q[a][s][select_group] >>> total);
           check_im_q[a][s] <= 16'(acc_im_q[a][s][select_group] >>> total);
           check_square_q[a][s] <= (32'(check_re_q[a][s] * check_re_q[a][s]) +

@@ -243,9 +243,11 @@ The queue has 64 places. The deadline and the fields that the tree, the
 eligibility and the drop report read (64 bits a place) are in registers, and
 the rest of each descriptor is in a 1R1W RAM read as the winner enters the
 last tree register. Every cycle a place's key, deadline - now, and its
-eligibility are registered. The tree compares (eligible, key) pairs, two levels
-a stage, 64 to 16 to 4 to 1, and the lower place wins a tie. The winner is
-checked once more against the live state and started in the same cycle.
+eligibility are registered. The tree takes groups of four (eligible, key)
+pairs, 64 to 16 to 4 to 1, and the lower place wins a tie. All six pairs of a
+group are compared side by side and the winner is selected one-hot, so a stage
+holds one key compare. The winner is checked once more against the live state
+and started in the same cycle.
 
 One job is queued per cycle, in this order of priority: the channel estimator,
 the generator, the PSS generator, the holding register of the cell control.

@@ -8,7 +8,7 @@ SYNTH_SDC = syn/hoh_ofdmrx.sdc
 SYNTH_THREADS ?= 4
 SYNTH_EFFORT ?= high
 # instances whose own cells are not a unit in the figures by unit
-SYNTH_WRAPPERS = u_core,u_carrier,u_control
+SYNTH_WRAPPERS = u_core,u_carrier,u_control,u_windows,u_measure
 
 # the shared package, the leaf library and the group that holds the unit
 SYNTH_UNIT_LIST = $(firstword $(shell grep -l '/$(UNIT)\.sv' rtl/*/files.f 2>/dev/null))

@@ -507,24 +507,26 @@ module hoh_track_loop
           step_q  <= ST_T_HIGH;
         end
         ST_T_HIGH: begin
-          logic [  CHUNK_W:0] middle;
+          // Four terms can carry twice out of the middle chunk (a negative step and a frame
+          // advance across a 2^24 sample boundary), so the carry into the top chunk is two bits.
+          logic [CHUNK_W+1:0] middle;
           logic [CHUNK_W-1:0] extend;
           extend = {{(2 * CHUNK_W - RATE_W - 1) {delta_q[RATE_W]}}, delta_q[RATE_W:CHUNK_W]};
-          middle = {1'b0, st_q.timing[2*CHUNK_W-1:CHUNK_W]} + {1'b0, extend} +
-              (CHUNK_W + 1)'(chunk_q[CHUNK_W]) +
-              (advance_q ? (CHUNK_W + 1)'(track_frame_samples(bw)) : '0);
+          middle = {2'b00, st_q.timing[2*CHUNK_W-1:CHUNK_W]} + {2'b00, extend} +
+              (CHUNK_W + 2)'(chunk_q[CHUNK_W]) +
+              (advance_q ? (CHUNK_W + 2)'(track_frame_samples(bw)) : '0);
           st_q.timing[CHUNK_W-1:0] <= chunk_q[CHUNK_W-1:0];
           st_q.timing[2*CHUNK_W-1:CHUNK_W] <= middle[CHUNK_W-1:0];
-          chunk_q <= {middle[CHUNK_W], CHUNK_W'(0)};
+          chunk_q <= (CHUNK_W + 1)'(middle[CHUNK_W+1:CHUNK_W]);
           step_q <= ST_F_WAIT;
         end
 
         // frequency error, then the frequency loop
         ST_F_WAIT: begin
-          if (chunk_q[CHUNK_W] || delta_q[RATE_W]) begin
+          if (chunk_q[1:0] != 2'b00 || delta_q[RATE_W]) begin
             st_q.timing[TIMING_W-1:2*CHUNK_W] <= st_q.timing[TIMING_W-1:2*CHUNK_W] +
-                CHUNK_W'(chunk_q[CHUNK_W]) - CHUNK_W'(delta_q[RATE_W]);
-            chunk_q[CHUNK_W] <= 1'b0;
+                CHUNK_W'(chunk_q[1:0]) - CHUNK_W'(delta_q[RATE_W]);
+            chunk_q[1:0] <= 2'b00;
             delta_q[RATE_W] <= 1'b0;
           end
           if (!freq_use_q) begin

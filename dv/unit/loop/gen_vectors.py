@@ -40,9 +40,10 @@ def params_of(cfg):
 
 
 class Cell:
-    def __init__(self, carrier, entry, gen, num, params, rng, lock=loops.LOCK_ACQUIRING):
+    def __init__(self, carrier, entry, gen, num, params, rng, lock=loops.LOCK_ACQUIRING, start=None):
         self.carrier, self.entry, self.gen, self.num = carrier, entry, gen, num
-        start = int(rng.integers(1 << 20, 1 << 40))
+        if start is None:
+            start = int(rng.integers(1 << 20, 1 << 40))
         self.frac = int(rng.integers(0, 256))
         self.frame_start = start
         # the model loop runs on the value less the whole loaded index, to keep float resolution
@@ -131,7 +132,7 @@ def config_lines(cfgs):
 
 def planted(case, cell, count, rng, state):
     """planted timing offset (samples, relative to the load) and total frequency"""
-    if case == "ramp":
+    if case in ("ramp", "wrap"):
         return state["t0"] + state["t_rate"] * count, state["f0"] + state["f_rate"] * count
     timing = state["t0"] + (state["t_step"] if count >= state["step_at"] else 0.0)
     freq = state["f0"] + (state["f_step"] if count >= state["step_at"] else 0.0)
@@ -152,7 +153,7 @@ def build(case, seed):
         cfgs[1]["fll_trk"] = 0x0200_2000
     params = [params_of(cfg) for cfg in cfgs]
     lines = config_lines(cfgs)
-    slots = {"step": 70, "ramp": 60, "lock": 70, "holdover": 60, "hold": 40, "reset": 40}[case]
+    slots = {"step": 70, "ramp": 60, "lock": 70, "holdover": 60, "hold": 40, "reset": 40, "wrap": 30}[case]
     backpressure = {"hold": 3}.get(case, 0)
     lines.append(f"B {backpressure}")
 
@@ -160,7 +161,11 @@ def build(case, seed):
     states = {}
 
     def load(carrier, entry, gen):
-        cell = Cell(carrier, entry, gen, lte.Numerology(CARRIER_BW[carrier]), params[carrier], rng)
+        num = lte.Numerology(CARRIER_BW[carrier])
+        # Frames start less than one frame below 2^48 and the planted timing falls, so the first
+        # frame advance crosses the index wrap with a negative loop step.
+        start = (1 << 48) - int(rng.integers(1, num.frame_samples)) if case == "wrap" else None
+        cell = Cell(carrier, entry, gen, num, params[carrier], rng, start=start)
         cells[(carrier, entry)] = cell
         states[(carrier, entry)] = {
             "t0": rng.uniform(-4, 4) if case == "step" else rng.uniform(-1, 1),
@@ -169,6 +174,8 @@ def build(case, seed):
             "t_rate": rng.uniform(-0.02, 0.02), "f_rate": rng.uniform(-2e-4, 2e-4),
             "t_noise": 0.05, "f_noise": 0.002,
         }
+        if case == "wrap":
+            states[(carrier, entry)].update(t0=rng.uniform(-1, -0.5), t_rate=rng.uniform(-0.03, -0.01))
         lines.extend(cell.load_line())
 
     for carrier in range(NUM_CARRIERS):

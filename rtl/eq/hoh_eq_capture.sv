@@ -253,10 +253,11 @@ module hoh_eq_capture
   assign beat_dropped = dropped_valid_q && dropped_position_q == beat_position;
 
   // pilot power, aligned across antennas, then in dB
+  // The block exponent is left out of the conversion, because with it a strong channel reads
+  // above the top of the dB range. The reader adds it back from the pilot buffer exponents.
   logic [1:0][POWER_W-1:0] power_q;
   logic power_start_q;
   logic [39:0] power_sum_q;
-  hoh_eq_exp_t power_exp_q;
   logic power_sum_valid_q;
   logic power_db_valid;
   logic signed [15:0] power_db;
@@ -269,7 +270,7 @@ module hoh_eq_capture
       .rst_n        (rst_n),
       .in_valid_i   (power_sum_valid_q),
       .in_value_i   (power_sum_q),
-      .in_exponent_i(power_exp_q + hoh_eq_exp_t'(POWER_W - 39)),
+      .in_exponent_i(8'(POWER_W - 39)),
       .out_valid_o  (power_db_valid),
       .out_db_o     (power_db)
   );
@@ -336,13 +337,10 @@ module hoh_eq_capture
     exp0 = pbuf_q[ref_q.pbuf].exponent[0];
     exp1 = pbuf_q[ref_q.pbuf].exponent[1];
     if (power_start_q) begin
-      if (exp0 >= exp1) begin
+      if (exp0 >= exp1)
         sum = (POWER_W + 1)'(power_q[0]) + ((POWER_W + 1)'(power_q[1]) >> (2 * (exp0 - exp1)));
-        power_exp_q <= exp0 <<< 1;
-      end else begin
+      else
         sum = (POWER_W + 1)'(power_q[1]) + ((POWER_W + 1)'(power_q[0]) >> (2 * (exp1 - exp0)));
-        power_exp_q <= exp1 <<< 1;
-      end
       power_sum_q <= sum[POWER_W-:40];
     end
   end

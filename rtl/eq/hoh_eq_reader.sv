@@ -85,6 +85,7 @@ module hoh_eq_reader
   hoh_eq_exp_t [1:0][1:0] h_exp_q;
   hoh_eq_exp_t y_max_q;
   hoh_eq_exp_t h_max_q;
+  hoh_eq_exp_t power_exp_q;
   logic signed [DB_W:0] sigma_db_q;
   logic signed [31:0] sigma_log_q;
   logic [1:0][4:0] y_shift_q;
@@ -119,6 +120,7 @@ module hoh_eq_reader
       READ_SETUP1: begin
         y_max_q <= max2(y_exp_q[0], y_exp_q[1]);
         h_max_q <= max2(max2(h_exp_q[0][0], h_exp_q[0][1]), max2(h_exp_q[1][0], h_exp_q[1][1]));
+        power_exp_q <= max2(h_exp_q[1][0], h_exp_q[1][1]);
         sigma_log_q <= 32'(sigma_db_q) * $signed({1'b0, LOG2_PER_CODE[30:0]});
       end
       READ_SETUP2: begin
@@ -127,10 +129,12 @@ module hoh_eq_reader
           for (int role = 0; role < 2; role++)
             h_shift_q[role][antenna] <= clamp_shift(h_max_q - h_exp_q[role][antenna]);
         end
-        // sigma^2 = 2^15 2^(f/256) 2^(i - 15), taken to the units of the aligned channel, with
-        // fraction bits so that a weak channel still gets a fine noise term
-        sigma_shift = (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) -
-            (HEXP_W + 2)'(h_max_q <<< 1) + (HEXP_W + 2)'(GRAM_FRAC);
+        // sigma^2 = 2^15 2^(f/256) 2^(i - 15) in the units of the later pilots, taken to the
+        // units of the aligned channel, with fraction bits so that a weak channel still gets a
+        // fine noise term
+        sigma_shift = (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) +
+            ((HEXP_W + 2)'(power_exp_q) <<< 1) - ((HEXP_W + 2)'(h_max_q) <<< 1) +
+            (HEXP_W + 2)'(GRAM_FRAC);
         mantissa = (SIGMA_W + 17)'(eq_exp2(sigma_log_q[23:16]));
         if (sigma_shift >= SIGMA_SHIFT_MAX) sigma_q <= '1;
         else if (sigma_shift >= 0) sigma_q <= SIGMA_W'(mantissa << sigma_shift);

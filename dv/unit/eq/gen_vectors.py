@@ -28,6 +28,7 @@ CASES = {
                      exponent=-14, relative=120, sinr_tolerance=32, min_snr=35),
     "bandwidth": dict(bw="20m", mrc=0, extended=0, mask=0x3FF, slots=2, gap=4000),
     "backpressure": dict(bw="5m", mrc=0, extended=0, mask=0x3FF, slots=4, ready=10, gap=100),
+    "scale": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=4, scale=22),
 }
 
 
@@ -67,6 +68,8 @@ class Case:
         self.delays = self.rng.uniform(0, 6, size=(2, 2, taps))
         self.gains = (self.rng.normal(size=(2, 2, taps)) + 1j * self.rng.normal(size=(2, 2, taps)))
         self.gains *= 0.5 / np.sqrt(2 * taps)
+        # amplitude of channel and noise, so that block exponents come out positive as at the top
+        self.amplitude = 2.0 ** self.cfg.get("scale", 0)
         self.drift = (self.rng.normal(size=(2, 2)) + 1j * self.rng.normal(size=(2, 2))) * 0.002
 
     def channel(self, time):
@@ -75,7 +78,7 @@ class Case:
             for p in range(2):
                 phase = np.exp(-2j * np.pi * np.outer(self.k, self.delays[a, p]) / self.n)
                 h[a, p] = phase @ self.gains[a, p] + self.drift[a, p] * time
-        return h
+        return h * self.amplitude
 
     def offsets(self, second):
         shifted = (self.v_shift + 3) % 6
@@ -126,7 +129,8 @@ def build(name, seed, out):
             layers = 1 if cfg["mrc"] else 2
             x = np.stack([qam16(rng, case.elements) for _ in range(layers)])
             noise = (rng.normal(size=(2, case.elements)) + 1j * rng.normal(size=(2, case.elements)))
-            y = np.einsum("apk,pk->ak", h[:, :layers], x) + noise * np.sqrt(noise_power / 2)
+            y = (np.einsum("apk,pk->ak", h[:, :layers], x)
+                 + noise * np.sqrt(noise_power / 2) * case.amplitude)
             entry = {"slot": slot, "symbol": symbol, "reference": symbol in refs,
                      "invalid": (slot, symbol) in invalid, "dropped": dropped.get((slot, symbol)),
                      "y": [], "ls": None}
@@ -177,7 +181,7 @@ def build(name, seed, out):
                             if re % 6 != offset:
                                 continue
                             estimate = np.sqrt(2) * (h[antenna, p, re] + (rng.normal() + 1j * rng.normal())
-                                                     * np.sqrt(noise_power / 2))
+                                                     * np.sqrt(noise_power / 2) * case.amplitude)
                             value = np.round(estimate / 2.0 ** ls_exponent)
                             if "steps" in cfg:
                                 value = cfg["steps"][(2 * count + int(symbol != 0)) % 2]

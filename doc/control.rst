@@ -228,7 +228,8 @@ filled as follows.
    * - ``INVALID``, ``DEADLINE``
      - Measurement flag, a drop of the slot from the scheduler.
    * - ``NO_MEAS``
-     - No measurement, or an invalid or dropped window, or a deadline drop.
+     - No measurement, an invalid or dropped window, a deadline drop, or a
+       measurement without a first path (``meas_i.timing_valid`` low).
    * - frame start, fraction, frequency, word, lock, errors
      - The loop result of the slot. Without it the frame of the schedule,
        the entry's fraction and frequency, the coasting word and the entry's

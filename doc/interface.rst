@@ -1486,7 +1486,7 @@ saturated to -32,767 to +32,767. ``sinr`` is ``0x8000`` when ``rs_power`` is
    * - 2
      - ``NO_MEAS``
      - The slot has no measurement (masked subframe, invalid or dropped
-       window). The loops coast.
+       window, or no first path found). The loops coast.
    * - 3
      - ``TIMING_VALID``
      - ``timing_error`` holds a measurement and the delay loop updated.
@@ -1505,8 +1505,13 @@ saturated to -32,767 to +32,767. ``sinr`` is ``0x8000`` when ``rs_power`` is
 without ``FREQ_VALID``. With ``NO_MEAS``, ``rs_power``, ``noise`` and ``sinr``
 hold ``0x8000`` and ``delay_spread`` holds zero, while the timing and frequency
 fields carry the coasting estimates. An invalid or dropped window of the slot
-sets ``NO_MEAS`` as well as its own flag. The capture used is the later of ``PPS0`` and ``PPS1``
-whose index is at or before ``frame_start``, comparing modulo 2^48 by the sign
+sets ``NO_MEAS`` as well as its own flag. A slot whose windows were all read but
+in which the channel estimator finds no tap above its first-path threshold is
+also unmeasured. Its power, noise and SINR are not reported either, so that
+every record that holds a power also holds a timing measurement. A locked cell
+reports such a slot as ``HOLDOVER``.
+
+The capture used is the later of ``PPS0`` and ``PPS1`` whose index is at or before ``frame_start``, comparing modulo 2^48 by the sign
 of the 48-bit difference.
 
 .. list-table:: Lock states (``lock``)

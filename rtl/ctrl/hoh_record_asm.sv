@@ -146,6 +146,7 @@ module hoh_record_asm
     logic [GEN_W-1:0]       gen;
     logic                   invalid;
     logic                   dropped;
+    logic                   path_found;
     logic signed [DB_W-1:0] rs_power;
     logic signed [DB_W-1:0] noise;
     logic signed [DB_W-1:0] sinr;
@@ -292,6 +293,7 @@ module hoh_record_asm
               gen: meas_i.gen,
               invalid: meas_i.invalid,
               dropped: meas_i.dropped,
+              path_found: meas_i.timing_valid,
               rs_power: meas_i.rs_power,
               noise: meas_i.noise,
               sinr: meas_i.sinr,
@@ -409,7 +411,9 @@ module hoh_record_asm
           drop_tag_q[cell_index].gen == rel_gen_q[cell_index];
       snap_ok = have_snap_q[cell_index] && snap_tag_q[cell_index].slot == rel_slot_q[cell_index] &&
           snap_tag_q[cell_index].gen == rel_gen_q[cell_index];
-      no_meas = !meas_ok || meas_q[cell_index].invalid || meas_q[cell_index].dropped || drop_ok;
+      // a slot whose estimator found no first path is unmeasured, like an invalid window
+      no_meas = !meas_ok || meas_q[cell_index].invalid || meas_q[cell_index].dropped ||
+          !meas_q[cell_index].path_found || drop_ok;
 
       // stage 1: gather
       asm1_valid_q <= select_valid;
@@ -525,7 +529,7 @@ module hoh_record_asm
   end
 
   logic unused;
-  assign unused = ^{meas_i.timing_valid, meas_i.timing_error, meas_i.freq_valid, meas_i.freq_angle,
+  assign unused = ^{meas_i.timing_error, meas_i.freq_valid, meas_i.freq_angle,
                     meas_i.freq_span, sched_drop_i.job_type, sched_drop_i.antenna,
                     sched_drop_i.symbol, sched_drop_i.grid_valid, sched_drop_i.grid,
                     asm3_q.pps_valid, asm3_q.pps_index, asm3_q.pps_phase, select_entry.state, select_entry.gen,

@@ -1464,6 +1464,7 @@ endtask
 
 // slots given a measurement, shared with the fork below
 int meas_slots[int];
+int no_path_slots[int];
 longint meas_frame[int];
 
 // test: records of tracked cells released exactly D after the tick of their last sample
@@ -1481,6 +1482,7 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
   int entry_b;
   int first;
   int crossings;
+  int no_path_seen;
   enable_carriers(2'b01);
   tb_bw[0] = bw;
   write_ok(car_reg(0, 16'h030), backoff);
@@ -1531,6 +1533,7 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
         tb_meas.entry = entry_a;
         tb_meas.gen = gen_of(0, entry_a);
         tb_meas.slot = slot;
+        tb_meas.timing_valid = sent != 1;
         tb_meas.rs_power = -16'sd1000 - slot;
         tb_meas.noise = -16'sd3000;
         tb_meas.sinr = 16'sd2000 - slot;
@@ -1549,8 +1552,19 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
         tb_track_freq_valid = 1'b1;
         tb_track_timing_error = 16'sd9;
         tb_track_freq_error = -16'sd4;
-        meas_slots[slot] = 1;
         meas_frame[slot] = wrap48(frame_now);
+
+        // the second slot finds no first path, so the loops coast in holdover
+        if (sent == 1) begin
+          tb_track_lock = LOCK_HOLDOVER;
+          tb_track_timing_valid = 1'b0;
+          tb_track_freq_valid = 1'b0;
+          tb_track_timing_error = '0;
+          tb_track_freq_error = '0;
+          no_path_slots[slot] = 1;
+        end else begin
+          meas_slots[slot] = 1;
+        end
         @(negedge clk);
         tb_meas_valid  = 1'b0;
         tb_track_valid = 1'b0;
@@ -1569,6 +1583,7 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
 
   // every record against the model
   crossings = 0;
+  no_path_seen = 0;
   begin
     int last_slot[int];
     bit measured_before[int];
@@ -1653,6 +1668,11 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
         check_equal($unsigned(record.w5.sinr), 16'h8000, "sinr without measurement");
         check_equal(record.w5.delay_spread, 0, "spread without measurement");
         check_equal(record.w6, 0, "errors without measurement");
+        if (entry == entry_a && no_path_slots.exists(record.w0.slot)) begin
+          check_equal(record.w0.lock, LOCK_HOLDOVER, "lock without a first path");
+          check_equal(record.w1.frame_start, meas_frame[record.w0.slot], "frame start without a first path");
+          no_path_seen++;
+        end
       end
 
       // pps: the later capture at or prior the frame start
@@ -1675,6 +1695,8 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
     end
   end
   if (expect_crossing) check(crossings > 0, "no record with its frame start below a 2^24 step");
+  check(no_path_seen == no_path_slots.size() && no_path_seen > 0,
+        $sformatf("%0d records of %0d slots without a first path", no_path_seen, no_path_slots.size()));
 
   // a new occupant of entry a coasts on its own loaded word, not on the last one of entry a
   begin

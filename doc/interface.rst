@@ -877,9 +877,10 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x024
      - ``DETECT_THRESHOLD``
      - RW/S
-     - 0x0001_0000
+     - 0x0000_6000
      - [23:0] minimum accumulated PSS metric for the peak list, unsigned,
-       2^-16 units.
+       2^-16 units. The reset value lists each of three equal aligned sectors
+       (search manual, Detection threshold).
    * - 0x028
      - ``CONFIRM_CFG``
      - RW/S

@@ -297,6 +297,41 @@ first, and the next cycle starts with the next sample. Each entry holds:
 The index is the decimator's aligned index of the window's last sample less
 127 times the decimation factor.
 
+Detection threshold
+~~~~~~~~~~~~~~~~~~~
+
+The reset ``DETECT_THRESHOLD`` is 0x6000 (0.375) for the reset cycle of four
+half-frames. The metric is normalized by the received energy, so cells that
+share a window share the metric. Three equal, time-aligned sectors of one site
+each reach well under a lone cell's sum, and the threshold must sit below
+them and well above the largest noise-only sum. A noise peak that still passes
+is rejected by the SSS confidence test. Firmware that changes ``HALF_FRAMES``
+should scale the threshold with it, because the sum grows with the number of
+half-frames.
+
+.. list-table:: Model sums over four half-frames (``python3 dv/model/probes.py search``)
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Case
+     - 1.4 MHz
+     - 20 MHz
+   * - Lone cell, 0 dB, largest sum
+     - 0.963 to 1.167
+     - 0.801 to 0.870
+   * - Lone cell, 10 dB, largest sum
+     - 2.526 to 2.607
+     - 1.317 to 1.361
+   * - Three aligned sectors of N1 = 55, 10 dB, each sector's largest sum
+     - 0.610 to 1.456
+     - 0.558 to 0.845
+   * - Noise only, largest sum of any root and position
+     - 0.146
+     - 0.145
+
+The 1.4 MHz rows are eight seeds and the 20 MHz rows three. The weakest sector
+is 1.49 times the threshold and the largest noise sum 0.39 times it.
+
 Control
 ~~~~~~~
 

@@ -20,6 +20,30 @@ def timing_rms(results, planted, num):
     return locked, float(np.sqrt(np.mean(np.square(errors))))
 
 
+def search_cycle_maxima(bandwidth, snr_db, cells, seed, half_frames=4):
+    """largest accumulated metric of each root over the first search cycle, noise only without cells"""
+    scenario = {"seed": seed, "sss_mode": "standard", "carriers": [
+        {"bandwidth": bandwidth, "frames": 3, "snr_db": snr_db, "cells": cells, "noise_only": not cells}]}
+    streams, truth, _ = waveform.generate(scenario)
+    captures = captures_of(streams, truth)
+    samples = np.stack([capture.samples for capture in captures])
+    invalid = captures[0].invalid | captures[1].invalid
+    _, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, bandwidth)
+    metric, hypothesis, spoiled = search.window_metric(decimated, spoiled)
+    total, _ = search.accumulate(metric, hypothesis, spoiled, 0, half_frames)
+    return total.max(axis=1)
+
+
+def search_levels(bandwidth, seeds):
+    """search metric sums of a lone cell, of three aligned sectors of N1 = 55 and of noise only"""
+    lone = {snr_db: [search_cycle_maxima(bandwidth, snr_db, [{"cell_id": 166, "timing": 1500.4, "freq_offset": 0.2}],
+                                         seed)[1] for seed in seeds] for snr_db in (0.0, 10.0)}
+    sectors = [{"cell_id": 165 + sector, "timing": 1500.4, "freq_offset": 0.2} for sector in range(3)]
+    aligned = np.concatenate([search_cycle_maxima(bandwidth, 10.0, sectors, seed) for seed in seeds])
+    noise = [search_cycle_maxima(bandwidth, 0.0, [], seed).max() for seed in seeds]
+    return lone, aligned, noise
+
+
 def three_path_timing(seed, spacing):
     taps = [[0.0, -3.0], [spacing, 0.0], [3 * spacing, -6.0]]
     scenario = {"seed": seed, "carriers": [{"bandwidth": "20", "frames": 5, "snr_db": 10.0, "cells": [
@@ -138,7 +162,21 @@ def seed_error_timing(seed_error):
     return timing_rms(results, planted, num)
 
 
+def print_search_levels():
+    for bandwidth, seeds in (("1.4", range(8)), ("20", range(3))):
+        lone, aligned, noise = search_levels(bandwidth, seeds)
+        for snr_db, values in lone.items():
+            print(f"search sum over 4 half-frames, lone cell, {bandwidth} MHz, {snr_db} dB, {len(values)} seeds: "
+                  f"{min(values):.3f} to {max(values):.3f}")
+        print(f"search sum, three aligned sectors, {bandwidth} MHz, 10 dB, {len(seeds)} seeds: "
+              f"{aligned.min():.3f} to {aligned.max():.3f}")
+        print(f"search sum, noise only, {bandwidth} MHz, largest of {len(seeds)} cycles: {max(noise):.3f}")
+
+
 def main():
+    if sys.argv[1:] == ["search"]:
+        print_search_levels()
+        return
     for seed_error in (0.1, 0.25, 0.4):
         locked, rms = seed_error_timing(seed_error)
         print(f"single path, 20 MHz, 10 dB, seeded {seed_error} sample late: lock at slot {locked}, "
@@ -165,6 +203,7 @@ def main():
             locked, rms = three_path_timing(seed, spacing)
             print(f"paths at 0 (-3 dB), {spacing:g} (0 dB) and {3 * spacing:g} (-6 dB) samples, 20 MHz, 10 dB, "
                   f"seed {seed}: lock at slot {locked}, RMS {rms:.4f} sample over 60 records")
+    print_search_levels()
     for seed in (1, 2, 3):
         decoded = aligned_sectors(seed)
         for joint, name in ((False, "element-wise"), (True, "joint")):

@@ -371,6 +371,9 @@ module hoh_edf_queue
   end
 
   // one removal a cycle, lowest slot first
+  // The removal does not wait for the start decision. A started job was neither overdue nor
+  // stale in stage a, because its tree key is TREE_AGE cycles older than the stage-a key and a
+  // generation never returns within a cycle, so the two never pick one slot.
   logic remove_any;
   logic [QUEUE_SLOT_W-1:0] remove_slot;
 
@@ -379,8 +382,7 @@ module hoh_edf_queue
     remove_slot = '0;
     for (int index = DEPTH - 1; index >= 0; index--) begin
       if (slot_keyed_q[index] && slot_valid_q[index] &&
-          (slot_overdue_q[index] || slot_stale_q[index]) &&
-          !(start_valid_o && level_d_q.slot == QUEUE_SLOT_W'(index))) begin
+          (slot_overdue_q[index] || slot_stale_q[index])) begin
         remove_any  = 1'b1;
         remove_slot = QUEUE_SLOT_W'(index);
       end

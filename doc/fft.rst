@@ -188,9 +188,10 @@ Every butterfly of a used stage halves its result with rounding, and bypassed
 stages do not scale. The radix-3 sum is divided by 4. The pipeline output is
 therefore X[k] / N for the power-of-two sizes and X[k] / 2048 for 1536 points,
 in units of 2^-4 of the input LSB, and no word can overflow. The complex
-multiplier splits the 21-bit word into an 11-bit signed and a 10-bit unsigned
-part. The partial products are registered, added in the next stage and
-rounded in the third.
+multiplier splits the 21-bit word into a 7-bit signed part and two 7-bit
+unsigned parts. The three partial products are registered, added exactly in
+the next stage and rounded in the third, so the result is the same as that of
+one 21 x 18 product.
 
 Reorder buffer and block exponent
 ---------------------------------

@@ -8,35 +8,46 @@ module hoh_fft_cmul
     output fft_cplx_t    out_data_o
 );
 
-  // The data word is split into a signed high and an unsigned low part, so each partial product
-  // stays near 16 x 16 and the two are added in the next stage.
-  localparam int unsigned LOW_W = 10;
-  localparam int unsigned HIGH_W = DATA_W - LOW_W;
-  localparam int unsigned PARTIAL_W = HIGH_W + TWIDDLE_W;
-  localparam int unsigned PRODUCT_W = PARTIAL_W + 1;
+  // The data word is split into a signed high and two unsigned 7-bit slices, so each partial
+  // product stays near 8 x 18 and the three are added in the next stage. Products are kept in
+  // units of 2^-PRODUCT_SHIFT of the twiddle scale.
+  localparam int unsigned SLICE_W = 7;
+  localparam int unsigned HIGH_W = DATA_W - 2 * SLICE_W;
+  localparam int unsigned HIGH_PARTIAL_W = HIGH_W + TWIDDLE_W;
+  localparam int unsigned SLICE_PARTIAL_W = SLICE_W + 1 + TWIDDLE_W;
+  localparam int unsigned FULL_W = DATA_W + TWIDDLE_W;
+  localparam int unsigned PRODUCT_SHIFT = 10;
+  localparam int unsigned PRODUCT_W = FULL_W - PRODUCT_SHIFT + 1;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
-  localparam int unsigned DROP = TWIDDLE_FRAC - LOW_W;
+  localparam int unsigned DROP = TWIDDLE_FRAC - PRODUCT_SHIFT;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(2 ** (DROP - 1));
 
   typedef struct packed {
-    logic signed [PARTIAL_W-1:0] high;
-    logic signed [PARTIAL_W-1:0] low;
+    logic signed [HIGH_PARTIAL_W-1:0]  high;
+    logic signed [SLICE_PARTIAL_W-1:0] middle;
+    logic signed [SLICE_PARTIAL_W-1:0] low;
   } partial_t;
 
   function automatic partial_t partial(logic signed [DATA_W-1:0] data,
                                        logic signed [TWIDDLE_W-1:0] factor);
     partial_t result;
     logic signed [HIGH_W-1:0] high;
-    logic signed [LOW_W:0] low;
-    high = data[DATA_W-1:LOW_W];
-    low = {1'b0, data[LOW_W-1:0]};
-    result.high = PARTIAL_W'(high * factor);
-    result.low = PARTIAL_W'(low * factor);
+    logic signed [SLICE_W:0] middle;
+    logic signed [SLICE_W:0] low;
+    high = data[DATA_W-1:2*SLICE_W];
+    middle = {1'b0, data[2*SLICE_W-1:SLICE_W]};
+    low = {1'b0, data[SLICE_W-1:0]};
+    result.high = HIGH_PARTIAL_W'(high * factor);
+    result.middle = SLICE_PARTIAL_W'(middle * factor);
+    result.low = SLICE_PARTIAL_W'(low * factor);
     return result;
   endfunction
 
   function automatic logic signed [PRODUCT_W-1:0] combine(partial_t value);
-    return PRODUCT_W'(value.high) + PRODUCT_W'(value.low >>> LOW_W);
+    logic signed [FULL_W-1:0] full;
+    full = (FULL_W'(value.high) <<< (2 * SLICE_W)) + (FULL_W'(value.middle) <<< SLICE_W) +
+        FULL_W'(value.low);
+    return PRODUCT_W'(full >>> PRODUCT_SHIFT);
   endfunction
 
   // partial products
@@ -52,7 +63,7 @@ module hoh_fft_cmul
     im_cos_q <= partial(in_data_i.im, in_twiddle_i.cos);
   end
 
-  // products in units of 2^-LOW_W
+  // products in units of 2^-PRODUCT_SHIFT
   logic signed [PRODUCT_W-1:0] re_cos_product_q;
   logic signed [PRODUCT_W-1:0] im_sin_product_q;
   logic signed [PRODUCT_W-1:0] re_sin_product_q;

@@ -291,9 +291,15 @@ must lie within 1 dB of the model's.
    * - ``top_rx_reset``
      - ``rst_n`` inside a symbol on the stream, the element stream quiet in
        reset, an access and a beat in the first cycle after it, the run again
-       against the model. Then the carrier's soft reset inside a symbol: at
-       most the beat presented and one drop beat with ``tlast``, then nothing.
-     - not run yet
+       against the model. Then the carrier's soft reset inside a symbol:
+       sample ``tready`` low from two cycles after the ``CTRL`` write's
+       response, one drop beat with ``tlast`` and at most two beats after
+       that response, then nothing for a slot. The soft reset ends with a
+       sample beat and a ``CTRL`` read offered in the first cycle after the
+       write, and the serving cell is seeded again and its elements checked
+       against the model.
+     - passes: 12 symbols against the model after each reset, EVM -19.89 dB
+       against the model's -19.89 dB (1,253,000 cycles, 716 s)
    * - ``top_rx_seeded``
      - The serving cell and three neighbours seeded, records of all four and
        the serving cell's elements against the model, six slots.

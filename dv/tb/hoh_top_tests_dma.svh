@@ -31,6 +31,9 @@ class hoh_test_short extends hoh_top_test;
   bit carrier1_runs = 1'b0;
   logic [31:0] irq_last;
   longint irq_first_cycle[int unsigned];
+  bit watch_active;
+  bit read_done;
+  longint first_low;
 
   function new(hoh_env env);
     super.new(env);
@@ -119,9 +122,118 @@ class hoh_test_short extends hoh_top_test;
     env.bus.read_ok(address, data);
   endtask
 
+  task check_level(string what);
+    logic [31:0] raw;
+    logic [31:0] enable;
+    read(HOH_IRQ_RAW, raw);
+    read(HOH_IRQ_ENABLE, enable);
+    void'(hoh_tb_log::check(env.pins.cb.irq == ((raw & enable) != 0), "irq_level",
+                            $sformatf("%s: irq_o %0b with IRQ_RAW 0x%03x and IRQ_ENABLE 0x%03x", what, env.pins.cb.irq,
+                                      raw, enable)));
+  endtask
+
   task wind_down_now();
     env.scoreboard.process();
     stop_carriers();
+  endtask
+
+  // a read whose AR is offered in exactly one cycle and must be taken in it
+  task read_in_cycle(longint cycle, int unsigned address, output logic [31:0] data, output hoh_axi_resp_e resp);
+    virtual hoh_axil_if vif;
+    vif = env.axil_vif;
+    env.bus.read_lock.get();
+    while (vif.cb.cycle < cycle - 1) @(vif.cb);
+    vif.cb.arvalid <= 1'b1;
+    vif.cb.araddr <= address[19:0];
+    vif.cb.rready <= 1'b1;
+    @(vif.cb);
+    void'(hoh_tb_log::check(vif.cb.cycle == cycle && vif.cb.arready, "axil_first_cycle",
+                            $sformatf("read in cycle %0d not taken at once", cycle)));
+    while (!vif.cb.arready) @(vif.cb);
+    vif.cb.arvalid <= 1'b0;
+    while (!vif.cb.rvalid) @(vif.cb);
+    vif.cb.rready <= 1'b0;
+    data = vif.cb.rdata;
+    resp = hoh_axi_resp_e'(vif.cb.rresp);
+    env.bus.read_lock.put();
+  endtask
+
+  // no beat of the carrier is taken while it is held in soft reset
+  task watch_ready(int c);
+    while (watch_active) begin
+      @(env.sample_vif[2 * c].mon);
+      if (first_low < 0 && !env.sample_vif[2 * c].mon.tready && !env.sample_vif[2 * c + 1].mon.tready)
+        first_low = env.sample_vif[2 * c].mon.cycle;
+      if (first_low >= 0)
+        void'(hoh_tb_log::check(!env.sample_vif[2 * c].mon.tready && !env.sample_vif[2 * c + 1].mon.tready,
+                                "soft_reset_ready_low", $sformatf("carrier %0d: tready in cycle %0d of its soft reset", c,
+                                                                  env.sample_vif[2 * c].mon.cycle)));
+    end
+  endtask
+
+  // The drivers stop right after a beat, so that no beat is left presented when the carrier
+  // restarts, and the soft reset follows within the sample period. tready must be low from two
+  // cycles after the write's response to the end of the soft reset.
+  task enter_soft_reset(int c, logic [31:0] ctrl, output longint b_cycle);
+    longint write_cycle;
+    hoh_axi_resp_e resp;
+    @(env.sample_vif[2 * c].mon iff env.sample_vif[2 * c].mon.tvalid && env.sample_vif[2 * c].mon.tready);
+    env.drivers[2 * c].stop();
+    env.drivers[2 * c + 1].stop();
+    repeat (2) @(env.pins.cb);
+    void'(hoh_tb_log::check(env.drivers[2 * c].done() && env.drivers[2 * c + 1].done(), "soft_reset_drivers",
+                            "a beat still presented"));
+    hoh_tb_log::note($sformatf("soft reset of carrier %0d", c));
+    first_low = -1;
+    watch_active = 1'b1;
+    fork
+      watch_ready(c);
+    join_none
+    write_cycle = now() + 2;
+    env.bus.write_in_cycle(write_cycle, HOH_CTRL, ctrl, resp);
+    b_cycle = now();
+    void'(hoh_tb_log::check(resp == AXI_OKAY, "axil_okay", "CTRL write"));
+    repeat (3) @(env.pins.cb);
+    void'(hoh_tb_log::check(first_low >= 0 && first_low <= b_cycle + 2, "soft_reset_ready_low",
+                            $sformatf("carrier %0d: tready low from cycle %0d, CTRL write taken in %0d, answered in %0d",
+                                      c, first_low, write_cycle, b_cycle)));
+  endtask
+
+  // End a carrier's soft reset: the first beat and a register read are offered in the first cycle
+  // after the CTRL write.
+  task restart_carrier(int c, logic [31:0] ctrl);
+    longint write_cycle;
+    longint b_cycle;
+    int unsigned taken;
+    hoh_axi_resp_e resp;
+    env.scoreboard.process();
+    env.drivers[2 * c].start(env.scenario.bw(c), env.scenario.preload[c]);
+    env.drivers[2 * c + 1].start(env.scenario.bw(c), env.scenario.preload[c]);
+    write_cycle = now() + 4;
+    env.sync[c].go_cycle = write_cycle + 1;
+    taken = env.drivers[2 * c].accepted.size();
+    read_done = 1'b0;
+    fork
+      begin
+        logic [31:0] value;
+        hoh_axi_resp_e read_resp;
+        read_in_cycle(write_cycle + 1, HOH_CTRL, value, read_resp);
+        void'(hoh_tb_log::check(read_resp == AXI_OKAY && value == ctrl, "axil_first_cycle",
+                                $sformatf("CTRL reads 0x%08x %s in the first cycle after the write", value, read_resp.name())));
+        read_done = 1'b1;
+      end
+    join_none
+    env.bus.write_in_cycle(write_cycle, HOH_CTRL, ctrl, resp);
+    b_cycle = now();
+    void'(hoh_tb_log::check(resp == AXI_OKAY, "axil_okay", "CTRL write"));
+    wait (read_done);
+    repeat (4) @(env.pins.cb);
+    void'(hoh_tb_log::check(env.drivers[2 * c].accepted.size() > taken
+                            && env.drivers[2 * c].accepted[taken].cycle <= b_cycle + 2
+                            && env.drivers[2 * c].accepted[taken].sample == 0, "sample_beat_first_cycle",
+                            $sformatf("carrier %0d: first beat offered in cycle %0d, taken in %0d, CTRL answered in %0d", c,
+                                      write_cycle + 1, (env.drivers[2 * c].accepted.size() > taken)
+                                      ? env.drivers[2 * c].accepted[taken].cycle : -1, b_cycle)));
   endtask
 endclass
 
@@ -483,16 +595,6 @@ class hoh_test_irq extends hoh_test_short;
     env.scoreboard.model_flag_mask = 6'h1f;
   endfunction
 
-  task check_level(string what);
-    logic [31:0] raw;
-    logic [31:0] enable;
-    read(HOH_IRQ_RAW, raw);
-    read(HOH_IRQ_ENABLE, enable);
-    void'(hoh_tb_log::check(env.pins.cb.irq == ((raw & enable) != 0), "irq_level",
-                            $sformatf("%s: irq_o %0b with IRQ_RAW 0x%03x and IRQ_ENABLE 0x%03x", what, env.pins.cb.irq,
-                                      raw, enable)));
-  endtask
-
   task seed_pending(int unsigned cell_number, int unsigned cell_id);
     int unsigned gen;
     int unsigned state;
@@ -610,87 +712,24 @@ endclass
 // Each carrier's soft reset alone while the other tracks its cell, then a sample beat and a register
 // read offered in the first cycle after the CTRL write that ends it.
 class hoh_test_soft_reset_each extends hoh_test_short;
-  bit watch_active;
-  bit read_done;
-  longint first_low;
-
   function new(hoh_env env);
     super.new(env);
     both_carriers = 1'b1;
   endfunction
 
-  // a read whose AR is offered in exactly one cycle and must be taken in it
-  task read_in_cycle(longint cycle, int unsigned address, output logic [31:0] data, output hoh_axi_resp_e resp);
-    virtual hoh_axil_if vif;
-    vif = env.axil_vif;
-    env.bus.read_lock.get();
-    while (vif.cb.cycle < cycle - 1) @(vif.cb);
-    vif.cb.arvalid <= 1'b1;
-    vif.cb.araddr <= address[19:0];
-    vif.cb.rready <= 1'b1;
-    @(vif.cb);
-    void'(hoh_tb_log::check(vif.cb.cycle == cycle && vif.cb.arready, "axil_first_cycle",
-                            $sformatf("read in cycle %0d not taken at once", cycle)));
-    while (!vif.cb.arready) @(vif.cb);
-    vif.cb.arvalid <= 1'b0;
-    while (!vif.cb.rvalid) @(vif.cb);
-    vif.cb.rready <= 1'b0;
-    data = vif.cb.rdata;
-    resp = hoh_axi_resp_e'(vif.cb.rresp);
-    env.bus.read_lock.put();
-  endtask
-
-  // no beat of the carrier is taken while it is held in soft reset
-  task watch_ready(int c);
-    while (watch_active) begin
-      @(env.sample_vif[2 * c].mon);
-      if (first_low < 0 && !env.sample_vif[2 * c].mon.tready && !env.sample_vif[2 * c + 1].mon.tready)
-        first_low = env.sample_vif[2 * c].mon.cycle;
-      if (first_low >= 0)
-        void'(hoh_tb_log::check(!env.sample_vif[2 * c].mon.tready && !env.sample_vif[2 * c + 1].mon.tready,
-                                "soft_reset_ready_low", $sformatf("carrier %0d: tready in cycle %0d of its soft reset", c,
-                                                                  env.sample_vif[2 * c].mon.cycle)));
-    end
-  endtask
-
   task soft_reset(int c);
     int other;
-    longint write_cycle;
     longint b_cycle;
-    int unsigned taken;
     int unsigned gen_before;
     int unsigned gen;
     int unsigned state;
     int other_records;
-    hoh_axi_resp_e resp;
-    logic [31:0] data;
     hoh_truth_cell planted;
     other = 1 - c;
     planted = env.truth.cells[c];
     env.firmware.cell_gen(8 * c, gen_before, state);
 
-    // The drivers stop right after a beat, so that no beat is left presented when the carrier
-    // restarts, and the soft reset follows within the sample period.
-    @(env.sample_vif[2 * c].mon iff env.sample_vif[2 * c].mon.tvalid && env.sample_vif[2 * c].mon.tready);
-    env.drivers[2 * c].stop();
-    env.drivers[2 * c + 1].stop();
-    repeat (2) @(env.pins.cb);
-    void'(hoh_tb_log::check(env.drivers[2 * c].done() && env.drivers[2 * c + 1].done(), "soft_reset_drivers",
-                            "a beat still presented"));
-    hoh_tb_log::note($sformatf("soft reset of carrier %0d", c));
-    first_low = -1;
-    watch_active = 1'b1;
-    fork
-      watch_ready(c);
-    join_none
-    write_cycle = now() + 2;
-    env.bus.write_in_cycle(write_cycle, HOH_CTRL, (32'(1 << c) << HOH_CTRL_SOFT_RESET_SHIFT) | 32'h3, resp);
-    b_cycle = now();
-    void'(hoh_tb_log::check(resp == AXI_OKAY, "axil_okay", "CTRL write"));
-    repeat (3) @(env.pins.cb);
-    void'(hoh_tb_log::check(first_low >= 0 && first_low <= b_cycle + 2, "soft_reset_ready_low",
-                            $sformatf("carrier %0d: tready low from cycle %0d, CTRL write taken in %0d, answered in %0d",
-                                      c, first_low, write_cycle, b_cycle)));
+    enter_soft_reset(c, (32'(1 << c) << HOH_CTRL_SOFT_RESET_SHIFT) | 32'h3, b_cycle);
 
     // the carrier is stopped, its entry freed with a new generation and its counters held at zero
     other_records = 0;
@@ -710,33 +749,7 @@ class hoh_test_soft_reset_each extends hoh_test_short;
     watch_active = 1'b0;
 
     // end: the first beat and a register read in the first cycle after the write
-    env.scoreboard.process();
-    env.drivers[2 * c].start(env.scenario.bw(c), env.scenario.preload[c]);
-    env.drivers[2 * c + 1].start(env.scenario.bw(c), env.scenario.preload[c]);
-    write_cycle = now() + 4;
-    env.sync[c].go_cycle = write_cycle + 1;
-    taken = env.drivers[2 * c].accepted.size();
-    read_done = 1'b0;
-    fork
-      begin
-        logic [31:0] value;
-        hoh_axi_resp_e read_resp;
-        read_in_cycle(write_cycle + 1, HOH_CTRL, value, read_resp);
-        void'(hoh_tb_log::check(read_resp == AXI_OKAY && value == 32'h3, "axil_first_cycle",
-                                $sformatf("CTRL reads 0x%08x %s in the first cycle after the write", value, read_resp.name())));
-        read_done = 1'b1;
-      end
-    join_none
-    env.bus.write_in_cycle(write_cycle, HOH_CTRL, 32'h3, resp);
-    b_cycle = now();
-    wait (read_done);
-    repeat (4) @(env.pins.cb);
-    void'(hoh_tb_log::check(env.drivers[2 * c].accepted.size() > taken
-                            && env.drivers[2 * c].accepted[taken].cycle <= b_cycle + 2
-                            && env.drivers[2 * c].accepted[taken].sample == 0, "sample_beat_first_cycle",
-                            $sformatf("carrier %0d: first beat offered in cycle %0d, taken in %0d, CTRL answered in %0d", c,
-                                      write_cycle + 1, (env.drivers[2 * c].accepted.size() > taken)
-                                      ? env.drivers[2 * c].accepted[taken].cycle : -1, b_cycle)));
+    restart_carrier(c, 32'h3);
     forget_lock(c, planted.cell_id);
     env.firmware.seed(8 * c, planted.cell_id, planted.first_index, int'(planted.first_frac * 256.0) & 8'hff,
                       int'(planted.freq_offset * 65536.0), planted.extended_cp, planted.tdd, 10'h3ff);

@@ -368,9 +368,11 @@ class hoh_test_rx_reset extends hoh_test_rx;
   virtual task body();
     int unsigned beats;
     longint restart;
+    longint performed;
     hoh_axi_resp_e resp;
     hoh_tb_log::require("eq_mid_symbol");
     hoh_tb_log::require("eq_soft_reset_quiet");
+    hoh_tb_log::require("soft_reset_ready_low");
     hoh_tb_log::require("eq_symbol_whole");
     hoh_tb_log::require("eq_evm");
     hoh_tb_log::require("axil_first_cycle");
@@ -416,22 +418,50 @@ class hoh_test_rx_reset extends hoh_test_rx;
     element_check.check(env.sink.elements);
     element_check.report();
 
-    // soft reset inside a symbol: the beat presented, one drop beat, then nothing
+    // Soft reset inside a symbol: the beat presented and one drop beat at most after the write's
+    // response, then nothing. The sink slows down so that the symbol outlasts the sample period
+    // before the write.
+    env.sink.ready_percent = 3;
     wait_mid_symbol(2 * slot_cycles());
     beats = env.sink.elements.size();
-    env.firmware.set_ctrl(2'b01, 2'b01);
-    repeat (400) @(env.pins.cb);
-    void'(hoh_tb_log::check(env.sink.elements.size() > beats && env.sink.elements.size() <= beats + 2
-                            && env.sink.elements[$].last && env.sink.elements[$].user[0], "eq_soft_reset_quiet",
-                            $sformatf("%0d beats after the soft reset, the last with tlast %0b and drop %0b",
-                                      env.sink.elements.size() - beats, env.sink.elements[$].last,
-                                      env.sink.elements[$].user[0])));
+    enter_soft_reset(0, (32'h1 << HOH_CTRL_SOFT_RESET_SHIFT) | 32'h1, performed);
+    repeat (2000) @(env.pins.cb);
+    check_drop_ending(beats, performed);
     beats = env.sink.elements.size();
     service_slots(1.0);
     void'(hoh_tb_log::check(env.sink.elements.size() == beats, "eq_soft_reset_quiet",
                             $sformatf("%0d beats during the soft reset", env.sink.elements.size() - beats)));
+    watch_active = 1'b0;
+
+    // the carrier again from its first sample, and the serving cell's records and elements
+    env.sink.ready_percent = 80;
+    restart_carrier(0, 32'h1);
+    beats = env.sink.elements.size();
+    forget_lock(0, env.truth.cells[0].cell_id);
+    seed_serving();
+    service_slots(2.5);
+    element_check = new(expected, env.scenario.bw(0), layers());
+    element_check.check(env.sink.elements[beats:$]);
+    element_check.report();
     wind_down_now();
   endtask
+
+  // one drop beat with tlast ends the symbol, and at most two beats come after the write's response
+  function void check_drop_ending(int unsigned first, longint performed);
+    int unsigned drop_beats;
+    int unsigned late_beats;
+    drop_beats = 0;
+    late_beats = 0;
+    for (int unsigned n = first; n < env.sink.elements.size(); n++) begin
+      if (env.sink.elements[n].user[0]) drop_beats++;
+      if (env.sink.elements[n].cycle > performed) late_beats++;
+    end
+    void'(hoh_tb_log::check(drop_beats == 1 && late_beats <= 2 && env.sink.elements[$].last && env.sink.elements[$].user[0],
+                            "eq_soft_reset_quiet",
+                            $sformatf("%0d beats since the CTRL write, %0d after its response in cycle %0d, %0d drop beats, the last with tlast %0b and drop %0b",
+                                      env.sink.elements.size() - first, late_beats, performed, drop_beats,
+                                      env.sink.elements[$].last, env.sink.elements[$].user[0])));
+  endfunction
 endclass
 
 // the serving cell and three neighbours seeded, records of all four against the model

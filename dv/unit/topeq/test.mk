@@ -3,7 +3,7 @@
 TOPEQ_NAMES := top_rx_evm_qpsk_mrc_1m4 top_rx_evm_64qam_mmse_20m top_rx_tdd top_rx_backpressure top_rx_reset \
                top_rx_seeded
 # in make test once they have run on the receiver top
-TOPEQ_CI := top_rx_evm_qpsk_mrc_1m4 top_rx_evm_64qam_mmse_20m top_rx_seeded top_rx_backpressure top_rx_tdd
+TOPEQ_CI := top_rx_evm_qpsk_mrc_1m4 top_rx_evm_64qam_mmse_20m top_rx_seeded top_rx_backpressure top_rx_tdd top_rx_reset
 TESTS += $(TOPEQ_CI)
 
 TOPEQ = $(BUILD)/topeq

@@ -277,17 +277,16 @@ must lie within 1 dB of the model's.
        (2,178,000 cycles, 650 s)
    * - ``top_rx_backpressure``
      - 20 MHz, sink ready 60 % of cycles with stalls of 40,000 cycles
-       starting with a chance of 1 in 10,000 per cycle: every
-       symbol on the stream whole, ``EQ_DROPS`` equal to the model's symbols
-       missing from the stream, ``IRQ.EQ_DROP``, no deadline drop and every
-       record on time.
-     - fails, known issue: every symbol on the stream is whole and the EVM
-       agrees (-19.93 dB against -19.94 dB), but the element SINR is 13 dB
-       above the model's as in ``top_rx_evm_64qam_mmse_20m``, and
-       ``EQ_DROPS`` reads 14 where 11 symbols are missing between the first
-       and the last symbol received; the test does not count symbols lost
-       before the first or after the last, so that difference is not yet
-       explained (826,000 cycles, 247 s)
+       starting with a chance of 1 in 10,000 per cycle, from the first whole
+       symbol to a slot before the end, and always ready outside that span,
+       so that ``EQ_DROPS`` also counts no symbol lost before the first
+       received or after the last: every symbol on the stream whole,
+       ``EQ_DROPS`` equal to the model's symbols missing from the stream,
+       ``IRQ.EQ_DROP``, no deadline drop and every record on time.
+     - fails, known issue: every symbol on the stream is whole, the EVM
+       agrees (-19.89 dB against -19.90 dB) and ``EQ_DROPS`` equals the
+       symbols missing, but the element SINR is 14.29 dB above the model's
+       as in ``top_rx_evm_64qam_mmse_20m`` (826,000 cycles, 623 s)
    * - ``top_rx_reset``
      - ``rst_n`` inside a symbol on the stream, the element stream quiet in
        reset, an access and a beat in the first cycle after it, the run again

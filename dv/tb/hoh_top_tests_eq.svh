@@ -311,7 +311,9 @@ class hoh_test_rx_tdd extends hoh_test_rx;
 endclass
 
 // A slow sink with long stalls loses whole symbols, each counted and raising EQ_DROP, while records
-// keep their release times.
+// keep their release times. EQ_DROPS also counts symbols lost before the first one received and
+// after the last, so the sink is always ready until the first symbol and for the last slot, and every
+// counted symbol is then one missing between the first and last received.
 class hoh_test_rx_backpressure extends hoh_test_rx;
   function new(hoh_env env);
     super.new(env);
@@ -319,13 +321,18 @@ class hoh_test_rx_backpressure extends hoh_test_rx;
   endfunction
 
   virtual function void configure();
-    env.sink.ready_percent = 60;
-    env.sink.stall_percent = 1;
+    sink_pressure(1'b0);
+  endfunction
+
+  function void sink_pressure(bit on);
+    env.sink.ready_percent = on ? 60 : 100;
+    env.sink.stall_percent = on ? 1 : 0;
     env.sink.stall_cycles = 40_000;
   endfunction
 
   virtual task body();
     logic [31:0] drops;
+    longint finish;
     hoh_tb_log::require("eq_fields");
     hoh_tb_log::require("eq_symbol_whole");
     hoh_tb_log::require("eq_drops");
@@ -333,11 +340,19 @@ class hoh_test_rx_backpressure extends hoh_test_rx;
     load_elements();
     bring_up_receiver();
     seed_serving();
-    service(env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
-                                  + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000);
+    finish = env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
+                                   + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000;
+
+    // pressure from the first whole symbol until a slot before the end
+    while (now() < finish && env.sink.symbols == 0) service(now() + 256);
+    sink_pressure(1'b1);
+    service(finish - slot_cycles());
+    sink_pressure(1'b0);
+    service(finish);
     element_check.check(env.sink.elements);
     element_check.report();
     read(env.firmware.carrier_reg(0, HOH_EQ_DROPS), drops);
+    hoh_tb_log::note($sformatf("EQ_DROPS %0d, %0d of the model's symbols missing", drops, element_check.skipped_after_first));
     void'(hoh_tb_log::check(drops > 0 && drops == element_check.skipped_after_first && env.firmware.irq_seen.exists(10),
                             "eq_drops", $sformatf("EQ_DROPS %0d, %0d symbols missing, EQ_DROP interrupt %0b", drops,
                                                   element_check.skipped_after_first, env.firmware.irq_seen.exists(10))));

@@ -173,14 +173,19 @@ class hoh_eq_checker;
 
   function void report();
     real mean_sinr;
+    bit evm_met;
+    bit sinr_met;
     mean_sinr = (sinr_count == 0) ? 0.0 : sinr_difference / sinr_count / 256.0;
     hoh_tb_log::note($sformatf("elements: %0d symbols against the model, EVM %.2f dB, model %.2f dB, SINR %.2f dB from the model",
                                matched, design_evm_db, model_evm_db, mean_sinr));
     if (!hoh_tb_log::check(matched > 0 && sent_power > 0.0, "eq_evm", "no symbol to measure")) return;
-    void'(hoh_tb_log::check(design_evm_db - model_evm_db <= evm_tolerance_db && model_evm_db - design_evm_db <= evm_tolerance_db,
-                            "eq_evm", $sformatf("EVM %.2f dB against the model's %.2f dB", design_evm_db, model_evm_db)));
-    void'(hoh_tb_log::check(mean_sinr <= 1.0 && mean_sinr >= -1.0, "eq_sinr",
-                            $sformatf("element SINR %.2f dB from the model on average", mean_sinr)));
+    evm_met = design_evm_db - model_evm_db <= evm_tolerance_db && model_evm_db - design_evm_db <= evm_tolerance_db;
+    sinr_met = mean_sinr <= 1.0 && mean_sinr >= -1.0;
+    hoh_figure("equalized-element EVM", $sformatf("%.2f dB, model %.2f dB, %0d symbols", design_evm_db, model_evm_db, matched),
+               "within 0.5 dB of the model", evm_met);
+    hoh_figure("element SINR", $sformatf("%.2f dB from the model on average", mean_sinr), "within 1 dB of the model", sinr_met);
+    void'(hoh_tb_log::check(evm_met, "eq_evm", $sformatf("EVM %.2f dB against the model's %.2f dB", design_evm_db, model_evm_db)));
+    void'(hoh_tb_log::check(sinr_met, "eq_sinr", $sformatf("element SINR %.2f dB from the model on average", mean_sinr)));
   endfunction
 endclass
 

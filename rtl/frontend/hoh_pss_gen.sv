@@ -278,6 +278,39 @@ module hoh_pss_gen
 
   assign capture_beat = post_elem_valid_i && post_elem_beat_i.tag.job_type == JOB_REPLICA;
 
+  // The element beat fans out to every consumer, so it is registered here before the scaling.
+  logic                                beat_valid_q;
+  logic        [       1:0]            beat_tap_valid_q;
+  logic        [ROOT_W-1:0]            beat_root_q;
+  logic        [       1:0][TAP_W-1:0] beat_tap_q;
+  hoh_cplx_t   [       1:0]            beat_value_q;
+  logic signed [ EXP_W-1:0]            beat_exponent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      beat_tap_valid_q <= '0;
+      beat_root_q <= '0;
+      beat_tap_q <= '0;
+      beat_value_q <= '0;
+      beat_exponent_q <= '0;
+    end else begin
+      beat_valid_q <= capture_beat;
+      beat_tap_valid_q[0] <= capture_beat && post_elem_beat_i.lane_valid[0]
+          && post_elem_beat_i.elem0.kind == ELEM_TAP;
+      beat_tap_valid_q[1] <= capture_beat && post_elem_beat_i.lane_valid[1]
+          && post_elem_beat_i.elem1.kind == ELEM_TAP;
+      if (capture_beat) begin
+        beat_root_q <= post_elem_beat_i.tag.entry[ROOT_W-1:0];
+        beat_tap_q[0] <= post_elem_beat_i.elem0.k[TAP_W-1:0];
+        beat_tap_q[1] <= post_elem_beat_i.elem1.k[TAP_W-1:0];
+        beat_value_q[0] <= post_elem_beat_i.elem0.value;
+        beat_value_q[1] <= post_elem_beat_i.elem1.value;
+        beat_exponent_q <= post_elem_beat_i.exponent;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int lane = 0; lane < 2; lane++) begin
@@ -287,23 +320,16 @@ module hoh_pss_gen
         write_data_q[lane]  <= '0;
       end
     end else begin
-      write_valid_q[0] <= capture_beat && post_elem_beat_i.lane_valid[0]
-          && post_elem_beat_i.elem0.kind == ELEM_TAP;
-      write_valid_q[1] <= capture_beat && post_elem_beat_i.lane_valid[1]
-          && post_elem_beat_i.elem1.kind == ELEM_TAP;
-      if (capture_beat) begin
-        write_root_q[0] <= post_elem_beat_i.tag.entry[ROOT_W-1:0];
-        write_root_q[1] <= post_elem_beat_i.tag.entry[ROOT_W-1:0];
-        write_tap_q[0] <= post_elem_beat_i.elem0.k[TAP_W-1:0];
-        write_tap_q[1] <= post_elem_beat_i.elem1.k[TAP_W-1:0];
-        write_data_q[0] <= {
-          scale_tap(post_elem_beat_i.elem0.value.im, post_elem_beat_i.exponent),
-          scale_tap(post_elem_beat_i.elem0.value.re, post_elem_beat_i.exponent)
-        };
-        write_data_q[1] <= {
-          scale_tap(post_elem_beat_i.elem1.value.im, post_elem_beat_i.exponent),
-          scale_tap(post_elem_beat_i.elem1.value.re, post_elem_beat_i.exponent)
-        };
+      for (int lane = 0; lane < 2; lane++) begin
+        write_valid_q[lane] <= beat_tap_valid_q[lane];
+        if (beat_valid_q) begin
+          write_root_q[lane] <= beat_root_q;
+          write_tap_q[lane] <= beat_tap_q[lane];
+          write_data_q[lane] <= {
+            scale_tap(beat_value_q[lane].im, beat_exponent_q),
+            scale_tap(beat_value_q[lane].re, beat_exponent_q)
+          };
+        end
       end
     end
   end

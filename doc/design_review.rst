@@ -206,8 +206,9 @@ test plan and does not exist yet.
      - medium
      - None in the detector. On noise the joint and the element-wise estimate
        give the same confidences (1 of 72 detections at 2 dB, none at 2.5 dB
-       in the model). The reset thresholds are set together against the
-       false-cell target.
+       in the model). The reset ``DETECT_THRESHOLD`` of 0x6000 is 2.6 times
+       the model's largest noise-only sum over eleven cycles (search manual,
+       Detection threshold).
      - false-cell runs of the measurement target (planned)
    * - SD3
      - The PSS check chooses shift -1 or +1. One element of two groups falls

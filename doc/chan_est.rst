@@ -22,8 +22,9 @@ Structure
      - Pilot selection, pilot number m, pilot tables (16 x 1,000 x 32 bits),
        conjugate multiply by the QPSK pilot
    * - ``hoh_chan_store``
-     - Previous-symbol store (16 cells x 4 x 200 complex), pair rule, stale
-       marking, neighbour reads, frequency statistic and pilot power per job
+     - Previous-symbol store (16 cells x 4 x 200 complex, one RAM per cell
+       behind registered requests), pair rule, stale marking, neighbour
+       reads, frequency statistic and pilot power per job
    * - ``hoh_chan_stat``
      - Frequency statistic and pilot power of a job
    * - ``hoh_chan_noise``

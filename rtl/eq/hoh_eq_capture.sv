@@ -27,6 +27,7 @@ module hoh_eq_capture
 
     // symbol buffer writes, one bank per resource-element parity
     output logic [1:0]                  data_wr_en_o,
+    output logic [1:0][BUF_W-1:0]       data_wr_buffer_o,
     output logic [1:0][DATA_ADDR_W-1:0] data_wr_addr_o,
     output hoh_cplx_t [1:0]             data_wr_data_o,
 
@@ -380,9 +381,9 @@ module hoh_eq_capture
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (beat_valid_q && lane_write[lane]) begin
-        data_wr_addr_o[lane_re[lane][0]] <= buffer_base(write_buffer) +
-            (beat_q.tag.antenna ? DATA_ADDR_W'(RE_MAX / 2) : '0) +
-            DATA_ADDR_W'(lane_re[lane] >> 1);
+        data_wr_buffer_o[lane_re[lane][0]] <= write_buffer;
+        data_wr_addr_o[lane_re[lane][0]] <= (beat_q.tag.antenna ? DATA_ADDR_W'(RE_MAX / 2) : '0) +
+            (lane_re[lane] >> 1);
         data_wr_data_o[lane_re[lane][0]] <= lane == 0 ? beat_q.elem0.value : beat_q.elem1.value;
       end
     end

@@ -10,7 +10,7 @@ package hoh_eq_pkg;
   localparam int unsigned RE_W = 11;
   localparam int unsigned PILOT_MAX = 200;
   localparam int unsigned M_W = 8;
-  localparam int unsigned DATA_DEPTH = NUM_BUFS * RE_MAX;
+  localparam int unsigned DATA_DEPTH = RE_MAX;
   localparam int unsigned DATA_ADDR_W = $clog2(DATA_DEPTH);
   localparam int unsigned PILOT_DEPTH = NUM_PBUFS * PILOT_MAX / 2;
   localparam int unsigned PILOT_ADDR_W = $clog2(PILOT_DEPTH);
@@ -88,17 +88,6 @@ package hoh_eq_pkg;
       BW_10M:  return M_W'(100);
       BW_15M:  return M_W'(150);
       default: return M_W'(200);
-    endcase
-  endfunction
-
-  function automatic logic [DATA_ADDR_W-1:0] buffer_base(logic [BUF_W-1:0] buffer);
-    case (buffer)
-      3'd0: return DATA_ADDR_W'(0);
-      3'd1: return DATA_ADDR_W'(RE_MAX);
-      3'd2: return DATA_ADDR_W'(2 * RE_MAX);
-      3'd3: return DATA_ADDR_W'(3 * RE_MAX);
-      3'd4: return DATA_ADDR_W'(4 * RE_MAX);
-      default: return DATA_ADDR_W'(5 * RE_MAX);
     endcase
   endfunction
 

@@ -21,8 +21,9 @@ module hoh_eq_reader
     input hoh_eq_exp_t [NUM_BUFS-1:0][1:0] data_exp_i,
     input hoh_eq_pbuf_t [NUM_PBUFS-1:0]    pbuf_i,
 
-    output logic [1:0]                  data_rd_en_o,
-    output logic [1:0][DATA_ADDR_W-1:0] data_rd_addr_o,
+    // one enable and address per parity and symbol buffer, so that each drives one buffer
+    output logic [1:0][NUM_BUFS-1:0]                  data_rd_en_o,
+    output logic [1:0][NUM_BUFS-1:0][DATA_ADDR_W-1:0] data_rd_addr_o,
     input  hoh_cplx_t [1:0]             data_rd_data_i,
 
     // bank {antenna, port, parity}
@@ -280,7 +281,7 @@ module hoh_eq_reader
       tag_valid_q <= '0;
     end else begin
       data_rd_en_o <= '0;
-      if (issue) data_rd_en_o[count_q[0]] <= 1'b1;
+      if (issue) data_rd_en_o[count_q[0]][job_q.buffer] <= 1'b1;
       pilot_rd_en_o <= issue;
       tag_valid_q <= {tag_valid_q[READ_LATENCY-2:0], issue};
     end
@@ -293,8 +294,8 @@ module hoh_eq_reader
     logic [M_W-1:0] even_m;
     logic [M_W-1:0] odd_m;
     if (issue) begin
-      data_rd_addr_o[count_q[0]] <= buffer_base(job_q.buffer) +
-          (phase_q ? DATA_ADDR_W'(RE_MAX / 2) : '0) + DATA_ADDR_W'(count_q >> 1);
+      data_rd_addr_o[count_q[0]][job_q.buffer] <= (phase_q ? DATA_ADDR_W'(RE_MAX / 2) : '0) +
+          (count_q >> 1);
       for (int port = 0; port < 2; port++) begin
         walk = walk_q[phase_q][port];
         right = walk.m == pilot_last ? walk.m - 1'b1 : walk.m + 1'b1;

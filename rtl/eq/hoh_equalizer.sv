@@ -57,6 +57,7 @@ module hoh_equalizer
 
   // capture
   logic [1:0] data_wr_en;
+  logic [1:0][BUF_W-1:0] data_wr_buffer;
   logic [1:0][DATA_ADDR_W-1:0] data_wr_addr;
   hoh_cplx_t [1:0] data_wr_data;
   logic pilot_wr_en;
@@ -88,6 +89,7 @@ module hoh_equalizer
       .drop_valid_i     (sched_drop_valid_i),
       .drop_i           (sched_drop_i),
       .data_wr_en_o     (data_wr_en),
+      .data_wr_buffer_o (data_wr_buffer),
       .data_wr_addr_o   (data_wr_addr),
       .data_wr_data_o   (data_wr_data),
       .pilot_wr_en_o    (pilot_wr_en),
@@ -106,26 +108,38 @@ module hoh_equalizer
   );
 
   // symbol buffers and pilot store
-  logic [1:0] data_rd_en;
-  logic [1:0][DATA_ADDR_W-1:0] data_rd_addr;
+  // Each parity bank is split into one RAM per symbol buffer, so that a read enable or address
+  // register drives the macros of one buffer only.
+  logic [1:0][NUM_BUFS-1:0] data_rd_en;
+  logic [1:0][NUM_BUFS-1:0][DATA_ADDR_W-1:0] data_rd_addr;
+  hoh_cplx_t [1:0][NUM_BUFS-1:0] buffer_rd_data;
+  logic [1:0][BUF_W-1:0] data_rd_buffer_q;
   hoh_cplx_t [1:0] data_rd_data;
   logic pilot_rd_en;
   logic [7:0][PILOT_ADDR_W-1:0] pilot_rd_addr;
   hoh_cplx_t [7:0] pilot_rd_data;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_data
-    hoh_ram_1r1w #(
-        .DEPTH(DATA_DEPTH),
-        .WIDTH(32)
-    ) u_ram (
-        .clk      (clk),
-        .wr_en_i  (data_wr_en[bank]),
-        .wr_addr_i(data_wr_addr[bank]),
-        .wr_data_i(data_wr_data[bank]),
-        .rd_en_i  (data_rd_en[bank]),
-        .rd_addr_i(data_rd_addr[bank]),
-        .rd_data_o(data_rd_data[bank])
-    );
+    for (genvar buffer = 0; buffer < NUM_BUFS; buffer++) begin : g_buffer
+      hoh_ram_1r1w #(
+          .DEPTH(DATA_DEPTH),
+          .WIDTH(32)
+      ) u_ram (
+          .clk      (clk),
+          .wr_en_i  (data_wr_en[bank] && data_wr_buffer[bank] == BUF_W'(buffer)),
+          .wr_addr_i(data_wr_addr[bank]),
+          .wr_data_i(data_wr_data[bank]),
+          .rd_en_i  (data_rd_en[bank][buffer]),
+          .rd_addr_i(data_rd_addr[bank][buffer]),
+          .rd_data_o(buffer_rd_data[bank][buffer])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (data_rd_en[bank] != '0) data_rd_buffer_q[bank] <= reader_job.buffer;
+    end
+
+    assign data_rd_data[bank] = buffer_rd_data[bank][data_rd_buffer_q[bank]];
   end
 
   for (genvar bank = 0; bank < 8; bank++) begin : g_pilot

@@ -29,7 +29,7 @@ module hoh_chan_store
     output logic              store_overflow_o
 );
 
-  localparam int unsigned STORE_DEPTH = NUM_CELLS * 4 * PILOTS_MAX;
+  localparam int unsigned STORE_DEPTH = 4 * PILOTS_MAX;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned PILOT_QUEUE_DEPTH = 16;
   localparam int unsigned DRAIN_CYCLES = 14;
@@ -167,34 +167,77 @@ module hoh_chan_store
     end
   end
 
-  // store ram
-  logic      [STORE_ADDR_W-1:0] block_base;
-  logic      [STORE_ADDR_W-1:0] read_address;
-  logic      [STORE_ADDR_W-1:0] write_address;
-  logic                         store_write;
-  hoh_cplx_t                    store_read_data;
+  // store ram, one bank per cell
+  // Reads and writes are registered per bank before the macros, so that no request net fans
+  // out to the macros of every cell. Writes take the same stage as reads, which keeps a read
+  // of the previous symbol ahead of the write that replaces it.
+  logic      [STORE_ADDR_W-1:0]                   block_base;
+  logic      [STORE_ADDR_W-1:0]                   read_address;
+  logic      [STORE_ADDR_W-1:0]                   write_address;
+  logic                                           store_read;
+  logic                                           store_write;
+  logic      [   NUM_CELLS-1:0]                   bank_read_q;
+  logic      [   NUM_CELLS-1:0][STORE_ADDR_W-1:0] bank_read_address_q;
+  logic      [   NUM_CELLS-1:0]                   bank_write_q;
+  logic      [   NUM_CELLS-1:0][STORE_ADDR_W-1:0] bank_write_address_q;
+  hoh_cplx_t [   NUM_CELLS-1:0]                   bank_write_data_q;
+  hoh_cplx_t [   NUM_CELLS-1:0]                   bank_read_data;
+  logic      [  CELL_IDX_W-1:0]                   request_cell_q;
+  logic      [  CELL_IDX_W-1:0]                   data_cell_q;
+  hoh_cplx_t                                      store_read_data;
 
   always_comb begin
-    logic [STORE_ADDR_W-1:0] block;
-    block = STORE_ADDR_W'({job_cell_q, job_q.antenna, port});
-    block_base = (block << 7) + (block << 6) + (block << 3);
+    logic [1:0] block;
+    block = {job_q.antenna, port};
+    block_base = (STORE_ADDR_W'(block) << 7) + (STORE_ADDR_W'(block) << 6) +
+        (STORE_ADDR_W'(block) << 3);
     read_address = block_base + STORE_ADDR_W'(read_index);
     write_address = block_base + STORE_ADDR_W'(head.pilot.m);
+    store_read = issue && (issue_upper ? upper_read : 1'b1);
     store_write = issue_last && !job_stale_q && !job_q.invalid;
   end
 
-  hoh_ram_1r1w #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH($bits(hoh_cplx_t))
-  ) u_store (
-      .clk      (clk),
-      .wr_en_i  (store_write),
-      .wr_addr_i(write_address),
-      .wr_data_i(head.pilot.value),
-      .rd_en_i  (issue && (issue_upper ? upper_read : 1'b1)),
-      .rd_addr_i(read_address),
-      .rd_data_o(store_read_data)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_read_q  <= '0;
+      bank_write_q <= '0;
+    end else begin
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+        bank_read_q[cell_index]  <= store_read && job_cell_q == CELL_IDX_W'(cell_index);
+        bank_write_q[cell_index] <= store_write && job_cell_q == CELL_IDX_W'(cell_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      if (store_read && job_cell_q == CELL_IDX_W'(cell_index))
+        bank_read_address_q[cell_index] <= read_address;
+      if (store_write && job_cell_q == CELL_IDX_W'(cell_index)) begin
+        bank_write_address_q[cell_index] <= write_address;
+        bank_write_data_q[cell_index] <= head.pilot.value;
+      end
+    end
+    request_cell_q <= job_cell_q;
+    data_cell_q <= request_cell_q;
+  end
+
+  for (genvar cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin : g_bank
+    hoh_ram_1r1w #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH($bits(hoh_cplx_t))
+    ) u_store (
+        .clk      (clk),
+        .wr_en_i  (bank_write_q[cell_index]),
+        .wr_addr_i(bank_write_address_q[cell_index]),
+        .wr_data_i(bank_write_data_q[cell_index]),
+        .rd_en_i  (bank_read_q[cell_index]),
+        .rd_addr_i(bank_read_address_q[cell_index]),
+        .rd_data_o(bank_read_data[cell_index])
+    );
+  end
+
+  assign store_read_data = bank_read_data[data_cell_q];
 
   // job setup and bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -354,6 +397,8 @@ module hoh_chan_store
 
   logic      r0_valid_q;
   read_tag_t r0_q;
+  logic      wait_valid_q;
+  read_tag_t wait_q;
   logic      r1_valid_q;
   read_tag_t r1_q;
   hoh_cplx_t r1_data_q;
@@ -361,11 +406,13 @@ module hoh_chan_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r0_valid_q <= 1'b0;
-      r1_valid_q <= 1'b0;
+      r0_valid_q   <= 1'b0;
+      wait_valid_q <= 1'b0;
+      r1_valid_q   <= 1'b0;
     end else begin
-      r0_valid_q <= issue;
-      r1_valid_q <= r0_valid_q;
+      r0_valid_q   <= issue;
+      wait_valid_q <= r0_valid_q;
+      r1_valid_q   <= wait_valid_q;
     end
   end
 
@@ -385,8 +432,9 @@ module hoh_chan_store
       r0_q.k <= head.pilot.k;
       r0_q.current <= head.pilot.value;
     end
-    if (r0_valid_q) begin
-      r1_q <= r0_q;
+    if (r0_valid_q) wait_q <= r0_q;
+    if (wait_valid_q) begin
+      r1_q <= wait_q;
       r1_data_q <= store_read_data;
     end
   end
@@ -475,11 +523,18 @@ module hoh_chan_store
 
   // noise from the second differences of each port's pilots
   logic             job_finish;
+  logic             job_finish_q;
   logic [ACC_W-1:0] difference;
   logic [      3:0] difference_shift;
 
   assign job_finish = state_q == STORE_RUN && queue_out_valid && head.last &&
       !(head.pilot_valid && job_active_q && !issue_last);
+
+  // the finish follows the last pilot through the request stage of the store
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_finish_q <= 1'b0;
+    else job_finish_q <= job_finish;
+  end
 
   hoh_chan_noise u_noise (
       .clk               (clk),
@@ -489,7 +544,7 @@ module hoh_chan_store
       .pilot_port_i      (a_port_q),
       .pilot_lowest_i    (a_q.lowest),
       .pilot_value_i     (a_q.current),
-      .finish_i          (job_finish),
+      .finish_i          (job_finish_q),
       .pilots_i          (job_pilots_q),
       .difference_o      (difference),
       .difference_shift_o(difference_shift)

@@ -5,9 +5,12 @@ Hoheria-OFDMRX finds LTE downlink cells on up to two carriers, confirms their
 identity and then tracks the frame timing and frequency of every confirmed cell
 from its reference signals. One core, ``hoh_ofdmrx_core``, is wrapped by the
 scanner and receiver tops described in the interface manual. The core holds
-the datapath and estimation units itself, one ``hoh_core_carrier`` per carrier
-for the front end and search, and ``hoh_core_control`` for the cell control,
-SSS detector, registers and record DMA. All widths, enumerations and
+the synchronizers and the cycle counter and connects four groups of units:
+one ``hoh_core_carrier`` per carrier for the front end and search,
+``hoh_core_windows`` for the scheduler, window reader, FFT, post-FFT
+correction and PSS replicas, ``hoh_core_measure`` for the CP correlator,
+tracking loops, channel estimator and equalizer, and ``hoh_core_control`` for
+the cell control, SSS detector, registers and record DMA. All widths, enumerations and
 structures that cross a unit boundary are in ``hoh_pkg``.
 
 Methods follow the thesis "Long Term Evolution - Orthogonal Frequency Division
@@ -468,8 +471,10 @@ the interface manual.
    * - Module
      - Function
    * - ``hoh_eq_capture``
-     - Symbol buffers, pilot store, pilot power, the held-symbol rule and the
-       queue of symbol jobs
+     - Symbol buffer writes, the held-symbol rule and the queue of symbol jobs
+   * - ``hoh_eq_pilots``
+     - Pilot store writes, pilot exponents and offsets, and the pilot power in
+       dB without the block exponent, which the reader adds back
    * - ``hoh_eq_reader``
      - One element every two cycles: data of both antennas, frequency
        interpolation of both ports and antennas, exponent alignment, time

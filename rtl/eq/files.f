@@ -1,5 +1,6 @@
 rtl/eq/hoh_eq_tables_pkg.sv
 rtl/eq/hoh_eq_pkg.sv
+rtl/eq/hoh_eq_pilots.sv
 rtl/eq/hoh_eq_capture.sv
 rtl/eq/hoh_eq_reader.sv
 rtl/eq/hoh_eq_recip.sv

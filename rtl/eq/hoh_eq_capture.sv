@@ -57,7 +57,6 @@ module hoh_eq_capture
   localparam int unsigned QUEUE_W = 3;
   localparam int unsigned HELD_DEPTH = 4;
   localparam int unsigned HELD_W = 2;
-  localparam int unsigned POWER_W = 44;
 
   typedef enum logic [1:0] {
     FLUSH_INTERP,
@@ -253,29 +252,6 @@ module hoh_eq_capture
       drop_i.entry == SERVING_ENTRY && drop_i.gen == cfg_i.gen;
   assign beat_dropped = dropped_valid_q && dropped_position_q == beat_position;
 
-  // pilot power, aligned across antennas, then in dB
-  // The block exponent is left out of the conversion, because with it a strong channel reads
-  // above the top of the dB range. The reader adds it back from the pilot buffer exponents.
-  logic [1:0][POWER_W-1:0] power_q;
-  logic power_start_q;
-  logic [39:0] power_sum_q;
-  logic power_sum_valid_q;
-  logic power_db_valid;
-  logic signed [15:0] power_db;
-  hoh_eq_pbuf_t [NUM_PBUFS-1:0] pbuf_q;
-
-  hoh_db_conv #(
-      .IN_W(40)
-  ) u_power_db (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid_i   (power_sum_valid_q),
-      .in_value_i   (power_sum_q),
-      .in_exponent_i(8'(POWER_W - 39)),
-      .out_valid_o  (power_db_valid),
-      .out_db_o     (power_db)
-  );
-
   logic ls_hit;
   logic [1:0] ls_done_next;
 
@@ -287,65 +263,25 @@ module hoh_eq_capture
     if (ls_hit && ls_i.last) ls_done_next[ls_i.job.antenna] = 1'b1;
   end
 
-  // pilot writes and power sums
-  logic [31:0] pilot_re_square;
-  logic [31:0] pilot_im_square;
+  // pilot store writes and pilot power
+  logic power_db_valid;
+  hoh_eq_pbuf_t [NUM_PBUFS-1:0] pbuf_q;
 
-  assign pilot_re_square = 32'($signed(ls_i.pilot.value.re) * $signed(ls_i.pilot.value.re));
-  assign pilot_im_square = 32'($signed(ls_i.pilot.value.im) * $signed(ls_i.pilot.value.im));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pilot_wr_en_o <= 1'b0;
-    end else begin
-      pilot_wr_en_o <= ls_hit && ls_i.pilot_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ls_hit && ls_i.pilot_valid) begin
-      pilot_wr_bank_o <= {ls_i.job.antenna, ls_i.pilot.port, ls_i.pilot.m[0]};
-      pilot_wr_addr_o <= pbuf_base(ref_q.pbuf) + PILOT_ADDR_W'(ls_i.pilot.m >> 1);
-      pilot_wr_data_o <= ls_i.pilot.value;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ls_hit) begin
-      if (ls_i.first) pbuf_q[ref_q.pbuf].exponent[ls_i.job.antenna] <= ls_i.job.exponent;
-      power_q[ls_i.job.antenna] <= (ls_i.first ? '0 : power_q[ls_i.job.antenna]) +
-          (ls_i.pilot_valid ? POWER_W'(pilot_re_square) + POWER_W'(pilot_im_square) : '0);
-      if (ls_i.pilot_valid) pbuf_q[ref_q.pbuf].offset[ls_i.pilot.port] <= ls_i.pilot.offset;
-    end
-    if (power_db_valid) pbuf_q[ref_q.pbuf].power_db <= power_db - $signed(eq_count_db(bw_i));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      power_start_q <= 1'b0;
-      power_sum_valid_q <= 1'b0;
-    end else begin
-      power_start_q <= ls_hit && ls_done_next == 2'b11 && ref_q.ls_done != 2'b11;
-      power_sum_valid_q <= power_start_q;
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  always_ff @(posedge clk) begin
-    hoh_eq_exp_t exp0;
-    hoh_eq_exp_t exp1;
-    logic [POWER_W:0] sum;
-    exp0 = pbuf_q[ref_q.pbuf].exponent[0];
-    exp1 = pbuf_q[ref_q.pbuf].exponent[1];
-    if (power_start_q) begin
-      if (exp0 >= exp1)
-        sum = (POWER_W + 1)'(power_q[0]) + ((POWER_W + 1)'(power_q[1]) >> (2 * (exp0 - exp1)));
-      else
-        sum = (POWER_W + 1)'(power_q[1]) + ((POWER_W + 1)'(power_q[0]) >> (2 * (exp1 - exp0)));
-      power_sum_q <= sum[POWER_W-:40];
-    end
-  end
-  // verilator lint_on UNUSEDSIGNAL
+  hoh_eq_pilots u_pilots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bw_i           (bw_i),
+      .ls_hit_i       (ls_hit),
+      .ls_i           (ls_i),
+      .pbuf_i         (ref_q.pbuf),
+      .complete_i     (ls_done_next == 2'b11 && ref_q.ls_done != 2'b11),
+      .pilot_wr_en_o  (pilot_wr_en_o),
+      .pilot_wr_bank_o(pilot_wr_bank_o),
+      .pilot_wr_addr_o(pilot_wr_addr_o),
+      .pilot_wr_data_o(pilot_wr_data_o),
+      .pbuf_o         (pbuf_q),
+      .power_valid_o  (power_db_valid)
+  );
 
   // element writes
   logic [1:0] lane_write;

@@ -76,10 +76,6 @@ module hoh_ofdmrx_core
   localparam int unsigned FRAME_POS_W = 19;
   localparam int unsigned COUNT_W = hoh_ctrl_pkg::COUNT_W;
   localparam int unsigned PEAK_COUNT_W = $clog2(PEAK_LIST_LEN + 1);
-  localparam int unsigned FFT_SOURCES = 3;
-  localparam int unsigned FFT_FROM_READER = 0;
-  localparam int unsigned FFT_FROM_CHEST = 1;
-  localparam int unsigned FFT_FROM_PSSGEN = 2;
 
   // reset and pps synchronizers
   logic core_rst_n;
@@ -122,17 +118,7 @@ module hoh_ofdmrx_core
   logic [NUM_CARRIERS-1:0] regs_search_enable;
   logic [NUM_CARRIERS-1:0][3:0] regs_half_frames;
   logic [NUM_CARRIERS-1:0][METRIC_W-1:0] regs_detect_threshold;
-  logic [NUM_CARRIERS-1:0][3:0] regs_cp_symbols;
   logic [NUM_CARRIERS-1:0][7:0] regs_backoff;
-  logic [NUM_CARRIERS-1:0][31:0] regs_dll_acq;
-  logic [NUM_CARRIERS-1:0][31:0] regs_dll_trk;
-  logic [NUM_CARRIERS-1:0][31:0] regs_fll_acq;
-  logic [NUM_CARRIERS-1:0][31:0] regs_fll_trk;
-  logic [NUM_CARRIERS-1:0][15:0] regs_lock_windows;
-  logic [NUM_CARRIERS-1:0][31:0] regs_lock_errors;
-  logic [NUM_CARRIERS-1:0][15:0] regs_lock_sinr;
-  logic [NUM_CARRIERS-1:0][15:0] regs_firstpath_cfg;
-  logic [NUM_CARRIERS-1:0][7:0] regs_noise_cfg;
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_shadow
     localparam int unsigned SEARCH = hoh_ctrl_pkg::SHADOW_SEARCH_CFG;
@@ -141,19 +127,7 @@ module hoh_ofdmrx_core
     assign regs_half_frames[carrier] = regs_shadow[carrier][SEARCH][7:4];
     assign regs_detect_threshold[carrier] =
         regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_DETECT_THRESHOLD][METRIC_W-1:0];
-    assign regs_cp_symbols[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_CONFIRM_CFG][7:4];
     assign regs_backoff[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_BACKOFF][7:0];
-    assign regs_dll_acq[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_DLL_ACQ];
-    assign regs_dll_trk[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_DLL_TRK];
-    assign regs_fll_acq[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_FLL_ACQ];
-    assign regs_fll_trk[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_FLL_TRK];
-    assign regs_lock_windows[carrier] =
-        regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_LOCK_WINDOWS][15:0];
-    assign regs_lock_errors[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_LOCK_ERRORS];
-    assign regs_lock_sinr[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_LOCK_SINR][15:0];
-    assign regs_firstpath_cfg[carrier] =
-        regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_FIRSTPATH_CFG][15:0];
-    assign regs_noise_cfg[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_NOISE_CFG][7:0];
   end
 
   // Units behind the front end treat a disabled carrier like one in soft reset, because both
@@ -275,7 +249,7 @@ module hoh_ofdmrx_core
     end
   end
 
-  // scheduler
+  // scheduler, capture reads, fft, post-fft correction and replicas
   logic ctrl_job_valid;
   logic ctrl_job_ready;
   hoh_job_t ctrl_job;
@@ -283,228 +257,84 @@ module hoh_ofdmrx_core
   logic chest_job_valid;
   logic chest_job_ready;
   hoh_job_t chest_job;
-  logic pssgen_job_valid;
-  logic pssgen_job_ready;
-  hoh_job_t pssgen_job;
   logic chest_ready;
-
-  logic sched_reader_start;
-  hoh_job_t sched_reader_job;
-  hoh_sched_pkg::hoh_rot_params_t sched_reader_params;
   logic sched_chest_start;
   hoh_job_t sched_chest_job;
-  logic sched_pssgen_start;
-  hoh_job_t sched_pssgen_job;
-
   logic chest_grid_release_valid;
   logic [GRID_W-1:0] chest_grid_release_grid;
   hoh_sched_pkg::hoh_owner_t chest_grid_release_owner;
   logic chest_pdp_release_valid;
   logic [PDP_W-1:0] chest_pdp_release_pdp;
   hoh_sched_pkg::hoh_owner_t chest_pdp_release_owner;
-
   logic loop_cmd_valid;
   logic loop_cmd_ready;
   hoh_loop_cmd_t loop_cmd;
-
   logic sched_drop_valid;
   hoh_sched_pkg::hoh_drop_t sched_drop;
   logic sched_irq_drop;
-  logic [QUEUE_SLOT_W:0] sched_queue_depth;
-  logic [NUM_CARRIERS-1:0][CYCLE_W-1:0] sched_drop_count;
-  logic [7:0][CYCLE_W-1:0] sched_start_count;
-  logic sched_fft_busy;
-  logic [NUM_GRIDS-1:0] sched_grid_busy;
-  logic [NUM_PDP-1:0] sched_pdp_busy;
-
-  // effective backoff, at most half the shortest normal prefix
-  logic [NUM_CARRIERS-1:0][hoh_sched_pkg::SPAN_W-1:0] carrier_backoff;
-
-  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_backoff
-    logic [7:0] limit;
-    assign limit = hoh_ctrl_pkg::backoff_limit(timebase_bw[carrier]);
-    assign carrier_backoff[carrier] = hoh_sched_pkg::SPAN_W'(
-        (regs_backoff[carrier] < limit) ? regs_backoff[carrier] : limit);
-  end
-
-  // The correlator and the replica generator take a start in any cycle the scheduler offers one.
-  // The scheduler sees only the soft reset bits. Jobs of a disabled carrier leave the queue as
-  // stale once the cell table advances their generation.
-  hoh_window_sched #(
-      .NUM_CARRIERS(NUM_CARRIERS),
-      .NUM_ENTRIES (ENTRIES_PER_CARRIER)
-  ) u_sched (
-      .clk                       (clk),
-      .rst_n                     (core_rst_n),
-      .soft_reset_i              (regs_soft_reset),
-      .cell_cfg_i                (cell_cfg),
-      .carrier_bw_i              (timebase_bw),
-      .carrier_backoff_i         (carrier_backoff),
-      .carrier_index_i           (carrier_index_q),
-      .ctrl_job_valid_i          (ctrl_job_valid),
-      .ctrl_job_ready_o          (ctrl_job_ready),
-      .ctrl_job_i                (ctrl_job),
-      .ctrl_confirm_room_o       (ctrl_confirm_room),
-      .chest_job_valid_i         (chest_job_valid),
-      .chest_job_ready_o         (chest_job_ready),
-      .chest_job_i               (chest_job),
-      .pssgen_job_valid_i        (pssgen_job_valid),
-      .pssgen_job_ready_o        (pssgen_job_ready),
-      .pssgen_job_i              (pssgen_job),
-      .cp_ready_i                (1'b1),
-      .chest_ready_i             (chest_ready),
-      .pssgen_ready_i            (1'b1),
-      .sched_reader_start_o      (sched_reader_start),
-      .sched_reader_job_o        (sched_reader_job),
-      .sched_reader_params_o     (sched_reader_params),
-      .sched_chest_start_o       (sched_chest_start),
-      .sched_chest_job_o         (sched_chest_job),
-      .sched_pssgen_start_o      (sched_pssgen_start),
-      .sched_pssgen_job_o        (sched_pssgen_job),
-      .chest_grid_release_valid_i(chest_grid_release_valid),
-      .chest_grid_release_grid_i (chest_grid_release_grid),
-      .chest_grid_release_owner_i(chest_grid_release_owner),
-      .chest_pdp_release_valid_i (chest_pdp_release_valid),
-      .chest_pdp_release_pdp_i   (chest_pdp_release_pdp),
-      .chest_pdp_release_owner_i (chest_pdp_release_owner),
-      .loop_cmd_valid_i          (loop_cmd_valid),
-      .loop_cmd_ready_o          (loop_cmd_ready),
-      .loop_cmd_i                (loop_cmd),
-      .sched_drop_valid_o        (sched_drop_valid),
-      .sched_drop_o              (sched_drop),
-      .sched_irq_drop_o          (sched_irq_drop),
-      .queue_depth_o             (sched_queue_depth),
-      .drop_count_o              (sched_drop_count),
-      .start_count_o             (sched_start_count),
-      .fft_busy_o                (sched_fft_busy),
-      .grid_busy_o               (sched_grid_busy),
-      .pdp_busy_o                (sched_pdp_busy)
-  );
-
-  // capture reads, rotation and fft input
-  logic [FFT_SOURCES-1:0] fft_src_valid;
-  hoh_fft_in_t [FFT_SOURCES-1:0] fft_src_beat;
   logic cp_pair_valid;
   hoh_cp_pair_t cp_pair;
-  logic reader_busy;
-
-  hoh_window_reader #(
-      .NUM_STREAMS(NUM_STREAMS)
-  ) u_reader (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .start_valid_i     (sched_reader_start),
-      .start_job_i       (sched_reader_job),
-      .start_params_i    (sched_reader_params),
-      .capture_rd_en_o   (capture_rd_en),
-      .capture_rd_addr_o (capture_rd_addr),
-      .capture_rd_data_i (capture_rd_data),
-      .capture_rd_valid_i(capture_rd_valid),
-      .fft_in_valid_o    (fft_src_valid[FFT_FROM_READER]),
-      .fft_in_o          (fft_src_beat[FFT_FROM_READER]),
-      .cp_pair_valid_o   (cp_pair_valid),
-      .cp_pair_o         (cp_pair),
-      .busy_o            (reader_busy)
-  );
-
-  logic fft_in_valid;
-  hoh_fft_in_t fft_in;
-
-  hoh_fft_in_mux #(
-      .NUM_SOURCES(FFT_SOURCES)
-  ) u_fft_in_mux (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .in_valid_i (fft_src_valid),
-      .in_beat_i  (fft_src_beat),
-      .out_valid_o(fft_in_valid),
-      .out_beat_o (fft_in)
-  );
-
-  // shared fft and post-fft correction
-  logic fft_out_valid;
-  hoh_fft_out_t fft_out;
-  logic fft_busy;
-  logic [CYCLE_W-1:0] fft_busy_cycles;
-
-  hoh_fft u_fft (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .fft_in_valid_i   (fft_in_valid),
-      .fft_in_i         (fft_in),
-      .fft_out_valid_o  (fft_out_valid),
-      .fft_out_o        (fft_out),
-      .fft_busy_o       (fft_busy),
-      .fft_busy_clear_i (1'b0),
-      .fft_busy_cycles_o(fft_busy_cycles)
-  );
-
+  logic chest_fft_valid;
+  hoh_fft_in_t chest_fft;
   logic post_elem_valid;
   hoh_elem_beat_t post_elem_beat;
+  logic fft_busy;
 
-  hoh_post_fft #(
-      .NUM_CELLS(NUM_CELLS)
-  ) u_post (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .fft_post_valid_i (fft_out_valid),
-      .fft_post_beat_i  (fft_out),
-      .cell_cfg_i       (cell_cfg),
-      .post_elem_valid_o(post_elem_valid),
-      .post_elem_beat_o (post_elem_beat)
-  );
-
-  // pss replicas
-  hoh_pss_gen #(
-      .READERS  (NUM_CARRIERS),
+  hoh_core_windows #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .ENTRIES_PER_CARRIER(ENTRIES_PER_CARRIER),
       .REPLICA_W(REPLICA_W)
-  ) u_pss_gen (
-      .clk                       (clk),
-      .rst_n                     (core_rst_n),
-      .sched_now_i               (now_q),
-      .gen_sched_job_valid_o     (pssgen_job_valid),
-      .gen_sched_job_ready_i     (pssgen_job_ready),
-      .gen_sched_job_o           (pssgen_job),
-      .sched_gen_start_i         (sched_pssgen_start),
-      .sched_gen_job_i           (sched_pssgen_job),
-      .gen_fft_valid_o           (fft_src_valid[FFT_FROM_PSSGEN]),
-      .gen_fft_in_o              (fft_src_beat[FFT_FROM_PSSGEN]),
-      .post_elem_valid_i         (post_elem_valid),
-      .post_elem_beat_i          (post_elem_beat),
-      .search_replica_rd_en_i    (search_replica_rd_en),
-      .search_replica_rd_addr_i  (search_replica_rd_addr),
-      .gen_search_replica_o      (gen_search_replica),
-      .gen_search_replica_ready_o(gen_search_replica_ready)
+  ) u_windows (
+      .clk(clk),
+      .core_rst_n(core_rst_n),
+      .now_q(now_q),
+      .regs_soft_reset(regs_soft_reset),
+      .regs_backoff(regs_backoff),
+      .cell_cfg(cell_cfg),
+      .timebase_bw(timebase_bw),
+      .carrier_index_q(carrier_index_q),
+      .ctrl_job_valid(ctrl_job_valid),
+      .ctrl_job_ready(ctrl_job_ready),
+      .ctrl_job(ctrl_job),
+      .ctrl_confirm_room(ctrl_confirm_room),
+      .chest_job_valid(chest_job_valid),
+      .chest_job_ready(chest_job_ready),
+      .chest_job(chest_job),
+      .chest_ready(chest_ready),
+      .sched_chest_start(sched_chest_start),
+      .sched_chest_job(sched_chest_job),
+      .chest_grid_release_valid(chest_grid_release_valid),
+      .chest_grid_release_grid(chest_grid_release_grid),
+      .chest_grid_release_owner(chest_grid_release_owner),
+      .chest_pdp_release_valid(chest_pdp_release_valid),
+      .chest_pdp_release_pdp(chest_pdp_release_pdp),
+      .chest_pdp_release_owner(chest_pdp_release_owner),
+      .loop_cmd_valid(loop_cmd_valid),
+      .loop_cmd_ready(loop_cmd_ready),
+      .loop_cmd(loop_cmd),
+      .sched_drop_valid(sched_drop_valid),
+      .sched_drop(sched_drop),
+      .sched_irq_drop(sched_irq_drop),
+      .capture_rd_en(capture_rd_en),
+      .capture_rd_addr(capture_rd_addr),
+      .capture_rd_data(capture_rd_data),
+      .capture_rd_valid(capture_rd_valid),
+      .cp_pair_valid(cp_pair_valid),
+      .cp_pair(cp_pair),
+      .chest_fft_valid(chest_fft_valid),
+      .chest_fft(chest_fft),
+      .post_elem_valid(post_elem_valid),
+      .post_elem_beat(post_elem_beat),
+      .fft_busy(fft_busy),
+      .search_replica_rd_en(search_replica_rd_en),
+      .search_replica_rd_addr(search_replica_rd_addr),
+      .gen_search_replica(gen_search_replica),
+      .gen_search_replica_ready(gen_search_replica_ready)
   );
 
-  // cp correlator
+  // cell control side of the measurement units
   logic cp_result_valid;
   hoh_cp_result_t cp_result;
-  logic [15:0] cp_invalid_count;
-  logic [15:0] cp_drop_count;
-  logic [15:0] cp_stale_count;
-
-  hoh_cp_corr #(
-      .NUM_CARRIERS(NUM_CARRIERS),
-      .ENTRIES     (ENTRIES_PER_CARRIER)
-  ) u_cp_corr (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .cp_pair_valid_i   (cp_pair_valid),
-      .cp_pair_i         (cp_pair),
-      .cfg_bw_i          (timebase_bw),
-      .cfg_symbols_i     (regs_cp_symbols),
-      .cfg_rho_i         (regs_cp_rho),
-      .cfg_prefix_bias_i (regs_cp_prefix_bias),
-      .entry_gen_i       (entry_gen),
-      .cp_result_valid_o (cp_result_valid),
-      .cp_result_o       (cp_result),
-      .cp_invalid_count_o(cp_invalid_count),
-      .cp_drop_count_o   (cp_drop_count),
-      .cp_stale_count_o  (cp_stale_count)
-  );
-
-  // tracking loops
   logic load_valid;
   logic load_ready;
   logic [CARRIER_W-1:0] load_carrier;
@@ -517,12 +347,7 @@ module hoh_ofdmrx_core
   logic [PHASE_W-1:0] load_freq_word;
   hoh_lock_e load_lock;
   logic meas_valid;
-  logic meas_ready;
   hoh_meas_t meas;
-  logic track_cmd_valid;
-  logic track_cmd_ready;
-  hoh_loop_cmd_t track_cmd;
-
   logic track_valid;
   logic [CARRIER_W-1:0] track_carrier;
   logic [ENTRY_W-1:0] track_entry;
@@ -537,65 +362,11 @@ module hoh_ofdmrx_core
   logic track_freq_valid;
   logic signed [hoh_track_pkg::ERROR_W-1:0] track_timing_error;
   logic signed [hoh_track_pkg::ERROR_W-1:0] track_freq_error;
-  logic [15:0] track_stale_count;
+  logic ctrl_cmd_valid;
+  logic ctrl_cmd_ready;
+  hoh_loop_cmd_t ctrl_cmd;
 
-  hoh_track_loop #(
-      .NUM_CARRIERS(NUM_CARRIERS),
-      .NUM_ENTRIES (ENTRIES_PER_CARRIER)
-  ) u_track (
-      .clk                 (clk),
-      .rst_n               (core_rst_n),
-      .soft_reset_i        (carrier_stop),
-      .cfg_bw_i            (timebase_bw),
-      .cfg_dll_acq_i       (regs_dll_acq),
-      .cfg_dll_trk_i       (regs_dll_trk),
-      .cfg_fll_acq_i       (regs_fll_acq),
-      .cfg_fll_trk_i       (regs_fll_trk),
-      .cfg_lock_windows_i  (regs_lock_windows),
-      .cfg_lock_errors_i   (regs_lock_errors),
-      .cfg_lock_sinr_i     (regs_lock_sinr),
-      .entry_gen_i         (entry_gen),
-      .load_valid_i        (load_valid),
-      .load_ready_o        (load_ready),
-      .load_carrier_i      (load_carrier),
-      .load_entry_i        (load_entry),
-      .load_gen_i          (load_gen),
-      .load_frame_start_i  (load_frame_start),
-      .load_frame_frac_i   (load_frame_frac),
-      .load_freq_i         (load_freq),
-      .load_ifo_i          (load_ifo),
-      .load_freq_word_i    (load_freq_word),
-      .load_lock_i         (load_lock),
-      .meas_valid_i        (meas_valid),
-      .meas_ready_o        (meas_ready),
-      .meas_i              (meas),
-      .loop_cmd_valid_o    (track_cmd_valid),
-      .loop_cmd_ready_i    (track_cmd_ready),
-      .loop_cmd_o          (track_cmd),
-      .track_valid_o       (track_valid),
-      .track_carrier_o     (track_carrier),
-      .track_entry_o       (track_entry),
-      .track_gen_o         (track_gen),
-      .track_slot_o        (track_slot),
-      .track_frame_start_o (track_frame_start),
-      .track_frame_frac_o  (track_frame_frac),
-      .track_freq_offset_o (track_freq_offset),
-      .track_freq_word_o   (track_freq_word),
-      .track_lock_o        (track_lock),
-      .track_timing_valid_o(track_timing_valid),
-      .track_freq_valid_o  (track_freq_valid),
-      .track_timing_error_o(track_timing_error),
-      .track_freq_error_o  (track_freq_error),
-      .track_stale_count_o (track_stale_count)
-  );
-
-  // between the control units and the rest of the core
-  logic chest_dma_snap_valid;
-  logic chest_dma_snap_ready;
-  logic [AXI_DATA_W-1:0] chest_dma_snap_data;
-  logic sss_busy;
-
-  // channel estimator
+  // registers and snapshot dma
   logic regs_pilot_wr_valid;
   logic regs_pilot_rd_valid;
   logic [$clog2(NUM_CELLS)-1:0] regs_pilot_cell;
@@ -605,133 +376,119 @@ module hoh_ofdmrx_core
   logic [31:0] chest_pilot_rd_data;
   logic regs_snap_request;
   logic [$clog2(NUM_CELLS)-1:0] regs_snap_cell;
-  logic chest_snap_last;
-  logic chest_snap_cancel;
+  logic regs_snap_cancel;
   logic snap_capture_valid;
   logic [CARRIER_W-1:0] snap_capture_carrier;
   logic [ENTRY_W-1:0] snap_capture_entry;
   logic [GEN_W-1:0] snap_capture_gen;
   logic [SLOT_W-1:0] snap_capture_slot;
-  logic regs_snap_cancel;
-  logic chest_ls_valid;
-  hoh_chan_pkg::hoh_chan_ls_t chest_ls;
-
-  hoh_chan_est #(
-      .NUM_CARRIERS(NUM_CARRIERS),
-      .NUM_ENTRIES (ENTRIES_PER_CARRIER)
-  ) u_chan_est (
-      .clk                         (clk),
-      .rst_n                       (core_rst_n),
-      .soft_reset_i                (carrier_stop),
-      .cell_cfg_i                  (cell_cfg),
-      .carrier_bw_i                (timebase_bw),
-      .carrier_index_i             (timebase_index),
-      .carrier_tick_i              (timebase_tick),
-      .carrier_firstpath_cfg_i     (regs_firstpath_cfg),
-      .carrier_noise_cfg_i         (regs_noise_cfg),
-      .post_elem_valid_i           (post_elem_valid),
-      .post_elem_beat_i            (post_elem_beat),
-      .regs_pilot_wr_valid_i       (regs_pilot_wr_valid),
-      .regs_pilot_rd_valid_i       (regs_pilot_rd_valid),
-      .regs_pilot_cell_i           (regs_pilot_cell),
-      .regs_pilot_addr_i           (regs_pilot_addr),
-      .regs_pilot_wr_data_i        (regs_pilot_wr_data),
-      .regs_pilot_rd_valid_o       (chest_pilot_rd_valid),
-      .regs_pilot_rd_data_o        (chest_pilot_rd_data),
-      .regs_snap_request_i         (regs_snap_request),
-      .regs_snap_cell_i            (regs_snap_cell),
-      .regs_snap_cancel_i          (regs_snap_cancel),
-      .sched_drop_valid_i          (sched_drop_valid),
-      .sched_drop_i                (sched_drop),
-      .chest_job_valid_o           (chest_job_valid),
-      .chest_job_ready_i           (chest_job_ready),
-      .chest_job_o                 (chest_job),
-      .sched_chest_start_i         (sched_chest_start),
-      .sched_chest_job_i           (sched_chest_job),
-      .chest_ready_o               (chest_ready),
-      .chest_grid_release_valid_o  (chest_grid_release_valid),
-      .chest_grid_release_grid_o   (chest_grid_release_grid),
-      .chest_grid_release_owner_o  (chest_grid_release_owner),
-      .chest_pdp_release_valid_o   (chest_pdp_release_valid),
-      .chest_pdp_release_pdp_o     (chest_pdp_release_pdp),
-      .chest_pdp_release_owner_o   (chest_pdp_release_owner),
-      .chest_fft_valid_o           (fft_src_valid[FFT_FROM_CHEST]),
-      .chest_fft_o                 (fft_src_beat[FFT_FROM_CHEST]),
-      .chest_meas_valid_o          (meas_valid),
-      .chest_meas_o                (meas),
-      .chest_ls_valid_o            (chest_ls_valid),
-      .chest_ls_o                  (chest_ls),
-      .chest_snap_capture_valid_o  (snap_capture_valid),
-      .chest_snap_capture_carrier_o(snap_capture_carrier),
-      .chest_snap_capture_entry_o  (snap_capture_entry),
-      .chest_snap_capture_gen_o    (snap_capture_gen),
-      .chest_snap_capture_slot_o   (snap_capture_slot),
-      .chest_snap_valid_o          (chest_dma_snap_valid),
-      .chest_snap_ready_i          (chest_dma_snap_ready),
-      .chest_snap_data_o           (chest_dma_snap_data),
-      .chest_snap_last_o           (chest_snap_last),
-      .chest_snap_cancel_o         (chest_snap_cancel)
-  );
-
-  // equalizer of the serving cell, entry 0 of carrier 0
+  logic chest_dma_snap_valid;
+  logic chest_dma_snap_ready;
+  logic [AXI_DATA_W-1:0] chest_dma_snap_data;
+  logic chest_snap_last;
+  logic chest_snap_cancel;
+  logic sss_busy;
   logic eq_drop;
 
-  if (RECEIVER) begin : g_eq
-    hoh_equalizer #(
-        .SERVING_ENTRY('0)
-    ) u_equalizer (
-        .clk               (clk),
-        .rst_n             (core_rst_n),
-        .soft_reset_i      (carrier_stop[0]),
-        .cfg_i             (cell_cfg[0]),
-        .bw_i              (timebase_bw[0]),
-        .mode_i            (regs_shadow[0][hoh_ctrl_pkg::SHADOW_EQ_CTRL][0]),
-        .post_elem_valid_i (post_elem_valid),
-        .post_elem_beat_i  (post_elem_beat),
-        .chest_ls_valid_i  (chest_ls_valid),
-        .chest_ls_i        (chest_ls),
-        .chest_meas_valid_i(meas_valid),
-        .chest_meas_i      (meas),
-        .sched_drop_valid_i(sched_drop_valid),
-        .sched_drop_i      (sched_drop),
-        .m_axis_eq_tvalid  (m_axis_eq_tvalid),
-        .m_axis_eq_tready  (m_axis_eq_tready),
-        .m_axis_eq_tdata   (m_axis_eq_tdata),
-        .m_axis_eq_tuser   (m_axis_eq_tuser),
-        .m_axis_eq_tlast   (m_axis_eq_tlast),
-        .eq_drop_o         (eq_drop)
-    );
-  end else begin : g_no_eq
-    logic unused_eq;
-
-    assign unused_eq = ^{m_axis_eq_tready, chest_ls_valid, chest_ls};
-    assign m_axis_eq_tvalid = 1'b0;
-    assign m_axis_eq_tdata = '0;
-    assign m_axis_eq_tuser = '0;
-    assign m_axis_eq_tlast = 1'b0;
-    assign eq_drop = 1'b0;
-  end
-
-  // Loop commands from the cell control and the loops share the scheduler's port. The turn
-  // passes to the other source after a refused offer, so a command held back for one cell never
-  // blocks the other source.
-  logic ctrl_cmd_valid;
-  logic ctrl_cmd_ready;
-  hoh_loop_cmd_t ctrl_cmd;
-  logic cmd_turn_track_q;
-  logic cmd_from_track;
-
-  assign cmd_from_track = track_cmd_valid && (cmd_turn_track_q || !ctrl_cmd_valid);
-  assign loop_cmd_valid = ctrl_cmd_valid || track_cmd_valid;
-  assign loop_cmd = cmd_from_track ? track_cmd : ctrl_cmd;
-  assign track_cmd_ready = cmd_from_track && loop_cmd_ready;
-  assign ctrl_cmd_ready = !cmd_from_track && ctrl_cmd_valid && loop_cmd_ready;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) cmd_turn_track_q <= 1'b0;
-    else if (ctrl_cmd_valid && track_cmd_valid && !loop_cmd_ready)
-      cmd_turn_track_q <= !cmd_from_track;
-  end
+  // cp correlator, tracking loops, channel estimator and equalizer
+  hoh_core_measure #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .ENTRIES_PER_CARRIER(ENTRIES_PER_CARRIER),
+      .RECEIVER(RECEIVER)
+  ) u_measure (
+      .clk(clk),
+      .core_rst_n(core_rst_n),
+      .carrier_stop(carrier_stop),
+      .cell_cfg(cell_cfg),
+      .entry_gen(entry_gen),
+      .timebase_bw(timebase_bw),
+      .timebase_index(timebase_index),
+      .timebase_tick(timebase_tick),
+      .regs_shadow(regs_shadow),
+      .regs_cp_rho(regs_cp_rho),
+      .regs_cp_prefix_bias(regs_cp_prefix_bias),
+      .cp_pair_valid(cp_pair_valid),
+      .cp_pair(cp_pair),
+      .post_elem_valid(post_elem_valid),
+      .post_elem_beat(post_elem_beat),
+      .cp_result_valid(cp_result_valid),
+      .cp_result(cp_result),
+      .load_valid(load_valid),
+      .load_ready(load_ready),
+      .load_carrier(load_carrier),
+      .load_entry(load_entry),
+      .load_gen(load_gen),
+      .load_frame_start(load_frame_start),
+      .load_frame_frac(load_frame_frac),
+      .load_freq(load_freq),
+      .load_ifo(load_ifo),
+      .load_freq_word(load_freq_word),
+      .load_lock(load_lock),
+      .meas_valid(meas_valid),
+      .meas(meas),
+      .track_valid(track_valid),
+      .track_carrier(track_carrier),
+      .track_entry(track_entry),
+      .track_gen(track_gen),
+      .track_slot(track_slot),
+      .track_frame_start(track_frame_start),
+      .track_frame_frac(track_frame_frac),
+      .track_freq_offset(track_freq_offset),
+      .track_freq_word(track_freq_word),
+      .track_lock(track_lock),
+      .track_timing_valid(track_timing_valid),
+      .track_freq_valid(track_freq_valid),
+      .track_timing_error(track_timing_error),
+      .track_freq_error(track_freq_error),
+      .ctrl_cmd_valid(ctrl_cmd_valid),
+      .ctrl_cmd_ready(ctrl_cmd_ready),
+      .ctrl_cmd(ctrl_cmd),
+      .regs_pilot_wr_valid(regs_pilot_wr_valid),
+      .regs_pilot_rd_valid(regs_pilot_rd_valid),
+      .regs_pilot_cell(regs_pilot_cell),
+      .regs_pilot_addr(regs_pilot_addr),
+      .regs_pilot_wr_data(regs_pilot_wr_data),
+      .chest_pilot_rd_valid(chest_pilot_rd_valid),
+      .chest_pilot_rd_data(chest_pilot_rd_data),
+      .regs_snap_request(regs_snap_request),
+      .regs_snap_cell(regs_snap_cell),
+      .regs_snap_cancel(regs_snap_cancel),
+      .snap_capture_valid(snap_capture_valid),
+      .snap_capture_carrier(snap_capture_carrier),
+      .snap_capture_entry(snap_capture_entry),
+      .snap_capture_gen(snap_capture_gen),
+      .snap_capture_slot(snap_capture_slot),
+      .chest_dma_snap_valid(chest_dma_snap_valid),
+      .chest_dma_snap_ready(chest_dma_snap_ready),
+      .chest_dma_snap_data(chest_dma_snap_data),
+      .chest_snap_last(chest_snap_last),
+      .chest_snap_cancel(chest_snap_cancel),
+      .sched_drop_valid(sched_drop_valid),
+      .sched_drop(sched_drop),
+      .chest_job_valid(chest_job_valid),
+      .chest_job_ready(chest_job_ready),
+      .chest_job(chest_job),
+      .sched_chest_start(sched_chest_start),
+      .sched_chest_job(sched_chest_job),
+      .chest_ready(chest_ready),
+      .chest_grid_release_valid(chest_grid_release_valid),
+      .chest_grid_release_grid(chest_grid_release_grid),
+      .chest_grid_release_owner(chest_grid_release_owner),
+      .chest_pdp_release_valid(chest_pdp_release_valid),
+      .chest_pdp_release_pdp(chest_pdp_release_pdp),
+      .chest_pdp_release_owner(chest_pdp_release_owner),
+      .chest_fft_valid(chest_fft_valid),
+      .chest_fft(chest_fft),
+      .loop_cmd_valid(loop_cmd_valid),
+      .loop_cmd_ready(loop_cmd_ready),
+      .loop_cmd(loop_cmd),
+      .m_axis_eq_tvalid(m_axis_eq_tvalid),
+      .m_axis_eq_tready(m_axis_eq_tready),
+      .m_axis_eq_tdata(m_axis_eq_tdata),
+      .m_axis_eq_tuser(m_axis_eq_tuser),
+      .m_axis_eq_tlast(m_axis_eq_tlast),
+      .eq_drop(eq_drop)
+  );
 
   hoh_core_control #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -884,19 +641,6 @@ module hoh_ofdmrx_core
     timebase_phase,
     timebase_frame_pos,
     ingress_sample_word,
-    sched_queue_depth,
-    sched_drop_count,
-    sched_start_count,
-    sched_fft_busy,
-    sched_grid_busy,
-    sched_pdp_busy,
-    reader_busy,
-    fft_busy_cycles,
-    cp_invalid_count,
-    cp_drop_count,
-    cp_stale_count,
-    meas_ready,
-    track_stale_count,
     chest_snap_last,
     sss_busy
   };

@@ -151,8 +151,9 @@ endmodule
 bind hoh_ofdmrx_core hoh_ofdmrx_core_chk #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_chk (
-    .sched_now(u_sched.now_q),
-    .chest_now(u_chan_est.now_q),
+    .sched_now(u_windows.u_sched.now_q),
+    .fft_src_valid(u_windows.fft_src_valid),
+    .chest_now(u_measure.u_chan_est.now_q),
     .asm_now  (u_control.u_cell_ctrl.record_asm.now_q),
     .asm_dma_rec_valid   (u_control.asm_dma_rec_valid),
     .dma_irq_record      (u_control.dma_irq_record),

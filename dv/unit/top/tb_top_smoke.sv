@@ -510,11 +510,11 @@ module tb_top_smoke;
       first_fft_beat_cycle = -1;
     end else begin
       if (fft_jobs_held > 0) fft_held_cycles++;
-      if (dut.u_core.fft_in_valid && dut.u_core.fft_in.first) begin
+      if (dut.u_core.u_windows.fft_in_valid && dut.u_core.u_windows.fft_in.first) begin
         fft_jobs_held++;
         if (first_fft_beat_cycle < 0) first_fft_beat_cycle = cycle;
       end
-      if (dut.u_core.fft_out_valid && dut.u_core.fft_out.last) fft_jobs_held--;
+      if (dut.u_core.u_windows.fft_out_valid && dut.u_core.u_windows.fft_out.last) fft_jobs_held--;
     end
   end
 
@@ -523,7 +523,7 @@ module tb_top_smoke;
   longint first_replica_cycle = -1;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_core.sched_pssgen_start) begin
+    if (rst_n && dut.u_core.u_windows.sched_pssgen_start) begin
       replica_starts++;
       if (first_replica_cycle < 0) first_replica_cycle = cycle;
     end

@@ -1,0 +1,112 @@
+module hoh_eq_pilots
+  import hoh_pkg::*;
+  import hoh_chan_pkg::hoh_chan_ls_t;
+  import hoh_eq_pkg::*;
+  import hoh_eq_tables_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input hoh_bw_e bw_i,
+
+    // pilots of the reference symbol being captured, and its pilot buffer
+    input logic                      ls_hit_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input hoh_chan_ls_t              ls_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic         [PBUF_W-1:0] pbuf_i,
+    input logic                      complete_i,
+
+    // pilot store writes, bank {antenna, port, parity}
+    output logic                         pilot_wr_en_o,
+    output logic      [             2:0] pilot_wr_bank_o,
+    output logic      [PILOT_ADDR_W-1:0] pilot_wr_addr_o,
+    output hoh_cplx_t                    pilot_wr_data_o,
+
+    output hoh_eq_pbuf_t [NUM_PBUFS-1:0] pbuf_o,
+    output logic                         power_valid_o
+);
+
+  localparam int unsigned POWER_W = 44;
+
+  // pilot power, aligned across antennas, then in dB
+  // The block exponent is left out of the conversion, because with it a strong channel reads
+  // above the top of the dB range. The reader adds it back from the pilot buffer exponents.
+  logic [1:0][POWER_W-1:0] power_q;
+  logic power_start_q;
+  logic [39:0] power_sum_q;
+  logic power_sum_valid_q;
+  logic signed [15:0] power_db;
+
+  hoh_db_conv #(
+      .IN_W(40)
+  ) u_power_db (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid_i   (power_sum_valid_q),
+      .in_value_i   (power_sum_q),
+      .in_exponent_i(8'(POWER_W - 39)),
+      .out_valid_o  (power_valid_o),
+      .out_db_o     (power_db)
+  );
+
+  // pilot writes, exponents, offsets and power sums
+  logic [31:0] pilot_re_square;
+  logic [31:0] pilot_im_square;
+
+  assign pilot_re_square = 32'($signed(ls_i.pilot.value.re) * $signed(ls_i.pilot.value.re));
+  assign pilot_im_square = 32'($signed(ls_i.pilot.value.im) * $signed(ls_i.pilot.value.im));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_wr_en_o <= 1'b0;
+    end else begin
+      pilot_wr_en_o <= ls_hit_i && ls_i.pilot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ls_hit_i && ls_i.pilot_valid) begin
+      pilot_wr_bank_o <= {ls_i.job.antenna, ls_i.pilot.port, ls_i.pilot.m[0]};
+      pilot_wr_addr_o <= pbuf_base(pbuf_i) + PILOT_ADDR_W'(ls_i.pilot.m >> 1);
+      pilot_wr_data_o <= ls_i.pilot.value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ls_hit_i) begin
+      if (ls_i.first) pbuf_o[pbuf_i].exponent[ls_i.job.antenna] <= ls_i.job.exponent;
+      power_q[ls_i.job.antenna] <= (ls_i.first ? '0 : power_q[ls_i.job.antenna]) +
+          (ls_i.pilot_valid ? POWER_W'(pilot_re_square) + POWER_W'(pilot_im_square) : '0);
+      if (ls_i.pilot_valid) pbuf_o[pbuf_i].offset[ls_i.pilot.port] <= ls_i.pilot.offset;
+    end
+    if (power_valid_o) pbuf_o[pbuf_i].power_db <= power_db - $signed(eq_count_db(bw_i));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_start_q <= 1'b0;
+      power_sum_valid_q <= 1'b0;
+    end else begin
+      power_start_q <= ls_hit_i && complete_i;
+      power_sum_valid_q <= power_start_q;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  always_ff @(posedge clk) begin
+    hoh_eq_exp_t exp0;
+    hoh_eq_exp_t exp1;
+    logic [POWER_W:0] sum;
+    exp0 = pbuf_o[pbuf_i].exponent[0];
+    exp1 = pbuf_o[pbuf_i].exponent[1];
+    if (power_start_q) begin
+      if (exp0 >= exp1)
+        sum = (POWER_W + 1)'(power_q[0]) + ((POWER_W + 1)'(power_q[1]) >> (2 * (exp0 - exp1)));
+      else sum = (POWER_W + 1)'(power_q[1]) + ((POWER_W + 1)'(power_q[0]) >> (2 * (exp1 - exp0)));
+      power_sum_q <= sum[POWER_W-:40];
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

@@ -14,16 +14,15 @@ module hoh_equalizer
     input hoh_bw_e       bw_i,
     input logic          mode_i,
 
-    input logic           post_elem_valid_i,
-    input hoh_elem_beat_t post_elem_beat_i,
-    input logic           chest_ls_valid_i,
-    input hoh_chan_ls_t   chest_ls_i,
-    input logic           chest_meas_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    input hoh_meas_t      chest_meas_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic           sched_drop_valid_i,
-    input hoh_drop_t      sched_drop_i,
+    input logic                      post_elem_valid_i,
+    input hoh_elem_beat_t            post_elem_beat_i,
+    input logic                      chest_ls_valid_i,
+    input hoh_chan_ls_t              chest_ls_i,
+    // sinr of each released record of the serving cell whose slot was measured
+    input logic                      record_sinr_valid_i,
+    input logic signed    [DB_W-1:0] record_sinr_i,
+    input logic                      sched_drop_valid_i,
+    input hoh_drop_t                 sched_drop_i,
 
     output logic               m_axis_eq_tvalid,
     input  logic               m_axis_eq_tready,
@@ -34,7 +33,7 @@ module hoh_equalizer
     output logic eq_drop_o
 );
 
-  // latest measured sinr of the serving cell
+  // sinr of the last measured record of the serving cell
   logic signed [DB_W-1:0] sinr_q;
   logic [GEN_W-1:0] sinr_gen_q;
 
@@ -46,11 +45,8 @@ module hoh_equalizer
       sinr_gen_q <= cfg_i.gen;
       if (soft_reset_i || cfg_i.gen != sinr_gen_q) begin
         sinr_q <= SINR_DEFAULT;
-      end else if (chest_meas_valid_i && chest_meas_i.carrier == '0 &&
-                   chest_meas_i.entry == SERVING_ENTRY && chest_meas_i.gen == cfg_i.gen &&
-                   !chest_meas_i.invalid && !chest_meas_i.dropped &&
-                   chest_meas_i.noise != 16'sh8000) begin
-        sinr_q <= chest_meas_i.sinr;
+      end else if (record_sinr_valid_i) begin
+        sinr_q <= record_sinr_i;
       end
     end
   end

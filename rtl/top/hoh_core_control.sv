@@ -34,6 +34,8 @@ module hoh_core_control
     output logic ctrl_job_valid,
     input logic [NUM_CELLS-1:0][GEN_W-1:0] entry_gen,
     input logic eq_drop,
+    output logic record_sinr_valid,
+    output logic signed [DB_W-1:0] record_sinr,
     input logic fft_busy,
     input logic gen_search_replica_ready,
     input logic [NUM_STREAMS-1:0][COUNT_W-1:0] ingress_discard_count,
@@ -170,6 +172,20 @@ module hoh_core_control
   logic [COUNT_W-1:0] dma_regs_full_drops;
   logic [COUNT_W-1:0] dma_regs_stop_drops;
   logic [COUNT_W-1:0] dma_regs_queue_drops;
+
+  // The equalizer takes the sinr of the serving cell from its records as they are released, so
+  // that a slot's value applies from its record onwards and never before.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      record_sinr_valid <= 1'b0;
+      record_sinr <= '0;
+    end else begin
+      record_sinr_valid <= asm_dma_rec_valid && !asm_dma_rec.snapshot &&
+          asm_dma_rec.record.w0.carrier == '0 && asm_dma_rec.record.w0.entry == '0 &&
+          !asm_dma_rec.record.w0.flags[REC_FLAG_NO_MEAS];
+      record_sinr <= asm_dma_rec.record.w5.sinr;
+    end
+  end
 
   hoh_report_dma u_dma (
       .clk                   (clk),

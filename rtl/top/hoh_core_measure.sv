@@ -56,6 +56,8 @@ module hoh_core_measure
     output logic track_freq_valid,
     output logic signed [hoh_track_pkg::ERROR_W-1:0] track_timing_error,
     output logic signed [hoh_track_pkg::ERROR_W-1:0] track_freq_error,
+    input logic record_sinr_valid,
+    input logic signed [DB_W-1:0] record_sinr,
     input logic ctrl_cmd_valid,
     output logic ctrl_cmd_ready,
     input hoh_loop_cmd_t ctrl_cmd,
@@ -287,31 +289,31 @@ module hoh_core_measure
     hoh_equalizer #(
         .SERVING_ENTRY('0)
     ) u_equalizer (
-        .clk               (clk),
-        .rst_n             (core_rst_n),
-        .soft_reset_i      (carrier_stop[0]),
-        .cfg_i             (cell_cfg[0]),
-        .bw_i              (timebase_bw[0]),
-        .mode_i            (regs_shadow[0][hoh_ctrl_pkg::SHADOW_EQ_CTRL][0]),
-        .post_elem_valid_i (post_elem_valid),
-        .post_elem_beat_i  (post_elem_beat),
-        .chest_ls_valid_i  (chest_ls_valid),
-        .chest_ls_i        (chest_ls),
-        .chest_meas_valid_i(meas_valid),
-        .chest_meas_i      (meas),
-        .sched_drop_valid_i(sched_drop_valid),
-        .sched_drop_i      (sched_drop),
-        .m_axis_eq_tvalid  (m_axis_eq_tvalid),
-        .m_axis_eq_tready  (m_axis_eq_tready),
-        .m_axis_eq_tdata   (m_axis_eq_tdata),
-        .m_axis_eq_tuser   (m_axis_eq_tuser),
-        .m_axis_eq_tlast   (m_axis_eq_tlast),
-        .eq_drop_o         (eq_drop)
+        .clk                (clk),
+        .rst_n              (core_rst_n),
+        .soft_reset_i       (carrier_stop[0]),
+        .cfg_i              (cell_cfg[0]),
+        .bw_i               (timebase_bw[0]),
+        .mode_i             (regs_shadow[0][hoh_ctrl_pkg::SHADOW_EQ_CTRL][0]),
+        .post_elem_valid_i  (post_elem_valid),
+        .post_elem_beat_i   (post_elem_beat),
+        .chest_ls_valid_i   (chest_ls_valid),
+        .chest_ls_i         (chest_ls),
+        .record_sinr_valid_i(record_sinr_valid),
+        .record_sinr_i      (record_sinr),
+        .sched_drop_valid_i (sched_drop_valid),
+        .sched_drop_i       (sched_drop),
+        .m_axis_eq_tvalid   (m_axis_eq_tvalid),
+        .m_axis_eq_tready   (m_axis_eq_tready),
+        .m_axis_eq_tdata    (m_axis_eq_tdata),
+        .m_axis_eq_tuser    (m_axis_eq_tuser),
+        .m_axis_eq_tlast    (m_axis_eq_tlast),
+        .eq_drop_o          (eq_drop)
     );
   end else begin : g_no_eq
     logic unused_eq;
 
-    assign unused_eq = ^{m_axis_eq_tready, chest_ls_valid, chest_ls};
+    assign unused_eq = ^{m_axis_eq_tready, chest_ls_valid, chest_ls, record_sinr_valid, record_sinr};
     assign m_axis_eq_tvalid = 1'b0;
     assign m_axis_eq_tdata = '0;
     assign m_axis_eq_tuser = '0;

@@ -389,6 +389,8 @@ module hoh_ofdmrx_core
   logic chest_snap_cancel;
   logic sss_busy;
   logic eq_drop;
+  logic record_sinr_valid;
+  logic signed [DB_W-1:0] record_sinr;
 
   // cp correlator, tracking loops, channel estimator and equalizer
   hoh_core_measure #(
@@ -440,6 +442,8 @@ module hoh_ofdmrx_core
       .track_freq_valid(track_freq_valid),
       .track_timing_error(track_timing_error),
       .track_freq_error(track_freq_error),
+      .record_sinr_valid(record_sinr_valid),
+      .record_sinr(record_sinr),
       .ctrl_cmd_valid(ctrl_cmd_valid),
       .ctrl_cmd_ready(ctrl_cmd_ready),
       .ctrl_cmd(ctrl_cmd),
@@ -517,6 +521,8 @@ module hoh_ofdmrx_core
       .ctrl_job_valid(ctrl_job_valid),
       .entry_gen(entry_gen),
       .eq_drop(eq_drop),
+      .record_sinr_valid(record_sinr_valid),
+      .record_sinr(record_sinr),
       .fft_busy(fft_busy),
       .gen_search_replica_ready(gen_search_replica_ready),
       .ingress_discard_count(ingress_discard_count),

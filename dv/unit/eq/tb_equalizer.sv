@@ -25,8 +25,8 @@ module tb_equalizer;
   hoh_elem_beat_t elem_beat;
   logic ls_valid;
   hoh_chan_ls_t ls;
-  logic meas_valid;
-  hoh_meas_t meas;
+  logic record_sinr_valid;
+  logic signed [DB_W-1:0] record_sinr;
   logic drop_valid;
   hoh_drop_t drop;
   logic soft_reset;
@@ -48,8 +48,8 @@ module tb_equalizer;
       .post_elem_beat_i  (elem_beat),
       .chest_ls_valid_i  (ls_valid),
       .chest_ls_i        (ls),
-      .chest_meas_valid_i(meas_valid),
-      .chest_meas_i      (meas),
+      .record_sinr_valid_i(record_sinr_valid),
+      .record_sinr_i      (record_sinr),
       .sched_drop_valid_i(drop_valid),
       .sched_drop_i      (drop),
       .m_axis_eq_tvalid  (tvalid),
@@ -101,8 +101,8 @@ module tb_equalizer;
     elem_beat = '0;
     ls_valid = 1'b0;
     ls = '0;
-    meas_valid = 1'b0;
-    meas = '0;
+    record_sinr_valid = 1'b0;
+    record_sinr = '0;
     drop_valid = 1'b0;
     drop = '0;
     soft_reset = 1'b0;
@@ -137,12 +137,10 @@ module tb_equalizer;
           int gap, sinr;
           items = $fscanf(fd, "%d %d", gap, sinr);
           repeat (gap) @(posedge clk);
-          meas <= '0;
-          meas.sinr <= DB_W'(sinr);
-          meas.noise <= DB_W'(-1000);
-          meas_valid <= 1'b1;
+          record_sinr <= DB_W'(sinr);
+          record_sinr_valid <= 1'b1;
           @(posedge clk);
-          meas_valid <= 1'b0;
+          record_sinr_valid <= 1'b0;
         end
         6: begin
           int gap, slot, symbol, antenna;

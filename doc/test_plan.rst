@@ -525,14 +525,19 @@ and give its measured results.
        a measurement, refused commands, stale measurements and soft reset
    * - Equalizer
      - ``eq_mmse``, ``eq_mrc``, ``eq_extended``, ``eq_held``,
-       ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``
+       ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``,
+       ``eq_scale``, ``eq_gain``
      - Every element and its SINR against a NumPy implementation of the
        interface manual's equalization and held-symbol rules: MMSE and MRC,
        both prefixes, 1.4 to 20 MHz, TDD mask with an invalid, a dropped and
        an early dropped reference symbol, whole-symbol discard under sink
        backpressure with every discard counted, a flat channel that steps
-       by one code between reference symbols, and a soft reset in mid-stream
-       with the symbol it cuts ended by a drop beat
+       by one code between reference symbols, a soft reset in mid-stream
+       with the symbol it cuts ended by a drop beat, a channel 2^22 times
+       stronger so that the block exponents are positive as at the top
+       level, and a flat channel whose power sits in the middle of a step of
+       the reciprocal table, where the least-squares gain of the stream
+       against the model must be within 1e-5
    * - Control
      - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
        ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,

@@ -29,6 +29,11 @@ CASES = {
     "bandwidth": dict(bw="20m", mrc=0, extended=0, mask=0x3FF, slots=2, gap=4000),
     "backpressure": dict(bw="5m", mrc=0, extended=0, mask=0x3FF, slots=4, ready=10, gap=100),
     "scale": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=4, scale=22),
+    # A flat channel of 2^10 (16 + 3j) on every pilot, whose power 265 2^20 is the middle of a
+    # step of the reciprocal table, so the least-squares gain of the stream against the model is
+    # left to the sqrt(2) constant (3.2e-6) and to rounding. The limit is 1e-5.
+    "gain": dict(bw="1m4", mrc=1, extended=0, mask=0x3FF, slots=4, snr=60, exponent=-14,
+                 flat=16384 + 3072j, gain_limit=10, min_snr=45),
 }
 
 
@@ -73,12 +78,23 @@ class Case:
         self.drift = (self.rng.normal(size=(2, 2)) + 1j * self.rng.normal(size=(2, 2))) * 0.002
 
     def channel(self, time):
+        if "flat" in self.cfg:
+            return np.full((2, 2, self.elements), self.cfg["flat"] * 2.0 ** self.ls_shift(self.cfg["exponent"])
+                           / np.sqrt(2))
         h = np.zeros((2, 2, self.elements), dtype=complex)
         for a in range(2):
             for p in range(2):
                 phase = np.exp(-2j * np.pi * np.outer(self.k, self.delays[a, p]) / self.n)
                 h[a, p] = phase @ self.gains[a, p] + self.drift[a, p] * time
         return h * self.amplitude
+
+    def ls_shift(self, exponent):
+        """block exponent of the pilots against that of the data symbol"""
+        if "steps" in self.cfg:
+            return exponent + 9
+        if "flat" in self.cfg:
+            return exponent - 1
+        return exponent + 1
 
     def offsets(self, second):
         shifted = (self.v_shift + 3) % 6
@@ -112,8 +128,8 @@ def build(name, seed, out):
     refs = reference_symbols(case.extended)
     noise_power = 10 ** (-cfg.get("snr", 25) / 10)
 
-    # tolerances in 1e-4: per element relative to the estimate, and the gain error of the case;
-    # SINR tolerance in 1/256 dB, least implementation SNR in dB
+    # tolerances: per element relative to the estimate in 1e-4, the gain error of the case in
+    # 1e-6, SINR in 1/256 dB, and the least implementation SNR in dB
     stimulus = [f"7 {case.bw_code} {cfg['mrc']} {case.extended} {cfg['mask']} {case.cell_id} "
                 f"{cfg.get('ready', 100)} {cfg.get('relative', 40)} {cfg.get('gain_limit', 0)} "
                 f"{cfg.get('sinr_tolerance', 16)} {cfg.get('min_snr', 45)}",
@@ -169,7 +185,7 @@ def build(name, seed, out):
                 if entry["reference"]:
                     # a flat channel that steps by one code between reference symbols, coarse enough
                     # that the rounding of the time interpolation shows
-                    ls_exponent = exponent + (9 if "steps" in cfg else 1)
+                    ls_exponent = case.ls_shift(exponent)
                     ls_values = []
                     lines = []
                     for b in range(case.n):
@@ -185,6 +201,8 @@ def build(name, seed, out):
                             value = np.round(estimate / 2.0 ** ls_exponent)
                             if "steps" in cfg:
                                 value = cfg["steps"][(2 * count + int(symbol != 0)) % 2]
+                            if "flat" in cfg:
+                                value = cfg["flat"]
                             ls_values.append((p, re // 6, value * 2.0 ** ls_exponent))
                             lines.append(f"4 {p} {re // 6} {re % 6} {k} {int(value.real)} {int(value.imag)}")
                     stimulus.append(f"3 8 {antenna} {slot} {int(symbol != 0)} {int(entry['invalid'])} "

@@ -123,7 +123,7 @@ module tb_equalizer;
           if (items != 10) $fatal(1, "TEST FAILED: unreadable configuration line");
           min_snr_db = $itor(min_snr);
           estimate_relative = relative / 10000.0;
-          gain_limit = gain / 10000.0;
+          gain_limit = gain / 1.0e6;
           bw <= hoh_bw_e'(bw_code);
           mode <= mrc[0];
           cfg.state <= CELL_TRACK;

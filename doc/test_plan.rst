@@ -299,6 +299,17 @@ must lie within 1 dB of the model's.
        against the model.
      - passes: 12 symbols against the model after each reset, EVM -19.89 dB
        against the model's -19.89 dB (1,253,000 cycles, 716 s)
+   * - ``top_rx_irq``
+     - QPSK, one layer, 1.4 MHz, 20 dB. Every ``IRQ_ENABLE`` bit written
+       and read back, ``REPLICA_READY`` raw with every enable clear, W1C.
+       The sink stalls until ``EQ_DROP`` is raised while masked, then drains,
+       and the bit is seen at ``irq_o`` once enabled and cleared by W1C.
+       ``EQ_DROPS`` must equal the model's symbols missing from the stream,
+       a PPS edge sets ``PPS0`` alone with ``PPS1`` enabled, no other source
+       is raised and ``RING_RD`` reads back as the firmware wrote it.
+     - passes: ``EQ_DROPS`` 6 with 6 symbols missing, EVM -21.24 dB
+       against the model's -21.23 dB over 30 symbols (1,017,000 cycles,
+       409 s)
    * - ``top_rx_seeded``
      - The serving cell and three neighbours seeded, records of all four and
        the serving cell's elements against the model, six slots.
@@ -771,10 +782,13 @@ units.
      - Jitter up to the tolerance, beats up to the period bound, overrun
        beyond it, an antenna 1 beat in cycle t0.
      - ``frontend_jitter``, ``frontend_faults``
-   * - ``top_irq``
-     - Every source, enable, W1C against a same-cycle event, enables of
-       absent sources.
-     - ``ctrl_irq``
+   * - ``top_irq``, ``top_rx_irq``
+     - Every source, enable, W1C and the ``irq_o`` level, on the scanner and
+       on the receiver, enables of absent sources. ``IRQ.DEADLINE_DROP``
+       cannot be raised at the top without overloading the scheduler, and a
+       W1C in the cycle of an event cannot be timed from the ports, so both
+       are checked in the unit tests only.
+     - ``ctrl_irq``, ``sched_drop_deadline``
    * - ``top_latency_all_bw``
      - D\ :sub:`bw` at every bandwidth with reader traffic and jitter, and
        records released in the 4 cycles after a B handshake.

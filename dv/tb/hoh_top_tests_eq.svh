@@ -260,16 +260,19 @@ class hoh_test_rx extends hoh_test_short;
     element_check = new(expected, env.scenario.bw(0), layers());
   endtask
 
-  // equalizer mode, then the carrier; EQ_CTRL follows its written value until the carrier runs
   task bring_up_receiver();
     env.firmware.identify();
     env.firmware.wait_replicas();
+    configure_receiver(env.firmware.irq_mask | HOH_IRQ_EQ_DROP);
+    env.start_carrier(0, 1'b0, 2'b01);
+  endtask
+
+  // tables, ring, enables and equalizer mode; EQ_CTRL follows its written value until the carrier runs
+  task configure_receiver(logic [31:0] enables);
     env.firmware.load_sync_tables();
     env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
-    env.firmware.setup_irq();
-    env.bus.write_ok(HOH_IRQ_ENABLE, env.firmware.irq_mask | HOH_IRQ_EQ_DROP);
+    env.bus.write_ok(HOH_IRQ_ENABLE, enables);
     env.bus.write_ok(env.firmware.carrier_reg(0, HOH_EQ_CTRL), (layers() == 1) ? HOH_EQ_CTRL_MRC : 0);
-    env.start_carrier(0, 1'b0, 2'b01);
   endtask
 
   task seed_serving();
@@ -513,12 +516,116 @@ class hoh_test_rx_seeded extends hoh_test_rx;
   endtask
 endclass
 
+// The receiver's interrupts: enables of all twelve bits, EQ_DROP raised while masked by a stalled
+// sink, seen at irq_o once enabled and cleared by W1C, and PPS0 raised while masked with PPS1
+// enabled and never raised. The firmware reads the ring and advances RING_RD throughout.
+class hoh_test_rx_irq extends hoh_test_rx;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.sink.ready_percent = 0;
+  endfunction
+
+  virtual task body();
+    logic [31:0] data;
+    logic [31:0] drops;
+    longint deadline;
+    int unsigned unexpected[$] = '{1, 2, 3, 4, 5, 6, 7, 9};
+    hoh_tb_log::require("irq_replica_raw");
+    hoh_tb_log::require("irq_enable_bits");
+    hoh_tb_log::require("irq_w1c");
+    hoh_tb_log::require("irq_masked_event");
+    hoh_tb_log::require("irq_level");
+    hoh_tb_log::require("irq_absent_sources");
+    hoh_tb_log::require("eq_drops");
+    hoh_tb_log::require("eq_symbol_whole");
+    hoh_tb_log::require("ring_rd_readback");
+    hoh_tb_log::require("record_latency");
+    load_elements();
+
+    // REPLICA_READY raw only, then every enable bit and W1C
+    env.firmware.identify();
+    env.firmware.wait_replicas();
+    expect_field(HOH_IRQ_RAW, '1, HOH_IRQ_REPLICA_READY, "irq_replica_raw", "IRQ_RAW after reset");
+    expect_field(HOH_IRQ_STATUS, '1, 0, "irq_replica_raw", "IRQ_STATUS with every enable clear");
+    check_level("every enable clear");
+    env.bus.write_ok(HOH_IRQ_ENABLE, 32'hffff_ffff);
+    expect_field(HOH_IRQ_ENABLE, '1, 32'h0000_0fff, "irq_enable_bits", "IRQ_ENABLE after writing all ones");
+    expect_field(HOH_IRQ_STATUS, '1, HOH_IRQ_REPLICA_READY, "irq_enable_bits", "IRQ_STATUS with every enable set");
+    check_level("replica bit enabled");
+    env.bus.write_ok(HOH_IRQ_STATUS, HOH_IRQ_REPLICA_READY);
+    expect_field(HOH_IRQ_RAW, '1, 0, "irq_w1c", "W1C of REPLICA_READY");
+    check_level("all clear");
+
+    // the stalled sink fills the FIFO until symbols are discarded, with EQ_DROP masked
+    configure_receiver(env.firmware.irq_mask | HOH_IRQ_PPS1);
+    env.start_carrier(0, 1'b0, 2'b01);
+    seed_serving();
+    deadline = now() + 6 * slot_cycles();
+    do begin
+      service(now() + 1024);
+      read(HOH_IRQ_RAW, data);
+    end while (now() < deadline && !(data & HOH_IRQ_EQ_DROP));
+    service_slots(0.5);
+    read(HOH_IRQ_RAW, data);
+    read(env.firmware.carrier_reg(0, HOH_EQ_DROPS), drops);
+    void'(hoh_tb_log::check((data & HOH_IRQ_EQ_DROP) && drops > 0, "eq_drops",
+                            $sformatf("stalled sink: IRQ_RAW 0x%03x, EQ_DROPS %0d", data, drops)));
+    expect_field(HOH_IRQ_STATUS, HOH_IRQ_EQ_DROP, 0, "irq_masked_event", "IRQ_STATUS with EQ_DROP masked");
+    check_level("EQ_DROP masked");
+
+    // the sink drains, then EQ_DROP is enabled, taken and cleared
+    env.sink.ready_percent = 100;
+    service_slots(1.0);
+    read(env.firmware.carrier_reg(0, HOH_EQ_DROPS), drops);
+    env.bus.write_ok(HOH_IRQ_ENABLE, env.firmware.irq_mask | HOH_IRQ_PPS1 | HOH_IRQ_EQ_DROP);
+    repeat (4) @(env.pins.cb);
+    void'(hoh_tb_log::check(env.pins.cb.irq, "irq_level", "irq_o low with EQ_DROP raised and enabled"));
+    service(now() + 2000);
+    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(10) && env.firmware.irq_seen[10] == 1, "irq_w1c",
+                            "EQ_DROP not taken once by the interrupt service"));
+    expect_field(HOH_IRQ_RAW, HOH_IRQ_EQ_DROP, 0, "irq_w1c", "IRQ_RAW after W1C of EQ_DROP");
+    check_level("EQ_DROP cleared");
+    service_slots(1.0);
+    expect_field(env.firmware.carrier_reg(0, HOH_EQ_DROPS), '1, drops, "eq_drops", "EQ_DROPS with a ready sink");
+
+    // whole symbols against the model, every discarded one missing between the first and last
+    element_check.check(env.sink.elements);
+    element_check.report();
+    hoh_tb_log::note($sformatf("EQ_DROPS %0d, %0d of the model's symbols missing", drops, element_check.skipped_after_first));
+    void'(hoh_tb_log::check(element_check.skipped_after_first == drops, "eq_drops",
+                            $sformatf("EQ_DROPS %0d, %0d of the model's symbols missing", drops,
+                                      element_check.skipped_after_first)));
+
+    // A PPS edge with PPS0 masked sets PPS0 alone. It comes after the frame start of every record
+    // of the run, so no record relates to it and the model's PPS fields still hold.
+    env.pps.pulse(now() + 100, 40);
+    repeat (10) @(env.pins.cb);
+    expect_field(HOH_IRQ_RAW, HOH_IRQ_PPS0 | HOH_IRQ_PPS1, HOH_IRQ_PPS0, "irq_masked_event", "IRQ_RAW after a PPS edge");
+    expect_field(HOH_IRQ_STATUS, HOH_IRQ_PPS0 | HOH_IRQ_PPS1, 0, "irq_masked_event", "IRQ_STATUS while PPS0 is masked");
+    check_level("PPS masked");
+
+    // the read pointer as the firmware last wrote it, and no other source raised
+    env.firmware.service_ring();
+    expect_field(HOH_RING_RD, '1, env.firmware.ring_rd, "ring_rd_readback", "RING_RD after the ring service");
+    void'(hoh_tb_log::check(env.memory.bursts.size() > 2, "ring_rd_readback", "fewer than three records written"));
+    read(HOH_IRQ_RAW, data);
+    foreach (unexpected[n])
+      void'(hoh_tb_log::check(!env.firmware.irq_seen.exists(unexpected[n]) && !data[unexpected[n]], "irq_absent_sources",
+                              $sformatf("interrupt %0d raised, IRQ_RAW 0x%03x", unexpected[n], data)));
+    wind_down_now();
+  endtask
+endclass
+
 function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
   hoh_test_rx evm;
   hoh_test_rx_tdd tdd;
   hoh_test_rx_backpressure backpressure;
   hoh_test_rx_reset reset;
   hoh_test_rx_seeded seeded;
+  hoh_test_rx_irq irq;
   hoh_test_smoke search;
   if (name.substr(0, 10) == "top_rx_evm_") begin
     evm = new(env);
@@ -540,6 +647,10 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
     "top_rx_seeded": begin
       seeded = new(env);
       return seeded;
+    end
+    "top_rx_irq": begin
+      irq = new(env);
+      return irq;
     end
     "top_rx_search": begin
       search = new(env);

@@ -81,8 +81,9 @@ module hoh_confirm_seq
     PH_REPORT_WAIT
   } phase_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ENG_IDLE,
+    ENG_START,
     ENG_ADD_LO,
     ENG_ADD_HI,
     ENG_CHECK_LO,
@@ -91,6 +92,7 @@ module hoh_confirm_seq
     ENG_WORD_SUM,
     ENG_ROT,
     ENG_SSS_REQ,
+    ENG_JOB_OFFSET,
     ENG_JOB_ADD_LO,
     ENG_JOB_ADD_HI,
     ENG_JOB_CHECK_LO,
@@ -280,90 +282,92 @@ module hoh_confirm_seq
 
       // engine
       case (engine_q)
+        // The grant is registered before the entry's phase is decoded, because the arbiter and
+        // the anchor add did not fit in one cycle.
         ENG_IDLE: begin
           if (wants_any) begin
-            hoh_bw_e bw;
-            logic [CARRIER_W-1:0] carrier;
-            carrier = CARRIER_W'(carrier_of(int'(wants_cell)));
-            bw = carrier_bw_i[carrier];
             cell_q <= wants_cell;
             turn_q <= wants_cell + 1'b1;
-            carrier_q <= carrier;
-            bw_q <= bw;
-            acc_q <= anchor_q[wants_cell];
-            case (phase_q[wants_cell])
-              PH_PLAN_CP: begin
-                // first cp window: (4 + K) symbols and 5N/16 before the pss
-                offset_q <= -(spacing(
-                    bw
-                ) * OFFSET_W'(4 + int'(regs_cp_symbols_i[carrier])) + (points_of(
-                    bw
-                ) >>> 2) + (points_of(
-                    bw
-                ) >>> 4));
-                engine_q <= ENG_ADD_LO;
-              end
-              PH_PLAN_FD: begin
-                // pss of the next occurrence, less the earliest sss window
-                offset_q <= OFFSET_W'(5) * (points_of(
-                    bw
-                ) + (extended_q[wants_cell] ? (points_of(
-                    bw
-                ) >> 2) : OFFSET_W'(bw_cp_other(
-                    bw
-                )))) + half_frame(
-                    bw
-                ) - sss_before(
-                    bw, 2'd0
-                );
-                engine_q <= ENG_ADD_LO;
-              end
-              // the words remove the offset, so they take the negated frequency
-              PH_ROT_CP: begin
-                word_freq_q <= $signed(hyp_q[wants_cell]) * -32'sd32768;
-                effective_q <= anchor_q[wants_cell];
-                engine_q <= ENG_WORD_PARTS;
-              end
-              PH_ROT_FD: begin
-                word_freq_q <= -FREQ_W'($signed(ffo_q[wants_cell]));
-                effective_q <= anchor_q[wants_cell] - INDEX_W'(sss_before(bw, 2'd0));
-                engine_q <= ENG_WORD_PARTS;
-              end
-              // jobs one at a time, each while the queue has room for all that remain
-              PH_CP_JOBS: begin
-                job_total_q <= regs_cp_symbols_i[carrier];
-                job_count_q <= issued_q[wants_cell];
-                job_base_q  <= anchor_q[wants_cell];
-                if (32'(ctrl_confirm_room_i) + 32'(issued_q[wants_cell]) >=
-                    32'(regs_cp_symbols_i[carrier])) begin
-                  offset_q <= '0;
-                  engine_q <= ENG_JOB_ADD_LO;
-                end
-              end
-              PH_FD_JOBS: begin
-                job_total_q <= fd_jobs[carrier];
-                job_count_q <= issued_q[wants_cell];
-                fd_slot_q   <= next_position_q[wants_cell];
-                job_base_q  <= anchor_q[wants_cell];
-                if (32'(ctrl_confirm_room_i) + 32'(issued_q[wants_cell]) >=
-                    32'(fd_jobs[carrier])) begin
-                  if (requested_q[wants_cell]) engine_q <= ENG_JOB_ADD_LO;
-                  else if (sss_req_ready_i) engine_q <= ENG_SSS_REQ;
-                end
-              end
-              PH_REPORT: begin
-                offset_q <= -(pss_in_frame(
-                    bw, sss_q[wants_cell].tdd, sss_q[wants_cell].extended_cp
-                ) + (sss_q[wants_cell].half_frame ? half_frame(
-                    bw
-                ) : '0));
-                engine_q <= pass_q[wants_cell] ? ENG_ADD_LO : ENG_REPORT;
-              end
-              default: engine_q <= ENG_IDLE;
-            endcase
-            if (phase_q[wants_cell] inside {PH_CP_JOBS, PH_FD_JOBS}) begin
-              offset_q <= '0;
+            carrier_q <= CARRIER_W'(carrier_of(int'(wants_cell)));
+            bw_q <= carrier_bw_i[carrier_of(int'(wants_cell))];
+            engine_q <= ENG_START;
+          end
+        end
+
+        ENG_START: begin
+          acc_q <= anchor_q[cell_q];
+          engine_q <= ENG_IDLE;
+          case (phase_q[cell_q])
+            PH_PLAN_CP: begin
+              // first cp window: (4 + K) symbols and 5N/16 before the pss
+              offset_q <= -(spacing(
+                  bw_q
+              ) * OFFSET_W'(4 + int'(regs_cp_symbols_i[carrier_q])) + (points_of(
+                  bw_q
+              ) >>> 2) + (points_of(
+                  bw_q
+              ) >>> 4));
+              engine_q <= ENG_ADD_LO;
             end
+            PH_PLAN_FD: begin
+              // pss of the next occurrence, less the earliest sss window
+              offset_q <= OFFSET_W'(5) * (points_of(
+                  bw_q
+              ) + (extended_q[cell_q] ? (points_of(
+                  bw_q
+              ) >> 2) : OFFSET_W'(bw_cp_other(
+                  bw_q
+              )))) + half_frame(
+                  bw_q
+              ) - sss_before(
+                  bw_q, 2'd0
+              );
+              engine_q <= ENG_ADD_LO;
+            end
+            // the words remove the offset, so they take the negated frequency
+            PH_ROT_CP: begin
+              word_freq_q <= $signed(hyp_q[cell_q]) * -32'sd32768;
+              effective_q <= anchor_q[cell_q];
+              engine_q <= ENG_WORD_PARTS;
+            end
+            PH_ROT_FD: begin
+              word_freq_q <= -FREQ_W'($signed(ffo_q[cell_q]));
+              effective_q <= anchor_q[cell_q] - INDEX_W'(sss_before(bw_q, 2'd0));
+              engine_q <= ENG_WORD_PARTS;
+            end
+            // jobs one at a time, each while the queue has room for all that remain
+            PH_CP_JOBS: begin
+              job_total_q <= regs_cp_symbols_i[carrier_q];
+              job_count_q <= issued_q[cell_q];
+              job_base_q  <= anchor_q[cell_q];
+              if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >=
+                  32'(regs_cp_symbols_i[carrier_q])) begin
+                offset_q <= '0;
+                engine_q <= ENG_JOB_OFFSET;
+              end
+            end
+            PH_FD_JOBS: begin
+              job_total_q <= fd_jobs[carrier_q];
+              job_count_q <= issued_q[cell_q];
+              fd_slot_q   <= next_position_q[cell_q];
+              job_base_q  <= anchor_q[cell_q];
+              if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >= 32'(fd_jobs[carrier_q])) begin
+                if (requested_q[cell_q]) engine_q <= ENG_JOB_OFFSET;
+                else if (sss_req_ready_i) engine_q <= ENG_SSS_REQ;
+              end
+            end
+            PH_REPORT: begin
+              offset_q <= -(pss_in_frame(
+                  bw_q, sss_q[cell_q].tdd, sss_q[cell_q].extended_cp
+              ) + (sss_q[cell_q].half_frame ? half_frame(
+                  bw_q
+              ) : '0));
+              engine_q <= pass_q[cell_q] ? ENG_ADD_LO : ENG_REPORT;
+            end
+            default: ;
+          endcase
+          if (phase_q[cell_q] inside {PH_CP_JOBS, PH_FD_JOBS}) begin
+            offset_q <= '0;
           end
         end
 
@@ -435,24 +439,25 @@ module hoh_confirm_seq
         ENG_SSS_REQ: begin
           if (sss_req_ready_i) begin
             requested_q[cell_q] <= 1'b1;
-            engine_q <= ENG_JOB_ADD_LO;
+            engine_q <= ENG_JOB_OFFSET;
           end else begin
             engine_q <= ENG_IDLE;
           end
         end
 
-        // window start of the next job
-        ENG_JOB_ADD_LO: begin
-          logic signed [OFFSET_W-1:0] offset;
+        // window start of the next job, with the offset registered before the add
+        ENG_JOB_OFFSET: begin
           if (phase_q[cell_q] == PH_CP_JOBS) begin
-            offset = spacing(bw_q) * OFFSET_W'(job_count_q);
+            offset_q <= spacing(bw_q) * OFFSET_W'(job_count_q);
           end else if (next_slot[2]) begin
-            offset = '0;
+            offset_q <= '0;
           end else begin
-            offset = -sss_before(bw_q, next_slot[1:0]);
+            offset_q <= -sss_before(bw_q, next_slot[1:0]);
           end
-          offset_q <= offset;
-          lo_q <= {1'b0, job_base_q[HALF_W-1:0]} + {1'b0, offset[HALF_W-1:0]};
+          engine_q <= ENG_JOB_ADD_LO;
+        end
+        ENG_JOB_ADD_LO: begin
+          lo_q <= {1'b0, job_base_q[HALF_W-1:0]} + {1'b0, offset_q[HALF_W-1:0]};
           engine_q <= ENG_JOB_ADD_HI;
         end
         ENG_JOB_ADD_HI: begin

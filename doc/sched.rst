@@ -146,9 +146,9 @@ with slot, symbol and the antenna still owed.
      - carrier index >= s + N, so the window's last sample s + N - 1 is in
        the store
    * - Job wanted
-     - entry in ``CELL_TRACK``, ``dl_subframe_mask`` bit slot/2 set, and the
-       symbol is a reference symbol (0 and 4, extended 0 and 3) or the entry
-       is the serving cell
+     - entry in ``CELL_TRACK`` or ``CELL_LOST``, ``dl_subframe_mask`` bit
+       slot/2 set, and the symbol is a reference symbol (0 and 4, extended 0
+       and 3) or the entry is the serving cell
    * - Job type
      - ``JOB_DATA`` for the serving entry, ``JOB_TRACK`` otherwise
    * - Jobs per window
@@ -583,6 +583,9 @@ in the testbench and every sample with a floating-point rotation.
    * - ``sched_catch_up``
      - A load in slot 5 starts with slot 5, a load past the last reference
        window of slot 19 keeps slot 19 and reports its old symbol 0 as drops
+   * - ``sched_lost_windows``
+     - An entry keeps its reference windows through two slots in LOST and
+       back in TRACK, with no drop
    * - ``sched_rotator_sfdr``
      - Spur level
 

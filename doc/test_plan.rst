@@ -502,11 +502,12 @@ and give its measured results.
        ``sched_reset_mid_traffic``, ``sched_loop_cmd``,
        ``sched_serving_extended``, ``sched_timing_cmd``,
        ``sched_timing_frame_wrap``, ``sched_catch_up``,
-       ``sched_rotator_phase_exact``, ``sched_rotator_sfdr``
+       ``sched_lost_windows``, ``sched_rotator_phase_exact``,
+       ``sched_rotator_sfdr``
      - EDF order and drops against a reference, aligned 16-cell burst,
        queue places, reservations and their release, invalid flag, stale
        jobs, loop and timing commands at m, passed slots skipped after a
-       load, exact rotator phase, spurs
+       load, windows of a LOST entry, exact rotator phase, spurs
    * - Post-FFT
      - ``post_shift``, ``post_half``, ``post_pilots``, ``post_inverse``,
        ``post_mixed``

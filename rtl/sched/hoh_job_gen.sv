@@ -338,7 +338,7 @@ module hoh_job_gen
       reference = (visit.symbol == '0) ||
           (visit.symbol == (visit.cfg.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4)));
       mask = 16'(visit.cfg.dl_subframe_mask);
-      needed3_q <= visit.cfg.state == CELL_TRACK && mask[visit.slot[SLOT_W-1:1]] &&
+      needed3_q <= visit.cfg.state inside {CELL_TRACK, CELL_LOST} && mask[visit.slot[SLOT_W-1:1]] &&
           (visit.cfg.serving || reference);
       start3_q <= start_q;
       adjust_lo3_q <= {1'b0, visit.cursor[CYCLE_W-1:0]} + {1'b0, CYCLE_W'(move2_q)};

@@ -894,6 +894,7 @@ task automatic run_test(string name);
     "sched_replica_soft_reset": test_replica_soft_reset();
     "sched_catch_up": test_catch_up();
     "sched_loop_cmd_early": test_loop_cmd_early();
+    "sched_lost_windows": test_lost_windows();
     default: begin
       $error("unknown test %s", name);
       errors++;
@@ -1042,6 +1043,46 @@ task automatic test_loop_cmd_early();
   errors += window_errors;
   if (track_starts != 16 || cp_starts != 1) begin
     $error("early: %0d track and %0d cp starts", track_starts, cp_starts);
+    errors++;
+  end
+endtask
+
+// A LOST entry keeps its reference windows, so that the loops can declare lock again. Slot 0 is
+// tracked, slots 1 and 2 are LOST and slot 3 is tracked again.
+task automatic test_lost_windows();
+  localparam int SLOT = 15360;
+  longint frame;
+  int number;
+  chest_model_on = 1'b1;
+  expect_no_drops = 1'b1;
+  number = cell_number(0, 4);
+  frame = longint'(carrier_index[0]) + 1500 - window_last_offset(0, 16);
+  set_cell(0, 4, CELL_PENDING, 1'b0, 1'b0, 10'h3ff);
+  load_cell(0, 4, frame, '0, '0);
+  window_frame[number] = frame;
+  window_check[number] = 1'b1;
+  wait_cycles(600);
+  enable_cell(0, 4);
+
+  wait_index(0, frame + window_last_offset(4, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number].state = CELL_LOST;
+  wait_index(0, frame + 2 * SLOT + window_last_offset(4, 16) + 1);
+  wait_cycles(3000);
+  if (cell_starts[number] != 12) begin
+    $error("lost: %0d windows started by the end of slot 2, 12 expected", cell_starts[number]);
+    errors++;
+  end
+  cell_cfg[number].state = CELL_TRACK;
+  wait_index(0, frame + 3 * SLOT + window_last_offset(4, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (first_slot[number] != 0 || first_symbol[number] != 0 || cell_starts[number] != 16 ||
+      cell_drops[number] != 0) begin
+    $error("lost: started at slot %0d symbol %0d, %0d starts, %0d drops", first_slot[number],
+           first_symbol[number], cell_starts[number], cell_drops[number]);
     errors++;
   end
 endtask

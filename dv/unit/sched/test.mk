@@ -67,3 +67,8 @@ TESTS += sched_loop_cmd_early
 
 test-sched_loop_cmd_early:
 	$(call sim_run,sched_loop_cmd_early,tb_sched,dv/unit/sched/tb.f,28,+test=sched_loop_cmd_early)
+
+TESTS += sched_lost_windows
+
+test-sched_lost_windows:
+	$(call sim_run,sched_lost_windows,tb_sched,dv/unit/sched/tb.f,29,+test=sched_lost_windows)

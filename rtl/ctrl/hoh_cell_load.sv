@@ -60,6 +60,9 @@ module hoh_cell_load
   logic [INDEX_W-1:0] mark_q;
   logic ahead_q;
   logic [INDEX_W-1:0] frame_start_q;
+  logic signed [FREQ_W-1:0] ffo_q;
+  logic signed [47:0] product_q;
+  logic [PHASE_W-1:0] freq_word_q;
 
   // lowest entry first
   logic request_any;
@@ -123,6 +126,9 @@ module hoh_cell_load
       mark_q <= '0;
       ahead_q <= 1'b0;
       frame_start_q <= '0;
+      ffo_q <= '0;
+      product_q <= '0;
+      freq_word_q <= '0;
     end else begin
       case (state_q)
         LOAD_IDLE: begin
@@ -182,6 +188,21 @@ module hoh_cell_load
 
       // an entry freed or a carrier stopped meanwhile is not loaded
       if (state_q != LOAD_IDLE && gone) state_q <= LOAD_IDLE;
+
+      // Initial rotator word, -FFO 2^16 / N from the split of the entry frequency, over three
+      // cycles while the mark is formed. It takes the negated fraction, as the loops' words do.
+      if (state_q == LOAD_LEAD_LO) ffo_q <= (FREQ_W'(entry.ifo) <<< 16) - entry.params.freq;
+      if (state_q == LOAD_LEAD_HI) product_q <= 48'(ffo_q) * 48'sd43691;
+      if (state_q == LOAD_SIGN_LO) begin
+        case (bw)
+          BW_1M4:  freq_word_q <= ffo_q <<< 9;
+          BW_3M:   freq_word_q <= ffo_q <<< 8;
+          BW_5M:   freq_word_q <= ffo_q <<< 7;
+          BW_10M:  freq_word_q <= ffo_q <<< 6;
+          BW_15M:  freq_word_q <= PHASE_W'(product_q >>> 10);
+          default: freq_word_q <= ffo_q <<< 5;
+        endcase
+      end
     end
   end
 
@@ -201,23 +222,7 @@ module hoh_cell_load
   assign ctrl_load_ifo_o = entry.ifo;
   assign ctrl_load_lock_o = LOCK_ACQUIRING;
 
-  // initial rotator word, -FFO 2^16 / N from the split of the entry frequency
-  always_comb begin
-    logic signed [FREQ_W-1:0] ffo;
-    logic signed [47:0] product;
-
-    // the word removes the offset, so it takes the negated fraction as the loops' words do
-    ffo = (FREQ_W'(entry.ifo) <<< 16) - entry.params.freq;
-    product = 48'(ffo) * 48'sd43691;
-    case (bw)
-      BW_1M4:  ctrl_load_freq_word_o = ffo <<< 9;
-      BW_3M:   ctrl_load_freq_word_o = ffo <<< 8;
-      BW_5M:   ctrl_load_freq_word_o = ffo <<< 7;
-      BW_10M:  ctrl_load_freq_word_o = ffo <<< 6;
-      BW_15M:  ctrl_load_freq_word_o = PHASE_W'(product >>> 10);
-      default: ctrl_load_freq_word_o = ffo <<< 5;
-    endcase
-  end
+  assign ctrl_load_freq_word_o = freq_word_q;
 
   logic unused;
   assign unused = ^{unused_base_tag, entry.state, entry.lock, entry.root, entry.params.cell_id,

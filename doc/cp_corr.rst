@@ -183,6 +183,9 @@ Fixed point
 
    * - Quantity
      - Format
+   * - Pair products
+     - exact, each 16 x 16 product registered as the two partial products of
+       its first operand's high and low byte
    * - Pair terms
      - r r* and the energy half-sum, rounded right by log2(N/4) + 4 bits
        (13 at 15 and 20 MHz), 25-bit

@@ -48,25 +48,48 @@ module hoh_cp_slide
   end
 
   // stage 1: products
-  logic signed [31:0] early_late_re_q;
-  logic signed [31:0] early_late_im_q;
-  logic signed [31:0] early_late_cross_q;
-  logic signed [31:0] late_early_cross_q;
-  logic signed [31:0] early_re_square_q;
-  logic signed [31:0] early_im_square_q;
-  logic signed [31:0] late_re_square_q;
-  logic signed [31:0] late_im_square_q;
+  // Each 16 x 16 product is registered as two partial products of the first operand's signed
+  // high byte and unsigned low byte, and stage 2 adds the four partials of each sum in one tree.
+  typedef struct packed {
+    logic signed [23:0] high;
+    logic signed [24:0] low;
+  } split_product_t;
+
+  function automatic split_product_t split_product(logic signed [15:0] first,
+                                                   logic signed [15:0] second);
+    split_product_t result;
+    logic signed [7:0] high;
+    logic signed [8:0] low;
+    high = first[15:8];
+    low = {1'b0, first[7:0]};
+    result.high = 24'(high * second);
+    result.low = 25'(low * second);
+    return result;
+  endfunction
+
+  function automatic logic signed [32:0] joined(split_product_t value);
+    return (33'(value.high) <<< 8) + 33'(value.low);
+  endfunction
+
+  split_product_t early_late_re_q;
+  split_product_t early_late_im_q;
+  split_product_t early_late_cross_q;
+  split_product_t late_early_cross_q;
+  split_product_t early_re_square_q;
+  split_product_t early_im_square_q;
+  split_product_t late_re_square_q;
+  split_product_t late_im_square_q;
 
   always_ff @(posedge clk) begin
     if (in_valid_i) begin
-      early_late_re_q <= in_early_i.re * in_late_i.re;
-      early_late_im_q <= in_early_i.im * in_late_i.im;
-      early_late_cross_q <= in_early_i.im * in_late_i.re;
-      late_early_cross_q <= in_early_i.re * in_late_i.im;
-      early_re_square_q <= in_early_i.re * in_early_i.re;
-      early_im_square_q <= in_early_i.im * in_early_i.im;
-      late_re_square_q <= in_late_i.re * in_late_i.re;
-      late_im_square_q <= in_late_i.im * in_late_i.im;
+      early_late_re_q <= split_product(in_early_i.re, in_late_i.re);
+      early_late_im_q <= split_product(in_early_i.im, in_late_i.im);
+      early_late_cross_q <= split_product(in_early_i.im, in_late_i.re);
+      late_early_cross_q <= split_product(in_early_i.re, in_late_i.im);
+      early_re_square_q <= split_product(in_early_i.re, in_early_i.re);
+      early_im_square_q <= split_product(in_early_i.im, in_early_i.im);
+      late_re_square_q <= split_product(in_late_i.re, in_late_i.re);
+      late_im_square_q <= split_product(in_late_i.im, in_late_i.im);
     end
   end
 
@@ -78,10 +101,10 @@ module hoh_cp_slide
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      product_re_q   <= 33'(early_late_re_q) + 33'(early_late_im_q);
-      product_im_q   <= 33'(early_late_cross_q) - 33'(late_early_cross_q);
-      early_energy_q <= 33'(unsigned'(early_re_square_q)) + 33'(unsigned'(early_im_square_q));
-      late_energy_q  <= 33'(unsigned'(late_re_square_q)) + 33'(unsigned'(late_im_square_q));
+      product_re_q   <= joined(early_late_re_q) + joined(early_late_im_q);
+      product_im_q   <= joined(early_late_cross_q) - joined(late_early_cross_q);
+      early_energy_q <= joined(early_re_square_q) + joined(early_im_square_q);
+      late_energy_q  <= joined(late_re_square_q) + joined(late_im_square_q);
     end
   end
 

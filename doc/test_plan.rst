@@ -408,12 +408,25 @@ start and with ``NO_MEAS``.
      - 1,434
      - fails on the delay spread as ``top_load_spread``, known issue.
        Every reset check passes.
+   * - ``top_disable_load``
+     - As ``top_soft_reset_load``, with carrier 1 disabled rather than soft
+       reset, and enabled again half a slot later.
+     - 1,256,850
+     - 1,020
+     - fails on the delay spread as ``top_load_spread``, known issue. No slot
+       is missing on carrier 0, no job is dropped, and carrier 1 writes 11
+       measured records after it is enabled again.
 
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
-processes on its 8 cores. The eight tests add about 13 million simulated
+processes on its 8 cores. The nine tests add about 14 million simulated
 cycles to ``make test``. ``top_wrap_pps`` ends four slots after its records
 stop.
+
+In the load runs (``+no_deadline_drop``), ``hoh_deadline_checker`` also
+asserts on the AXI4 write channel that the first beat of no burst carries the
+``DEADLINE`` flag, so that a dropped job fails the run in the cycle its record
+is written. These runs request no snapshot, whose bursts use the same channel.
 
 ``FFT_BUSY`` counts every cycle in which the FFT holds data of a job, its
 latency of 2,116 cycles included, while the architecture's budget of 48.5 %
@@ -684,6 +697,13 @@ does not pass.
      - Slots missing on the other carrier, measured records after the
        restart
 
+``make measure-load_aligned`` was run once (6,869,569 cycles, 3,956 s on the
+loaded machine). It dropped no job over the 6,758,400 cycles of tracking after
+all 16 cells were in TRACK, and ``FFT_BUSY`` read 51.9 % in the one 10 ms window
+that opened after that. The run fails against the model on 83 delay spreads, 4
+powers and 1 timing error of records at -10 to -17 dB SINR, and on 2 records
+whose burst started 3 cycles after their release.
+
 ``make measure`` has not been run in full yet. Its 15 runs simulate about 130
 million cycles: about 6.9 million for each bandwidth, offset and wrap run,
 5.6 million for the locked gap run, 7 million for each seeded load and reset
@@ -725,7 +745,13 @@ Corner cases
 
 ``top_same_root_close`` and ``top_mixed_carriers`` find their cells by search,
 which takes a search cycle and a confirmation at 20 MHz, about one and a half
-radio frames, before the first record. They run in ``make measure`` only.
+radio frames, before the first record. They run in ``make measure`` only, at
+four frames and in a short run of three frames that ends at the second record
+of every cell (``test-top_same_root_close`` and ``test-top_mixed_carriers``),
+because about 10 million cycles is too long for ``make test``. In the short
+run of ``top_same_root_close`` neither cell reached PENDING within 10,268,335
+cycles (2,952 s on the loaded machine), which is a known issue.
+``top_disable_load`` runs in ``make test`` beside ``top_soft_reset_load``.
 
 Bring-up
 --------

@@ -440,6 +440,16 @@ class hoh_top_test_search extends hoh_top_test_sized;
     for (int c = 0; c < int'(carriers_started); c++) env.start_carrier(c, 1'b1, 2'((1 << (c + 1)) - 1));
   endtask
 
+  task note_confirmations();
+    logic [31:0] starts;
+    logic [31:0] rejects;
+    for (int c = 0; c < int'(carriers_started); c++) begin
+      env.bus.read_ok(env.firmware.carrier_reg(c, HOH_CONFIRM_STARTS), starts);
+      env.bus.read_ok(env.firmware.carrier_reg(c, HOH_CONFIRM_REJECTS), rejects);
+      hoh_tb_log::note($sformatf("carrier %0d: %0d confirmations started, %0d rejected", c, starts, rejects));
+    end
+  endtask
+
   // every entry in use holds a planted identity of its carrier, each identity in one entry at most
   task check_entries(output int unsigned holders[string]);
     logic [31:0] status;
@@ -508,6 +518,14 @@ class hoh_test_same_root extends hoh_top_test_search;
     super.new(env);
   endfunction
 
+  // The weaker cell may never be confirmed, so a short run ends on the stronger cell's records alone.
+  task serve_stronger(hoh_truth_cell stronger);
+    longint limit;
+    limit = env.pins.cb.cycle + env.run_cycles();
+    while (env.pins.cb.cycle < limit && cell_records(0, stronger.cell_id) < slots)
+      env.firmware.serve(env.pins.cb.cycle + 20_000);
+  endtask
+
   virtual function hoh_scenario make_scenario();
     hoh_scn_same_root scenario;
     scenario = new();
@@ -529,8 +547,10 @@ class hoh_test_same_root extends hoh_top_test_search;
     stronger = env.truth.cells[0];
     weaker = env.truth.cells[1];
     start_searching();
-    serve_slots();
+    if (slots > 0) serve_stronger(stronger);
+    else serve_slots();
     check_entries(holders);
+    note_confirmations();
     stop_run();
     stronger_records = cell_records(0, stronger.cell_id);
     void'(hoh_tb_log::check(holders.exists($sformatf("0/%0d", stronger.cell_id)) && stronger_records >= 2, "same_root_stronger",
@@ -592,6 +612,7 @@ class hoh_test_mixed_carriers extends hoh_top_test_search;
     start_searching();
     serve_slots();
     check_entries(holders);
+    note_confirmations();
     stop_run();
     foreach (env.truth.cells[n]) begin
       hoh_truth_cell planted;

@@ -59,6 +59,13 @@ MEASURES += measure-soft_reset_load measure-disable_load
 
 $(eval $(call toptest2_run,measure,same_root_close,top_same_root_close,1,16000000,60,+frames=4))
 $(eval $(call toptest2_run,measure,mixed_carriers,top_mixed_carriers,1,16000000,80,+frames=4))
+
+# The same up to the first records of the confirmed cells. Search and confirmation at 20 MHz take
+# about 10 million cycles, too long for make test.
+MEASURES += test-top_same_root_close test-top_mixed_carriers
+$(eval $(call toptest2_run,test,top_same_root_close,top_same_root_close,1,11000000,40,+frames=3 +slots=2))
+$(eval $(call toptest2_run,test,top_mixed_carriers,top_mixed_carriers,1,11000000,40,+frames=3 +slots=2))
+
 $(eval $(call toptest2_run,measure,load_spread_search,top_load_spread_search,1,24000000,100,+frames=5 +no_deadline_drop))
 $(eval $(call toptest2_run,measure,load_aligned_search,top_load_aligned_search,1,24000000,100,+frames=5 +no_deadline_drop))
 $(eval $(call toptest2_run,measure,load_spread,top_load_spread,1,12000000,60,+frames=3 +no_deadline_drop))

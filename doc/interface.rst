@@ -1585,6 +1585,10 @@ Both variants use the same values.
 
 The derivation from the full-load budget is in the architecture manual.
 
+Only one record is released per cycle. Records due in the same cycle are
+released in consecutive cycles in ascending order of carrier, then entry, and a
+record that falls due while such a group is being released follows the group.
+
 Record ring
 -----------
 

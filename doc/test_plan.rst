@@ -323,8 +323,14 @@ The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 1.4 and 20 MHz, 10, 20 and 30 dB, 36 runs named
 ``top_rx_evm_<order>_<layers>_<bandwidth code>_<snr>``) runs under
 ``make measure-eq``, and the cold search on the receiver (``top_rx_search``,
-three frames at 1.4 MHz, entries 1 to 3 only because search never takes entry
+four frames at 1.4 MHz, entries 1 to 3 only because search never takes entry
 0) under ``make measure-rx-search``, both outside CI.
+
+At three frames the cold search found, confirmed and answered the cell
+(identity 438) and all 28 records after table-ready had the right identity and
+latency, but none reached LOCKED, so the checks against the planted frame
+start and offset never ran (10,220,000 cycles, 3,475 s). The run now lasts
+four frames and has not been repeated at that length.
 
 Scanner feature tests
 ~~~~~~~~~~~~~~~~~~~~~

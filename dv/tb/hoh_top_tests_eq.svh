@@ -619,6 +619,21 @@ class hoh_test_rx_irq extends hoh_test_rx;
   endtask
 endclass
 
+// Cold search on the receiver. A found cell takes about 30 slots after table-ready to lock, so the
+// run is four frames, one more than the scanner's smoke test.
+class hoh_test_rx_search extends hoh_test_smoke;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_search scenario;
+    scenario = new();
+    scenario.search_frames = 4;
+    return scenario;
+  endfunction
+endclass
+
 function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
   hoh_test_rx evm;
   hoh_test_rx_tdd tdd;
@@ -626,7 +641,7 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
   hoh_test_rx_reset reset;
   hoh_test_rx_seeded seeded;
   hoh_test_rx_irq irq;
-  hoh_test_smoke search;
+  hoh_test_rx_search search;
   if (name.substr(0, 10) == "top_rx_evm_") begin
     evm = new(env);
     return evm;

@@ -36,9 +36,9 @@ $(foreach name,$(TOPEQ_SWEEP),$(eval TOPEQ_ARGS_$(name) = +eq_order=$(word 4,$(s
   +eq_layers=$(word 5,$(subst _, ,$(name))) +eq_bw=$(word 6,$(subst _, ,$(name))) +eq_snr=$(word 7,$(subst _, ,$(name)))))
 $(foreach name,$(TOPEQ_SWEEP),$(eval TOPEQ_CYCLES_$(name) = 2000000))
 
-# cold search on the receiver, three frames at 1.4 MHz, also outside CI
+# cold search on the receiver, four frames at 1.4 MHz, also outside CI
 TOPEQ_ARGS_top_rx_search =
-TOPEQ_CYCLES_top_rx_search = 12000000
+TOPEQ_CYCLES_top_rx_search = 16000000
 TOPEQ_MEASURES := $(TOPEQ_SWEEP) top_rx_search
 MEASURES += $(addprefix test-,$(TOPEQ_MEASURES))
 

@@ -283,10 +283,9 @@ must lie within 1 dB of the model's.
        received or after the last: every symbol on the stream whole,
        ``EQ_DROPS`` equal to the model's symbols missing from the stream,
        ``IRQ.EQ_DROP``, no deadline drop and every record on time.
-     - fails, known issue: every symbol on the stream is whole, the EVM
-       agrees (-19.89 dB against -19.90 dB) and ``EQ_DROPS`` equals the
-       symbols missing, but the element SINR is 14.29 dB above the model's
-       as in ``top_rx_evm_64qam_mmse_20m`` (826,000 cycles, 623 s)
+     - passes: every symbol on the stream whole, EVM -19.90 dB against the
+       model's -19.90 dB over 17 symbols, SINR 0.02 dB from the model's,
+       ``EQ_DROPS`` 9 with 9 symbols missing (826,000 cycles, 464 s)
    * - ``top_rx_reset``
      - ``rst_n`` inside a symbol on the stream, the element stream quiet in
        reset, an access and a beat in the first cycle after it, the run again

@@ -16,7 +16,7 @@ TESTS :=
 MEASURES :=
 LINT_TOPS :=
 
-.PHONY: all lint lint-all test measure mutants test-mutants
+.PHONY: all lint lint-all test measure mutants test-mutants coverage
 all: lint test elab
 
 # unit fragments first, so that the rules below see their tops and tests
@@ -105,6 +105,26 @@ test-mutants:
 	@if $(MUTANT_RUN) > $(SIM_DIR)/mutants/sim.log 2>&1; then echo pass > $(SIM_DIR)/mutants/verdict; \
 	else echo "mutants: failed, see $(SIM_DIR)/mutants/sim.log"; exit 1; fi
 
+# Line and branch coverage of the RTL over the unit tests in Verilator, outside CI. Bound checkers
+# are left out of the figure, because their lines are assertions and not design.
+COVERAGE_TESTS ?= $(filter-out top_% mutants,$(TESTS))
+COVERAGE_DIR = $(BUILD)/coverage
+LCOV = lcov --quiet --rc branch_coverage=1 --ignore-errors unused,inconsistent,format
+
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(BUILD)/vsim/*/coverage.dat
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) SIMULATOR=verilator COVERAGE=1 \
+	  VERILATOR_SIM_FLAGS="--coverage-line --coverage-user" $(addprefix test-,$(COVERAGE_TESTS))
+	@for test in $(COVERAGE_TESTS); do \
+	  echo "$$test: $$(cat $(BUILD)/vsim/$$test/verdict 2>/dev/null || echo 'not run')"; \
+	done > $(COVERAGE_DIR)/verdicts.txt
+	@echo "$$(grep -c ': pass$$' $(COVERAGE_DIR)/verdicts.txt) of $(words $(COVERAGE_TESTS)) tests passed in Verilator"
+	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $$(ls $(BUILD)/vsim/*/coverage.dat)
+	$(LCOV) --extract $(COVERAGE_DIR)/all.info '*rtl/*' --output-file $(COVERAGE_DIR)/rtl_all.info
+	$(LCOV) --remove $(COVERAGE_DIR)/rtl_all.info '*_chk.sv' --output-file $(COVERAGE_DIR)/rtl.info
+	lcov --rc branch_coverage=1 --summary $(COVERAGE_DIR)/rtl.info 2>&1 | grep -E 'source files|lines|branches'
+
 # verdict of one run from its exit status and log
 define sim_verdict
 log=$(SIM_DIR)/$(1)/sim.log; \
@@ -120,17 +140,24 @@ endef
 # the same testbench in Verilator, for coverage
 VERILATOR_SIM_FLAGS ?=
 
+# Tests of one top and file list share one build, which the lock lets one run make at a time
+# while the others wait and then find it current.
+verilator_obj = $(SIM_DIR)/obj/$(1)_$(subst /,_,$(basename $(2)))
+
 define sim_run_verilator
 	@mkdir -p $(SIM_DIR)/$(1)
 	@rm -f $(SIM_DIR)/$(1)/verdict
 	@echo "sim $(1) (verilator)"
 	@date +%s > $(SIM_DIR)/$(1)/sim_started
-	@verilator --binary --timing --assert -Wno-fatal -j $(JOBS) $(VERILATOR_SIM_FLAGS) \
+	@mkdir -p $(call verilator_obj,$(2),$(3))
+	@flock $(call verilator_obj,$(2),$(3)).lock \
+	  verilator --binary --timing --assert -Wno-fatal -j $(JOBS) $(VERILATOR_SIM_FLAGS) \
 	  $(if $(SIM_RANDOM_START),--x-assign unique --x-initial unique) \
-	  -f $(3) --top-module $(2) -Mdir $(SIM_DIR)/$(1)/obj -o sim > $(SIM_DIR)/$(1)/sim.log 2>&1 \
+	  -f $(3) --top-module $(2) -Mdir $(call verilator_obj,$(2),$(3)) -o sim > $(SIM_DIR)/$(1)/sim.log 2>&1 \
 	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error"; exit 1; }
-	@status=0; timeout $(SIM_TIMEOUT) $(SIM_DIR)/$(1)/obj/sim +verilator+seed+$(4) \
+	@status=0; timeout $(SIM_TIMEOUT) $(call verilator_obj,$(2),$(3))/sim +verilator+seed+$(4) \
 	  $(if $(SIM_RANDOM_START),+verilator+rand+reset+2) $(5) \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(SIM_DIR)/$(1)/coverage.dat) \
 	  >> $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
 	  $(call sim_verdict,$(1),$$status,(^|\] )%(Error|Fatal))
 endef

@@ -404,9 +404,10 @@ Exponents of different jobs are aligned before values are combined.
   subcarriers. One grid per port and antenna goes to a staging grid, and each
   becomes a ``JOB_CIR`` of size M. The tap spacing is one native sample at
   every bandwidth.
-- Noise. The noise per element is measured on the LS pilots of each symbol
-  and port from the second difference of neighbouring pilots, which a flat
-  channel cancels. The signal is the mean pilot power less the noise.
+- Noise. The noise per element is the smaller of two estimates: the second
+  difference of neighbouring LS pilots, which a flat channel cancels, and the
+  mean PDP tap of the noise region outside the search window. The signal is
+  the mean pilot power less the noise.
 - PDP. The squared magnitude of the four CIRs accumulates in the slot's PDP
   buffer. The first path is the earliest tap at or before the strongest tap
   whose power exceeds both ``PEAK_FRACTION``/256 of the peak and
@@ -415,8 +416,9 @@ Exponents of different jobs are aligned before values are combined.
   of the parabola through the three taps around the first local maximum,
   corrected by a bias table, and a leading-edge estimate from the ratio of
   that maximum to the tap before it.
-- Delay spread uses the taps above ``SPREAD_MULTIPLE``/16 of the window
-  noise, with the sequential divider and square root.
+- Delay spread weights the taps above ``SPREAD_MULTIPLE``/16 of the window
+  noise by their excess over that threshold, with the sequential divider and
+  square root.
 - Power, noise and SINR go through the dB converter in 1/256 dB, and the
   signal is formed from the received power and the noise by a table in dB.
 

@@ -40,8 +40,8 @@ Structure
      - Per cell and slot bookkeeping of results, drops and CIRs, hand-over to
        the measurement stage, PDP release of stale results
    * - ``hoh_chan_path``
-     - Measurement sequence: levels, window noise, thresholds, fractions,
-       SINR, frequency angle, measurement output
+     - Measurement sequence: levels, noise region, window noise, thresholds,
+       fractions, SINR, frequency angle, measurement output
    * - ``hoh_chan_first``
      - Window peak, first-path search and the taps around it
    * - ``hoh_chan_window``, ``hoh_chan_lerp``
@@ -232,13 +232,23 @@ units, in a 40-bit accumulator. The job sum ``difference`` leaves with its own
 exponent beside ``power`` in the job summary, and the slot adds both over its
 four jobs with exponent alignment.
 
-With R the mean |H|^2 over the 16 N_RB pilots of the slot and C = 8 (2 N_RB - 2)
-terms,
+A late path leaves part of its power in d (see below), so a second estimate
+is taken from the noise region of the PDP, the taps M/2 to 7M/8 - 1 that lie
+outside the search window. Their mean, divided by the mean noise gain G_r of
+those taps per unit of pilot noise, is the region estimate. G_r comes from the
+interpolation weights like G_w below (0.000681 at 1.4 MHz, 0.00157 at 10 MHz
+and 0.000783 at 20 MHz). The sidelobes of strong paths fill the region at high
+SNR, while the second difference is exact for a single path, so the smaller of
+the two estimates is used.
 
-    noise N = sum |d|^2 / (1.5 C)
+With R the mean |H|^2 over the 16 N_RB pilots of the slot, C = 8 (2 N_RB - 2)
+terms and P_r the mean PDP tap of the noise region,
+
+    noise N = min(sum |d|^2 / (1.5 C), P_r / G_r)
     signal S = max(R - N, R / 64)
 
-``noise`` is N and ``rs_power`` is S, both in 1/256 dB from ``hoh_db_conv``
+The region sum goes through ``hoh_db_conv`` with a table shift and offset, and
+the smaller of the two codes is kept. ``noise`` is N and ``rs_power`` is S, both in 1/256 dB from ``hoh_db_conv``
 after a table shift and less a table offset. The subtraction is done in dB.
 With x = R - N in 1/256 dB, ``sinr`` is F(x) = 10 log10(max(10^(x/10) - 1,
 10^(x/10) / 64)), read from a 129-entry table over x = 0 to 32 dB in 0.25 dB
@@ -251,11 +261,52 @@ band edge, and a checker counts 2 N_RB - 2 triples per port and job.
 
 Every tracked cell is taken to transmit ports 0 and 1. Multipath leaves part
 of the channel in d: a path at delay tau (samples) contributes about
-(1 - cos(2 pi 6 tau / N))^2 / 1.5 of its power. In the model a second path
-3 dB below the first at 20 MHz reads the noise 0.45 dB high at 25 dB SNR when
-it is 15 samples late, and 1.0 dB at 10 dB and 9.6 dB at 25 dB when it is 46
-samples late. The pilots next to DC lie 7 subcarriers apart, so a timing
-slope leaves a little signal in the two triples around DC.
+(1 - cos(2 pi 6 tau / N))^2 / 1.5 of its power. The region estimate holds the
+sidelobe power of the channel, about 0.0049 S at 20 MHz, and reads a single
+path 4.1 dB high at 25 dB SNR. The minimum of the two is biased low by the
+spread of the smaller one, at most 0.24 dB at 0 dB SNR. Mean noise over 20
+slots against the planted noise in the model, for a second path 3 dB below the
+first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 20 20 20
+
+   * - Bandwidth, second path
+     - SNR
+     - Second difference
+     - Region
+     - Reported
+   * - 20 MHz, 15 samples
+     - 25 dB
+     - +0.41 dB
+     - +3.93 dB
+     - +0.41 dB
+   * - 20 MHz, 46 samples
+     - 10 dB
+     - +0.98 dB
+     - +0.17 dB
+     - +0.17 dB
+   * - 20 MHz, 46 samples
+     - 25 dB
+     - +9.57 dB
+     - +3.88 dB
+     - +3.88 dB
+   * - 10 MHz, 46 samples
+     - 10 dB
+     - +5.83 dB
+     - +0.32 dB
+     - +0.32 dB
+   * - 10 MHz, 46 samples
+     - 25 dB
+     - +19.6 dB
+     - +6.10 dB
+     - +6.10 dB
+
+A late path of a few microseconds at high SNR therefore still reads the noise
+high. A single path reads within 0.25 dB at every bandwidth from 0 to 25 dB.
+The pilots next to DC lie 7 subcarriers apart, so a timing slope leaves a
+little signal in the two triples around DC.
 
 First path and delay spread
 ---------------------------
@@ -279,7 +330,7 @@ depend on port, prefix or v_shift). With the register fields of the carrier,
 n_w is formed from the noise in dB as 2^y PDP words, with
 y = k (N_dB + W_bw) - e_pdp, k = log2(10) / 2,560 and W_bw a table constant. The
 multiply by k is registered on both sides, the integer part of y is a shift and
-its six fraction bits read a 64-entry table of 2^f.
+its fraction, rounded to six bits, reads a 64-entry table of 2^f.
 
 The first path is the earliest window tap at or before the strongest tap that
 exceeds the first-path threshold, moved on to the first local maximum c. Two
@@ -307,12 +358,20 @@ Taking the earlier fraction biases a single path early at low SNR: at 1.4 MHz
 and 0 dB the mean error with the loops held at the truth is -0.04 sample
 (-0.007 for the parabola alone), against an RMS of 0.075 sample.
 
-The delay spread uses the window taps above its threshold with 20-bit weights,
-mean and mean square from two sequential dividers, the variance and the
-sequential square root, in 1/256 sample.
-Below about 10 dB SINR many window taps are noise near the spread threshold,
-so a small difference in the noise moves taps in or out and the spread is not
-repeatable to the model's tolerance there.
+The delay spread weights each window tap above its threshold T by its excess
+p - T, in 20 bits, and forms the mean and mean square with two sequential
+dividers, then the variance and the sequential square root, in 1/256 sample.
+The excess is used rather than p because noise taps cross T at every slot.
+With p as the weight a tap that crosses T adds at least T at once, and a noise
+tap 200 samples from the path moves the 20 MHz spread by several samples. The
+excess makes the spread continuous in T and in the noise estimate, and also
+takes most of the noise floor out of the result.
+
+A change of 1 % in T moves the spread of the model's three-path channel at
+20 MHz by at most 0.10 sample at 10 dB SNR and 0.20 sample at 5 dB, but by up
+to 0.45 sample at 0 dB, where many window taps are noise near T. The spread is
+therefore specified to the model within 0.25 sample only where the model's
+SINR is at least 5 dB, and the top-level scoreboard compares it only there.
 
 Releases, drops and resets
 --------------------------
@@ -381,7 +440,7 @@ Latency
    * - Last beat of a symbol-4 result to its two CIR jobs queued
      - 36 (63 at 1.4 MHz), budget 64
    * - Last beat of the fourth CIR to ``chest_meas_valid_o`` (M = 512)
-     - 507 (267 at M = 128), budget 1,024 with post-FFT and loops
+     - 612 (333 at M = 128), budget 1,024 with post-FFT and loops
    * - Start pulse to first FFT input beat
      - 16
 
@@ -433,9 +492,13 @@ model's interpolation, checks every release, and has a cycle watchdog.
        across the band edge would dominate the noise
    * - ``test-chanest_low_snr``
      - 1.4 MHz, single path at 0 dB, reset thresholds
+   * - ``test-chanest_late_path``
+     - 10 MHz, second path 46 samples late and 3 dB down, 10 dB. The mean
+       noise of the slots must be within 1 dB of the planted noise, which
+       the second difference alone misses by 5.8 dB
 
 Measured against the model (worst over all cases, simulator run of the targets
-above): first path within 1/256 sample, RS power 3/256 dB, noise 7/256 dB,
+above): first path within 1/256 sample, RS power 2/256 dB, noise 7/256 dB,
 delay spread 52/256 sample, frequency angle 3/65,536 turn, snapshot taps 1e-4
 of the peak. Noise and SINR are not compared where the model's SINR is above
 50 dB, because there the noise of a noise-free case is the rounding of the
@@ -450,6 +513,6 @@ Limits
 - The store (12,800 words) is not a power of two deep, so the RAM wrapper's
   row select can address past its last macro row; synthesis warns about it.
 - Taps are searched one pass after another, so one slot's measurement takes
-  about 500 cycles at M = 512 and slots are measured one at a time.
+  about 600 cycles at M = 512 and slots are measured one at a time.
 - The second moment of the delay spread is joined from its two halves by one
   add of 56 bits in a stage.

@@ -86,6 +86,17 @@ def window_gain(bw):
     return float(np.max(np.sum(np.abs(transform @ weights) ** 2, axis=1)))
 
 
+def region_gain(bw):
+    """mean tap power of the noise region, taps M/2 to 7M/8 - 1, per unit of white noise on the pilots"""
+    n_fft, n_rb, points, step = BANDWIDTHS[bw]
+    known = union_k(n_rb, 0, 0)
+    q, k, occupied = grid_k(n_rb, points, step)
+    weights = interpolation_matrix(n_rb, known, k[occupied])
+    taps = np.arange(points // 2, 7 * points // 8)
+    transform = np.exp(2j * np.pi * np.outer(taps, q[occupied]) / points) / points
+    return float(np.mean(np.sum(np.abs(transform @ weights) ** 2, axis=1)))
+
+
 def parabola(pdp):
     left, middle, right = pdp[-1], pdp[0], pdp[1]
     curvature = left - 2 * middle + right
@@ -167,6 +178,12 @@ def noise_scale(bw):
     return 1.5 * 8 * (2 * n_rb - 2) * 2 * n_fft / 4
 
 
+def region_scale(bw):
+    """noise region sum in pdp words per unit of element noise, less the pdp exponent"""
+    points = BANDWIDTHS[bw][2]
+    return 3 * points // 8 * region_gain(bw) * 4 * points ** 2
+
+
 def shift_of(scale):
     return int(math.floor(math.log2(scale)))
 
@@ -178,6 +195,11 @@ def power_offset(bw):
 
 def noise_offset(bw):
     scale = noise_scale(bw)
+    return db(scale / 2 ** shift_of(scale))
+
+
+def region_offset(bw):
+    scale = region_scale(bw)
     return db(scale / 2 ** shift_of(scale))
 
 
@@ -229,6 +251,9 @@ def main():
 
     lines += ["  // noise offset, 1/256 dB"]
     lines += case_lines("chan_noise_offset", {bw: noise_offset(bw) for bw in BANDWIDTHS}, 16, True)
+    lines += ["  // exponent and offset of the noise region sum, 1/256 dB"]
+    lines += case_lines("chan_region_shift", {bw: shift_of(region_scale(bw)) for bw in BANDWIDTHS}, 8, True)
+    lines += case_lines("chan_region_offset", {bw: region_offset(bw) for bw in BANDWIDTHS}, 16, True)
     lines += ["  // log2 of the window noise tap per unit of noise, 2^-20"]
     lines += case_lines("chan_window_log", {bw: window_log(bw) for bw in BANDWIDTHS}, 32, True)
 

@@ -138,6 +138,7 @@ module hoh_chan_first
         window_high = $signed(points_i >> 1) - (TAP_W + 1)'(1);
         for (int lane = 0; lane < 2; lane++) begin
           logic [PDP_WORD_W-1:0] power;
+          logic [PDP_WORD_W:0] excess;
           logic in_window;
           tap = search_tap_q + (TAP_W + 1)'(lane);
           power = data_i[lane];
@@ -164,8 +165,9 @@ module hoh_chan_first
             default: ;
           endcase
           previous = power;
-          m1_valid_q[lane] <= in_window && power > spread_limit_i;
-          m1_weight_q[lane] <= 20'(power >> weight_shift_i);
+          excess   = {1'b0, power} - {1'b0, spread_limit_i};
+          m1_valid_q[lane] <= in_window && !excess[PDP_WORD_W] && excess != '0;
+          m1_weight_q[lane] <= 20'(excess[PDP_WORD_W-1:0] >> weight_shift_i);
           m1_tap_q[lane] <= tap;
           m1_square_q[lane] <= (2 * TAP_W + 2)'(tap * tap);
         end

@@ -45,8 +45,9 @@ module hoh_chan_path
   typedef enum logic [3:0] {
     PATH_IDLE,
     PATH_LEVELS,
-    PATH_NOISE,
     PATH_PEAK,
+    PATH_REGION,
+    PATH_NOISE,
     PATH_LIMITS,
     PATH_SEARCH,
     PATH_RATIOS,
@@ -132,11 +133,45 @@ module hoh_chan_path
   logic        [PDP_WORD_W-1:0]              peak_q;
   logic signed [       TAP_W:0]              strongest_q;
 
+  // noise region taps M/2 to 7M/8 - 1, whole address pairs
+  logic                                      region_pair;
+  logic                                      region_add_q;
+  logic        [  PDP_WORD_W:0]              region_pair_q;
+  logic signed [          47:0]              region_sum;
+
+  always_comb begin
+    logic [31:0] points;
+    points = bw_cir_points(bw_q);
+    region_pair = 32'(data_address_q) >= (points >> 2) && 32'(data_address_q) < ((points * 7) >> 4);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_add_q  <= 1'b0;
+      region_pair_q <= '0;
+    end else begin
+      region_add_q  <= data_valid_q && state_q == PATH_PEAK && region_pair;
+      region_pair_q <= (PDP_WORD_W + 1)'(data_q[0]) + (PDP_WORD_W + 1)'(data_q[1]);
+    end
+  end
+
+  hoh_chan_acc #(
+      .WIDTH(48),
+      .IN_W (PDP_WORD_W + 2)
+  ) u_region (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(state_q == PATH_LEVELS),
+      .add_i  (region_add_q),
+      .value_i({1'b0, region_pair_q}),
+      .sum_o  (region_sum)
+  );
+
   hoh_chan_first u_first (
       .clk           (clk),
       .rst_n         (rst_n),
       .idle_i        (state_q == PATH_IDLE),
-      .peak_valid_i  (data_valid_q && state_q == PATH_PEAK),
+      .peak_valid_i  (data_valid_q && state_q == PATH_PEAK && !region_pair),
       .address_i     (data_address_q),
       .peak_o        (peak_q),
       .strongest_o   (strongest_q),
@@ -375,6 +410,10 @@ module hoh_chan_path
       level_valid = slot_q.measured;
       level_value = 40'(slot_q.difference);
       level_exponent = slot_q.difference_exponent - chan_noise_shift(bw_q);
+    end else if (state_q == PATH_REGION && step_q == '0) begin
+      level_valid = 1'b1;
+      level_value = 40'(region_sum);
+      level_exponent = pdp_exponent_i[slot_q.pdp] - chan_region_shift(bw_q);
     end else if (state_q == PATH_RATIOS && step_q == '0) begin
       level_valid = 1'b1;
       level_value = 40'(centre);
@@ -487,18 +526,10 @@ module hoh_chan_path
           if (step_q == 4'd12) begin
             step_q <= '0;
             first_db_seen_q <= 1'b0;
-            state_q <= slot_q.measured ? PATH_NOISE : PATH_ANGLE;
-          end
-        end
-        PATH_NOISE: begin
-          step_q <= step_q + 4'd1;
-          if (step_q == 4'd4) begin
-            mean_q <= window_noise;
-            address_q <= BANK_ADDR_W'(bw_cir_points(bw_q) * 7 / 16);
-            address_count_q <= (BANK_ADDR_W + 1)'(bw_cir_points(bw_q) * 5 / 16);
+            address_q <= BANK_ADDR_W'(bw_cir_points(bw_q) / 4);
+            address_count_q <= (BANK_ADDR_W + 1)'(bw_cir_points(bw_q) / 2);
             drain_q <= 4'(DRAIN);
-            step_q <= '0;
-            state_q <= PATH_PEAK;
+            state_q <= slot_q.measured ? PATH_PEAK : PATH_ANGLE;
           end
         end
         PATH_PEAK: begin
@@ -507,7 +538,25 @@ module hoh_chan_path
             address_count_q <= address_count_q - 1'b1;
           end else begin
             drain_q <= drain_q - 4'd1;
-            if (drain_q == '0) state_q <= PATH_LIMITS;
+            if (drain_q == '0) state_q <= PATH_REGION;
+          end
+        end
+        PATH_REGION: begin
+          if (step_q != 4'd15) step_q <= step_q + 4'd1;
+          if (db_valid) begin
+            logic signed [15:0] region_db;
+            region_db = db_less(db_value, chan_region_offset(bw_q));
+            if (region_db < noise_db_q) noise_db_q <= region_db;
+            step_q  <= '0;
+            state_q <= PATH_NOISE;
+          end
+        end
+        PATH_NOISE: begin
+          step_q <= step_q + 4'd1;
+          if (step_q == 4'd4) begin
+            mean_q  <= window_noise;
+            step_q  <= '0;
+            state_q <= PATH_LIMITS;
           end
         end
         PATH_LIMITS: begin

@@ -79,6 +79,29 @@ package hoh_chan_tables_pkg;
     endcase
   endfunction
 
+  // exponent and offset of the noise region sum, 1/256 dB
+  function automatic logic signed [7:0] chan_region_shift(hoh_bw_e bw);
+    case (bw)
+      BW_1M4:  return 8'sd11;
+      BW_3M:   return 8'sd12;
+      BW_5M:   return 8'sd13;
+      BW_10M:  return 8'sd15;
+      BW_15M:  return 8'sd17;
+      default: return 8'sd17;
+    endcase
+  endfunction
+
+  function automatic logic signed [15:0] chan_region_offset(hoh_bw_e bw);
+    case (bw)
+      BW_1M4:  return 16'sd50;
+      BW_3M:   return 16'sd733;
+      BW_5M:   return 16'sd202;
+      BW_10M:  return 16'sd210;
+      BW_15M:  return 16'sd250;
+      default: return 16'sd205;
+    endcase
+  endfunction
+
   // log2 of the window noise tap per unit of noise, 2^-20
   function automatic logic signed [31:0] chan_window_log(hoh_bw_e bw);
     case (bw)

@@ -18,6 +18,8 @@ module hoh_chan_window
   // log2(10) / 2,560 in 2^-20, from 1/256 dB to a power of two
   localparam logic signed [11:0] LOG_PER_DB = 12'sd1361;
   localparam logic signed [15:0] DB_ZERO = -16'sd32768;
+  // half a step of the 2^f table, so the table index is rounded
+  localparam logic signed [LOG_W-1:0] LOG_ROUND = 1 <<< (LOG_FRAC_W - 7);
 
   // y = k (noise + W) - e_pdp, four cycles from a steady input
   logic signed [     27:0] product_q;
@@ -42,7 +44,7 @@ module hoh_chan_window
       logic signed [LOG_W-LOG_FRAC_W-1:0] shift;
       logic [15:0] mantissa;
       product_q <= 28'(noise_db_i * LOG_PER_DB);
-      base_q <= chan_window_log(bw_i) - (LOG_W'(pdp_exponent_i) <<< LOG_FRAC_W);
+      base_q <= chan_window_log(bw_i) - (LOG_W'(pdp_exponent_i) <<< LOG_FRAC_W) + LOG_ROUND;
       zero_q <= noise_db_i == DB_ZERO;
       log_q <= LOG_W'(product_q) + base_q;
       zero_log_q <= zero_q;

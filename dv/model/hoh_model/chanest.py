@@ -99,6 +99,18 @@ def window_noise_gain(bw):
     return float(np.max(tap_noise_gain(bw, False, 0, 0)[taps]))
 
 
+def noise_region(num):
+    """taps M/2 to 7M/8 - 1, the part of the CIR period outside the search window"""
+    return np.arange(num.cir_points // 2, 7 * num.cir_points // 8)
+
+
+@functools.lru_cache(maxsize=None)
+def region_noise_gain(bw):
+    """mean tap noise of the noise region per unit of pilot noise, port 0 standing for all"""
+    num = lte.Numerology(bw)
+    return float(np.mean(tap_noise_gain(bw, False, 0, 0)[noise_region(num)]))
+
+
 def pilot_differences(num, k, values):
     """sum of |H(x) - (H(x - 6) + H(x + 6)) / 2|^2 over consecutive pilots of one symbol and port"""
     order = np.argsort(k_to_re(num, k))
@@ -200,10 +212,11 @@ def delay_spread(num, pdp, noise, params):
     pre, post = params.window(num)
     window = np.arange(-pre, post + 1)
     values = pdp[window % num.cir_points]
-    used = values > params.spread_multiple * noise
+    threshold = params.spread_multiple * noise
+    used = values > threshold
     if not used.any():
         return 0.0
-    weights = values[used]
+    weights = values[used] - threshold
     taps = window[used]
     mean = np.sum(weights * taps) / weights.sum()
     return float(np.sqrt(np.sum(weights * (taps - mean) ** 2) / weights.sum()))
@@ -232,13 +245,18 @@ def measure_slot(num, cell_id, slot, spectra, codes, params):
             taps = cir(num, np.concatenate(k_all), np.concatenate(h_all))
             pdp += np.abs(taps) ** 2 / 4
 
-    noise = difference_sum / (DIFFERENCE_GAIN * difference_count)
+    # A late path leaks into the second difference and strong paths leak sidelobes into the
+    # noise region, so the smaller of the two is taken.
+    difference_noise = difference_sum / (DIFFERENCE_GAIN * difference_count)
+    region_noise = float(np.mean(pdp[noise_region(num)])) / region_noise_gain(num.bw)
+    noise = min(difference_noise, region_noise)
     received = float(np.mean(pilot_power))
     power = max(received - noise, SIGNAL_FLOOR * received)
     noise_tap = noise * window_noise_gain(num.bw)
     path = first_path(num, pdp, noise_tap, params)
     spread = delay_spread(num, pdp, noise_tap, params)
-    return {"pdp": pdp, "noise_tap": noise_tap, "noise": noise, "power": power, "received": received,
+    return {"pdp": pdp, "noise_tap": noise_tap, "noise": noise, "difference_noise": difference_noise,
+            "region_noise": region_noise, "power": power, "received": received,
             "rs_power_db": db_code(power), "noise_db": db_code(noise),
             "sinr_db": db_code(power) - db_code(noise), "first_path": path,
             "delay_spread": spread, "ls": ls}

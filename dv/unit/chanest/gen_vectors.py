@@ -16,7 +16,7 @@ MANTISSA_MAX = 16000
 class Case:
     def __init__(self, bw, slots, snr_db=None, seed=1, paths=((0.0, 0.0),), delays=None,
                  offset=0.0, mask=None, invalid=(), dropped=(), stale=(), reset_after=None,
-                 soft_reset_after=None, snapshot=False, thresholds=(16, 64, 32)):
+                 soft_reset_after=None, snapshot=False, thresholds=(16, 64, 32), planted=False):
         self.bw = bw
         self.slots = slots
         self.snr_db = snr_db
@@ -32,6 +32,7 @@ class Case:
         self.soft_reset_after = soft_reset_after
         self.snapshot = snapshot
         self.thresholds = thresholds
+        self.planted = planted
 
 
 CASES = {
@@ -49,6 +50,7 @@ CASES = {
     "snapshot": Case(3, 3, snr_db=30.0, seed=17, paths=((0.0, 0.0), (5.2, -3.0)), snapshot=True),
     "noise_edge": Case(5, 4, snr_db=25.0, seed=19, delays=[0.4, 0.4, -0.45, 0.3]),
     "low_snr": Case(0, 8, snr_db=0.0, seed=21, thresholds=(32, 64, 32)),
+    "late_path": Case(3, 8, snr_db=10.0, seed=23, paths=((0.0, 0.0), (46.0, -3.0)), planted=True),
 }
 
 
@@ -95,6 +97,8 @@ def main():
     lines = [f"cfg {case.bw} {cell_id} {case.thresholds[0]} {case.thresholds[1]} {case.thresholds[2]} "
              f"{int(case.snr_db is None and len(case.paths) == 1)}"]
     lines += [f"p {index} {int(word):08x}" for index, word in enumerate(words)]
+    if case.planted:
+        lines.append(f"n {chanest.db_code(noise_sigma ** 2)}")
 
     pairs = loops.FllPairs()
     snapshot_written = False

@@ -177,6 +177,8 @@ module tb_chan_est;
   int bw_code;
   int cell_id;
   int noise_free;
+  int planted_noise;
+  bit planted_known = 0;
   int thresholds[3];
   logic [31:0] pilot_words[1000];
   fwd_job_t jobs[$];
@@ -326,6 +328,10 @@ module tb_chan_est;
           snapshot_case = 1;
         end
         "f": void'($sscanf(line, "f %d %d", snap_first_model, snap_slot_model));
+        "n": begin
+          void'($sscanf(line, "n %d", planted_noise));
+          planted_known = 1;
+        end
         "g": begin
           void'($sscanf(line, "g %d %d %d %d %f %f", a, b, c, d, x, y));
           grid_model[a][2*b+c][d][0] = x;
@@ -714,6 +720,8 @@ module tb_chan_est;
   int noise_worst = 0;
   int spread_worst = 0;
   int angle_worst = 0;
+  longint planted_sum = 0;
+  int planted_count = 0;
 
   function automatic int magnitude(int value);
     return value < 0 ? -value : value;
@@ -765,6 +773,8 @@ module tb_chan_est;
                   magnitude(meas.noise - entry.noise) : noise_worst;
             end
             check_near("delay_spread", slot, meas.delay_spread, entry.spread, TOL_SPREAD);
+            planted_sum += longint'($signed(meas.noise));
+            planted_count++;
             timing_worst = magnitude(meas.timing_error - entry.timing) > timing_worst ?
                 magnitude(meas.timing_error - entry.timing) : timing_worst;
             power_worst = magnitude(meas.rs_power - entry.rs_power) > power_worst ?
@@ -1056,6 +1066,16 @@ module tb_chan_est;
     foreach (grid_busy[index])
     if (grid_busy[index]) fail($sformatf("grid %0d never released", index));
     foreach (pdp_busy[index]) if (pdp_busy[index]) fail($sformatf("pdp %0d never released", index));
+    // mean noise against the planted noise, 1 dB
+    if (planted_known) begin
+      int mean;
+      checks++;
+      mean = planted_count == 0 ? -32768 : int'(planted_sum / planted_count);
+      $display("chanest: mean noise of %0d slots %0d/256 dB from the planted noise", planted_count,
+               mean - planted_noise);
+      if (planted_count == 0 || mean > planted_noise + 256 || mean < planted_noise - 256)
+        fail($sformatf("mean noise %0d/256 dB, planted %0d/256 dB", mean, planted_noise));
+    end
     if (snapshot_case && cancel_case) begin
       checks++;
       if (captures != 1) fail($sformatf("%0d snapshot captures before the cancel", captures));

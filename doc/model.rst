@@ -226,7 +226,9 @@ noise-free single path through the same interpolation and CIR.
      - Block exponents and dB converter.
    * - ``delay_spread``
      - 0.25 sample
-     - Divider and square root.
+     - Divider and square root. Compared only where the model's ``sinr`` is
+       at least 5 dB, below which the spread is not specified to this
+       tolerance (channel-estimator manual, First path and delay spread).
    * - identity, carrier, entry, slot, prefix, duplex, bandwidth, PPS count
        and phase, ``last_index``, lock, flags
      - exact

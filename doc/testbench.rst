@@ -254,7 +254,7 @@ Tolerances
      - model
    * - ``delay_spread``
      - 64/256 sample
-     - model
+     - model, where the model's ``sinr`` is at least 5 dB
    * - ``timing_error``
      - 16/256 sample
      - model, when both have ``TIMING_VALID``

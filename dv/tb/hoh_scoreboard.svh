@@ -362,8 +362,9 @@ class hoh_scoreboard;
       void'(near(a.w5.rs_power, e.w5.rs_power, TOL_RS_POWER, "model_rs_power", record));
       void'(near(a.w5.noise, e.w5.noise, TOL_NOISE, "model_noise", record));
       void'(near(a.w5.sinr, e.w5.sinr, TOL_SINR, "model_sinr", record));
-      void'(near($signed({1'b0, a.w5.delay_spread}), $signed({1'b0, e.w5.delay_spread}), TOL_DELAY_SPREAD,
-                   "model_delay_spread", record));
+      if (longint'($signed(e.w5.sinr)) >= SPREAD_MIN_SINR)
+        void'(near($signed({1'b0, a.w5.delay_spread}), $signed({1'b0, e.w5.delay_spread}), TOL_DELAY_SPREAD,
+                     "model_delay_spread", record));
     end
     if (!check_model_loops) return;
     void'(hoh_tb_log::check(e.w0.lock == a.w0.lock, "model_lock", {"model ", model.describe(), " design ", record.describe()}));

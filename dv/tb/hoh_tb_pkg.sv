@@ -16,6 +16,8 @@ package hoh_tb_pkg;
   localparam longint TOL_NOISE = 384;
   localparam longint TOL_SINR = 384;
   localparam longint TOL_DELAY_SPREAD = 64;
+  // Below 5 dB the spread moves by more than its tolerance for a 1 % change of its threshold.
+  localparam longint SPREAD_MIN_SINR = 5 * 256;
   localparam longint TOL_TIMING_ERROR = 16;
   localparam longint TOL_FREQ_ERROR = 656;
   localparam longint TOL_LATENCY_CYCLES = 0;

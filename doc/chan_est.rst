@@ -44,6 +44,9 @@ Structure
        fractions, SINR, frequency angle, measurement output
    * - ``hoh_chan_first``
      - Window peak, first-path search and the taps around it
+   * - ``hoh_chan_fraction``
+     - Parabola fraction, its bias correction and the earlier of the two
+       fractions, as the timing code
    * - ``hoh_chan_window``, ``hoh_chan_lerp``
      - Window noise in PDP words, leading-edge and SINR table interpolation
    * - ``hoh_chan_moments``, ``hoh_chan_spread``

@@ -102,8 +102,6 @@ module hoh_chan_path
     end
   end
 
-  logic                        unused_ratio_busy;
-  logic                        unused_ratio_zero;
   logic [          49:0]       unused_angle_out;
   logic                        unused_angle_tag;
   logic [PDP_WORD_W-1:0]       mean_q;
@@ -211,42 +209,28 @@ module hoh_chan_path
       .second_sum_o     (second_sum)
   );
 
-  // three-tap fraction and the two moments, all by sequential dividers
-  logic                  ratio_start;
-  logic                  fraction_done;
-  logic [          12:0] fraction_quotient;
-  logic [          27:0] mean_tap_quotient;
-  logic [          35:0] square_quotient;
-  logic                  fraction_done_q;
-  logic                  spread_done_q;
-  logic [  PDP_WORD_W:0] fraction_numerator;
-  logic [PDP_WORD_W+2:0] fraction_denominator;
-  logic                  fraction_up;
+  // three-tap fraction and the delay spread, by sequential dividers
+  logic                     ratio_start;
+  logic                     fraction_done;
+  logic                     fraction_done_q;
+  logic                     spread_done_q;
+  logic signed [      15:0] lead_q;
+  logic signed [TAP_W+13:0] timing_q;
+  logic signed [      15:0] timing_code_q;
 
-  always_comb begin
-    logic [PDP_WORD_W+2:0] twice;
-    fraction_up = right > left;
-    fraction_numerator = fraction_up ? (PDP_WORD_W + 1)'(right - left) :
-        (PDP_WORD_W + 1)'(left - right);
-    twice = (PDP_WORD_W + 3)'(centre) << 1;
-    fraction_denominator = (twice - (PDP_WORD_W + 3)'(left) - (PDP_WORD_W + 3)'(right)) << 1;
-  end
-
-  hoh_divider #(
-      .NUM_W(PDP_WORD_W + 1),
-      .DEN_W(PDP_WORD_W + 3),
-      .QUO_W(13),
-      .FRAC (12)
-  ) u_fraction (
+  hoh_chan_fraction u_fraction (
       .clk          (clk),
       .rst_n        (rst_n),
       .start_i      (ratio_start),
-      .numerator_i  (fraction_numerator),
-      .denominator_i(fraction_denominator),
-      .busy_o       (unused_ratio_busy),
+      .bw_i         (bw_q),
+      .left_i       (left),
+      .centre_i     (centre),
+      .right_i      (right),
+      .first_tap_i  (first_tap),
+      .lead_i       (lead_q),
       .done_o       (fraction_done),
-      .quotient_o   (fraction_quotient),
-      .by_zero_o    (unused_ratio_zero)
+      .timing_o     (timing_q),
+      .timing_code_o(timing_code_q)
   );
 
   logic [15:0] spread_q;
@@ -264,45 +248,6 @@ module hoh_chan_path
       .spread_valid_o   (spread_done),
       .spread_o         (spread)
   );
-
-  // parabola and leading-edge fractions, 1/4096 sample
-  logic signed [      15:0] centred_q;
-  logic signed [      15:0] lead_q;
-  logic signed [TAP_W+13:0] timing_q;
-  logic signed [      15:0] timing_code_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      centred_q <= '0;
-      timing_q <= '0;
-      timing_code_q <= '0;
-    end else begin
-      logic signed [13:0] raw;
-      logic [12:0] position;
-      logic [6:0] index;
-      logic [5:0] fraction;
-      logic signed [15:0] low_entry;
-      logic signed [15:0] high_entry;
-      logic signed [23:0] slope;
-      logic signed [TAP_W+15:0] rounded;
-      if (fraction_denominator == '0) raw = '0;
-      else if (fraction_up) raw = $signed({1'b0, fraction_quotient});
-      else raw = -$signed({1'b0, fraction_quotient});
-      position = 13'(raw + 14'sd2048);
-      index = position[12:6];
-      fraction = position[5:0];
-      low_entry = chan_bias(bw_q, index);
-      high_entry = index == 7'd64 ? low_entry : chan_bias(bw_q, index + 7'd1);
-      slope = (24'(high_entry) - 24'(low_entry)) * $signed({18'd0, fraction});
-      centred_q <= 16'(raw) + low_entry + 16'(slope >>> 6);
-      timing_q <= ((TAP_W + 14)'(first_tap) <<< 12) +
-          (TAP_W + 14)'(lead_q < centred_q ? lead_q : centred_q);
-      rounded = ((TAP_W + 16)'(timing_q) + (TAP_W + 16)'(8)) >>> 4;
-      if (rounded > 32767) timing_code_q <= 16'sd32767;
-      else if (rounded < -32768) timing_code_q <= -16'sd32768;
-      else timing_code_q <= 16'(rounded);
-    end
-  end
 
   // power and noise levels
   logic               level_valid;

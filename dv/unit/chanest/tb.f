@@ -16,6 +16,7 @@ rtl/est/hoh_chan_slot.sv
 rtl/est/hoh_chan_first.sv
 rtl/est/hoh_chan_moments.sv
 rtl/est/hoh_chan_spread.sv
+rtl/est/hoh_chan_fraction.sv
 rtl/est/hoh_chan_window.sv
 rtl/est/hoh_chan_lerp.sv
 rtl/est/hoh_chan_path.sv

@@ -198,7 +198,9 @@ Loads, generations and resets
 A load writes the whole state of one cell from the cell control: timing,
 frequency (1/65,536 subcarrier), IFO, rotator word and initial lock state.
 Rates, counters and the offset chain start at zero. Loads are accepted only
-between updates. A measurement is dropped and counted (``track_stale_count_o``)
+between updates. The state and the initial command are written one cycle
+after the load is taken, from registers, and no load or measurement is taken
+in that cycle. A measurement is dropped and counted (``track_stale_count_o``)
 when its cell was not loaded since the last soft reset of its carrier, or
 its generation differs from the loaded one or from ``entry_gen_i``. An
 update in progress is abandoned, with no command, result or state write,

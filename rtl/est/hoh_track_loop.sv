@@ -255,6 +255,13 @@ module hoh_track_loop
     mul_p_q <= mul_a_q * mul_b_q;
   end
 
+  // A load is written to the state memory and the command queue one cycle after it is taken,
+  // from registers, because the load request fans out to every write-data bit.
+  logic load_pending_q;
+  logic [CELL_IDX_W-1:0] load_cell_q;
+  hoh_track_state_t load_state_q;
+  hoh_loop_cmd_t load_cmd_q;
+
   // head measurement checks
   logic [CELL_IDX_W-1:0] head_cell;
   logic head_stale;
@@ -264,9 +271,9 @@ module hoh_track_loop
   assign head_cell = cell_of(meas_head.carrier, meas_head.entry);
   assign head_stale = !active_q[head_cell] || loaded_gen_q[head_cell] != meas_head.gen ||
       entry_gen_i[head_cell] != meas_head.gen || soft_reset_i[meas_head.carrier];
-  assign load_ready_o = rst_n && step_q == ST_IDLE && cmd_push_ready;
+  assign load_ready_o = rst_n && step_q == ST_IDLE && cmd_push_ready && !load_pending_q;
   assign load_take = load_valid_i && load_ready_o;
-  assign idle_take = step_q == ST_IDLE && !load_valid_i && meas_out_valid;
+  assign idle_take = step_q == ST_IDLE && !load_valid_i && !load_pending_q && meas_out_valid;
   assign meas_out_ready = idle_take;
   assign state_rd_en = idle_take && !head_stale;
 
@@ -376,15 +383,8 @@ module hoh_track_loop
     cmd_push_data.phase_offset = st_q.phase_offset;
     cmd_push_data.effective_index = effective_q;
     cmd_push = step_q == ST_PUSH && !abort_q;
-    if (load_take) begin
-      cmd_push_data.carrier = load_carrier_i;
-      cmd_push_data.entry = load_entry_i;
-      cmd_push_data.gen = load_gen_i;
-      cmd_push_data.frame_start = load_frame_start_i;
-      cmd_push_data.frame_frac = load_frame_frac_i;
-      cmd_push_data.freq_word = load_freq_word_i;
-      cmd_push_data.phase_offset = '0;
-      cmd_push_data.effective_index = load_frame_start_i;
+    if (load_pending_q) begin
+      cmd_push_data = load_cmd_q;
       cmd_push = 1'b1;
     end
   end
@@ -396,15 +396,45 @@ module hoh_track_loop
     state_wr_data.freq_word = word_q;
     state_wr_data.phase_offset = offset_low_q;
     if (step_q == ST_PUSH && !abort_q && cmd_push_ready) state_wr_en = 1'b1;
-    if (load_take) begin
-      state_wr_en = 1'b1;
-      state_wr_addr = cell_of(load_carrier_i, load_entry_i);
-      state_wr_data = '0;
-      state_wr_data.timing = {load_frame_start_i, load_frame_frac_i, (TIMING_FRAC_W - FRAC_W)'(0)};
-      state_wr_data.freq = OFFSET_W'(load_freq_i) <<< (OFFSET_FRAC_W - 16);
-      state_wr_data.freq_word = load_freq_word_i;
-      state_wr_data.ifo = load_ifo_i;
-      state_wr_data.lock = load_lock_i;
+    if (load_pending_q) begin
+      state_wr_en   = 1'b1;
+      state_wr_addr = load_cell_q;
+      state_wr_data = load_state_q;
+    end
+  end
+
+  // load registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_pending_q <= 1'b0;
+      load_cell_q <= '0;
+      load_state_q <= '0;
+      load_cmd_q <= '0;
+    end else begin
+      load_pending_q <= load_take;
+      if (load_take) begin
+        hoh_track_state_t state;
+        hoh_loop_cmd_t command;
+        state = '0;
+        state.timing = {load_frame_start_i, load_frame_frac_i, (TIMING_FRAC_W - FRAC_W)'(0)};
+        state.freq = OFFSET_W'(load_freq_i) <<< (OFFSET_FRAC_W - 16);
+        state.freq_word = load_freq_word_i;
+        state.ifo = load_ifo_i;
+        state.lock = load_lock_i;
+        command = '0;
+        command.carrier = load_carrier_i;
+        command.entry = load_entry_i;
+        command.gen = load_gen_i;
+        command.set_timing = 1'b1;
+        command.set_freq = 1'b1;
+        command.frame_start = load_frame_start_i;
+        command.frame_frac = load_frame_frac_i;
+        command.freq_word = load_freq_word_i;
+        command.effective_index = load_frame_start_i;
+        load_cell_q  <= cell_of(load_carrier_i, load_entry_i);
+        load_state_q <= state;
+        load_cmd_q   <= command;
+      end
     end
   end
 

@@ -95,11 +95,17 @@ module hoh_chan_snap
     end
   end
 
+  logic                               cancel;
+  logic                               capture;
+
   // reads for the word being sent
   logic                               fetch;
   logic [       1:0]                  fetch_cir;
   logic [ TAP_W-1:0]                  fetch_tap;
   logic [       1:0][SNAP_ADDR_W-1:0] read_address;
+  logic [       1:0][SNAP_ADDR_W-1:0] read_address_q;
+  logic                               tap_odd_q;
+  logic                               address_stale_q;
   logic [       1:0][           31:0] bank_data;
   logic                               fetch_q;
   logic                               fetch_odd_q;
@@ -117,8 +123,23 @@ module hoh_chan_snap
     read_address[0] = {fetch_cir, BANK_ADDR_W'((fetch_tap + TAP_W'(fetch_tap[0])) >> 1)};
     read_address[1] = {fetch_cir, BANK_ADDR_W'(fetch_tap >> 1)};
     if (fetch_tap == TAP_W'(points_q - 1'b1)) read_address[0] = {fetch_cir, BANK_ADDR_W'(0)};
-    fetch = state_q == SNAP_SEND && !fetch_q && !out_valid_q;
   end
+
+  // The read address is registered ahead of the macros, so a fetch waits one cycle after the
+  // word or the first tap changes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_address_q <= '0;
+      tap_odd_q <= 1'b0;
+      address_stale_q <= 1'b1;
+    end else begin
+      read_address_q <= read_address;
+      tap_odd_q <= fetch_tap[0];
+      address_stale_q <= capture || (chest_snap_valid_o && chest_snap_ready_i);
+    end
+  end
+
+  assign fetch = state_q == SNAP_SEND && !fetch_q && !out_valid_q && !address_stale_q;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     hoh_ram_1r1w #(
@@ -130,14 +151,12 @@ module hoh_chan_snap
         .wr_addr_i(write_address),
         .wr_data_i(bank == 0 ? post_elem_beat_i.elem0.value : post_elem_beat_i.elem1.value),
         .rd_en_i  (fetch),
-        .rd_addr_i(read_address[bank]),
+        .rd_addr_i(read_address_q[bank]),
         .rd_data_o(bank_data[bank])
     );
   end
 
   // state
-  logic cancel;
-  logic capture;
 
   assign cancel = state_q != SNAP_IDLE && state_q != SNAP_SEND &&
       (soft_reset_i[carrier_q] || cell_cfg_i[cell_q].state == CELL_FREE);
@@ -244,7 +263,7 @@ module hoh_chan_snap
     end else begin
       fetch_q <= fetch;
       if (fetch) begin
-        fetch_odd_q <= fetch_tap[0];
+        fetch_odd_q <= tap_odd_q;
         fetch_header_q <= word_q < WORD_W'(8);
         fetch_word_q <= word_q;
       end

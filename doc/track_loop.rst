@@ -8,8 +8,9 @@ at a time through one shared multiplier (16-bit unsigned by 16-bit signed,
 registered on both sides) and one shared sequential divider.
 Every update produces a loop command for the scheduler and a result for the
 record. The state format is ``hoh_track_state_t`` in ``hoh_track_pkg``. The
-lock test and its settled sums are in ``hoh_track_lock`` and the result
-register in ``hoh_track_result``.
+measurement and command queues, the state register file and the loads are in
+``hoh_track_queue``, the lock test and its settled sums in ``hoh_track_lock``
+and the result register in ``hoh_track_result``.
 
 Loop form
 ---------

@@ -5,6 +5,7 @@ rtl/est/hoh_cp_corr.sv
 rtl/est/hoh_track_pkg.sv
 rtl/est/hoh_track_lock.sv
 rtl/est/hoh_track_result.sv
+rtl/est/hoh_track_queue.sv
 rtl/est/hoh_track_loop.sv
 rtl/est/hoh_sss_pkg.sv
 rtl/est/hoh_sss_rom_pkg.sv

@@ -57,11 +57,6 @@ module hoh_track_loop
 
   localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES;
   localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS);
-  localparam int unsigned STATE_W = $bits(hoh_track_state_t);
-  localparam int unsigned MEAS_W = $bits(hoh_meas_t);
-  localparam int unsigned CMD_W = $bits(hoh_loop_cmd_t);
-  localparam int unsigned MEAS_DEPTH = NUM_CELLS;
-  localparam int unsigned CMD_DEPTH = 4;
   localparam logic signed [RATE_W:0] RATE_MAX = (RATE_W + 1)'(2 ** (RATE_W - 1) - 1);
   localparam logic signed [RATE_W:0] RATE_MIN = -(RATE_W + 1)'(2 ** (RATE_W - 1));
   localparam int unsigned ERROR_MAX = 2 ** (ERROR_W - 1) - 1;
@@ -99,94 +94,75 @@ module hoh_track_loop
     ST_PUSH
   } step_e;
 
-  function automatic logic [CELL_IDX_W-1:0] cell_of(logic [CARRIER_W-1:0] carrier,
-                                                    logic [ENTRY_W-1:0] entry);
-    return CELL_IDX_W'(carrier) * CELL_IDX_W'(NUM_ENTRIES) + CELL_IDX_W'(entry);
-  endfunction
-
   function automatic logic signed [RATE_W-1:0] saturate_rate(logic signed [RATE_W:0] value);
     if (value > RATE_MAX) return RATE_MAX[RATE_W-1:0];
     if (value < RATE_MIN) return RATE_MIN[RATE_W-1:0];
     return value[RATE_W-1:0];
   endfunction
 
-  // the command queue level, the divider's busy and the product's top bits are not needed
+  // the divider's busy and the product's top bits are not needed
   // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(MEAS_DEPTH+1)-1:0] meas_level;
-  logic [$clog2(CMD_DEPTH+1)-1:0] cmd_level;
   logic div_busy;
   logic signed [2*MUL_W-1:0] mul_p_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Measurement queue, one place a cell. A cell's next measurement comes at least one slot less
-  // the record latency later, and the loop serves every cell in a small part of that, so no more
-  // can wait (the path checker asserts it). The estimator has no ready to wait on.
+  // queues, state memory and loads
   logic meas_out_valid;
   logic meas_out_ready;
-  logic [MEAS_W-1:0] meas_out_data;
   hoh_meas_t meas_head;
-
-  hoh_fifo #(
-      .WIDTH(MEAS_W),
-      .DEPTH(MEAS_DEPTH)
-  ) u_meas_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (1'b0),
-      .in_valid_i (meas_valid_i),
-      .in_ready_o (meas_ready_o),
-      .in_data_i  (meas_i),
-      .out_valid_o(meas_out_valid),
-      .out_ready_i(meas_out_ready),
-      .out_data_o (meas_out_data),
-      .level_o    (meas_level)
-  );
-
-  assign meas_head = hoh_meas_t'(meas_out_data);
-
-  // command queue
-  logic cmd_push;
+  logic [CELL_IDX_W-1:0] head_cell;
+  logic head_stale;
+  logic idle_take;
+  logic state_rd_en;
   logic cmd_push_ready;
   hoh_loop_cmd_t cmd_push_data;
-  logic [CMD_W-1:0] cmd_out_data;
-
-  hoh_fifo #(
-      .WIDTH(CMD_W),
-      .DEPTH(CMD_DEPTH)
-  ) u_cmd_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (1'b0),
-      .in_valid_i (cmd_push),
-      .in_ready_o (cmd_push_ready),
-      .in_data_i  (cmd_push_data),
-      .out_valid_o(loop_cmd_valid_o),
-      .out_ready_i(loop_cmd_ready_i),
-      .out_data_o (cmd_out_data),
-      .level_o    (cmd_level)
-  );
-
-  assign loop_cmd_o = hoh_loop_cmd_t'(cmd_out_data);
-
-  // state register file
-  logic state_wr_en;
-  logic [CELL_IDX_W-1:0] state_wr_addr;
   hoh_track_state_t state_wr_data;
-  logic state_rd_en;
-  logic [STATE_W-1:0] state_rd_data;
+  hoh_track_state_t st_rd;
+  step_e step_q;
+  logic abort_q;
+  logic [CELL_IDX_W-1:0] cell_q;
 
-  hoh_ram_1r1w #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(STATE_W)
-  ) u_state (
-      .clk      (clk),
-      .wr_en_i  (state_wr_en),
-      .wr_addr_i(state_wr_addr),
-      .wr_data_i(state_wr_data),
-      .rd_en_i  (state_rd_en),
-      .rd_addr_i(cell_of(meas_head.carrier, meas_head.entry)),
-      .rd_data_o(state_rd_data)
+  hoh_track_queue #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ENTRIES (NUM_ENTRIES)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .soft_reset_i      (soft_reset_i),
+      .entry_gen_i       (entry_gen_i),
+      .load_valid_i      (load_valid_i),
+      .load_ready_o      (load_ready_o),
+      .load_carrier_i    (load_carrier_i),
+      .load_entry_i      (load_entry_i),
+      .load_gen_i        (load_gen_i),
+      .load_frame_start_i(load_frame_start_i),
+      .load_frame_frac_i (load_frame_frac_i),
+      .load_freq_i       (load_freq_i),
+      .load_ifo_i        (load_ifo_i),
+      .load_freq_word_i  (load_freq_word_i),
+      .load_lock_i       (load_lock_i),
+      .meas_valid_i      (meas_valid_i),
+      .meas_ready_o      (meas_ready_o),
+      .meas_i            (meas_i),
+      .loop_cmd_valid_o  (loop_cmd_valid_o),
+      .loop_cmd_ready_i  (loop_cmd_ready_i),
+      .loop_cmd_o        (loop_cmd_o),
+      .sequence_idle_i   (step_q == ST_IDLE),
+      .sequence_push_i   (step_q == ST_PUSH && !abort_q),
+      .sequence_cell_i   (cell_q),
+      .sequence_cmd_i    (cmd_push_data),
+      .sequence_state_i  (state_wr_data),
+      .cmd_ready_o       (cmd_push_ready),
+      .head_valid_o      (meas_out_valid),
+      .head_take_o       (idle_take),
+      .head_o            (meas_head),
+      .head_cell_o       (head_cell),
+      .head_stale_o      (head_stale),
+      .state_read_o      (state_rd_en),
+      .state_o           (st_rd)
   );
+
+  assign meas_out_ready = idle_take;
 
   // shared divider
   logic div_start;
@@ -214,17 +190,14 @@ module hoh_track_loop
   );
 
   // sequencer registers
-  step_e step_q;
   // the record path takes the powers and delay spread from the estimator itself
   // verilator lint_off UNUSEDSIGNAL
   hoh_meas_t meas_q;
   // verilator lint_on UNUSEDSIGNAL
   hoh_track_state_t st_q;
-  logic [CELL_IDX_W-1:0] cell_q;
   logic [CARRIER_W-1:0] carrier_q;
   logic measured_q;
   logic freq_use_q;
-  logic abort_q;
   logic advance_q;
   logic angle_negative_q;
   logic offset_negative_q;
@@ -244,8 +217,6 @@ module hoh_track_loop
   logic [PHASE_W-1:0] offset_low_q;
   logic [PHASE_W/2-1:0] cross_q;
   logic [15:0] stale_count_q;
-  logic [NUM_CELLS-1:0] active_q;
-  logic [NUM_CELLS-1:0][GEN_W-1:0] loaded_gen_q;
 
   // shared multiplier, registered on both sides
   logic signed [MUL_W-1:0] mul_a_q;
@@ -255,36 +226,11 @@ module hoh_track_loop
     mul_p_q <= mul_a_q * mul_b_q;
   end
 
-  // A load is written to the state memory and the command queue one cycle after it is taken,
-  // from registers, because the load request fans out to every write-data bit.
-  logic load_pending_q;
-  logic [CELL_IDX_W-1:0] load_cell_q;
-  hoh_track_state_t load_state_q;
-  hoh_loop_cmd_t load_cmd_q;
-
-  // head measurement checks
-  logic [CELL_IDX_W-1:0] head_cell;
-  logic head_stale;
-  logic idle_take;
-  logic load_take;
-
-  assign head_cell = cell_of(meas_head.carrier, meas_head.entry);
-  assign head_stale = !active_q[head_cell] || loaded_gen_q[head_cell] != meas_head.gen ||
-      entry_gen_i[head_cell] != meas_head.gen || soft_reset_i[meas_head.carrier];
-  assign load_ready_o = rst_n && step_q == ST_IDLE && cmd_push_ready && !load_pending_q;
-  assign load_take = load_valid_i && load_ready_o;
-  assign idle_take = step_q == ST_IDLE && !load_valid_i && !load_pending_q && meas_out_valid;
-  assign meas_out_ready = idle_take;
-  assign state_rd_en = idle_take && !head_stale;
-
   // gains and thresholds of the cell's carrier
   hoh_bw_e bw;
   logic tracking;
   logic [31:0] dll_gains;
   logic [31:0] fll_gains;
-  hoh_track_state_t st_rd;
-
-  assign st_rd = hoh_track_state_t'(state_rd_data);
   assign bw = cfg_bw_i[carrier_q];
   assign tracking = st_rd.lock == LOCK_LOCKED || st_rd.lock == LOCK_HOLDOVER;
   assign dll_gains = tracking ? cfg_dll_trk_i[carrier_q] : cfg_dll_acq_i[carrier_q];
@@ -382,60 +328,12 @@ module hoh_track_loop
     cmd_push_data.freq_word = word_q;
     cmd_push_data.phase_offset = st_q.phase_offset;
     cmd_push_data.effective_index = effective_q;
-    cmd_push = step_q == ST_PUSH && !abort_q;
-    if (load_pending_q) begin
-      cmd_push_data = load_cmd_q;
-      cmd_push = 1'b1;
-    end
   end
 
   always_comb begin
-    state_wr_en = 1'b0;
-    state_wr_addr = cell_q;
     state_wr_data = st_q;
     state_wr_data.freq_word = word_q;
     state_wr_data.phase_offset = offset_low_q;
-    if (step_q == ST_PUSH && !abort_q && cmd_push_ready) state_wr_en = 1'b1;
-    if (load_pending_q) begin
-      state_wr_en   = 1'b1;
-      state_wr_addr = load_cell_q;
-      state_wr_data = load_state_q;
-    end
-  end
-
-  // load registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_pending_q <= 1'b0;
-      load_cell_q <= '0;
-      load_state_q <= '0;
-      load_cmd_q <= '0;
-    end else begin
-      load_pending_q <= load_take;
-      if (load_take) begin
-        hoh_track_state_t state;
-        hoh_loop_cmd_t command;
-        state = '0;
-        state.timing = {load_frame_start_i, load_frame_frac_i, (TIMING_FRAC_W - FRAC_W)'(0)};
-        state.freq = OFFSET_W'(load_freq_i) <<< (OFFSET_FRAC_W - 16);
-        state.freq_word = load_freq_word_i;
-        state.ifo = load_ifo_i;
-        state.lock = load_lock_i;
-        command = '0;
-        command.carrier = load_carrier_i;
-        command.entry = load_entry_i;
-        command.gen = load_gen_i;
-        command.set_timing = 1'b1;
-        command.set_freq = 1'b1;
-        command.frame_start = load_frame_start_i;
-        command.frame_frac = load_frame_frac_i;
-        command.freq_word = load_freq_word_i;
-        command.effective_index = load_frame_start_i;
-        load_cell_q  <= cell_of(load_carrier_i, load_entry_i);
-        load_state_q <= state;
-        load_cmd_q   <= command;
-      end
-    end
   end
 
   // sequencer
@@ -690,22 +588,6 @@ module hoh_track_loop
 
         default: step_q <= ST_IDLE;
       endcase
-    end
-  end
-
-  // loaded cells
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= '0;
-      loaded_gen_q <= '0;
-    end else begin
-      for (int index = 0; index < NUM_CELLS; index++) begin
-        if (soft_reset_i[index/NUM_ENTRIES]) active_q[index] <= 1'b0;
-      end
-      if (load_take && !soft_reset_i[load_carrier_i]) begin
-        active_q[cell_of(load_carrier_i, load_entry_i)] <= 1'b1;
-        loaded_gen_q[cell_of(load_carrier_i, load_entry_i)] <= load_gen_i;
-      end
     end
   end
 

@@ -25,7 +25,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.release_q'"
 // receiver build
 // With four entries per carrier the top bit of the 3-bit entry field is always zero, so the
 // functions that turn an entry number into a table index leave it unread in that build only.
-lint_off -rule UNUSEDSIGNAL -file "rtl/est/hoh_track_loop.sv" -match "*'entry'[2]*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/est/hoh_track_queue.sv" -match "*'entry'[2]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_cell_table.sv" -match "*'entry'[2]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_record_asm.sv" -match "*'entry'[2]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctrl/hoh_regs.sv" -match "*'number'[2]*"

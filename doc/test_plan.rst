@@ -399,10 +399,9 @@ start and with ``NO_MEAS``.
        ``DEADLINE_DROPS``, ``IRQ.DEADLINE_DROP`` or ``DEADLINE`` flag, and
        ``FFT_BUSY`` of every one-slot window printed.
      - 700,561
-     - 920
-     - fails on the delay spread, known issue. No deadline drop.
-       ``FFT_BUSY`` 71.7 % (121,112 cycles) in each one-slot window after
-       the first.
+     - 546
+     - passes. No deadline drop. ``FFT_BUSY`` 71.7 % (121,168 cycles) in
+       each one-slot window after the first.
    * - ``top_soft_reset_load``
      - As ``top_load_spread``. After two slots, carrier 1 is soft reset in
        mid-traffic and released half a slot later by a write offered in an
@@ -410,17 +409,16 @@ start and with ``NO_MEAS``.
        the next cycle. Carrier 0 keeps one record per cell and slot, and
        carrier 1, seeded again, writes measured records.
      - 1,256,850
-     - 1,434
-     - fails on the delay spread as ``top_load_spread``, known issue.
-       Every reset check passes.
+     - 689
+     - passes, with every reset check.
    * - ``top_disable_load``
      - As ``top_soft_reset_load``, with carrier 1 disabled rather than soft
        reset, and enabled again half a slot later.
      - 1,256,850
      - 1,020
-     - fails on the delay spread as ``top_load_spread``, known issue. No slot
-       is missing on carrier 0, no job is dropped, and carrier 1 writes 11
-       measured records after it is enabled again.
+     - fails on the delay spread as ``top_load_spread`` did, known issue. No
+       slot is missing on carrier 0, no job is dropped, and carrier 1 writes
+       11 measured records after it is enabled again.
 
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other

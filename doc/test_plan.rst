@@ -265,9 +265,8 @@ must lie within 1 dB of the model's.
        symbols, SINR 0.02 dB from the model's (657,000 cycles, 451 s)
    * - ``top_rx_evm_64qam_mmse_20m``
      - 64QAM, two layers (MMSE), 20 MHz, 30 dB, three slots.
-     - fails, known issue: EVM -29.95 dB against the model's -29.95 dB over
-       19 symbols, but the element SINR 13.68 dB above the model's (657,000
-       cycles, 275 s)
+     - passes: EVM -29.95 dB against the model's -29.95 dB over 19
+       symbols, element SINR 0.04 dB from the model's (657,000 cycles, 341 s)
    * - ``top_rx_tdd``
      - 16QAM, two layers, TDD with the reset value of ``DL_MASK``
        (subframes 0 and 5), so that the symbols before a masked subframe use

@@ -33,7 +33,7 @@ class hoh_cell_spec;
   constraint c_spread { spread inside {[2:12]}; }
 
   // taps as [delay in samples, gain in dB], the first path 3 dB below the strongest
-  function string taps_json();
+  virtual function string taps_json();
     if (paths == PATHS_SINGLE) return "[[0.0, 0.0]]";
     return $sformatf("[[0.0, -3.0], [%0d.0, 0.0], [%0d.0, -6.0]]", spread, 2 * spread);
   endfunction

@@ -1,0 +1,462 @@
+// 25 ms at 337.92 MHz
+localparam longint ACQUISITION_CYCLES = 8_448_000;
+localparam real ACQUISITION_TIMING = 0.5;
+localparam int unsigned ACQUISITION_TRIALS = 8;
+localparam int unsigned ACQUISITION_GOOD = 7;
+localparam int unsigned FALSE_CELLS_ALLOWED = 1;
+localparam int unsigned FALSE_CELL_RUNS = 8;
+// 20 ms at 337.92 MHz
+localparam longint NOISE_RUN_CYCLES = 6_758_400;
+
+// One line per figure. make measure prints these lines from every log.
+function automatic void hoh_target_figure(string name, string value, string requirement);
+  $display("FIGURE %s: %s (requirement %s)", name, value, requirement);
+endfunction
+
+// three paths at 0, s and 3s samples, or a single path
+class hoh_target_cell extends hoh_cell_spec;
+  real spread_samples = 0.0;
+
+  virtual function string taps_json();
+    if (paths == PATHS_SINGLE) return "[[0.0, 0.0]]";
+    return $sformatf("[[0.0, -3.0], [%.4f, 0.0], [%.4f, -6.0]]", spread_samples, 3.0 * spread_samples);
+  endfunction
+
+  function void take(hoh_cell_spec drawn);
+    cell_id = drawn.cell_id;
+    timing_q8 = drawn.timing_q8;
+    freq_q8 = drawn.freq_q8;
+    extended_cp = drawn.extended_cp;
+    tdd = drawn.tdd;
+    tdd_config = drawn.tdd_config;
+    serving = drawn.serving;
+    entry = drawn.entry;
+    frame_samples = drawn.frame_samples;
+    power_db = 0;
+  endfunction
+endclass
+
+// One FDD cell a carrier at full power, or noise alone. Identity, timing and offset are drawn
+// unless the test fixes the offset or the path spread.
+class hoh_scn_target extends hoh_scenario;
+  hoh_bw_e choice0 = BW_20M;
+  hoh_bw_e choice1 = BW_20M;
+  int unsigned run_frames = 1;
+  int run_snr_db = 10;
+  int unsigned planted0 = 1;
+  int unsigned planted1 = 1;
+  bit early = 1'b1;
+  bit fixed_offset = 1'b0;
+  int offset_q8[2] = '{0, 0};
+  real spread[2] = '{0.0, 0.0};
+
+  constraint c_target { bw0 == choice0; bw1 == choice1; tdd0 == 0; tdd1 == 0; extended_cp0 == 0; extended_cp1 == 0;
+                        cells0 == planted0; cells1 == planted1; snr_db == run_snr_db; gap_bursts == 0;
+                        overflow_bursts == 0; }
+  constraint c_frames { frames == run_frames; }
+  constraint c_wrap { near_wrap == 0; }
+
+  function void post_randomize();
+    super.post_randomize();
+    if (early) hoh_early_cells(this);
+    for (int c = 0; c < 2; c++)
+      for (int n = 0; n < cells[c].size(); n++) begin
+        hoh_target_cell target;
+        target = new();
+        target.take(cells[c][n]);
+        target.paths = (spread[c] > 0.0) ? PATHS_THREE : PATHS_SINGLE;
+        target.spread_samples = spread[c];
+        if (fixed_offset) target.freq_q8 = offset_q8[c];
+        cells[c][n] = target;
+      end
+  endfunction
+endclass
+
+// Seeded cells tracked until each has the wanted number of measured records after lock, then the
+// RMS error of the frame start and of the offset against the planted cell.
+class hoh_test_target_tracking extends hoh_top_test_sized;
+  hoh_bw_e choice[2];
+  int snr_db;
+  int unsigned after_lock = 60;
+  real spread[2] = '{0.0, 0.0};
+  bit fixed_offset = 1'b0;
+  int offset_q8[2] = '{0, 0};
+
+  function new(hoh_env env, hoh_bw_e bw0, hoh_bw_e bw1, int snr_db);
+    real value;
+    super.new(env);
+    choice = '{bw0, bw1};
+    this.snr_db = snr_db;
+    if (!$value$plusargs("after_lock=%d", after_lock)) after_lock = 60;
+    if ($value$plusargs("spread0=%f", value)) spread[0] = value;
+    if ($value$plusargs("spread1=%f", value)) spread[1] = value;
+    if ($value$plusargs("offset0=%d", offset_q8[0])) fixed_offset = 1'b1;
+    if ($value$plusargs("offset1=%d", offset_q8[1])) fixed_offset = 1'b1;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_target scenario;
+    scenario = new();
+    scenario.choice0 = choice[0];
+    scenario.choice1 = choice[1];
+    scenario.run_frames = frames;
+    scenario.run_snr_db = snr_db;
+    scenario.spread = spread;
+    scenario.fixed_offset = fixed_offset;
+    scenario.offset_q8 = offset_q8;
+    return scenario;
+  endfunction
+
+  // errors of the measured records from the cell's first LOCKED record on, at most limit of them
+  function void locked_errors(hoh_truth_cell planted, int unsigned limit, ref real timing[$], ref real frequency[$]);
+    bit locked;
+    locked = 1'b0;
+    timing.delete();
+    frequency.delete();
+    foreach (env.scoreboard.records[n]) begin
+      hoh_record record;
+      record = env.scoreboard.records[n];
+      if (record.fields.w0.carrier != planted.carrier || record.fields.w0.cell_id != planted.cell_id) continue;
+      if (record.fields.w0.lock == LOCK_LOCKED) locked = 1'b1;
+      if (!locked || record.flag(REC_FLAG_NO_MEAS) || timing.size() >= limit) continue;
+      timing.push_back(env.scoreboard.timing_error(record, planted));
+      frequency.push_back(real'($signed(record.fields.w4.freq_offset)) / 65536.0 - planted.freq_offset);
+    end
+  endfunction
+
+  function bit enough_locked();
+    real timing[$];
+    real frequency[$];
+    foreach (env.truth.cells[n]) begin
+      locked_errors(env.truth.cells[n], after_lock, timing, frequency);
+      if (timing.size() < after_lock) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task serve_locked();
+    longint limit;
+    limit = env.pins.cb.cycle + env.run_cycles();
+    while (env.pins.cb.cycle < limit && !enough_locked()) begin
+      env.firmware.serve(env.pins.cb.cycle + 20_000);
+      if (env.pins.cb.cycle % 1_000_000 < 20_000)
+        hoh_tb_log::note($sformatf("cycle %0d: %0d records", env.pins.cb.cycle, env.scoreboard.records.size()));
+    end
+  endtask
+
+  static function real rms(real errors[$]);
+    real square;
+    square = 0.0;
+    foreach (errors[n]) square += errors[n] * errors[n];
+    return (errors.size() == 0) ? -1.0 : $sqrt(square / errors.size());
+  endfunction
+
+  function string cell_name(hoh_truth_cell planted);
+    return $sformatf("%s, %0d dB, carrier %0d, identity %0d", hoh_bw_name(env.truth.bw[planted.carrier]), snr_db,
+                     planted.carrier, planted.cell_id);
+  endfunction
+
+  virtual function void check_cell(hoh_truth_cell planted, real timing[$], real frequency[$]);
+  endfunction
+
+  virtual task body();
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("model_frame_start");
+    hoh_tb_log::require("model_freq_offset");
+    hoh_tb_log::require("truth_frame_start");
+    hoh_tb_log::require("target_records");
+    bring_up();
+    seed_planted_cells();
+    serve_locked();
+    stop_run();
+    check_unmodelled();
+    foreach (env.truth.cells[n]) begin
+      real timing[$];
+      real frequency[$];
+      locked_errors(env.truth.cells[n], after_lock, timing, frequency);
+      void'(hoh_tb_log::check(timing.size() >= after_lock, "target_records",
+                              $sformatf("%s: %0d measured records after lock, %0d wanted", cell_name(env.truth.cells[n]),
+                                        timing.size(), after_lock)));
+      check_cell(env.truth.cells[n], timing, frequency);
+    end
+  endtask
+endclass
+
+// Frame start against the planted first path, single path or three paths. Carriers with the same
+// spread are pooled, so that two cells of a run give the records of one figure.
+class hoh_test_target_timing extends hoh_test_target_tracking;
+  bit reported_only;
+  real pooled[$];
+
+  function new(hoh_env env);
+    super.new(env, BW_20M, BW_20M, 10);
+    reported_only = $test$plusargs("reported_only");
+  endfunction
+
+  function string paths_name(real spread_samples);
+    if (spread_samples > 0.0) return $sformatf("three paths, s = %.1f samples", spread_samples);
+    return "single path";
+  endfunction
+
+  virtual function void check_cell(hoh_truth_cell planted, real timing[$], real frequency[$]);
+    hoh_target_figure($sformatf("frame timing RMS, %s, %s", paths_name(spread[planted.carrier]), cell_name(planted)),
+                      $sformatf("%.4f sample over %0d records after lock", rms(timing), timing.size()),
+                      "none for one cell");
+    if (spread[planted.carrier] == spread[0]) foreach (timing[n]) pooled.push_back(timing[n]);
+  endfunction
+
+  virtual task body();
+    real target;
+    real value;
+    int unsigned cells;
+    pooled.delete();
+    super.body();
+    cells = 0;
+    foreach (env.truth.cells[n]) if (spread[env.truth.cells[n].carrier] == spread[0]) cells++;
+    target = (spread[0] > 0.0) ? TARGET_TIMING_RMS_MULTIPATH : TARGET_TIMING_RMS_SINGLE;
+    value = rms(pooled);
+    if (!reported_only) begin
+      hoh_tb_log::require("target_timing");
+      void'(hoh_tb_log::check(pooled.size() >= cells * after_lock && value <= target, "target_timing",
+                              $sformatf("timing RMS %.4f sample over %0d records after lock", value, pooled.size())));
+    end
+    hoh_target_figure($sformatf("frame timing RMS, 20 MHz, %0d dB, %s, %0d cells", snr_db, paths_name(spread[0]), cells),
+                      $sformatf("%.4f sample over %0d records after lock", value, pooled.size()),
+                      reported_only ? "none, reported only"
+                                    : $sformatf("at most %.4f sample over 60 records after lock", target));
+  endtask
+endclass
+
+// residual offset against the planted offset, 20 MHz on carrier 0 and 1.4 MHz on carrier 1
+class hoh_test_target_freq extends hoh_test_target_tracking;
+  function new(hoh_env env);
+    super.new(env, BW_20M, BW_1M4, 5);
+  endfunction
+
+  virtual function void check_cell(hoh_truth_cell planted, real timing[$], real frequency[$]);
+    real value;
+    value = rms(frequency);
+    void'(hoh_tb_log::check(frequency.size() >= after_lock && value <= TARGET_FREQ_RMS, "target_freq",
+                            $sformatf("%s: frequency RMS %.5f subcarrier over %0d records after lock", cell_name(planted),
+                                      value, frequency.size())));
+    hoh_target_figure($sformatf("residual offset RMS, planted %+.3f subcarrier, %s", planted.freq_offset,
+                                cell_name(planted)),
+                      $sformatf("%.5f subcarrier over %0d records after lock", value, frequency.size()),
+                      $sformatf("at most %.2f subcarrier", TARGET_FREQ_RMS));
+  endfunction
+endclass
+
+// Cold search on both carriers at 1.4 MHz with two half-frames a search cycle, as firmware would
+// run it to meet 25 ms. Each carrier holds one drawn cell, an acquisition trial, or noise alone, a
+// false-cell run. Every PENDING cell is answered at once, as firmware answers any other.
+class hoh_test_target_cold extends hoh_top_test_sized;
+  int snr_db = 0;
+  string kinds;
+  int unsigned good_wanted;
+  bit trial[2];
+  bit success[2];
+  string outcome[2];
+  int unsigned false_cells[2];
+  int unsigned tracked[2];
+  string identities[2];
+
+  function new(hoh_env env);
+    super.new(env);
+    search = 1'b1;
+    if (!$value$plusargs("kinds=%s", kinds)) kinds = "TT";
+    if (!$value$plusargs("good_wanted=%d", good_wanted)) good_wanted = 0;
+    for (int c = 0; c < 2; c++) begin
+      trial[c] = (kinds.len() > c && kinds[c] == "T");
+      false_cells[c] = 0;
+      tracked[c] = 0;
+      identities[c] = "";
+    end
+  endfunction
+
+  virtual function void configure();
+    env.firmware.search_half_frames = 2;
+    env.scoreboard.check_model_loops = 1'b0;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_target scenario;
+    scenario = new();
+    scenario.choice0 = BW_1M4;
+    scenario.choice1 = BW_1M4;
+    scenario.run_frames = frames;
+    scenario.run_snr_db = snr_db;
+    scenario.planted0 = trial[0];
+    scenario.planted1 = trial[1];
+    scenario.early = 1'b0;
+    return scenario;
+  endfunction
+
+  function longint first_sample_cycle(int c);
+    return env.sync[c].grid.tick(0);
+  endfunction
+
+  function hoh_truth_cell planted_cell(int c);
+    foreach (env.truth.cells[n]) if (env.truth.cells[n].carrier == c) return env.truth.cells[n];
+    return null;
+  endfunction
+
+  // A trial succeeds on a record with the planted identity, written within 25 ms of the carrier's
+  // first sample, whose frame start is within half a sample of the planted first path.
+  function void judge(int c);
+    hoh_truth_cell planted;
+    longint deadline;
+    real best;
+    int unsigned seen;
+    planted = planted_cell(c);
+    deadline = first_sample_cycle(c) + ACQUISITION_CYCLES;
+    best = 1.0e9;
+    seen = 0;
+    success[c] = 1'b0;
+    foreach (env.scoreboard.records[n]) begin
+      hoh_record record;
+      real error;
+      record = env.scoreboard.records[n];
+      if (record.fields.w0.carrier != c || record.b_cycle > deadline) continue;
+      seen++;
+      if (record.fields.w0.cell_id != planted.cell_id) continue;
+      error = env.scoreboard.timing_error(record, planted);
+      if (error < 0.0) error = -error;
+      if (error < best) best = error;
+      if (error <= ACQUISITION_TIMING) begin
+        success[c] = 1'b1;
+        outcome[c] = $sformatf("correct, identity %0d in a record at %.2f ms, frame timing error %.3f sample",
+                               planted.cell_id, real'(record.b_cycle - first_sample_cycle(c)) / 337_920.0, error);
+        return;
+      end
+    end
+    if (seen == 0) outcome[c] = "missed, no record within 25 ms";
+    else if (best > 1.0e8) outcome[c] = $sformatf("missed, %0d records within 25 ms, none with identity %0d", seen,
+                                                  planted.cell_id);
+    else outcome[c] = $sformatf("missed, best frame timing error %.3f sample within 25 ms", best);
+  endfunction
+
+  // The planted cell gets its pilot table. Any other identity gets table-ready alone, because no
+  // planted cell gives it a table, and on a noise carrier within 20 ms it is a false cell.
+  task answer_pending();
+    logic [31:0] map;
+    logic [31:0] status;
+    int unsigned result;
+    int unsigned reason;
+    env.bus.read_ok(HOH_CELL_PENDING_MAP, map);
+    for (int unsigned number = 0; number < 16; number++) begin
+      int unsigned cell_id;
+      int c;
+      hoh_truth_cell planted;
+      if (!map[number]) continue;
+      env.bus.read_ok(env.firmware.cell_reg(number, HOH_CELL_STATUS), status);
+      if ((status & HOH_CELL_STATUS_STATE_MASK) != HOH_CELL_PENDING) continue;
+      cell_id = (status >> HOH_CELL_STATUS_CELL_ID_SHIFT) & HOH_CELL_STATUS_CELL_ID_MASK;
+      c = number / 8;
+      planted = planted_cell(c);
+      hoh_tb_log::note($sformatf("cycle %0d: entry %0d pending with identity %0d, %.2f ms after the first sample",
+                                 env.pins.cb.cycle, number, cell_id,
+                                 real'(env.pins.cb.cycle - first_sample_cycle(c)) / 337_920.0));
+      if (planted != null && planted.cell_id == cell_id) env.firmware.load_pilots(number, c, cell_id);
+      else if (!trial[c] && env.pins.cb.cycle <= first_sample_cycle(c) + NOISE_RUN_CYCLES) begin
+        false_cells[c]++;
+        identities[c] = {identities[c], $sformatf(" %0d", cell_id)};
+      end
+      env.firmware.command(number, HOH_CMD_TABLE_READY,
+                           (status >> HOH_CELL_STATUS_GEN_SHIFT) & HOH_CELL_STATUS_GEN_MASK, result, reason);
+      if (result == HOH_CMD_RESULT_ACCEPTED) begin
+        env.scoreboard.entry_cell_id[number] = cell_id;
+        if (!trial[c]) tracked[c]++;
+      end
+    end
+  endtask
+
+  function bit finished();
+    for (int c = 0; c < 2; c++) begin
+      if (trial[c] && !success[c]) return 1'b0;
+      if (!trial[c] && env.pins.cb.cycle <= first_sample_cycle(c) + NOISE_RUN_CYCLES) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task serve_cold(longint until_cycle);
+    logic [31:0] status;
+    while (env.pins.cb.cycle < until_cycle) begin
+      @(env.pins.cb);
+      if (env.pins.cb.cycle % 20_000 == 0) begin
+        env.scoreboard.process();
+        for (int c = 0; c < 2; c++) if (trial[c]) judge(c);
+        if (finished()) break;
+      end
+      if (env.pins.cb.cycle % 1_000_000 == 0)
+        hoh_tb_log::note($sformatf("cycle %0d: %0d records", env.pins.cb.cycle, env.scoreboard.records.size()));
+      if (!env.pins.cb.irq) continue;
+      env.bus.read_ok(HOH_IRQ_STATUS, status);
+      env.bus.write_ok(HOH_IRQ_STATUS, status);
+      if (status & (HOH_IRQ_RECORD | HOH_IRQ_RING_FULL)) env.firmware.service_ring();
+      if (status & HOH_IRQ_CELL_PENDING) answer_pending();
+    end
+    env.scoreboard.process();
+  endtask
+
+  virtual task body();
+    longint until_cycle;
+    int unsigned good;
+    int unsigned trials;
+    // a false cell's records hold an identity that was not planted
+    env.scoreboard.check_truth = trial[0] && trial[1];
+    if (trial[0] && trial[1]) hoh_tb_log::require("truth_identity");
+    if (trial[0] || trial[1]) hoh_tb_log::require("target_acquisition");
+    if (!trial[0] || !trial[1]) hoh_tb_log::require("target_false_cells");
+    bring_up();
+    while (env.sync[0].grid == null || env.sync[1].grid == null) @(env.pins.cb);
+    until_cycle = first_sample_cycle(0);
+    if (first_sample_cycle(1) > until_cycle) until_cycle = first_sample_cycle(1);
+    serve_cold(until_cycle + ACQUISITION_CYCLES + 20_000);
+    stop_run();
+    good = 0;
+    trials = 0;
+    for (int c = 0; c < 2; c++) begin
+      if (trial[c]) begin
+        judge(c);
+        good += success[c];
+        trials++;
+        hoh_target_figure($sformatf("acquisition trial, 1.4 MHz, %0d dB, seed %0d carrier %0d", snr_db,
+                                    env.scenario.seed, c),
+                          outcome[c], $sformatf("correct identity and frame timing within 25 ms in %0d of %0d trials",
+                                                ACQUISITION_GOOD, ACQUISITION_TRIALS));
+      end else begin
+        void'(hoh_tb_log::check(false_cells[c] <= FALSE_CELLS_ALLOWED, "target_false_cells",
+                                $sformatf("carrier %0d: %0d cells confirmed on noise:%s", c, false_cells[c],
+                                          identities[c])));
+        hoh_target_figure($sformatf("false cells, 1.4 MHz noise, seed %0d carrier %0d, 20 ms", env.scenario.seed, c),
+                          $sformatf("%0d confirmed%s, %0d tracked", false_cells[c],
+                                    (false_cells[c] > 0) ? {" (identities", identities[c], ")"} : "", tracked[c]),
+                          $sformatf("at most %0d over %0d runs of 20 ms", FALSE_CELLS_ALLOWED, FALSE_CELL_RUNS));
+      end
+    end
+    if (trials > 0)
+      void'(hoh_tb_log::check(good >= good_wanted, "target_acquisition",
+                              $sformatf("%0d of %0d trials correct within 25 ms, %0d wanted", good, trials, good_wanted)));
+  endtask
+endclass
+
+function automatic hoh_top_test hoh_make_targets_test(string name, hoh_env env);
+  hoh_test_target_timing timing;
+  hoh_test_target_freq frequency;
+  hoh_test_target_cold cold;
+  case (name)
+    "top_target_timing": begin
+      timing = new(env);
+      return timing;
+    end
+    "top_target_freq": begin
+      frequency = new(env);
+      return frequency;
+    end
+    "top_target_cold": begin
+      cold = new(env);
+      return cold;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -258,9 +258,12 @@ Report DMA
 
 A released record goes straight to the master when the queue is empty and the
 master is idle in the sense of the interface manual, so ``m_axi_awvalid``
-rises in the release cycle. Otherwise it
-enters the 32-record queue (``hoh_fifo``, RAM based), and a record that finds
-the queue full is counted in ``RING_QUEUE_DROPS``. The master takes one record
+rises in the release cycle. A record released while the queue is empty but
+the master is busy or settling waits in a hold register, which the master takes
+as soon as it is idle, because the RAM queue delivers its first word three
+cycles after the write. Any other record enters the queue (``hoh_fifo``, RAM
+based), which holds 31 records beside a full hold register and 32 otherwise,
+and a record that finds it full is counted in ``RING_QUEUE_DROPS``. The master takes one record
 at a time and applies the ring rules of the interface manual. It issues AW
 first and the W beats only after the AW handshake, holds ``bready`` high and
 starts nothing before the B handshake of the previous burst. After every burst
@@ -512,6 +515,9 @@ test also runs in Verilator with assertions.
    * - ``test-ctrl_ring_backpressure``, ``_full``, ``_error``
      - Random AW, W and B backpressure, full ring and queue drops, error
        stop, clear and disable.
+   * - ``test-ctrl_ring_settle``
+     - A record released 0 to 6 cycles after the previous B raises
+       ``m_axi_awvalid`` at b + 4 or in its release cycle, whichever is later.
    * - ``test-ctrl_snapshot``
      - 17 bursts after the snapshot's record and before the next record.
    * - ``test-ctrl_reset_traffic``

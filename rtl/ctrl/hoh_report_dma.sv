@@ -93,6 +93,11 @@ module hoh_report_dma
   // record queue with a bypass when empty and idle
   logic queue_in_valid;
   logic queue_in_ready;
+  logic fifo_in_ready;
+  logic direct;
+  logic hold_load;
+  logic hold_valid_q;
+  hoh_rec_entry_t hold_q;
   logic queue_out_valid;
   logic queue_out_ready;
   hoh_rec_entry_t queue_out;
@@ -106,12 +111,32 @@ module hoh_report_dma
 
   assign ring_full = wr_next_q == regs_dma_cfg_i.rd;
   assign ring_writable = regs_dma_cfg_i.enable && !stopped_q;
-  assign bypass = state_q == DMA_IDLE && queue_level == '0 && asm_dma_rec_valid_i;
-  assign head_valid = bypass || (state_q == DMA_IDLE && queue_out_valid);
-  assign head = queue_out_valid ? queue_out : asm_dma_rec_i;
+  // A record released while the master settles waits in the hold register rather than in the
+  // RAM queue, whose first word takes three cycles, so it still starts at b + 4.
+  assign direct = state_q == DMA_IDLE && queue_level == '0 && !hold_valid_q && asm_dma_rec_valid_i;
+  assign hold_load = asm_dma_rec_valid_i && !direct && !hold_valid_q && queue_level == '0;
+  assign bypass = direct || hold_load;
+  assign head_valid = direct || (state_q == DMA_IDLE && (hold_valid_q || queue_out_valid));
+  assign head = hold_valid_q ? hold_q : queue_out_valid ? queue_out : asm_dma_rec_i;
   assign take = head_valid;
   assign queue_in_valid = asm_dma_rec_valid_i && !bypass;
-  assign queue_out_ready = state_q == DMA_IDLE && queue_out_valid;
+  assign queue_out_ready = state_q == DMA_IDLE && queue_out_valid && !hold_valid_q;
+
+  // the hold register is the first of the 32 queue places
+  assign queue_in_ready = fifo_in_ready &&
+      !(hold_valid_q && queue_level == LEVEL_W'(RECORD_QUEUE_DEPTH - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_q <= '0;
+    end else if (hold_load) begin
+      hold_valid_q <= 1'b1;
+      hold_q <= asm_dma_rec_i;
+    end else if (state_q == DMA_IDLE && hold_valid_q) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
 
   hoh_fifo #(
       .WIDTH(QUEUE_W),
@@ -120,8 +145,8 @@ module hoh_report_dma
       .clk        (clk),
       .rst_n      (rst_n),
       .clear_i    (1'b0),
-      .in_valid_i (queue_in_valid),
-      .in_ready_o (queue_in_ready),
+      .in_valid_i (queue_in_valid && queue_in_ready),
+      .in_ready_o (fifo_in_ready),
       .in_data_i  (asm_dma_rec_i),
       .out_valid_o(queue_out_valid),
       .out_ready_i(queue_out_ready),

@@ -1802,6 +1802,40 @@ task automatic drops(output int full, output int stop, output int queue);
   queue = data;
 endtask
 
+// test: a record released k cycles after the previous B raises awvalid at b + 4 or at its release
+task automatic test_ring_settle();
+  int next;
+  aw_stall = 0;
+  w_stall  = 0;
+  b_stall  = 0;
+  ring_setup(8, 40'h12_3456_7000);
+  next = 0;
+  for (int k = 0; k <= 6; k++) begin
+    int since_b;
+    int since_release;
+    inject(make_record(2 * k, 1'b0));
+    do @(negedge clk); while (!(m_axi_bvalid && m_axi_bready));
+    repeat (k) @(negedge clk);
+    tb_rec_valid = 1'b1;
+    tb_rec = make_record(2 * k + 1, 1'b0);
+    injected.push_back(tb_rec);
+    since_b = k;
+    since_release = 0;
+    #1;
+    while (!m_axi_awvalid && since_release < 50) begin
+      @(negedge clk);
+      tb_rec_valid = 1'b0;
+      #1;
+      since_b++;
+      since_release++;
+    end
+    tb_rec_valid = 1'b0;
+    check_equal(since_b, k > 4 ? k : 4, $sformatf("awvalid after the B, record released %0d cycles after it", k));
+    cycles(100);
+    ring_drain(next, 1'b1);
+  end
+endtask
+
 // test: random aw, w and b backpressure with a consumer keeping up
 task automatic test_ring_backpressure();
   int next;
@@ -2089,6 +2123,7 @@ initial begin
     "ctrl_ring_backpressure": test_ring_backpressure();
     "ctrl_ring_full": test_ring_full();
     "ctrl_ring_error": test_ring_error();
+    "ctrl_ring_settle": test_ring_settle();
     "ctrl_snapshot": test_snapshot();
     "ctrl_reset_traffic": test_reset_traffic();
     "ctrl_load_frame": test_load_frame();

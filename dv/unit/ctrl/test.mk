@@ -1,7 +1,7 @@
 CTRL_CASES := regs shadow irq cmd_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
-  ring_full ring_error snapshot reset_traffic load_frame confirm_pair
+  ring_full ring_error ring_settle snapshot reset_traffic load_frame confirm_pair
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -50,6 +50,9 @@ test-ctrl_ring_full:
 
 test-ctrl_ring_error:
 	$(call sim_run,ctrl_ring_error,tb_ctrl,dv/unit/ctrl/tb.f,14,+test=ctrl_ring_error)
+
+test-ctrl_ring_settle:
+	$(call sim_run,ctrl_ring_settle,tb_ctrl,dv/unit/ctrl/tb.f,18,+test=ctrl_ring_settle)
 
 test-ctrl_snapshot:
 	$(call sim_run,ctrl_snapshot,tb_ctrl,dv/unit/ctrl/tb.f,15,+test=ctrl_snapshot)

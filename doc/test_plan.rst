@@ -119,7 +119,7 @@ already checks the same rule it is named beside it.
    * - ``top_sectors_1m4``
      - Three sectors of one TDD site at 1.4 MHz and 10 dB (one N1, roots 25,
        29 and 34, one timing and offset, equal power, standard SSS), found by
-       search with two half-frames a cycle and ``SSS_THRESHOLD`` at 2 dB.
+       search with every search and confirmation register at its reset value.
        Every sector must reach PENDING with its planted identity, no other
        identity and no second entry may, and the run ends when all three are
        confirmed (at most four frames).
@@ -414,10 +414,9 @@ start and with ``NO_MEAS``.
      - As ``top_soft_reset_load``, with carrier 1 disabled rather than soft
        reset, and enabled again half a slot later.
      - 1,256,850
-     - 1,020
-     - fails on the delay spread as ``top_load_spread`` did, known issue. No
-       slot is missing on carrier 0, no job is dropped, and carrier 1 writes
-       11 measured records after it is enabled again.
+     - 864
+     - passes. No slot is missing on carrier 0, no job is dropped, and
+       carrier 1 writes 11 measured records after it is enabled again.
 
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
@@ -862,7 +861,7 @@ Reset tests
        register read and the first sample beat in the cycle after the write
        that ends it, and carrier 1 seeded and tracking again.
      - ``top_soft_reset_each``
-   * - ``top_disable_load`` (``make measure`` only)
+   * - ``top_disable_load``
      - As ``top_soft_reset_load`` with ``ENABLE`` cleared and set.
      - none
    * - ``top_disable_each`` (planned)

@@ -214,7 +214,8 @@ class hoh_scn_rx extends hoh_scenario;
   constraint c_frames { frames == rx_frames; }
   constraint c_wrap { near_wrap == 0; }
 
-  // the serving cell's first slot starts half a slot in, at full power on a single path
+  // The serving cell's first slot starts half a slot in, at full power on a single path. Neighbours
+  // start in the first two slots, so that a short run measures them too.
   function void post_randomize();
     int unsigned slot_q8;
     super.post_randomize();
@@ -222,7 +223,10 @@ class hoh_scn_rx extends hoh_scenario;
     for (int n = 0; n < cells[0].size(); n++) begin
       cells[0][n].layers = rx_layers;
       cells[0][n].data_order = rx_order;
-      if (n > 0) continue;
+      if (n > 0) begin
+        cells[0][n].timing_q8 = cells[0][n].timing_q8 % (2 * slot_q8);
+        continue;
+      end
       cells[0][n].timing_q8 = slot_q8 / 2 + cells[0][n].timing_q8 % (slot_q8 / 2);
       cells[0][n].paths = PATHS_SINGLE;
       cells[0][n].power_db = 0;

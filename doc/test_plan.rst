@@ -75,10 +75,10 @@ already checks the same rule it is named beside it.
      - Result
    * - ``top_smoke_1m4``
      - One FDD cell at 1.4 MHz found by search, confirmed, answered and
-       tracked, three frames.
-     - 10,224,000
-     - 2,830
-     - passes
+       tracked, four frames on carrier 0 with ``LOCK_SLOTS`` at 8.
+     - 13,600,000
+     - 2,260 (machine loaded)
+     - fails on the lock rule, known issue
    * - ``top_seeded_track``
      - One seeded FDD cell at 1.4 MHz, two frames, records against the model
        and after lock against the truth.
@@ -87,11 +87,12 @@ already checks the same rule it is named beside it.
      - passes
    * - ``top_pending_delay``
      - As ``top_smoke_1m4`` with table-ready held for one search cycle after
-       PENDING, four frames. After the next search cycle one entry only is
-       PENDING, and one entry holds the identity at the end.
-     - 13,600,000
-     - 867
-     - known issue, not run since the fix of the loaded frame
+       PENDING, three frames and ``LOCK_SLOTS`` at its reset value. After
+       the next search cycle one entry only is PENDING, and one entry holds
+       the identity at the end.
+     - 10,160,000
+     - 
+     - known issue, the three-frame run not yet made
    * - ``top_reset_traffic``
      - A seeded cell on each carrier, ``rst_n`` asserted while a record
        burst is in its data beats and register accesses and sample beats
@@ -134,9 +135,9 @@ already checks the same rule it is named beside it.
      - not run
 
 ``dv/known_issues.txt`` gives the reason for each failure. ``top_smoke_1m4``
-reaches PENDING 6.2 ms after the first peak list and has 8 records after lock
-with an RMS frame timing error of 0.0228 sample and an RMS frequency error of
-0.00033 subcarrier against the planted cell. After lock
+reaches PENDING 6.2 ms after the first peak list and has 5 records after lock
+with an RMS frame timing error of 0.0220 sample and an RMS frequency error of
+0.00012 subcarrier against the planted cell. After lock
 ``top_seeded_track`` measured an RMS frame timing error of 0.0032 sample and
 an RMS frequency error of 0.00002 subcarrier over 19 records against the
 planted cell. These are not target figures, which need the conditions of the
@@ -761,10 +762,17 @@ Bring-up
 ``top_smoke_1m4`` runs the scanner end to end on one FDD cell at 1.4 MHz and
 at least 20 dB, found by search with two half-frames a cycle, confirmed,
 answered by the firmware model with its pilot table and table-ready, and
-tracked to the end of three frames. Its records are checked against the
-model's exact fields, flags and powers, against the lock rule and, after
-lock, against the planted frame start and frequency. The model's loop fields
-are not compared, because its loops start from the planted truth.
+tracked to the end of four frames. The second carrier has no cell and is not
+enabled. Its records are checked against the model's exact fields, flags and
+powers, against the lock rule and, after lock, against the planted frame
+start and frequency. The model's loop fields are not compared, because its
+loops start from the planted truth.
+
+The confirmed frame start can be a few samples from the planted one (3.5
+samples at seed 1), and the delay loop then takes about 30 slots to bring the
+error under 1/16 sample. With the reset ``LOCK_SLOTS`` of 20 the cell locks
+about 50 slots after table-ready, beyond the end of the fourth frame, so the
+test sets ``LOCK_SLOTS`` to 8.
 
 Interface tests
 ---------------

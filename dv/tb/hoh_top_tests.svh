@@ -24,6 +24,11 @@ class hoh_top_test;
   virtual function void configure();
   endfunction
 
+  // carriers that bring_up enables and stop_carriers checks
+  virtual function int unsigned started_carriers();
+    return env.carriers;
+  endfunction
+
   task run(bit scenario_only, int unsigned seed);
     hoh_scenario scenario;
     scenario = make_scenario();
@@ -59,7 +64,7 @@ class hoh_top_test;
     env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
     env.firmware.setup_irq();
     hoh_tb_log::note("tables and ring set up");
-    for (int c = 0; c < int'(env.carriers); c++) env.start_carrier(c, search, env.receiver ? 2'b01 : 2'((1 << (c + 1)) - 1));
+    for (int c = 0; c < int'(started_carriers()); c++) env.start_carrier(c, search, env.receiver ? 2'b01 : 2'((1 << (c + 1)) - 1));
   endtask
 
   task seed_planted_cells();
@@ -86,7 +91,7 @@ class hoh_top_test;
     longint stopped;
     env.firmware.set_ctrl(2'b00, 2'b00);
     stopped = env.pins.cb.cycle;
-    for (int c = 0; c < int'(env.carriers); c++) begin
+    for (int c = 0; c < int'(started_carriers()); c++) begin
       longint after_end;
       after_end = 0;
       if (env.sync[c].grid != null)
@@ -114,7 +119,7 @@ class hoh_test_smoke extends hoh_top_test;
     search = 1'b1;
   endfunction
 
-  // two half-frames a search cycle keep the run to three frames
+  // two half-frames a search cycle keep the run to four frames
   virtual function void configure();
     env.firmware.search_half_frames = 2;
     env.scoreboard.check_model_loops = 1'b0;
@@ -123,7 +128,13 @@ class hoh_test_smoke extends hoh_top_test;
   virtual function hoh_scenario make_scenario();
     hoh_scn_search scenario;
     scenario = new();
+    scenario.search_frames = 4;
     return scenario;
+  endfunction
+
+  // the second carrier has no cell and is left off to halve the search load of the run
+  virtual function int unsigned started_carriers();
+    return 1;
   endfunction
 
   // cell table counters of carrier 0 in the log whenever they change
@@ -150,11 +161,21 @@ class hoh_test_smoke extends hoh_top_test;
     hoh_tb_log::require("lock_rule");
     hoh_tb_log::require("truth_frame_start");
     hoh_tb_log::require("truth_freq_offset");
+    set_lock_slots();
     bring_up();
     fork
       watch_cells();
     join_none
     wind_down();
+  endtask
+
+  // The confirmed frame start can be a few samples off, and the delay loop takes about 30 slots to
+  // settle from it. Lock is declared after 8 settled slots rather than 20, so that four frames end
+  // with several LOCKED records.
+  task set_lock_slots();
+    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_LOCK_WINDOWS),
+                     (UNLOCK_SLOTS << HOH_UNLOCK_SLOTS_SHIFT) | (8 << HOH_LOCK_SLOTS_SHIFT));
+    env.scoreboard.lock_slots = 8;
   endtask
 endclass
 
@@ -164,11 +185,12 @@ class hoh_test_pending_delay extends hoh_test_smoke;
     super.new(env);
   endfunction
 
-  // a fourth frame leaves slots to track after the delay
+  // PENDING near 16 ms, the next peak list at 20 ms and table-ready near 26 ms, so the third frame
+  // still holds records of the cell
   virtual function hoh_scenario make_scenario();
     hoh_scn_search scenario;
     scenario = new();
-    scenario.search_frames = 4;
+    scenario.search_frames = 3;
     return scenario;
   endfunction
 

@@ -103,24 +103,44 @@ module hoh_chan_slot
   end
 
   logic   event_take;
+  logic   event_load;
+  logic   event_valid_q;
   event_t event_now;
+  event_t event_pick;
   logic   stale_release;
   logic   output_free;
 
+  // The chosen head is registered before it is applied, so the queue read mux and the context
+  // sums fall in separate cycles.
   always_comb begin
-    event_pop = '0;
-    event_now = event_head[0];
+    event_pop  = '0;
+    event_pick = event_head[0];
     if (event_valid[2]) begin
-      event_now = event_head[2];
+      event_pick = event_head[2];
     end else if (event_valid[1]) begin
-      event_now = event_head[1];
+      event_pick = event_head[1];
     end
     // a stale symbol-4 result hands its pdp buffer back, and waits for the output to do so
-    event_take = (|event_valid) && (!stale_release || output_free);
-    if (event_take) begin
+    event_take = event_valid_q && (!stale_release || output_free);
+    event_load = (|event_valid) && (!event_valid_q || event_take);
+    if (event_load) begin
       if (event_valid[2]) event_pop[2] = 1'b1;
       else if (event_valid[1]) event_pop[1] = 1'b1;
       else event_pop[0] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+      event_now <= '0;
+    end else begin
+      if (event_load) begin
+        event_valid_q <= 1'b1;
+        event_now <= event_pick;
+      end else if (event_take) begin
+        event_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -206,7 +226,7 @@ module hoh_chan_slot
     hoh_chan_job_t job;
     job = event_now.summary.job;
     event_cell = ($clog2(NUM_CELLS))'(job.carrier * NUM_ENTRIES + 32'(job.entry));
-    stale_release = (|event_valid) && event_stale && event_now.kind == EVENT_SUMMARY &&
+    stale_release = event_valid_q && event_stale && event_now.kind == EVENT_SUMMARY &&
         job.second && job.pdp_valid &&
         !(memo_valid_q[event_cell] && memo_slot_q[event_cell] == job.slot &&
           memo_gen_q[event_cell] == job.gen);

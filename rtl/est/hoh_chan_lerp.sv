@@ -17,7 +17,11 @@ module hoh_chan_lerp
   localparam logic signed [16:0] SINR_LAST = 17'sd8192;
   localparam logic signed [15:0] LEAD_HALF = 16'sd2048;
 
-  // entries, then the slope, then the sum: the value is ready three cycles after start
+  // indices, entries, then the slope, then the sum: the value is ready four cycles after start
+  logic               sinr_q;
+  logic               negative_q;
+  logic        [ 7:0] index_q;
+  logic        [ 7:0] next_q;
   logic signed [15:0] low_q;
   logic signed [15:0] high_q;
   logic        [ 5:0] fraction_q;
@@ -29,6 +33,10 @@ module hoh_chan_lerp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sinr_q <= 1'b0;
+      negative_q <= 1'b0;
+      index_q <= '0;
+      next_q <= '0;
       low_q <= '0;
       high_q <= '0;
       fraction_q <= '0;
@@ -40,27 +48,35 @@ module hoh_chan_lerp
       value_o <= '0;
     end else begin
       if (start_i) begin
-        logic [6:0] lead_index;
-        logic [7:0] sinr_index;
         logic signed [16:0] floored;
-        lead_index = 7'(ratio_i[12:6]);
-        sinr_index = 8'(ratio_i[13:6]);
         floored = ratio_i + 17'(SINR_FLOOR_DB);
+        sinr_q <= sinr_i;
+        negative_q <= ratio_i < 0;
         fraction_q <= ratio_i[5:0];
         if (sinr_i) begin
+          index_q <= 8'(ratio_i[13:6]);
+          next_q <= 8'(ratio_i[13:6]) + 8'd1;
           direct_q <= ratio_i < 0 || ratio_i >= SINR_LAST;
           direct_value_q <= ratio_i >= SINR_LAST ? (ratio_i > 17'sd32767 ? 16'sd32767 : 16'(ratio_i)) :
               (floored < -17'sd32767 ? -16'sd32767 : 16'(floored));
-          low_q <= chan_sinr(sinr_index);
-          high_q <= chan_sinr(sinr_index + 8'd1);
         end else begin
+          index_q <= {1'b0, ratio_i[12:6]};
+          next_q <= {1'b0, ratio_i[12:6] + 7'd1};
           direct_q <= ratio_i >= LEAD_LAST;
           direct_value_q <= LEAD_HALF;
-          low_q <= ratio_i < 0 ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, lead_index);
-          high_q <= ratio_i < 0 ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, lead_index + 7'd1);
           if (ratio_i < 0) fraction_q <= '0;
         end
       end
+
+      // table entries
+      if (sinr_q) begin
+        low_q  <= chan_sinr(index_q);
+        high_q <= chan_sinr(next_q);
+      end else begin
+        low_q  <= negative_q ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, index_q[6:0]);
+        high_q <= negative_q ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, next_q[6:0]);
+      end
+
       slope_q <= (24'(high_q) - 24'(low_q)) * $signed({18'd0, fraction_q});
       base_q <= direct_q ? direct_value_q : low_q;
       direct_slope_q <= direct_q;

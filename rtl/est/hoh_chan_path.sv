@@ -578,7 +578,7 @@ module hoh_chan_path
           if (step_q == '0) begin
             ratio_q <= left_db_q == DB_ZERO ? LEAD_LAST : 17'(centre_db_q) - 17'(left_db_q);
           end
-          if (step_q == 4'd4) begin
+          if (step_q == 4'd5) begin
             lead_q  <= lerp_value;
             step_q  <= '0;
             state_q <= PATH_SINR;
@@ -587,10 +587,10 @@ module hoh_chan_path
         PATH_SINR: begin
           step_q <= step_q + 4'd1;
           if (step_q == '0) ratio_q <= 17'(received_db_q) - 17'(noise_db_q);
-          if (step_q == 4'd4) begin
+          if (step_q == 4'd5) begin
             sinr_q <= noise_db_q == DB_ZERO ? db_less(received_db_q, noise_db_q) : lerp_value;
           end
-          if (step_q == 4'd5) begin
+          if (step_q == 4'd6) begin
             power_db_q <= noise_db_q == DB_ZERO ? received_db_q : db_add(noise_db_q, sinr_q);
             step_q <= '0;
             state_q <= PATH_ANGLE;

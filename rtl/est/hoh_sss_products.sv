@@ -114,7 +114,9 @@ module hoh_sss_products
   hoh_cplx_t [1:0] z_y_q;
   hoh_cplx_t [1:0] z_h_q;
   hoh_cplx_t [1:0] z_h_stage_q;
-  logic signed [31:0] z_partial_q[2][4];
+  // each product is registered as the partials of the channel part's high and low byte
+  logic signed [23:0] z_high_q[2][4];
+  logic signed [24:0] z_low_q[2][4];
   logic signed [PRODUCT_W-1:0] z_product_re_q[2];
   logic signed [PRODUCT_W-1:0] z_product_im_q[2];
   hoh_sss_z_t [1:0][SSS_LEN-1:0] z_q;
@@ -185,16 +187,22 @@ module hoh_sss_products
     end
     if (z_valid_q[1]) begin
       for (int a = 0; a < 2; a++) begin
-        z_partial_q[a][0] <= z_y_q[a].re * z_h_q[a].re;
-        z_partial_q[a][1] <= z_y_q[a].im * z_h_q[a].im;
-        z_partial_q[a][2] <= z_y_q[a].im * z_h_q[a].re;
-        z_partial_q[a][3] <= z_y_q[a].re * z_h_q[a].im;
+        for (int k = 0; k < 4; k++) begin
+          logic signed [15:0] data;
+          logic signed [15:0] channel;
+          data = k == 0 || k == 3 ? z_y_q[a].re : z_y_q[a].im;
+          channel = k == 0 || k == 2 ? z_h_q[a].re : z_h_q[a].im;
+          z_high_q[a][k] <= 24'(data * $signed(channel[15:8]));
+          z_low_q[a][k] <= 25'(data * $signed({1'b0, channel[7:0]}));
+        end
       end
     end
     if (z_valid_q[2]) begin
       for (int a = 0; a < 2; a++) begin
-        z_product_re_q[a] <= PRODUCT_W'(z_partial_q[a][0]) + PRODUCT_W'(z_partial_q[a][1]);
-        z_product_im_q[a] <= PRODUCT_W'(z_partial_q[a][2]) - PRODUCT_W'(z_partial_q[a][3]);
+        z_product_re_q[a] <= (PRODUCT_W'(z_high_q[a][0]) <<< 8) + PRODUCT_W'(z_low_q[a][0]) +
+            (PRODUCT_W'(z_high_q[a][1]) <<< 8) + PRODUCT_W'(z_low_q[a][1]);
+        z_product_im_q[a] <= (PRODUCT_W'(z_high_q[a][2]) <<< 8) + PRODUCT_W'(z_low_q[a][2]) -
+            (PRODUCT_W'(z_high_q[a][3]) <<< 8) - PRODUCT_W'(z_low_q[a][3]);
       end
     end
     if (z_valid_q[3]) begin

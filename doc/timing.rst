@@ -1,11 +1,14 @@
 Timing
 ======
 
-The scanner is synthesized and timed as one design at the slow ASAP7 corner
-(RVT cells, slow NLDM libraries, RAM macros from their own Liberty files)
-against the 2,959 ps clock of 337.92 MHz. ``make synth`` runs every shipped
-build from its file list (``rtl/hoh_scanner.f`` for ``hoh_scanner_top``) and
-fails if the worst setup slack is negative. ``make synth-unit UNIT=<module>``
+Each shipped build is synthesized and timed as one design at the slow ASAP7
+corner (RVT cells, slow NLDM libraries, RAM macros from their own Liberty
+files) against the 2,959 ps clock of 337.92 MHz. ``make synth`` runs every
+shipped build from its file list (``rtl/hoh_scanner.f`` for
+``hoh_scanner_top``, ``rtl/hoh_receiver.f`` for ``hoh_receiver_top``) and
+fails if the worst setup slack is negative. Because make stops at the first
+build that fails, ``make -k synth`` is needed to get both results while a
+build misses the clock. ``make synth-unit UNIT=<module>``
 runs one unit alone with the same constraints. The hierarchy is kept for the
 figures by unit, but logic is optimized across unit borders before the cells
 are grouped, so the figures by unit add up to the whole.
@@ -49,28 +52,39 @@ and the buffers that layout will add. Both are quoted below.
 Results
 -------
 
-The figures below come from ``make synth SYNTH_EFFORT=medium``, which took
-about 35 minutes with four threads on a shared machine. The default effort
+The figures below come from ``make -k synth SYNTH_EFFORT=medium`` (run as
+``make synth-build-scanner`` and ``make synth-build-receiver`` side by side,
+one thread each, about 25 minutes on a loaded machine). The default effort
 ``high`` builds at medium effort as well and keeps the better netlist, in
-several times the run time, and was not run on the whole scanner. The run
-includes the frame-base and hypothesis-metric changes described below.
+several times the run time, and was not run on a whole build. The run includes
+every change described under "Paths mended in the RTL" below.
 
-The whole scanner misses the clock. Its worst setup slack in the static timing
-report is -417.7 ps and its total negative slack -375,528 ps, in seven units.
-Synthesis' own estimate of the placed design misses by 236 ps, on the
-first-path interpolation of the channel estimator. The design has 1,000,993
-cells, 228,955 of them registers, on an area of 450,378 um2. Of that, 786 RAM
-macros holding 7,440,256 bits take 293,045 um2.
+Paths that end within about 100 ps of the clock move by that much from one run
+to the next, even in units that did not change, because the wire loads are
+estimated from fan-out and die area and the optimizer's choices elsewhere
+change the die. The CP correlator's pair product, for example, met the clock
+by 22.7 ps in one whole-scanner run and missed by 93.9 ps in the next, with no
+change to the correlator.
 
 The table gives each unit's worst setup slack at its own endpoints (register
 and macro inputs, and the output ports for the top), its cells and area, its
 RAM macros and the bits they hold. A unit with several copies is counted once
 with all its copies. Cells and area include the macros. Register arrays that
 synthesis builds from flip-flops count as cells, not as memory bits. The own
-logic of the core and of the carrier wrapper ends at other units, so it has no
-endpoints of its own.
+logic of the core, its wrappers and the carrier wrapper ends at other units,
+so it has no endpoints of its own.
 
-.. list-table:: Whole scanner by unit, ``make synth``
+Scanner
+~~~~~~~
+
+The whole scanner misses the clock. Its worst setup slack in the static timing
+report is -227.2 ps and its total negative slack -127,173 ps, in five units.
+Synthesis' own estimate of the placed design meets the clock with 109 ps to
+spare. The design has 1,052,612 cells, 238,866 of them registers, on an area
+of 384,260 um2. Of that, 567 RAM macros holding 5,639,488 bits take 219,377
+um2.
+
+.. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``
    :header-rows: 1
    :widths: 34 12 11 11 9 13
 
@@ -80,94 +94,106 @@ endpoints of its own.
      - Area (um2)
      - Macros
      - Memory bits
-   * - ``hoh_scanner_top`` (ports and top level)
-     - +1,249.1
-     - 710
-     - 87
-     - 0
-     - 0
    * - ``hoh_capture_ram`` x 4
-     - +1,916.3
-     - 5,314
-     - 54,431
+     - +2,032.9
+     - 5,292
+     - 54,432
      - 16
      - 1,277,952
    * - ``hoh_cell_ctrl``
-     - -141.6
-     - 76,363
-     - 13,545
+     - -129.2
+     - 79,648
+     - 14,112
      - 0
      - 0
    * - ``hoh_chan_est``
-     - -278.7
-     - 141,897
-     - 88,946
-     - 228
-     - 1,867,776
+     - -227.2
+     - 161,474
+     - 95,336
+     - 240
+     - 1,966,080
    * - ``hoh_core_carrier`` (its own logic) x 2
      - not timed
-     - 4,916
-     - 306
+     - 4,932
+     - 304
+     - 0
+     - 0
+   * - ``hoh_core_control`` (its own logic)
+     - not timed
+     - 2,097
+     - 197
+     - 0
+     - 0
+   * - ``hoh_core_measure`` (its own logic)
+     - not timed
+     - 51
+     - 3
+     - 0
+     - 0
+   * - ``hoh_core_windows`` (its own logic)
+     - not timed
+     - 194
+     - 9
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - -128.0
-     - 77,163
-     - 97,885
-     - 252
-     - 2,064,384
+     - +152.7
+     - 75,518
+     - 31,758
+     - 60
+     - 491,520
    * - ``hoh_fft``
-     - -417.7
-     - 101,847
-     - 46,224
-     - 114
-     - 917,504
+     - +219.1
+     - 107,734
+     - 35,990
+     - 74
+     - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,512.6
-     - 573
+     - +2,525.9
+     - 574
      - 112
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +675.8
-     - 3,472
+     - +540.3
+     - 3,446
      - 616
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 8,481
-     - 868
+     - 6,121
+     - 586
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +409.3
-     - 31,891
-     - 5,258
+     - +414.9
+     - 32,059
+     - 5,255
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +193.4
-     - 25,229
-     - 3,748
+     - -72.3
+     - 25,178
+     - 3,754
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - +309.0
-     - 141,072
-     - 73,976
+     - +338.8
+     - 141,512
+     - 74,016
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +269.5
-     - 19,752
-     - 3,324
+     - +344.8
+     - 20,161
+     - 3,363
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +465.5
-     - 9,598
-     - 2,496
+     - +693.1
+     - 11,344
+     - 2,781
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -176,16 +202,22 @@ endpoints of its own.
      - 1
      - 0
      - 0
+   * - ``hoh_scanner_top`` (ports and top level)
+     - +1,262.3
+     - 706
+     - 83
+     - 0
+     - 0
    * - ``hoh_search_decim`` x 4
-     - +86.8
-     - 62,230
-     - 11,912
+     - +186.3
+     - 62,208
+     - 11,905
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - -136.8
-     - 173,403
-     - 27,002
+     - +17.0
+     - 190,660
+     - 29,113
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -195,81 +227,211 @@ endpoints of its own.
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,650.9
-     - 2,334
-     - 425
+     - +1,648.2
+     - 2,330
+     - 424
      - 0
      - 0
    * - ``hoh_track_loop``
-     - -170.2
-     - 15,025
-     - 2,833
-     - 6
-     - 8,832
+     - -34.2
+     - 15,828
+     - 3,102
+     - 7
+     - 10,304
    * - ``hoh_window_reader``
-     - +145.0
-     - 22,277
+     - +193.4
+     - 22,224
      - 3,608
      - 0
      - 0
    * - ``hoh_window_sched``
-     - -110.7
-     - 77,440
-     - 12,773
+     - -28.4
+     - 81,315
+     - 13,401
      - 2
      - 8,192
-
-The channel estimator had not been synthesized before. Alone at the default
-effort, before the slew limit was added to the constraints, it met the clock
-with +65.2 ps of worst setup slack, at the hold register of a snapshot bank,
-with 160,490 cells (30,263 registers) on 91,147 um2. With the slew limit at
-medium effort (``make synth-unit UNIT=hoh_chan_est SYNTH_EFFORT=medium``) it
-misses by 61.8 ps at a hold register of the same bank, behind a net of 11
-loads that takes 1.4 ns, with 158,554 cells on 90,818 um2. It
-has 228 RAM macros holding 1,867,776 bits.
 
 Receiver
 ~~~~~~~~
 
-The receiver (``hoh_receiver_top``) was synthesized in the same run of
-``make synth SYNTH_EFFORT=medium``. It has 855,280 cells, 189,678 of them
-registers, on 380,788 um2, with 742 RAM macros holding 6,546,688 bits on
-249,002 um2. Synthesis' estimate of the placed design misses the clock by
-43 ps. The static timing report gives a worst setup slack of -4,020.4 ps and a
-total negative slack of -722,886 ps, in eight units.
+The whole receiver misses the clock. Its worst setup slack in the static
+timing report is -238.4 ps and its total negative slack -17,694 ps, in six
+units. Synthesis' own estimate of the placed design misses the clock by 37 ps.
+The design has 897,180 cells, 196,779 of them registers, on an area of 312,327
+um2. Of that, 519 RAM macros holding 4,719,872 bits take 174,426 um2.
 
-.. list-table:: Receiver units that miss the clock, ``make synth SYNTH_EFFORT=medium``
+.. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 34 12 11 11 9 13
 
    * - Unit
      - Slack (ps)
-     - Worst endpoint
-   * - ``hoh_chan_est``
-     - -4,020.4
-     - read enable of a channel-store macro, behind one unbuffered net of 26
-       macro pins that takes 4.2 ns
-   * - ``hoh_fft``
-     - -705.8
-     - read enable of a reorder main-bank macro
-   * - ``hoh_equalizer``
-     - -459.7
-     - read enable of a symbol-buffer macro
-   * - ``hoh_window_sched``
-     - -333.9
-     - EDF queue winner read register
-   * - ``hoh_sss_detect``
-     - -238.9
-     - chosen shift of the PSS check
+     - Cells
+     - Area (um2)
+     - Macros
+     - Memory bits
+   * - ``hoh_capture_ram`` x 2
+     - +2,139.4
+     - 2,609
+     - 27,213
+     - 8
+     - 638,976
    * - ``hoh_cell_ctrl``
-     - -163.4
-     - confirmation sequencer word
+     - -135.6
+     - 32,358
+     - 5,968
+     - 0
+     - 0
+   * - ``hoh_chan_est``
+     - -238.4
+     - 119,053
+     - 48,891
+     - 108
+     - 884,736
+   * - ``hoh_core_carrier`` (its own logic)
+     - not timed
+     - 162
+     - 10
+     - 0
+     - 0
+   * - ``hoh_core_control`` (its own logic)
+     - not timed
+     - 1,152
+     - 99
+     - 0
+     - 0
+   * - ``hoh_core_measure`` (its own logic)
+     - not timed
+     - 103
+     - 7
+     - 0
+     - 0
+   * - ``hoh_core_windows`` (its own logic)
+     - not timed
+     - 285
+     - 13
+     - 0
+     - 0
    * - ``hoh_cp_corr``
-     - -128.0
-     - accumulator macro address
+     - +21.4
+     - 73,755
+     - 31,709
+     - 60
+     - 491,520
+   * - ``hoh_equalizer``
+     - -200.2
+     - 86,366
+     - 60,531
+     - 174
+     - 1,425,408
+   * - ``hoh_fft``
+     - +129.3
+     - 107,532
+     - 35,962
+     - 74
+     - 589,824
+   * - ``hoh_fft_in_mux``
+     - +2,598.0
+     - 572
+     - 112
+     - 0
+     - 0
+   * - ``hoh_ingress`` x 2
+     - +1,055.3
+     - 1,937
+     - 325
+     - 0
+     - 0
+   * - ``hoh_ofdmrx_core`` (its own logic)
+     - not timed
+     - 4,896
+     - 439
+     - 0
+     - 0
+   * - ``hoh_post_fft``
+     - +397.2
+     - 31,989
+     - 5,256
+     - 0
+     - 0
+   * - ``hoh_pss_gen``
+     - -95.4
+     - 22,421
+     - 3,368
+     - 0
+     - 0
+   * - ``hoh_pss_search``
+     - +278.7
+     - 71,342
+     - 37,048
+     - 75
+     - 614,400
+   * - ``hoh_receiver_top`` (ports and top level)
+     - +1,336.2
+     - 707
+     - 70
+     - 0
+     - 0
+   * - ``hoh_regs``
+     - +281.2
+     - 9,895
+     - 1,649
+     - 0
+     - 0
+   * - ``hoh_report_dma``
+     - +820.4
+     - 11,136
+     - 2,743
+     - 12
+     - 17,664
+   * - ``hoh_reset_sync``
+     - +2,816.7
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_search_decim`` x 2
+     - +87.4
+     - 31,659
+     - 5,963
+     - 0
+     - 0
+   * - ``hoh_sss_detect``
+     - -17.8
+     - 191,049
+     - 29,164
+     - 6
+     - 49,152
+   * - ``hoh_sync_2ff`` (PPS)
+     - +2,189.3
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_timebase``
+     - +1,339.8
+     - 1,155
+     - 211
+     - 0
+     - 0
    * - ``hoh_track_loop``
-     - -120.2
-     - loop state register
+     - -18.7
+     - 14,987
+     - 2,405
+     - 0
+     - 0
+   * - ``hoh_window_reader``
+     - +116.3
+     - 21,875
+     - 3,560
+     - 0
+     - 0
+   * - ``hoh_window_sched``
+     - +98.0
+     - 58,179
+     - 9,609
+     - 2
+     - 8,192
 
 Paths mended in the RTL
 -----------------------
@@ -303,53 +465,134 @@ are one cycle later as well (182 and 204 cycles, as the search manual gives
 them). The searcher takes each metric by its valid, and search samples arrive
 at least 129 cycles apart, so the extra stage never holds two windows.
 
+The FFT reorder buffer formed each job's read row and due time with an add and
+a wrap modulo 2,560 in the cycle that drove the main-bank macro selects, which
+missed the clock by 417.7 ps in the whole scanner. Both are now computed ahead
+and held in registers, the due time once per job slot. The CP correlator now
+evaluates only the positions that the PSS position leaves open, and its
+accumulators shrank from 252 macros to 60, which removed the address net of 60
+macro pins that missed by 128.0 ps.
+
+The SSS detector's PSS check formed the exponent difference of the two
+antennas, shifted all 36 check sums by it and found the leading one of their
+OR in the cycle that wrote the chosen shift. That path missed by 212.4 ps in
+the whole scanner. The alignment and the OR of the sums now have a register
+each and run freely ahead of the shift pass. The sums and exponents are still
+from the cycle before the pass starts (an assertion of the detector's checker
+holds this), so the chosen shift and the result latency are unchanged.
+
+The EDF tree picked the winner of each group of four with two pairwise
+compares of 32-bit keys in series. Each group now compares all six pairs side
+by side and selects the winner one-hot, with the same winner and tie rule and
+the same three stages. The removal of overdue and stale jobs no longer waits
+for the start decision of the cycle. A started job can be neither overdue nor
+stale in stage a, because a start needs a tree key above four cycles, and
+that key is only three cycles older than the stage-a key, and because a
+generation never returns within a cycle. An assertion of the queue's checker
+holds that the two never pick one slot. Before these changes
+the queue met the clock by 38.0 ps in the scanner and missed by 76.9 ps in the
+receiver, at the drop report behind the start decision.
+
+Wide products missed at the whole-design wire loads, where the select nets of
+a product fan out to about 30 loads each. The FFT's complex multiplier (-65.1
+ps in the receiver, -54.2 ps in the scanner's radix-3 stage) now registers
+three partial products of each 21 x 18 product, of a 7-bit signed part and two
+7-bit unsigned parts of the data, instead of two of 11 and 10 bits, and adds
+them exactly in the next stage. The CP correlator's pair products (-93.9 ps in
+the scanner) are registered as the two partial products of the first operand's
+high and low byte, and the sum stage adds the four partials of each sum in one
+tree. Both give bit-exact results, and the unit tests print the same figures
+as before.
+
+The loops' initial rotator word left the cell load (``hoh_cell_load``)
+unregistered. It was formed from the cell table read through the split of the
+entry frequency and a 48-bit constant product for 15 MHz, and was the worst
+path of the scanner (-288.2 ps at the record assembler, -264.0 ps at the
+loop's command queue). The split, the product and the word are now each
+registered in the load states. The confirmation sequencer registers its chosen
+entry before it decodes the entry's phase, and a job's window offset before
+the anchor add. Alone (``make synth-unit UNIT=hoh_cell_ctrl
+SYNTH_EFFORT=medium``) the cell control meets the clock by 762.2 ps, but in
+the whole design the registered product still misses (below).
+
+The replica generator (``hoh_pss_gen``) registers the post-FFT element beat at
+its input, ahead of the tap scaling, because the beat reaches it through nets
+of 74 and 83 loads. It missed by 24.5 ps in the receiver and meets by
+1,084.8 ps alone, but the
+tap scaling behind the new register still misses in the whole design
+(below).
+
+The channel store of the receiver drove the read enables of 26 macros from one
+net, which took 4.2 ns and missed by 3,958.3 ps. It now has one RAM per cell
+with registered requests per bank. Each symbol buffer of the equalizer has its
+own RAM with its own enable and address registers, which took the equalizer
+from -294.4 ps to +845.1 ps alone (``make synth-unit UNIT=hoh_equalizer
+SYNTH_EFFORT=medium``).
+
+The first-path fraction of the channel estimator has a module of its own with
+the bias correction over six register stages. The snapshot read address is
+registered ahead of the store macros, and the tracking loop writes a loop load
+to its state memory and command queue from registers, one cycle after the
+load is taken. Alone, the channel estimator meets the clock by 212.3 ps and
+the tracking loop by 1,234.0 ps.
+
 Paths still failing
 -------------------
 
-In the whole design the wire loads grow with the die, and some paths cross
-from one unit to another. The failing paths are of two kinds. In the
-FFT and the CP correlator a net that synthesis leaves unbuffered drives many
-macro pins, and the buffers that layout adds would remove most of the delay.
-The others hold more logic than one cycle at the whole-design wire loads, and
-need a register stage in the RTL.
+The paths below miss the clock in the run above. Every one is a single stage
+that holds more logic than a cycle at the whole-design wire loads, and each
+needs a register stage or a split in the RTL. The estimate of the placed
+design meets the clock in the scanner and misses it by 37 ps in the receiver,
+so layout's buffering would close some of them, but none is waived.
 
-.. list-table:: Worst failing path of each unit, ``make synth SYNTH_EFFORT=medium``
+.. list-table:: Worst failing path of each unit, ``make -k synth SYNTH_EFFORT=medium``
    :header-rows: 1
-   :widths: 18 10 72
+   :widths: 16 10 10 64
 
    * - Unit
-     - Slack (ps)
+     - Scanner (ps)
+     - Receiver (ps)
      - Path
-   * - ``hoh_fft``
-     - -417.7
-     - Reorder read row, through an inverter driving 40 loads and an adder
-       whose sum drives 66, to the read enable of a main-bank macro
    * - ``hoh_chan_est``
-     - -278.7
-     - First-path interpolation, from the left tap to the path timing, 61
-       cells deep
-   * - ``hoh_track_loop``
-     - -170.2
-     - Cell table load request, through core logic with a 41-load net, to
-       the write data of the loop state memory
+     - -227.2
+     - -238.4
+     - First-path interpolation, from the bandwidth register of the path
+       finder to the table entry of the fraction (scanner, 73 cells) or of the
+       interpolation (receiver, 79 cells), through the table index
+   * - ``hoh_equalizer``
+     -
+     - -200.2
+     - 2x2 solver, from the noise diagonal to the direct term, 53 cells
    * - ``hoh_cell_ctrl``
-     - -141.6
-     - Confirmation sequencer, from its phase register to the effective index
-       of a window, 57 cells deep
-   * - ``hoh_sss_detect``
-     - -136.8
-     - PSS exponent register to the chosen shift of the PSS check
-   * - ``hoh_cp_corr``
-     - -128.0
-     - Pipeline valid flag, through the bank select, to a macro address net
-       with 60 pins
+     - -129.2
+     - -135.6
+     - Cell load, from the registered frequency split to the registered
+       15 MHz product, a 48-bit constant product in one stage (47 cells)
+   * - ``hoh_pss_gen``
+     - -72.3
+     - -95.4
+     - From the registered beat exponent through the tap scaling to the
+       replica write data, 48 cells
+   * - ``hoh_track_loop``
+     - -34.2
+     - -18.7
+     - From the loop's step register to its state register, 42 cells
    * - ``hoh_window_sched``
-     - -110.7
-     - EDF queue slot keys to the first level of the comparator tree, two
-       compares of 32-bit deadlines in one stage
+     - -28.4
+     - +98.0
+     - From the EDF tree winner through the start decision, which other
+       units answer in the same cycle with an enqueue, to the old-window mark
+       of the place that the enqueue fills (44 cells)
+   * - ``hoh_sss_detect``
+     - +17.0
+     - -17.8
+     - A 16 x 16 product of the SSS products stage, 41 cells
 
-The PSS searcher's hypothesis metric missed by 153.0 ps in the run before the
-hypothesis-metric change and now meets the clock with +309.0 ps.
+The SSS products are now registered as two byte partial products each, in the
+way of the CP correlator's pair products. That change came after the run and
+passes the detector's unit tests with the same figures, but it has not been
+synthesized in a whole build. The scheduler path needs the enqueue of a job that a start releases
+to be taken from a register, one cycle later, and is not yet changed.
 
 What was not run
 ----------------

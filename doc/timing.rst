@@ -517,10 +517,9 @@ the whole design the registered product still misses (below).
 
 The replica generator (``hoh_pss_gen``) registers the post-FFT element beat at
 its input, ahead of the tap scaling, because the beat reaches it through nets
-of 74 and 83 loads. It missed by 24.5 ps in the receiver and meets by
-1,084.8 ps alone, but the
-tap scaling behind the new register still misses in the whole design
-(below).
+of 74 and 83 loads. It missed by 24.5 ps in the receiver and meets by 1,084.8
+ps alone, but the tap scaling behind the new register still misses in the
+whole design (below).
 
 The channel store of the receiver drove the read enables of 26 macros from one
 net, which took 4.2 ns and missed by 3,958.3 ps. It now has one RAM per cell

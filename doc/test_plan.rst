@@ -326,6 +326,119 @@ The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 four frames at 1.4 MHz, entries 1 to 3 only because search never takes entry
 0) under ``make measure-rx-search``, both outside CI.
 
+The twelve sweep runs at 20 dB have been run, each over 19 symbols of three
+slots, and every one is within 0.5 dB of the model. The runs at 10 and 30 dB
+have not been run yet. Wall times are from a machine shared with other runs.
+
+.. list-table:: EVM sweep (``make measure-eq``)
+   :header-rows: 1
+   :widths: 12 10 10 10 14 14 14 16
+
+   * - Order
+     - Layers
+     - MHz
+     - SNR (dB)
+     - EVM (dB)
+     - Model (dB)
+     - SINR from model (dB)
+     - Cycles, wall
+   * - QPSK
+     - 1
+     - 20
+     - 20
+     - -21.33
+     - -21.33
+     - 0.02
+     - 657,552, 503 s
+   * - QPSK
+     - 2
+     - 20
+     - 20
+     - -19.95
+     - -19.95
+     - 0.02
+     - 657,552, 499 s
+   * - 16QAM
+     - 1
+     - 20
+     - 20
+     - -21.32
+     - -21.32
+     - 0.02
+     - 657,552, 490 s
+   * - 16QAM
+     - 2
+     - 20
+     - 20
+     - -19.95
+     - -19.95
+     - 0.02
+     - 657,552, 365 s
+   * - 64QAM
+     - 1
+     - 20
+     - 20
+     - -21.32
+     - -21.32
+     - 0.02
+     - 657,552, 322 s
+   * - 64QAM
+     - 2
+     - 20
+     - 20
+     - -19.96
+     - -19.96
+     - 0.03
+     - 657,552, 279 s
+   * - QPSK
+     - 1
+     - 1.4
+     - 20
+     - -21.16
+     - -21.16
+     - 0.02
+     - 657,436, 213 s
+   * - QPSK
+     - 2
+     - 1.4
+     - 20
+     - -19.86
+     - -19.86
+     - 0.03
+     - 657,436, 323 s
+   * - 16QAM
+     - 1
+     - 1.4
+     - 20
+     - -21.20
+     - -21.20
+     - 0.03
+     - 657,436, 317 s
+   * - 16QAM
+     - 2
+     - 1.4
+     - 20
+     - -19.88
+     - -19.88
+     - 0.03
+     - 657,436, 303 s
+   * - 64QAM
+     - 1
+     - 1.4
+     - 20
+     - -21.26
+     - -21.26
+     - 0.02
+     - 657,436, 297 s
+   * - 64QAM
+     - 2
+     - 1.4
+     - 20
+     - -19.90
+     - -19.90
+     - 0.02
+     - 657,436, 294 s
+
 At three frames the cold search found, confirmed and answered the cell
 (identity 438) and all 28 records after table-ready had the right identity and
 latency, but none reached LOCKED, so the checks against the planted frame

@@ -864,9 +864,10 @@ which takes a search cycle and a confirmation at 20 MHz, about one and a half
 radio frames, before the first record. They run in ``make measure`` only, at
 four frames and in a short run of three frames that ends at the second record
 of every cell (``test-top_same_root_close`` and ``test-top_mixed_carriers``),
-because about 10 million cycles is too long for ``make test``. In the short
-run of ``top_same_root_close`` neither cell reached PENDING within 10,268,335
-cycles (2,952 s on the loaded machine), which is a known issue.
+because 6 to 10 million cycles is too long for ``make test``. The short run
+of ``top_same_root_close`` passes (5,848,341 cycles, 1,603 s on the loaded
+machine). The stronger cell is confirmed with its identity and writes its
+records, and the weaker cell takes no entry.
 ``top_disable_load`` runs in ``make test`` beside ``top_soft_reset_load``.
 
 Bring-up

@@ -42,7 +42,7 @@ class hoh_test_sectors extends hoh_top_test;
   endfunction
 
   virtual function void configure();
-    env.firmware.search_half_frames = 2;
+    env.firmware.search_half_frames = (HOH_SEARCH_CFG_RESET >> HOH_SEARCH_CFG_HALF_FRAMES_SHIFT) & HOH_SEARCH_CFG_HALF_FRAMES_MASK;
     env.scoreboard.check_model_loops = 1'b0;
   endfunction
 
@@ -107,11 +107,6 @@ class hoh_test_sectors extends hoh_top_test;
     logic [31:0] starts;
     logic [31:0] rejects;
     hoh_tb_log::require("sector_identity");
-    // equal sectors confirm at 2 to 5 dB, so the threshold is 2 dB rather than 3
-    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_SSS_THRESHOLD), 32'h200);
-    // The search metric is normalized by the whole received energy, so each of three equal sectors
-    // reaches at most a third of a lone cell's and stays below the reset detection threshold.
-    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_DETECT_THRESHOLD), 32'h4000);
     bring_up();
     watch(env.pins.cb.cycle + env.run_cycles());
     env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CONFIRM_STARTS), starts);

@@ -61,7 +61,7 @@ $(eval $(call toptest2_run,measure,same_root_close,top_same_root_close,1,1600000
 $(eval $(call toptest2_run,measure,mixed_carriers,top_mixed_carriers,1,16000000,80,+frames=4))
 
 # The same up to the first records of the confirmed cells. Search and confirmation at 20 MHz take
-# about 10 million cycles, too long for make test.
+# 6 to 10 million cycles, too long for make test.
 MEASURES += test-top_same_root_close test-top_mixed_carriers
 $(eval $(call toptest2_run,test,top_same_root_close,top_same_root_close,1,11000000,40,+frames=3 +slots=2))
 $(eval $(call toptest2_run,test,top_mixed_carriers,top_mixed_carriers,1,11000000,40,+frames=3 +slots=2))

@@ -84,8 +84,8 @@ test plan and does not exist yet.
      - medium
      - Peaks and identities are matched against every entry that is not FREE.
      - ``ctrl_dr6_pending_match`` (unit level only). ``top_pending_delay``
-       exists and is listed as a known issue: the causes of its failure are
-       fixed, and its three-frame run has not been made yet.
+       passes its checks of the delayed case and is listed as a known issue
+       for the delay spread of two records.
    * - DR7
      - Noise only, two half-frames per cycle, an overflow burst in the first
        half-frame. Skipped positions keep the previous cycle's sum or reset

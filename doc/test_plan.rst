@@ -91,8 +91,8 @@ already checks the same rule it is named beside it.
        the next search cycle one entry only is PENDING, and one entry holds
        the identity at the end.
      - 10,160,000
-     - 
-     - known issue, the three-frame run not yet made
+     - 1,740 (machine loaded)
+     - fails on the delay spread of 2 records, known issue
    * - ``top_reset_traffic``
      - A seeded cell on each carrier, ``rst_n`` asserted while a record
        burst is in its data beats and register accesses and sample beats

@@ -587,11 +587,16 @@ so layout's buffering would close some of them, but none is waived.
      - -17.8
      - A 16 x 16 product of the SSS products stage, 41 cells
 
-The SSS products are now registered as two byte partial products each, in the
-way of the CP correlator's pair products. That change came after the run and
-passes the detector's unit tests with the same figures, but it has not been
-synthesized in a whole build. The scheduler path needs the enqueue of a job that a start releases
-to be taken from a register, one cycle later, and is not yet changed.
+A second run of ``make -k synth SYNTH_EFFORT=medium`` came after the SSS
+products were registered as two byte partial products each, in the way of the
+CP correlator's pair products, and after further changes to the channel
+estimator and the tracking loop. In it the scanner misses by 181.1 ps in three
+units (channel estimator -181.1 ps, cell control -109.2 ps, replica generator
+-39.7 ps) and the receiver by 88.9 ps in three (channel estimator -88.9 ps,
+cell control -83.7 ps, equalizer -62.6 ps). The SSS detector (+114.6 and
++105.4 ps), the scheduler (+58.6 and +121.1 ps), the tracking loop, the FFT and
+the CP correlator meet the clock in both builds. The tables above are those of
+the first run.
 
 What was not run
 ----------------

@@ -589,8 +589,8 @@ so layout's buffering would close some of them, but none is waived.
 
 A second run of ``make -k synth SYNTH_EFFORT=medium`` came after the SSS
 products were registered as two byte partial products each, in the way of the
-CP correlator's pair products, and after further changes to the channel
-estimator and the tracking loop. In it the scanner misses by 181.1 ps in three
+CP correlator's pair products, and after two further changes to the channel
+estimator. The tracking loop did not change between the runs. In it the scanner misses by 181.1 ps in three
 units (channel estimator -181.1 ps, cell control -109.2 ps, replica generator
 -39.7 ps) and the receiver by 88.9 ps in three (channel estimator -88.9 ps,
 cell control -83.7 ps, equalizer -62.6 ps). The SSS detector (+114.6 and

@@ -54,6 +54,10 @@ class hoh_scoreboard;
   int lock_good_run[string];
   int lock_fail_run[string];
   int lock_last_slot[string];
+  int settled_timing[string];
+  int settled_freq[string];
+  bit settled_timing_used[string];
+  bit settled_freq_used[string];
 
   // statistics after lock, per carrier
   bit locked_once[string];
@@ -264,6 +268,19 @@ class hoh_scoreboard;
                             $sformatf("%s: cell already tracked by entry %0d", record.describe(), identity_entry[identity])));
   endfunction
 
+  // settled sum of the tracking-loop manual, eight times a leaky mean, 20-bit signed and saturating
+  static function int settle(int sum, bit used, int error);
+    longint next;
+    next = used ? longint'(sum) - longint'(sum >>> 3) + longint'(error) : 8 * longint'(error);
+    if (next > 524287) next = 524287;
+    if (next < -524288) next = -524288;
+    return int'(next);
+  endfunction
+
+  static function bit bounded(int value, int limit);
+    return value <= limit && -value <= limit;
+  endfunction
+
   // The state a record should carry follows from the cell's earlier records, so the rule is checked
   // only over an unbroken run of slots from the cell's first record.
   function void check_lock_rule(hoh_record record);
@@ -278,6 +295,10 @@ class hoh_scoreboard;
       lock_state[cell_key] = LOCK_ACQUIRING;
       lock_good_run[cell_key] = 0;
       lock_fail_run[cell_key] = 0;
+      settled_timing[cell_key] = 0;
+      settled_freq[cell_key] = 0;
+      settled_timing_used[cell_key] = 1'b0;
+      settled_freq_used[cell_key] = 1'b0;
     end else if (lock_state[cell_key] < 0 || (lock_last_slot[cell_key] + 1) % 20 != w0.slot) begin
       lock_state[cell_key] = -1;
       lock_last_slot[cell_key] = w0.slot;
@@ -285,9 +306,18 @@ class hoh_scoreboard;
     end
     lock_last_slot[cell_key] = w0.slot;
     measured = !record.flag(REC_FLAG_NO_MEAS);
-    good = measured && $signed(record.fields.w6.timing_error) <= LOCK_TIMING_Q8
-           && -$signed(record.fields.w6.timing_error) <= LOCK_TIMING_Q8
-           && $signed(record.fields.w6.freq_error) <= LOCK_FREQ_Q16 && -$signed(record.fields.w6.freq_error) <= LOCK_FREQ_Q16
+    if (measured) begin
+      settled_timing[cell_key] = settle(settled_timing[cell_key], settled_timing_used[cell_key],
+                                        int'($signed(record.fields.w6.timing_error)));
+      settled_timing_used[cell_key] = 1'b1;
+    end
+    if (record.flag(REC_FLAG_FREQ_VALID)) begin
+      settled_freq[cell_key] = settle(settled_freq[cell_key], settled_freq_used[cell_key],
+                                      int'($signed(record.fields.w6.freq_error)));
+      settled_freq_used[cell_key] = 1'b1;
+    end
+    good = measured && bounded(settled_timing[cell_key], 8 * LOCK_TIMING_Q8)
+           && bounded(settled_freq[cell_key], 8 * LOCK_FREQ_Q16)
            && $signed(record.fields.w5.sinr) >= LOCK_SINR_Q8;
     state = lock_state[cell_key];
     if (state == LOCK_ACQUIRING || state == LOCK_LOST) begin

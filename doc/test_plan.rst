@@ -326,9 +326,10 @@ The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 four frames at 1.4 MHz, entries 1 to 3 only because search never takes entry
 0) under ``make measure-rx-search``, both outside CI.
 
-The twelve sweep runs at 20 dB have been run, each over 19 symbols of three
-slots, and every one is within 0.5 dB of the model. The runs at 10 and 30 dB
-have not been run yet. Wall times are from a machine shared with other runs.
+The twelve sweep runs at 20 dB and four at 10 dB (QPSK with one layer at 20 MHz, QPSK with two layers at 20 MHz, 16QAM with one layer at 20 MHz, 16QAM with two layers at 20 MHz) have been
+run, each over 19 symbols of three slots, and every one is within 0.5 dB of the
+model. The other runs at 10 dB and those at 30 dB have not been run yet. Wall
+times are from a machine shared with other runs.
 
 .. list-table:: EVM sweep (``make measure-eq``)
    :header-rows: 1
@@ -438,6 +439,38 @@ have not been run yet. Wall times are from a machine shared with other runs.
      - -19.90
      - 0.02
      - 657,436, 294 s
+   * - QPSK
+     - 1
+     - 20
+     - 10
+     - -11.35
+     - -11.35
+     - 0.03
+     - 657,552, 314 s
+   * - QPSK
+     - 2
+     - 20
+     - 10
+     - -9.76
+     - -9.76
+     - 0.02
+     - 657,552, 180 s
+   * - 16QAM
+     - 1
+     - 20
+     - 10
+     - -11.34
+     - -11.34
+     - 0.03
+     - 657,552, 145 s
+   * - 16QAM
+     - 2
+     - 20
+     - 10
+     - -9.77
+     - -9.77
+     - 0.01
+     - 657,552, 152 s
 
 At three frames the cold search found, confirmed and answered the cell
 (identity 438) and all 28 records after table-ready had the right identity and

@@ -115,7 +115,7 @@ module tb_meas_path;
         $error("measurement of carrier %0d entry %0d refused", meas.carrier, meas.entry);
         errors++;
       end
-      if (int'(u_dut.meas_level) > level_max) level_max = int'(u_dut.meas_level);
+      if (int'(u_dut.u_queue.meas_level) > level_max) level_max = int'(u_dut.u_queue.meas_level);
       if (track_valid) begin
         // service time while measurements wait
         if (results % NUM_CELLS != 0 && cycle - last_result > service_max) begin

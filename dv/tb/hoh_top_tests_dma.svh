@@ -27,6 +27,7 @@ endclass
 class hoh_test_short extends hoh_top_test;
   bit hold_ring = 1'b0;
   bit hold_error = 1'b0;
+  bit keep_error_raised = 1'b0;
   bit both_carriers = 1'b0;
   bit carrier1_runs = 1'b0;
   logic [31:0] irq_last;
@@ -84,7 +85,8 @@ class hoh_test_short extends hoh_top_test;
     env.bus.read_ok(HOH_IRQ_STATUS, status);
     irq_last = status;
     if (status == 0) return;
-    env.bus.write_ok(HOH_IRQ_STATUS, status);
+    // an error the test reads itself stays raised, so its bit is left out of the clear
+    env.bus.write_ok(HOH_IRQ_STATUS, keep_error_raised ? status & ~HOH_IRQ_DMA_ERROR : status);
     for (int unsigned n = 0; n < 12; n++)
       if (status[n]) begin
         env.firmware.irq_seen[n] = env.firmware.irq_seen.exists(n) ? env.firmware.irq_seen[n] + 1 : 1;
@@ -256,7 +258,7 @@ class hoh_test_dma_error extends hoh_test_short;
     longint b_cycle;
     b_cycle = env.memory.bursts[$].b_cycle;
     do read(HOH_IRQ_RAW, data); while (!(data & HOH_IRQ_DMA_ERROR) && now() < b_cycle + 2000);
-    void'(hoh_tb_log::check(data & HOH_IRQ_DMA_ERROR, "dma_error_irq",
+    void'(hoh_tb_log::check((data & HOH_IRQ_DMA_ERROR) != 0, "dma_error_irq",
                             $sformatf("IRQ_RAW 0x%03x up to cycle %0d, error response in cycle %0d", data, now(), b_cycle)));
     if (data & HOH_IRQ_DMA_ERROR)
       hoh_tb_log::note($sformatf("IRQ.DMA_ERROR read set in cycle %0d, error response in cycle %0d", now(), b_cycle));
@@ -296,6 +298,7 @@ class hoh_test_dma_error extends hoh_test_short;
 
     // SLVERR on the second record, left stopped for two releases
     hold_error = 1'b1;
+    keep_error_raised = 1'b1;
     service(now() + 6 * slot_cycles(), 2);
     if (!hoh_tb_log::check(env.memory.bursts.size() == 2, "dma_stop_status", "no second record burst")) return;
     check_stopped(AXI_SLVERR, 1);
@@ -328,6 +331,7 @@ class hoh_test_dma_error extends hoh_test_short;
     check_stopped(AXI_DECERR, stop_drops + 1);
     env.bus.write_ok(HOH_RING_CLEAR, HOH_RING_CLEAR_ERROR);
     hold_error = 1'b0;
+    keep_error_raised = 1'b0;
     service(now() + 2 * slot_cycles(), 5);
     void'(hoh_tb_log::check(env.memory.bursts.size() == 5 && env.memory.bursts[4].resp == AXI_OKAY, "dma_resume",
                             "no record after the second clear"));

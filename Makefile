@@ -44,8 +44,11 @@ lint-build-%: rtl/hoh_%.f
 	$(VERILATOR_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top-module hoh_$*_top
 	$(SLANG_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top hoh_$*_top
 
-# test, the long top-level runs started first so that they do not finish last
-TEST_ORDER = $(filter top_%,$(TESTS)) $(filter mutants,$(TESTS)) $(filter-out top_% mutants,$(TESTS))
+# test, the longest top-level runs started first so that they do not finish last
+TEST_FIRST := top_smoke_1m4 top_sectors_1m4 top_pending_delay top_target_acquisition top_target_false_cells \
+              top_target_timing top_target_multipath top_target_freq
+TEST_ORDER = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(filter top_%,$(TESTS))) \
+             $(filter mutants,$(TESTS)) $(filter-out top_% mutants,$(TESTS))
 
 test:
 	@mkdir -p $(SIM_DIR)

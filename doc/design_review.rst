@@ -83,9 +83,8 @@ test plan and does not exist yet.
        tracked cells only lets a second entry confirm the same cell.
      - medium
      - Peaks and identities are matched against every entry that is not FREE.
-     - ``ctrl_dr6_pending_match`` (unit level only). ``top_pending_delay``
-       passes its checks of the delayed case and is listed as a known issue
-       for the delay spread of two records.
+     - ``ctrl_dr6_pending_match`` and ``top_pending_delay`` (table-ready
+       delayed past the next search cycle, one entry for the cell)
    * - DR7
      - Noise only, two half-frames per cycle, an overflow burst in the first
        half-frame. Skipped positions keep the previous cycle's sum or reset

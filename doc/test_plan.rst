@@ -77,8 +77,8 @@ already checks the same rule it is named beside it.
      - One FDD cell at 1.4 MHz found by search, confirmed, answered and
        tracked, four frames on carrier 0 with ``LOCK_SLOTS`` at 8.
      - 13,600,000
-     - 2,260 (machine loaded)
-     - fails on the lock rule, known issue
+     - 2,880 (machine loaded)
+     - passes
    * - ``top_seeded_track``
      - One seeded FDD cell at 1.4 MHz, two frames, records against the model
        and after lock against the truth.
@@ -90,9 +90,9 @@ already checks the same rule it is named beside it.
        PENDING, three frames and ``LOCK_SLOTS`` at its reset value. After
        the next search cycle one entry only is PENDING, and one entry holds
        the identity at the end.
-     - 10,160,000
-     - 1,740 (machine loaded)
-     - fails on the delay spread of 2 records, known issue
+     - 10,147,000
+     - 1,727
+     - passes
    * - ``top_reset_traffic``
      - A seeded cell on each carrier, ``rst_n`` asserted while a record
        burst is in its data beats and register accesses and sample beats
@@ -177,8 +177,8 @@ loaded about five times over.
        ``RING_BASE_LO`` and ``RING_SIZE`` refused while enabled, records
        dropped while disabled, and both pointers 0 after enabling again.
      - 1,703,000
-     - 912
-     - fails, known issue
+     - 419
+     - passes
    * - ``top_ring_full``
      - A ring of four slots left unread: three records, ``RING_STATUS.FULL``,
        the fourth dropped with ``RING_FULL_DROPS`` and ``IRQ.RING_FULL``, no
@@ -214,8 +214,8 @@ loaded about five times over.
        first frame wrap) and ``PPS0`` and ``PPS1`` again. ``EQ_DROP``,
        ``CELL_PENDING`` and ``DEADLINE_DROP`` never raised.
      - 3,473,000
-     - 1,520
-     - fails, known issue
+     - 906
+     - passes
    * - ``top_soft_reset_each``
      - A seeded cell on each carrier. Each carrier's soft reset alone, right
        after a sample beat: ``tready`` of the carrier low from at most 2
@@ -537,9 +537,9 @@ start and with ``NO_MEAS``.
        the last cycle of that window. Captures of both carriers, the PPS fields
        of every record, its PPS-relative time and frame start against the
        planted cell (within 1/4 sample) on both sides of the wrap, 23 records.
-     - 4,134,641
-     - 1,393
-     - fails, known issue: no record after the frame that holds the wrap
+     - 3,955,000
+     - 708
+     - passes
    * - ``top_load_spread``
      - Two 20 MHz carriers, eight seeded FDD cells each at -6 dB, one eighth
        of a slot apart, three slots after all 16 are in TRACK. No

@@ -7,7 +7,7 @@ maximum-likelihood metric of the thesis "Long Term Evolution - Orthogonal
 Frequency Division Multiplexing Time and Frequency Synchronization
 Techniques", section 4.4.1. It evaluates the normal and the extended prefix at
 the candidate positions that the PSS position leaves open, averages over 1 to
-14 symbols and returns one result per entry.
+14 symbols and returns one result per average.
 
 Operation
 ---------
@@ -28,8 +28,9 @@ and removes those of the pair L earlier, which two cascaded delay RAMs supply.
 
 Only N/4 positions of each prefix are kept (see Candidate range). Their sums
 are added into an accumulator RAM, one word per position, prefix and averaging
-context. When the configured number of valid symbols has been reached, the
-last job also computes for every kept position::
+context. The job numbered K - 1 (``tag.symbol``), the last one the cell
+control places, ends the average with the valid symbols the context holds at
+that point, and also computes for every kept position::
 
     metric_L(d) = |gamma_L(d)| - rho phi_L(d)
 
@@ -132,12 +133,17 @@ own sums and writes the other bank. At the job's last pair the job is accepted
 only if no pair was invalid and the entry's generation is unchanged. An
 accepted job makes the written bank the committed one and counts one symbol.
 A job with an invalid pair leaves the committed bank as it was, so its sums are
-never used, and is counted in ``cp_invalid_count_o``. A job whose generation is
+never used, and is counted in ``cp_invalid_count_o``. The last job ends the
+average whether or not it is valid, so one invalid sample never leaves an
+entry waiting for a result. When that last job is itself invalid, the result
+has ``valid`` = 0 and the cell control rejects the confirmation. One sample
+lies in up to three overlapping windows of an average, so a single converter
+overflow can leave it with one valid symbol. A job whose generation is
 stale when it starts or ends is counted in ``cp_stale_count_o``, and its
 context is freed, which discards the partial sums. The first symbol of a
 context writes without reading, so no clear pass is needed.
 
-When the last pair of the job that completes the average is presented in cycle
+When the last pair of the job that ends the average is presented in cycle
 n, the result is sent in cycle n + 69, and the context is freed. A result
 whose generation has gone stale by then is dropped and counted as stale.
 
@@ -255,8 +261,8 @@ Ports
    * - ``cp_result_o``
      - out
      - ``hoh_cp_result_t``
-     - Carrier, entry, generation, ``valid`` = 1, prefix, timing, residual,
-       metric
+     - Carrier, entry, generation, ``valid`` (0 when the last job was
+       invalid), prefix, timing, residual, metric
    * - ``cp_invalid_count_o``, ``cp_drop_count_o``, ``cp_stale_count_o``
      - out
      - 16 bits each
@@ -306,10 +312,11 @@ one cycle.
        (1.4, 5, 15 and 20 MHz), jobs interleaved
      - timing error 0, residual error at most 0.023
    * - ``make test-cp_invalid``
-     - invalid jobs, a generation change in mid-average, a stale job, a third
-       entry with no context, reset in mid-job
-     - counts 2 invalid, 1 dropped, 1 stale as expected, residual error at most
-       0.013
+     - invalid jobs inside an average and as its last job, a generation
+       change in mid-average, a stale job, a third entry with no context,
+       reset in mid-job
+     - counts 4 invalid, 1 dropped, 1 stale as expected, one result with
+       ``valid`` = 0, residual error at most 0.024
    * - ``make test-cp_metric``
      - 14 symbols at 20 MHz and 30 dB, both prefixes, against a rho of 10 dB
      - result metrics 3,891 and 1,067, as the reference gives them, timing

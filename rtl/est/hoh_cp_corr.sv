@@ -115,6 +115,7 @@ module hoh_cp_corr
   logic start_active;
   logic [SYMBOLS_W-1:0] start_count;
   logic [SYMBOLS_W-1:0] start_target;
+  logic start_final;
   hoh_bw_e start_bw;
   logic [4:0] start_symbols_before;
   logic [PAIR_W-1:0] start_extended_base;
@@ -124,6 +125,9 @@ module hoh_cp_corr
   assign start_target = (cfg_symbols_i[pair_q.tag.carrier] == '0) ? SYMBOLS_W'(1) :
       cfg_symbols_i[pair_q.tag.carrier];
   assign start_bw = cfg_bw_i[pair_q.tag.carrier];
+
+  // the last job the cell control places ends the average, whatever its valid symbols
+  assign start_final = 6'(pair_q.tag.symbol) + 6'd1 >= 6'(start_target);
 
   // symbols between the job's symbol and the pss, 4 + K - j
   always_comb begin
@@ -145,7 +149,7 @@ module hoh_cp_corr
       context_q[job_context_q].gen == pair_q.tag.gen && job_current;
   assign invalid = job_invalid_q || pair_q.tag.invalid;
   assign accepted = pair_valid_q && pair_q.last && job_active_q && owner_kept && !invalid;
-  assign complete = accepted && job_score_q;
+  assign complete = pair_valid_q && pair_q.last && job_active_q && owner_kept && job_score_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,7 +175,7 @@ module hoh_cp_corr
         job_context_q <= context_id;
         job_read_bank_q <= context_new ? 1'b0 : context_q[context_id].bank;
         job_zero_read_q <= start_count == '0;
-        job_score_q <= start_count + SYMBOLS_W'(1) >= start_target;
+        job_score_q <= start_final;
         job_bw_q <= start_bw;
         job_extended_base_q <= start_extended_base;
         job_symbols_before_q <= start_symbols_before;
@@ -200,8 +204,8 @@ module hoh_cp_corr
       if (accepted) begin
         context_q[job_context_q].count <= context_q[job_context_q].count + SYMBOLS_W'(1);
         context_q[job_context_q].bank  <= !job_read_bank_q;
-        if (complete) context_q[job_context_q].active <= 1'b0;
-      end else if (pair_valid_q && pair_q.last && job_active_q && !owner_kept) begin
+      end
+      if (complete || (pair_valid_q && pair_q.last && job_active_q && !owner_kept)) begin
         context_q[job_context_q].active <= 1'b0;
       end
     end
@@ -217,7 +221,7 @@ module hoh_cp_corr
   assign side.read_bank = pair_q.first ? (context_new ? 1'b0 : context_q[context_id].bank) :
       job_read_bank_q;
   assign side.zero_read = pair_q.first ? start_count == '0 : job_zero_read_q;
-  assign side.score = pair_q.first ? start_count + SYMBOLS_W'(1) >= start_target : job_score_q;
+  assign side.score = pair_q.first ? start_final : job_score_q;
   assign side.pair = pair_q.first ? '0 : job_pair_q;
   assign side.bw = pair_q.first ? start_bw : job_bw_q;
   assign side.extended_base = pair_q.first ? start_extended_base : job_extended_base_q;
@@ -324,6 +328,7 @@ module hoh_cp_corr
   hoh_bw_e result_bw_q;
   logic [15:0] result_bias_code_q;
   logic result_extended_q;
+  logic result_usable_q;
   logic signed [OFFSET_W-1:0] result_offset_q;
   logic signed [ACC_W-1:0] result_metric_q;
   logic signed [15:0] result_angle_q;
@@ -355,6 +360,7 @@ module hoh_cp_corr
       result_bw_q <= BW_20M;
       result_bias_code_q <= '0;
       result_extended_q <= 1'b0;
+      result_usable_q <= 1'b0;
       result_offset_q <= '0;
       result_metric_q <= '0;
       result_angle_q <= '0;
@@ -375,6 +381,7 @@ module hoh_cp_corr
             result_carrier_q <= pair_q.tag.carrier;
             result_entry_q <= pair_q.tag.entry;
             result_gen_q <= pair_q.tag.gen;
+            result_usable_q <= !invalid;
             result_start_q <= pair_q.tag.start_index;
             result_drift_q <= cp_steps(job_bw_q, 9'(job_symbols_before_q) * EXTENDED_DRIFT_STEPS);
             result_bw_q <= job_bw_q;
@@ -420,7 +427,7 @@ module hoh_cp_corr
             cp_result_o.carrier <= result_carrier_q;
             cp_result_o.entry <= result_entry_q;
             cp_result_o.gen <= result_gen_q;
-            cp_result_o.valid <= 1'b1;
+            cp_result_o.valid <= result_usable_q;
             cp_result_o.extended_cp <= result_extended_q;
             cp_result_o.timing <= {
               result_start_q[INDEX_W-1:RESULT_LOW_W] +

@@ -13,6 +13,7 @@ module hoh_cp_corr_chk
     input logic                                 complete,
     input logic         [             3:0]      complete_count,
     input logic         [   CARRIER_W-1:0]      complete_carrier,
+    input logic         [    SYMBOL_W-1:0]      complete_symbol,
     input logic                                 cp_result_valid_o,
     input logic                                 result_dropped,
     input logic         [             1:0][1:0] bank_read,
@@ -63,10 +64,14 @@ module hoh_cp_corr_chk
       cp_pair_i.tag.size
   ) * 3 / 2);
 
-  // one result per configured count of accepted symbols
+  // one result per average, at the last job placed, with no more symbols than configured
   a_complete_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      complete |-> 32'(complete_count) + 1 ==
+      complete |-> 32'(complete_count) <
+      ((cfg_symbols_i[complete_carrier] == 0) ? 1 : 32'(cfg_symbols_i[complete_carrier])));
+  a_complete_last_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      complete |-> 32'(complete_symbol) + 1 >=
       ((cfg_symbols_i[complete_carrier] == 0) ? 1 : 32'(cfg_symbols_i[complete_carrier])));
 
   int unsigned owed_q;
@@ -115,6 +120,7 @@ bind hoh_cp_corr hoh_cp_corr_chk #(
     .complete         (complete),
     .complete_count   (context_q[job_context_q].count),
     .complete_carrier (pair_q.tag.carrier),
+    .complete_symbol  (pair_q.tag.symbol),
     .cp_result_valid_o(cp_result_valid_o),
     .result_dropped   (count_stale_result),
     .bank_read        (bank_read),

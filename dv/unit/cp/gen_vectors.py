@@ -232,7 +232,11 @@ def write_job(stimulus, scenario, gen, start, job, invalid_at=-1, gap=1, reset_a
 
 
 class Writer:
-    """keeps the reference's own context table, as doc/cp_corr.rst defines it"""
+    """keeps the reference's own context table, as doc/cp_corr.rst defines it
+
+    The job numbered K - 1 or later ends an average with the valid symbols it holds, and with a
+    result of valid 0 when that job itself is invalid.
+    """
 
     def __init__(self, stimulus, expect, truth):
         self.stimulus = stimulus
@@ -285,8 +289,12 @@ class Writer:
                 self.drops += 1
                 return
             self.contexts[key] = {"gen": gen, "terms": []}
+        final = job + 1 >= max(1, symbols)
         if invalid_at >= 0:
             self.invalid += 1
+            if final:
+                del self.contexts[key]
+                self.expect.write(f"3 {scenario.carrier} {scenario.entry} {gen}\n")
             return
         bw = self.bw[scenario.carrier]
         n = BANDWIDTHS[bw][0]
@@ -299,7 +307,7 @@ class Writer:
             terms[extended] = (gamma[kept], energy[kept], [term[kept] for term in fixed])
         context = self.contexts[key]
         context["terms"].append(terms)
-        if len(context["terms"]) >= max(1, self.symbols[scenario.carrier]):
+        if final:
             extended, certain, accept = reference_result(bw, context["terms"], start, before,
                                                          self.rho_code, self.bias_code)
             del self.contexts[key]
@@ -353,10 +361,15 @@ def case_average(rng, writer):
 
 def case_invalid(rng, writer):
     writer.config(1, 0, 4, 4, 10)
-    # invalid symbols are left out of the average and counted
-    first = Scenario(rng, 0, 0, 1, False, 10, 0.2, 4, extra=6)
-    for index in range(6):
-        writer.job(first, invalid_at=int(rng.integers(0, 300)) if index in (1, 3) else -1, gap=2)
+    # invalid symbols are left out of the average and counted, and the last job ends it
+    first = Scenario(rng, 0, 0, 1, False, 10, 0.2, 4, extra=10)
+    for index in range(4):
+        writer.job(first, invalid_at=int(rng.integers(0, 300)) if index in (1, 2) else -1, gap=2)
+
+    # an invalid last job ends the average with no usable result
+    first.restart()
+    for index in range(4):
+        writer.job(first, invalid_at=int(rng.integers(0, 300)) if index in (0, 3) else -1, gap=2)
 
     # a generation change drops the partial average; the next jobs start a new one
     second = Scenario(rng, 1, 4, 0, True, 10, -0.3, 4, extra=8)

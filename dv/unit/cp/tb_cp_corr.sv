@@ -211,6 +211,25 @@ module tb_cp_corr;
                drops,
                stale
                ));
+      end else if (code == 3) begin
+        int carrier, entry, gen;
+        hoh_cp_result_t got;
+        items = $fscanf(fd, "%d %d %d", carrier, entry, gen);
+        if (items != 3) $fatal(1, "TEST FAILED: unreadable expected result");
+        wait (results.size() > 0);
+        got = results.pop_front();
+        if (got.carrier != CARRIER_W'(carrier) || got.entry != ENTRY_W'(entry) ||
+            got.gen != GEN_W'(gen) || got.valid)
+          fail($sformatf(
+               "result %0d for carrier %0d entry %0d gen %0d valid %0d, expected no usable result",
+               results_checked,
+               got.carrier,
+               got.entry,
+               got.gen,
+               got.valid
+               ));
+        $display("cp result %0d: no usable result, as expected", results_checked);
+        results_checked++;
       end else begin
         int carrier, entry, gen, extended, certain, accepted;
         hoh_cp_result_t got;

@@ -139,7 +139,9 @@ takes the entries that want it in turn, starting after the last one served.
    * - plan CP
      - s = p - (4 + K) S - 5N/16, where p is the peak index, K is
        ``CP_SYMBOLS`` and S = N + N 9/128, moved on by 5 ms until s lies more
-       than 64 samples ahead of the index.
+       than 64 samples ahead of the index. The plan waits while two entries
+       of either carrier are between this phase and the CP result, because
+       the CP correlator has two averaging contexts.
    * - rotator
      - Loop command for the entry with the word that removes the hypothesis
        frequency (h / 2 subcarrier), effective from s.
@@ -150,7 +152,8 @@ takes the entries that want it in turn, starting after the last one served.
    * - CP result
      - epsilon = h 32,768 + residual, IFO = floor((epsilon + 32,768) / 65,536),
        FFO = epsilon - 65,536 IFO. The PSS estimate is T + 5 (N + L), with T
-       the CP timing and L the prefix the correlator chose.
+       the CP timing and L the prefix the correlator chose. A result with
+       ``valid`` = 0 goes to the report as a rejection.
    * - plan FD
      - q = PSS estimate + 5 ms, moved on by 5 ms until q - 15N/4 lies more
        than 64 samples ahead of the index. At most ``CONFIRM_MAX`` entries of
@@ -163,7 +166,10 @@ takes the entries that want it in turn, starting after the last one served.
        request to the SSS detector (root, IFO, position mask). After it is
        taken, ``JOB_SSS`` windows earliest first, both antennas, then
        ``JOB_PSS`` at q, all with the IFO, each offered while the room covers
-       every job not yet offered.
+       every job not yet offered. When the request can be made only after
+       q - 15N/4 has fallen more than 4,096 - 64 samples behind the index,
+       the plan is made again from q + 5 ms, so that no window is queued
+       whose samples the capture store is about to overwrite.
    * - report
      - PENDING request with identity 3 N1 + root, prefix, duplex, the
        carrier's ``DL_MASK`` for TDD (``0x3FF`` for FDD), frame start
@@ -175,6 +181,12 @@ The SSS windows start 15N/4, 412N/128, 5N/4 and 137N/128 before q for TDD
 extended, TDD normal, FDD extended and FDD normal prefix. ``DUPLEX_HINT`` and
 ``PREFIX_HINT`` remove positions. Job deadlines are left to the scheduler
 (``deadline`` is all ones, ``ready_time`` zero).
+
+A confirmation that has not reached its report by the fourth frame wrap of
+its carrier after it entered CONFIRM is reported as a rejection. A job dropped
+by the scheduler, a CP average that lost its context or a detection that
+never received its windows therefore ends within 40 ms, and the rejection
+frees the CP context and the detector through the generation.
 
 A job is offered only once the carrier index has reached its window start plus
 its span (N, or 5N/2 for ``JOB_CP``), and until then the engine turns to other
@@ -502,7 +514,9 @@ test also runs in Verilator with assertions.
        seeded PENDING and a TRACK entry.
    * - ``test-ctrl_dr8_confirm_room``
      - CP and FD jobs held until the room covers all of them, also when their
-       windows are captured, at most two confirmations per list.
+       windows are captured, FD windows moved to the next occurrence when
+       room comes only after the earliest SSS window is half the store old,
+       at most two confirmations per list.
    * - ``test-ctrl_record_20m``, ``_1m4``, ``_15m``
      - Release exactly D\ :sub:`bw` after the tick, ascending order in one
        cycle, first slot after table-ready, last index, slots in sequence,
@@ -526,6 +540,11 @@ test also runs in Verilator with assertions.
      - Two confirmations of one list with a detector that takes one request
        at a time: the FD windows of the entry being detected are all offered,
        the other entry follows after the result, and both reach PENDING.
+   * - ``test-ctrl_confirm_expiry``
+     - Two confirmations on each carrier with no results: two CP averages at
+       a time, a CP result with ``valid`` = 0 rejects its entry and lets a
+       third average start, the rest end in FREE at the fourth frame wrap
+       and not before.
    * - ``test-ctrl_load_frame``
      - Frame loaded for named frame starts long past, within the next slot,
        later in the frame, several frames ahead and in slot 19 of the frame in

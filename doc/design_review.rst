@@ -6,8 +6,9 @@ through it, recomputing its budgets and looking for operations that meet on one
 state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
 come from the first review, rows SR1 to SR5 from the second, rows SD1 to
 SD4 from the review of the joint PSS channel estimate of SSS detection, rows
-ER1 to ER7 from the review of the changed estimator and loop methods, and rows
-RR1 to RR4 from a read of the landed RTL. Each fix is part of the architecture
+ER1 to ER7 from the review of the changed estimator and loop methods, rows
+RR1 to RR4 from a read of the landed RTL, and row CF1 from a failing
+three-sector run. Each fix is part of the architecture
 and interface manuals. A covering test marked "planned" is named as in the
 test plan and does not exist yet.
 
@@ -227,11 +228,12 @@ test plan and does not exist yet.
        finds its TDD windows overwritten and is retried from a later peak
        list.
      - medium
-     - No change here. At 1.4 MHz the capture store still holds the second
-       confirmation's windows. At 20 MHz the three sectors are confirmed over
-       two or more peak lists, and the three-sector tests run for that long.
-       Holding the elements of a second detection while the first is swept
-       is listed as a known issue.
+     - At 1.4 MHz the capture store still holds the second confirmation's
+       windows. Where the earliest SSS window is more than half the store old
+       when the detector takes the request, the windows move to the next
+       occurrence (control manual, Windows), so they are never queued for
+       overwritten samples. Holding the elements of a second detection while
+       the first is swept is listed as a known issue.
      - ``top_sectors_1m4``, ``top_sectors_20m``
    * - ER1
      - A cell seeded 0.4 sample late at full load. A command held one slot
@@ -337,3 +339,16 @@ test plan and does not exist yet.
        for about 404 kbit. The rest is the cost of the fixed latency and the
        1536-point size (FFT manual).
      - ``fft_reuse``, ``fft_sqnr``, ``fft_latency``
+   * - CF1
+     - Three aligned sectors at 1.4 MHz and 10 dB. One converter overflow
+       sample lies in three of the four CP windows of both confirmations of a
+       peak list. The average waits for four valid symbols that never come,
+       neither confirmation ends, and both CP contexts stay held, so no later
+       confirmation gets a CP result either. A dropped confirmation job or a
+       third average on the other carrier stops a confirmation the same way.
+     - high
+     - The last CP job placed ends the average, with ``valid`` = 0 when it is
+       itself invalid. A CP plan waits for one of the two contexts. A
+       confirmation not ended by the fourth frame wrap of its carrier is
+       rejected, which frees its CP context and the detector.
+     - ``cp_invalid``, ``ctrl_confirm_expiry``, ``top_sectors_1m4``

@@ -1034,7 +1034,8 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
      - ``CONFIRM_REJECTS``
      - RO
      - 0
-     - Confirmations ended in FREE (low confidence or identity in use).
+     - Confirmations ended in FREE (low confidence, identity in use or
+       expiry).
    * - 0x14C
      - ``PENDING_TIMEOUTS``
      - RO
@@ -1268,7 +1269,9 @@ differs from the entry's current one.
      - Confirmation passes. ``IRQ.CELL_PENDING``.
      - unchanged
    * - CONFIRM to FREE
-     - Confirmation fails or the identity is in use. ``CONFIRM_REJECTS``.
+     - Confirmation fails, the identity is in use, or the confirmation has
+       not ended at the fourth frame wrap of the carrier after the entry
+       entered CONFIRM. ``CONFIRM_REJECTS``.
      - advances
    * - PENDING to FREE
      - ``PENDING_TIMEOUT`` frame wraps pass in PENDING.

@@ -275,6 +275,7 @@ module hoh_cell_ctrl
       .carrier_active_i        (carrier_active_i),
       .carrier_bw_i            (carrier_bw_i),
       .timebase_index_i        (timebase_index_i),
+      .timebase_frame_wrap_i   (timebase_frame_wrap_i),
       .regs_confirm_max_i      (confirm_max),
       .regs_cp_symbols_i       (cp_symbols),
       .regs_duplex_hint_i      (duplex_hint),

@@ -16,6 +16,7 @@ module hoh_confirm_seq
     input logic       [NUM_CARRIERS-1:0]              carrier_active_i,
     input hoh_bw_e    [NUM_CARRIERS-1:0]              carrier_bw_i,
     input logic       [NUM_CARRIERS-1:0][INDEX_W-1:0] timebase_index_i,
+    input logic       [NUM_CARRIERS-1:0]              timebase_frame_wrap_i,
     input logic       [NUM_CARRIERS-1:0][        1:0] regs_confirm_max_i,
     input logic       [NUM_CARRIERS-1:0][        3:0] regs_cp_symbols_i,
     input logic       [NUM_CARRIERS-1:0][        1:0] regs_duplex_hint_i,
@@ -66,6 +67,10 @@ module hoh_confirm_seq
   localparam int unsigned GUARD = 64;
   localparam int unsigned FFO_W = 17;
   localparam int unsigned WORD_W = 48;
+  // the correlator's averaging contexts, shared by both carriers
+  localparam int unsigned CP_AVERAGES = 2;
+  localparam int unsigned EXPIRY_FRAMES = 4;
+  localparam int unsigned EXPIRY_W = $clog2(EXPIRY_FRAMES + 1);
 
   typedef enum logic [3:0] {
     PH_IDLE,
@@ -119,6 +124,8 @@ module hoh_confirm_seq
   logic [NUM_CELLS-1:0][3:0] issued_q;
   logic [NUM_CELLS-1:0][2:0] next_position_q;
   logic [NUM_CELLS-1:0] requested_q;
+  logic [NUM_CELLS-1:0] replan_q;
+  logic [NUM_CELLS-1:0][EXPIRY_W-1:0] frames_q;
   logic [CELL_IDX_W-1:0] turn_q;
 
   // engine
@@ -140,6 +147,7 @@ module hoh_confirm_seq
   logic [PHASE_W-1:0] word_q;
   logic [INDEX_W-1:0] effective_q;
   logic [NUM_CARRIERS-1:0][2:0] fd_busy;
+  logic [$clog2(NUM_CELLS+1)-1:0] cp_busy;
 
   // cells waiting for the engine, lowest first
   logic [NUM_CELLS-1:0] wants;
@@ -147,14 +155,19 @@ module hoh_confirm_seq
   logic [CELL_IDX_W-1:0] wants_cell;
   always_comb begin
     fd_busy = '0;
+    cp_busy = '0;
     for (int index = 0; index < NUM_CELLS; index++) begin
       if (phase_q[index] inside {PH_ROT_FD, PH_FD_JOBS, PH_SSS_WAIT}) begin
         fd_busy[carrier_of(index)] = fd_busy[carrier_of(index)] + 1'b1;
       end
+      if (phase_q[index] inside {PH_ROT_CP, PH_CP_JOBS, PH_CP_WAIT}) cp_busy = cp_busy + 1'b1;
     end
+
+    // A third average would find no correlator context and never end, so a plan waits for one.
     for (int index = 0; index < NUM_CELLS; index++) begin
-      wants[index] = phase_q[index] inside {PH_PLAN_CP, PH_ROT_CP, PH_CP_JOBS, PH_ROT_FD,
-                                            PH_FD_JOBS, PH_REPORT} ||
+      wants[index] = phase_q[index] inside {PH_ROT_CP, PH_CP_JOBS, PH_ROT_FD, PH_FD_JOBS,
+                                            PH_REPORT} ||
+          (phase_q[index] == PH_PLAN_CP && 32'(cp_busy) < CP_AVERAGES) ||
           (phase_q[index] == PH_PLAN_FD &&
            fd_busy[carrier_of(index)] < 3'(regs_confirm_max_i[carrier_of(index)]));
     end
@@ -239,6 +252,8 @@ module hoh_confirm_seq
       issued_q <= '0;
       next_position_q <= '0;
       requested_q <= '0;
+      replan_q <= '0;
+      frames_q <= '0;
       turn_q <= '0;
       engine_q <= ENG_IDLE;
       cell_q <= '0;
@@ -311,7 +326,8 @@ module hoh_confirm_seq
             end
             PH_PLAN_FD: begin
               // pss of the next occurrence, less the earliest sss window
-              offset_q <= OFFSET_W'(5) * (points_of(
+              if (replan_q[cell_q]) offset_q <= half_frame(bw_q) - sss_before(bw_q, 2'd0);
+              else offset_q <= OFFSET_W'(5) * (points_of(
                   bw_q
               ) + (extended_q[cell_q] ? (points_of(
                   bw_q
@@ -353,7 +369,7 @@ module hoh_confirm_seq
               job_base_q  <= anchor_q[cell_q];
               if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >= 32'(fd_jobs[carrier_q])) begin
                 if (requested_q[cell_q]) engine_q <= ENG_JOB_OFFSET;
-                else if (sss_req_ready_i) engine_q <= ENG_SSS_REQ;
+                else if (sss_req_ready_i) engine_q <= ENG_ADD_LO;
               end
             end
             PH_REPORT: begin
@@ -366,8 +382,11 @@ module hoh_confirm_seq
             end
             default: ;
           endcase
-          if (phase_q[cell_q] inside {PH_CP_JOBS, PH_FD_JOBS}) begin
-            offset_q <= '0;
+          // before the request, the earliest sss window must be less than half the store old
+          if (phase_q[cell_q] == PH_CP_JOBS) offset_q <= '0;
+          if (phase_q[cell_q] == PH_FD_JOBS) begin
+            offset_q <= requested_q[cell_q] ? '0 :
+                OFFSET_W'(CAPTURE_DEPTH / 2) - sss_before(bw_q, 2'd0);
           end
         end
 
@@ -392,7 +411,17 @@ module hoh_confirm_seq
         ENG_CHECK_HI: begin
           logic [HALF_W-1:0] high;
           high = acc_q[INDEX_W-1:HALF_W] - now_index[INDEX_W-1:HALF_W] - HALF_W'(lo_q[HALF_W]);
-          if (high[HALF_W-1]) begin
+          if (phase_q[cell_q] == PH_FD_JOBS) begin
+            // The detector was busy until this occurrence's windows were nearly overwritten, so
+            // they move to a later one.
+            if (high[HALF_W-1]) begin
+              replan_q[cell_q] <= 1'b1;
+              phase_q[cell_q]  <= PH_PLAN_FD;
+              engine_q <= ENG_IDLE;
+            end else begin
+              engine_q <= ENG_SSS_REQ;
+            end
+          end else if (high[HALF_W-1]) begin
             offset_q <= half_frame(bw_q);
             engine_q <= ENG_ADD_LO;
           end else begin
@@ -401,6 +430,7 @@ module hoh_confirm_seq
               phase_q[cell_q]  <= PH_ROT_CP;
             end else begin
               anchor_q[cell_q] <= acc_q + INDEX_W'(sss_before(bw_q, 2'd0));
+              replan_q[cell_q] <= 1'b0;
               phase_q[cell_q]  <= PH_ROT_FD;
             end
             engine_q <= ENG_IDLE;
@@ -533,8 +563,22 @@ module hoh_confirm_seq
             table_hw_cell_i == CELL_W'(((index >> ENTRY_BITS) << ENTRY_W) | (index & (NUM_ENTRIES - 1)))) begin
           phase_q[index] <= PH_IDLE;
         end
+        // confirmation expiry, counted in frame wraps of the carrier
+        if (phase_q[index] != PH_IDLE && timebase_frame_wrap_i[carrier_of(index)] &&
+            frames_q[index] != EXPIRY_W'(EXPIRY_FRAMES)) begin
+          frames_q[index] <= frames_q[index] + 1'b1;
+        end
+        if (phase_q[index] inside {PH_PLAN_CP, PH_ROT_CP, PH_CP_JOBS, PH_CP_WAIT, PH_PLAN_FD,
+                                   PH_ROT_FD, PH_FD_JOBS, PH_SSS_WAIT} &&
+            frames_q[index] == EXPIRY_W'(EXPIRY_FRAMES) &&
+            !(engine_q != ENG_IDLE && cell_q == CELL_IDX_W'(index))) begin
+          pass_q[index]  <= 1'b0;
+          phase_q[index] <= PH_REPORT;
+        end
         if (match_start_valid_i && match_start_cell_i == CELL_IDX_W'(index)) begin
           phase_q[index] <= PH_PLAN_CP;
+          frames_q[index] <= '0;
+          replan_q[index] <= 1'b0;
           gen_q[index] <= table_entries_i[index].gen;
           root_q[index] <= match_start_peak_i.root;
           hyp_q[index] <= match_start_peak_i.hypothesis;

@@ -1270,6 +1270,99 @@ task automatic test_confirm_pair();
   detector_single = 1'b0;
 endtask
 
+// cells of either carrier with cp jobs queued since job number first
+function automatic int cp_cells(input int first);
+  bit seen[int];
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    if (jobs_seen[index].job.job_type == JOB_CP) begin
+      seen[8 * jobs_seen[index].job.carrier + jobs_seen[index].job.entry] = 1'b1;
+    end
+  end
+  return seen.size();
+endfunction
+
+function automatic int confirming();
+  int count;
+  count = 0;
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    for (int entry = 0; entry < 8; entry++) count += state_of(carrier, entry) == CELL_CONFIRM;
+  end
+  return count;
+endfunction
+
+// test: four confirmations on two carriers whose results never come. At most two cp averages run
+// at once, a cp result without a usable average rejects its entry, and every confirmation still
+// open ends in FREE at the fourth frame wrap of its carrier.
+task automatic test_confirm_expiry();
+  int first;
+  int gens[2][2];
+  longint limit;
+  logic [31:0] data;
+  enable_carriers(2'b11);
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    tb_bw[carrier] = BW_1M4;
+    tb_run[carrier] = 1'b1;
+  end
+  index_load[0] = 48'h0000_4000_0000;
+  index_load[1] = 48'h0000_7000_0100;
+  cycles(4);
+  first = jobs_seen.size();
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    longint peak;
+    peak = wrap48(tb_index[carrier] + 8 * model_symbol(BW_1M4) + 5 * 128 / 16 + 2000);
+    send_peaks(carrier, '{make_peak(0, peak, 0), make_peak(1, wrap48(peak + 40), 2)});
+  end
+  cycles(2000);
+  check_equal(confirming(), 4, "two confirmations started on each carrier");
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    for (int entry = 0; entry < 2; entry++) gens[carrier][entry] = gen_of(carrier, entry);
+  end
+
+  // every window of the first occurrence is captured, and only two entries placed cp jobs
+  limit = now + 900_000;
+  while (now < limit) @(negedge clk);
+  check_equal(cp_cells(first), 2, "cells with cp jobs while no average has ended");
+  check_equal(jobs_seen.size() - first, 8, "cp jobs of two averages");
+
+  // an average without a usable symbol rejects its entry and frees a place for another
+  @(negedge clk);
+  tb_cp_valid = 1'b1;
+  tb_cp = '0;
+  tb_cp.carrier = jobs_seen[first].job.carrier;
+  tb_cp.entry = jobs_seen[first].job.entry;
+  tb_cp.gen = jobs_seen[first].job.gen;
+  tb_cp.valid = 1'b0;
+  @(negedge clk);
+  tb_cp_valid = 1'b0;
+  cycles(20);
+  check(state_of(jobs_seen[first].job.carrier, jobs_seen[first].job.entry) == CELL_FREE,
+        "entry of an unusable cp result rejected");
+  limit = now + 2_500_000;
+  while (cp_cells(first) < 3 && now < limit) @(negedge clk);
+  check_equal(cp_cells(first), 3, "a third entry places its cp jobs");
+
+  // the three left expire at the fourth frame wrap, whatever phase they are in
+  for (int wrap = 1; wrap <= 4; wrap++) begin
+    wrap_request[0] = 1'b1;
+    wrap_request[1] = 1'b1;
+    cycles(40);
+    if (wrap < 4) check_equal(confirming(), 3, $sformatf("confirming after %0d frame wraps", wrap));
+  end
+  check_equal(confirming(), 0, "no confirmation left after the fourth frame wrap");
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    for (int entry = 0; entry < 2; entry++) begin
+      check(state_of(carrier, entry) == CELL_FREE && gen_of(carrier, entry) != gens[carrier][entry],
+            $sformatf("carrier %0d entry %0d rejected", carrier, entry));
+    end
+  end
+  read_ok(car_reg(0, 16'h148), data);
+  begin
+    logic [31:0] other;
+    read_ok(car_reg(1, 16'h148), other);
+    check_equal(data + other, 4, "CONFIRM_REJECTS of both carriers");
+  end
+endtask
+
 // test: peaks match every entry in use, also one pending past the next search cycle
 task automatic test_dr6_pending_match();
   logic [31:0] data;
@@ -1375,9 +1468,17 @@ task automatic test_dr8_confirm_room();
   while (signed48(tb_index[0] - pss - 2048) < 0) @(negedge clk);
   cycles(3000);
   check_equal(jobs_seen.size(), first + 4, "sss jobs queued without room for ten");
+
+  // room comes only once the earliest sss window is more than half the store old, so the
+  // windows move to the next occurrence rather than being queued for overwritten samples
   tb_confirm_room = 10;
   cycles(600);
+  check_equal(jobs_seen.size(), first + 4, "no job queued on an occurrence nearly overwritten");
+  pss += model_half_frame(BW_20M);
+  while (signed48(tb_index[0] - pss - 2048) < 0) @(negedge clk);
+  cycles(600);
   check_equal(jobs_seen.size(), first + 14, "sss and pss jobs queued with room for ten");
+  check_equal(jobs_seen[first+13].job.start_index, pss, "pss window on the next occurrence");
   check_captured(first + 4, 10);
 
   // at most CONFIRM_MAX confirmations start on one list
@@ -2128,6 +2229,7 @@ initial begin
     "ctrl_reset_traffic": test_reset_traffic();
     "ctrl_load_frame": test_load_frame();
     "ctrl_confirm_pair": test_confirm_pair();
+    "ctrl_confirm_expiry": test_confirm_expiry();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

@@ -43,7 +43,8 @@ Ports
    * - ``fft_busy_o``
      - out
      - logic
-     - High in every cycle in which the engine holds data of a job.
+     - High in the cycle after every cycle in which the engine takes an
+       input beat.
    * - ``fft_busy_clear_i``
      - in
      - logic
@@ -261,8 +262,9 @@ The unit testbench ``dv/unit/fft/tb_fft.sv`` reads jobs, input beats and
 NumPy's spectra written by ``dv/unit/fft/gen_fft_vectors.py`` into
 ``build/fft/``. It checks every job's SQNR against NumPy (65 dB on full-scale
 random input), its exponent window, that the largest mantissa is normalized,
-the tag, the markers, the latency of 2,116 cycles and the busy counter. A
-cycle watchdog ends a run that does not finish.
+the tag, the markers, the latency of 2,116 cycles, and the busy flag and
+counter against its own count of input beats. A cycle watchdog ends a run that
+does not finish.
 
 .. list-table::
    :header-rows: 1

@@ -695,7 +695,7 @@ Global registers
      - ``FFT_BUSY``
      - RO
      - 0
-     - Busy cycles of the FFT in the last completed window.
+     - FFT input cycles in the last completed window.
    * - 0x048
      - ``FFT_BUSY_PEAK``
      - RO
@@ -806,8 +806,9 @@ reset only. ``RING_BASE_*`` and ``RING_SIZE`` give SLVERR when written while
 ``RING_WR`` and ``RING_RD`` to 0, and gives SLVERR while ``RING_STATUS.BUSY``
 is 1. ``SNAP_ADDR_*``, ``SNAP_CTRL`` and ``SNAP_REQ`` give SLVERR while
 ``SNAP_STATUS.BUSY`` is 1. ``FFT_BUSY`` counts the cycles in which the FFT
-holds data of a job, from the job's first input beat to its last output beat
-(``fft_busy_o`` of the FFT manual). Windows run back to back from the end of
+takes an input beat (``fft_busy_o`` of the FFT manual), which is the occupancy
+that the FFT budget charges to a job: N/2 cycles for a job of N points, and
+the pipeline latency is not counted. Windows run back to back from the end of
 reset, and a write to ``FFT_WINDOW`` ends the current window without updating
 ``FFT_BUSY`` and starts a new one.
 

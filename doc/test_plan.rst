@@ -851,7 +851,9 @@ does not pass.
 ``make measure-load_aligned`` was run once (6,869,569 cycles, 3,956 s on the
 loaded machine). It dropped no job over the 6,758,400 cycles of tracking after
 all 16 cells were in TRACK, and ``FFT_BUSY`` read 51.9 % in the one 10 ms window
-that opened after that. The run fails against the model on 83 delay spreads, 4
+that opened after that. ``FFT_BUSY`` then counted each job's pipeline latency
+as well. It now counts input beats only and has not been read at this load
+since. The run fails against the model on 83 delay spreads, 4
 powers and 1 timing error of records at -10 to -17 dB SINR, and on 2 records
 whose burst started 3 cycles after their release.
 

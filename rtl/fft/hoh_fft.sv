@@ -29,7 +29,6 @@ module hoh_fft
       + REORDER_LATENCY + OUTPUT_LATENCY;
   localparam int unsigned TAG_SLOTS = 64;
   localparam int unsigned TAG_PTR_W = $clog2(TAG_SLOTS);
-  localparam int unsigned FLIGHT_W = 7;
 
   // input register
   logic        in_valid_q;
@@ -290,30 +289,16 @@ module hoh_fft
   assign fft_out_valid_o = out_valid_q;
   assign fft_out_o = out_q;
 
-  // occupancy
-  logic [FLIGHT_W-1:0] flight_q;
-  logic [FLIGHT_W-1:0] flight;
-  logic                busy_q;
-  logic [ CYCLE_W-1:0] busy_cycles_q;
-
-  always_comb begin
-    flight = flight_q;
-    if (in_valid_q && in_q.first) begin
-      flight = flight + 1'b1;
-    end
-    if (out_valid_q && out_q.last) begin
-      flight = flight - 1'b1;
-    end
-  end
+  // occupancy counts input beats, the cycles the budget charges to a job
+  logic               busy_q;
+  logic [CYCLE_W-1:0] busy_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_q      <= '0;
       busy_q        <= 1'b0;
       busy_cycles_q <= '0;
     end else begin
-      flight_q <= flight;
-      busy_q   <= flight != '0 || fft_in_valid_i;
+      busy_q <= fft_in_valid_i;
       if (fft_busy_clear_i) begin
         busy_cycles_q <= '0;
       end else if (busy_q && busy_cycles_q != '1) begin

@@ -102,8 +102,8 @@ module hoh_fft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_in_valid_i && fft_in_i.last |-> ##LATENCY fft_out_valid_o && fft_out_o.last);
 
-  a_out_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_out_valid_o |-> fft_busy_o);
+  a_busy_input :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_busy_o == $past(fft_in_valid_i));
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)

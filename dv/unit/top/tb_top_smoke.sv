@@ -497,19 +497,21 @@ module tb_top_smoke;
     if (data[2:0] !== 3'b000) fail($sformatf("CAR_STATUS 0x%08x after the stop", data));
   endtask
 
-  // fft occupancy seen at the fft ports, from the cycle after a job's first input beat to its
-  // last output beat
+  // fft occupancy seen at the fft ports: input beats, each counted in the cycle after it
   int fft_jobs_held = 0;
-  longint fft_held_cycles = 0;
+  longint fft_beat_cycles = 0;
   longint first_fft_beat_cycle = -1;
+  bit fft_beat_seen = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fft_jobs_held = 0;
-      fft_held_cycles = 0;
+      fft_beat_cycles = 0;
       first_fft_beat_cycle = -1;
+      fft_beat_seen = 0;
     end else begin
-      if (fft_jobs_held > 0) fft_held_cycles++;
+      if (fft_beat_seen) fft_beat_cycles++;
+      fft_beat_seen = dut.u_core.u_windows.fft_in_valid;
       if (dut.u_core.u_windows.fft_in_valid && dut.u_core.u_windows.fft_in.first) begin
         fft_jobs_held++;
         if (first_fft_beat_cycle < 0) first_fft_beat_cycle = cycle;
@@ -569,10 +571,10 @@ module tb_top_smoke;
     while (cycle < window_cycle + 30_000 + 40) @(posedge clk);
     if (fft_jobs_held != 0) fail("an fft job is still held at the end of the window");
     read_expect("FFT_WINDOWS", FFT_WINDOWS, 32'd1);
-    read_expect("FFT_BUSY", FFT_BUSY, 32'(fft_held_cycles));
-    read_expect("FFT_BUSY_PEAK", FFT_BUSY_PEAK, 32'(fft_held_cycles));
-    $display("replica reset: fft held %0d cycles, first replica start in cycle %0d",
-             fft_held_cycles, first_replica_cycle - reset_cycle);
+    read_expect("FFT_BUSY", FFT_BUSY, 32'(fft_beat_cycles));
+    read_expect("FFT_BUSY_PEAK", FFT_BUSY_PEAK, 32'(fft_beat_cycles));
+    $display("replica reset: fft input %0d cycles, first replica start in cycle %0d",
+             fft_beat_cycles, first_replica_cycle - reset_cycle);
   endtask
 
 endmodule

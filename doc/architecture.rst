@@ -453,10 +453,12 @@ filters the first-path error into the cell's timing (index and 8-bit
 fraction). The frequency loop filters the angle of the frequency statistic,
 divided by 2 pi times the symbol spacing over N, into fw. Both loops are second
 order, with the acquisition gain set until lock and the tracking set after it.
-A loop update is a ``hoh_loop_cmd_t`` whose effective index m is the first
-sample of the first slot none of whose windows has been queued. The scheduler
-accepts it only when no queued or running window of the cell still uses the old
-set, and otherwise the loop keeps it for the next slot.
+A loop update is a ``hoh_loop_cmd_t`` that names the first sample of the slot
+after the measured one. The scheduler accepts it only when no queued or running
+window of the cell still uses the old set, and otherwise the loop keeps it. The
+scheduler applies it at that index, or at the first slot none of whose windows
+has been made if that slot has already begun, so a slot never mixes two
+parameter sets.
 
 Equalizer
 ---------

@@ -169,7 +169,7 @@ slot 19 is reached this way only when the load waits more than about a slot on
 its way to the scheduler.
 
 A timing command for an entry that already runs waits in the entry until the
-cursor reaches its effective index m. From that visit on the cursor is moved
+cursor reaches the index m chosen for it (Loop commands). From that visit on the cursor is moved
 by the difference between the new and the old frame start, taken modulo one
 radio frame (150 N samples) to the nearest value, because the loop names the
 frame of the cell's latest slot and that frame changes at the slot wrap.
@@ -360,6 +360,20 @@ taken only when both of these hold:
 Until then ``loop_cmd_ready_o`` stays low, and the loop keeps the command. A
 command whose generation is stale is taken and dropped.
 
+A command acts from its own ``effective_index`` unless the generator has
+already begun the slot that holds it. The generator keeps for every entry the
+start of its open slot, the first slot none of whose windows it has made or
+passed over (the frame start after a timing load, one slot later once symbol 0
+antenna 0 is made or passed, and moved with the cursor by a timing move). When
+``effective_index`` lies before the open slot of an armed entry, the command
+acts from the open slot instead, with its word and its timing alike. Every
+window of a slot is therefore made and rotated with one parameter set, and the
+set takes effect exactly at the index m used. The entry's visits are held from
+the cycle after acceptance until the set is written, so the open slot cannot
+move meanwhile. The loop names the slot after its measurement, so a measurement
+that comes after that slot's first window is applied one or more slots later,
+and the slots in between are measured on the earlier set.
+
 Each queue place carries an old flag. A generator window is flagged when it is
 queued while its cell's cursor has not passed m, and a cell-control window is
 always flagged. When a command is taken, every place of its cell is flagged
@@ -377,15 +391,16 @@ after m therefore never holds a command back.
      - Both sets = (``freq_word``, ``phase_offset``), m = ``effective_index``
    * - Later ``set_freq``
      - old = previous new, new = (``freq_word``, offset\ :sub:`new,prev` +
-       (fw\ :sub:`new,prev` - ``freq_word``) m mod 2^32), m =
-       ``effective_index``
+       (fw\ :sub:`new,prev` - ``freq_word``) m mod 2^32), with m as chosen
+       above
    * - ``set_timing``
-     - Frame start, fraction and m to the generator: the first load of an
-       entry generation starts the cursor at once, a later one moves it at
-       the first window at or after m
+     - Frame start, fraction and m to the generator when the set is written:
+       the first load of an entry generation starts the cursor at once, a
+       later one moves it at the first window at or after m
 
-The offset is formed over four cycles (difference, three 16 x 16 partial
-products, sum, write), during which the cell's capture jobs are not started.
+The offset is formed over five cycles (difference and the low half of the
+open-slot compare, choice of m, three 16 x 16 partial products, sum, write),
+during which the cell's capture jobs are not started and its visits are held.
 Two more cycles let the cursor comparison see the new m before the next
 command is taken.
 
@@ -486,7 +501,7 @@ Latencies
    * - Deadline to drop report, one job due
      - 2
    * - Loop command accepted to new set in force
-     - 5
+     - 6
 
 Checkers
 --------
@@ -505,7 +520,9 @@ Checkers
      - No two starts whose FFT beats overlap (counted by the checker), one
        start pulse a cycle, a started symbol-4 job holds both grids of its
        pair, their owner and a PDP buffer, a drop raises the interrupt, the
-       sources hold a request until it is taken
+       sources hold a request until it is taken, and no parameter set is
+       written for a cell whose last generator window of the same generation
+       reads a sample at or after the set's index
    * - ``hoh_reservations_chk``
      - A grid is freed only by a release naming its owner or its carrier's
        soft reset, one owner per slot's PDP buffer and per grid pair, only
@@ -566,6 +583,11 @@ in the testbench and every sample with a floating-point rotation.
        it has, a command behind queued windows that read only samples after m
        is taken at once, and every sample of four slots is checked against the
        history of sets
+   * - ``sched_loop_cmd_late``
+     - A command for slot 1 sent after both symbol 0 windows of slot 1 were
+       made acts from slot 2: slot 1 keeps the old timing and set, every
+       sample is checked against the history of sets and every window start
+       against the timing
    * - ``sched_serving_extended``
      - Serving cell data jobs, extended prefix reference symbols, window
        starts and capture limits

@@ -81,7 +81,9 @@ Each slot's outputs are formed from the updated state:
 - ``freq_word`` is round(-(frequency - IFO) 2^32 / N), with N from the
   carrier's bandwidth, computed on the divider.
 - The effective index m is floor(timing) + (slot + 1) x 7.5 N, the first
-  sample of the next slot.
+  sample of the next slot. If the scheduler has already begun that slot when
+  it takes the command, the command acts from the first slot it has not begun
+  (scheduler manual, Loop commands).
 
 The timing moves on by one radio frame (150 N samples) when a slot number is
 at or below the previous one of the cell, so the loop must be stepped for

@@ -24,11 +24,13 @@ module hoh_job_gen
     input  logic [    FRAC_W-1:0] timing_frame_frac_i,
     input  logic [   INDEX_W-1:0] timing_effective_i,
     output logic [ NUM_CELLS-1:0] cell_inflight_o,
+    input  logic [ NUM_CELLS-1:0] cell_hold_i,
 
     // cursor of every entry, for the loop command hold
     output logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_cursor_o,
     output logic [NUM_CELLS-1:0]              cell_armed_o,
     output logic [NUM_CELLS-1:0]              cell_moving_o,
+    output logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_open_o,
 
     output logic     job_valid_o,
     input  logic     job_ready_i,
@@ -63,6 +65,7 @@ module hoh_job_gen
     logic [SPAN_W-1:0]     backoff;
     logic [INDEX_W-1:0]    index;
     logic [INDEX_W-1:0]    cursor;
+    logic [INDEX_W-1:0]    open;
     logic [INDEX_W-1:0]    frame_start;
     logic [INDEX_W-1:0]    cursor_frame;
     logic [FRAC_W-1:0]     frame_frac;
@@ -95,6 +98,7 @@ module hoh_job_gen
 
   // per-entry state
   logic [NUM_CELLS-1:0][INDEX_W-1:0] cursor_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] open_q;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] cursor_frame_q;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] frame_start_q;
   logic [NUM_CELLS-1:0][FRAC_W-1:0] frame_frac_q;
@@ -138,6 +142,7 @@ module hoh_job_gen
       visit0.backoff = carrier_backoff_i[carrier_of(cell_index)];
       visit0.index = carrier_index_i[carrier_of(cell_index)];
       visit0.cursor = cursor_q[cell_index];
+      visit0.open = open_q[cell_index];
       visit0.frame_start = frame_start_q[cell_index];
       visit0.cursor_frame = cursor_frame_q[cell_index];
       visit0.frame_frac = frame_frac_q[cell_index];
@@ -150,7 +155,7 @@ module hoh_job_gen
       if (!loaded_q[cell_index] || loaded_gen_q[cell_index] != cell_cfg_i[cell_index].gen ||
           soft_reset_i[carrier_of(
               cell_index
-          )]) begin
+          )] || cell_hold_i[cell_index]) begin
         visit0.visit = VISIT_IDLE;
       end else if (!armed_q[cell_index] || armed_gen_q[cell_index] != cell_cfg_i[cell_index].gen) begin
         visit0.visit = VISIT_INIT;
@@ -173,6 +178,7 @@ module hoh_job_gen
   logic [SYMBOL_W-1:0] next_symbol_q;
   logic [SLOT_W-1:0] next_slot_q;
   logic [SPAN_W-1:0] reference_span_q;
+  logic [CYCLE_W:0] open_lo_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,11 +192,13 @@ module hoh_job_gen
       next_symbol_q <= '0;
       next_slot_q <= '0;
       reference_span_q <= '0;
+      open_lo_q <= '0;
     end else begin
       logic last_symbol;
       diff_lo_q <= {1'b0, visit0.index[CYCLE_W-1:0]} - {1'b0, visit0.cursor[CYCLE_W-1:0]};
       reach_lo_q <= {1'b0, visit0.cursor[CYCLE_W-1:0]} - {1'b0, visit0.effective[CYCLE_W-1:0]};
       start_lo_q <= {1'b0, visit0.cursor[CYCLE_W-1:0]} - (CYCLE_W + 1)'(visit0.backoff);
+      open_lo_q <= {1'b0, visit0.open[CYCLE_W-1:0]} + (CYCLE_W + 1)'(bw_slot_samples(visit0.bw));
       move_q <= visit0.frame_start[MOVE_W-1:0] - visit0.cursor_frame[MOVE_W-1:0];
       radio_frame_q <= MOVE_W'(20 * bw_slot_samples(visit0.bw));
       init_lo_q <= {1'b0, visit0.frame_start[CYCLE_W-1:0]} +
@@ -238,6 +246,7 @@ module hoh_job_gen
   logic [SYMBOL_W-1:0] next_symbol2_q;
   logic [SLOT_W-1:0] next_slot2_q;
   logic [SPAN_W-1:0] reference_span2_q;
+  logic [INDEX_W-1:0] open_next2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,6 +259,7 @@ module hoh_job_gen
       next_symbol2_q <= '0;
       next_slot2_q <= '0;
       reference_span2_q <= '0;
+      open_next2_q <= '0;
     end else begin
       /* verilator lint_off UNUSEDSIGNAL */
       visit_t visit;
@@ -280,6 +290,10 @@ module hoh_job_gen
         visit.frame_start[INDEX_W-1:CYCLE_W] + (INDEX_W - CYCLE_W)'(init_lo_q[CYCLE_W]),
         init_lo_q[CYCLE_W-1:0]
       };
+      open_next2_q <= {
+        visit.open[INDEX_W-1:CYCLE_W] + (INDEX_W - CYCLE_W)'(open_lo_q[CYCLE_W]),
+        open_lo_q[CYCLE_W-1:0]
+      };
       step2_q <= step_q;
       next_symbol2_q <= next_symbol_q;
       next_slot2_q <= next_slot_q;
@@ -301,6 +315,8 @@ module hoh_job_gen
   logic [SPAN_W-1:0] step3_q;
   logic [SYMBOL_W-1:0] next_symbol3_q;
   logic [SLOT_W-1:0] next_slot3_q;
+  logic [INDEX_W-1:0] open_next3_q;
+  logic [CYCLE_W:0] open_adjust_lo3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,6 +333,8 @@ module hoh_job_gen
       step3_q <= '0;
       next_symbol3_q <= '0;
       next_slot3_q <= '0;
+      open_next3_q <= '0;
+      open_adjust_lo3_q <= '0;
     end else begin
       /* verilator lint_off UNUSEDSIGNAL */
       visit_t visit;
@@ -342,6 +360,8 @@ module hoh_job_gen
           (visit.cfg.serving || reference);
       start3_q <= start_q;
       adjust_lo3_q <= {1'b0, visit.cursor[CYCLE_W-1:0]} + {1'b0, CYCLE_W'(move2_q)};
+      open_adjust_lo3_q <= {1'b0, visit.open[CYCLE_W-1:0]} + {1'b0, CYCLE_W'(move2_q)};
+      open_next3_q <= open_next2_q;
       move_back3_q <= move2_q[MOVE_W-1];
       init3_q <= init_q;
       step3_q <= step2_q;
@@ -363,6 +383,8 @@ module hoh_job_gen
   logic [SPAN_W-1:0] step4_q;
   logic [SYMBOL_W-1:0] next_symbol4_q;
   logic [SLOT_W-1:0] next_slot4_q;
+  logic [INDEX_W-1:0] open_next4_q;
+  logic [INDEX_W-1:0] open_adjust4_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,6 +401,8 @@ module hoh_job_gen
       step4_q <= '0;
       next_symbol4_q <= '0;
       next_slot4_q <= '0;
+      open_next4_q <= '0;
+      open_adjust4_q <= '0;
     end else begin
       ready4_q <= ready3_q;
       passed4_q <= passed3_q;
@@ -393,6 +417,12 @@ module hoh_job_gen
             (INDEX_W - CYCLE_W)'(adjust_lo3_q[CYCLE_W]),
         adjust_lo3_q[CYCLE_W-1:0]
       };
+      open_adjust4_q <= {
+        stage_q[3].open[INDEX_W-1:CYCLE_W] - (INDEX_W - CYCLE_W)'(move_back3_q) +
+            (INDEX_W - CYCLE_W)'(open_adjust_lo3_q[CYCLE_W]),
+        open_adjust_lo3_q[CYCLE_W-1:0]
+      };
+      open_next4_q <= open_next3_q;
       init4_q <= init3_q;
       step4_q <= step3_q;
       next_symbol4_q <= next_symbol3_q;
@@ -491,6 +521,8 @@ module hoh_job_gen
   logic [  SLOT_W-1:0] next_slot6_q;
   logic [ INDEX_W-1:0] adjust6_q;
   logic [ INDEX_W-1:0] init6_q;
+  logic [ INDEX_W-1:0] open_next6_q;
+  logic [ INDEX_W-1:0] open_adjust6_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,7 +530,11 @@ module hoh_job_gen
       next_slot6_q <= '0;
       adjust6_q <= '0;
       init6_q <= '0;
+      open_next6_q <= '0;
+      open_adjust6_q <= '0;
     end else begin
+      open_next6_q <= open_next4_q;
+      open_adjust6_q <= open_adjust4_q;
       next_symbol6_q <= next_symbol4_q;
       next_slot6_q <= next_slot4_q;
       adjust6_q <= adjust4_q;
@@ -528,6 +564,7 @@ module hoh_job_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cursor_q <= '0;
+      open_q <= '0;
       cursor_frame_q <= '0;
       frame_start_q <= '0;
       frame_frac_q <= '0;
@@ -550,6 +587,7 @@ module hoh_job_gen
       case (visit.visit)
         VISIT_INIT: begin
           cursor_q[visit.cell_index] <= init6_q;
+          open_q[visit.cell_index] <= visit.frame_start;
           cursor_frame_q[visit.cell_index] <= visit.frame_start;
           slot_q[visit.cell_index] <= '0;
           symbol_q[visit.cell_index] <= '0;
@@ -564,12 +602,18 @@ module hoh_job_gen
         VISIT_ADJUST, VISIT_WINDOW: begin
           if (visit.visit == VISIT_ADJUST && reached6_q) begin
             cursor_q[visit.cell_index] <= adjust6_q;
+            open_q[visit.cell_index] <= open_adjust6_q;
             cursor_frame_q[visit.cell_index] <= visit.frame_start;
             cursor_frac_q[visit.cell_index] <= visit.frame_frac;
             dirty_q[visit.cell_index] <= 1'b0;
           end else begin
             if (settle6_q) catchup_q[visit.cell_index] <= 1'b0;
             if (flip6_q) antenna_q[visit.cell_index] <= 1'b1;
+
+            // the first window of a slot, made or passed over, closes the slot to new sets
+            if ((flip6_q || advance6_q) && visit.symbol == '0 && !visit.antenna) begin
+              open_q[visit.cell_index] <= open_next6_q;
+            end
             if (advance6_q) begin
               cursor_q[visit.cell_index] <= {
                 visit.cursor[INDEX_W-1:CYCLE_W] + (INDEX_W - CYCLE_W)'(cursor_lo6_q[CYCLE_W]),
@@ -615,5 +659,6 @@ module hoh_job_gen
 
   assign cell_cursor_o = cursor_q;
   assign cell_moving_o = dirty_q;
+  assign cell_open_o   = open_q;
 
 endmodule

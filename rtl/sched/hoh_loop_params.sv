@@ -19,6 +19,7 @@ module hoh_loop_params
     input  logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_cursor_i,
     input  logic [NUM_CELLS-1:0]              cell_armed_i,
     input  logic [NUM_CELLS-1:0]              cell_moving_i,
+    input  logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_open_i,
     output logic [NUM_CELLS-1:0]              cell_passed_o,
     output logic [NUM_CELLS-1:0]              mark_old_o,
 
@@ -27,6 +28,10 @@ module hoh_loop_params
     input  hoh_loop_cmd_t loop_cmd_i,
 
     output logic                            timing_valid_o,
+    output logic            [CELL_IDX_W-1:0] timing_cell_o,
+    output logic            [   INDEX_W-1:0] timing_frame_start_o,
+    output logic            [    FRAC_W-1:0] timing_frame_frac_o,
+    output logic            [   INDEX_W-1:0] timing_effective_o,
     output logic            [NUM_CELLS-1:0] cell_hold_o,
     output hoh_rot_params_t [NUM_CELLS-1:0] params_o
 );
@@ -38,20 +43,23 @@ module hoh_loop_params
   typedef enum logic [2:0] {
     CMD_IDLE     = 3'd0,
     CMD_DIFF     = 3'd1,
-    CMD_MULTIPLY = 3'd2,
-    CMD_SUM      = 3'd3,
-    CMD_WRITE    = 3'd4,
-    CMD_SETTLE   = 3'd5,
-    CMD_PASSED   = 3'd6
+    CMD_PLACE    = 3'd2,
+    CMD_MULTIPLY = 3'd3,
+    CMD_SUM      = 3'd4,
+    CMD_WRITE    = 3'd5,
+    CMD_SETTLE   = 3'd6,
+    CMD_PASSED   = 3'd7
   } cmd_state_e;
 
   cmd_state_e cmd_state_q;
-  // the timing fields of a command are taken in the cycle it is accepted
   /* verilator lint_off UNUSEDSIGNAL */
   hoh_loop_cmd_t cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CELL_IDX_W-1:0] cmd_cell_q;
   logic cmd_initial_q;
+  logic cmd_armed_q;
+  logic [CYCLE_W:0] cmd_place_lo_q;
+  logic [INDEX_W-1:0] cmd_index_q;
   logic [PHASE_W-1:0] cmd_freq_diff_q;
   logic [PHASE_W-1:0] cmd_low_q;
   logic [PHASE_W/2-1:0] cmd_cross_a_q;
@@ -105,7 +113,6 @@ module hoh_loop_params
     loop_accept = loop_cmd_valid_i && cmd_state_q == CMD_IDLE &&
         !soft_reset_i[loop_cmd_i.carrier] &&
         (loop_stale || (!cell_old_i[loop_cell] && passed_q[loop_cell]));
-    timing_valid_o = loop_accept && !loop_stale && loop_cmd_i.set_timing;
     cell_hold_o = '0;
     mark_old_o = '0;
     if (cmd_state_q != CMD_IDLE) begin
@@ -117,12 +124,24 @@ module hoh_loop_params
 
   assign loop_cmd_ready_o = rst_n && loop_accept;
 
+  // timing is handed to the generator with the index chosen for it
+  always_comb begin
+    timing_valid_o = cmd_state_q == CMD_WRITE && cmd_q.set_timing && !soft_reset_i[cmd_q.carrier];
+    timing_cell_o = cmd_cell_q;
+    timing_frame_start_o = cmd_q.frame_start;
+    timing_frame_frac_o = cmd_q.frame_frac;
+    timing_effective_o = cmd_index_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_state_q <= CMD_IDLE;
       cmd_q <= '0;
       cmd_cell_q <= '0;
       cmd_initial_q <= 1'b0;
+      cmd_armed_q <= 1'b0;
+      cmd_place_lo_q <= '0;
+      cmd_index_q <= '0;
       cmd_freq_diff_q <= '0;
       cmd_low_q <= '0;
       cmd_cross_a_q <= '0;
@@ -131,24 +150,38 @@ module hoh_loop_params
     end else begin
       case (cmd_state_q)
         CMD_IDLE: begin
-          if (loop_accept && !loop_stale && loop_cmd_i.set_freq) begin
+          if (loop_accept && !loop_stale) begin
             cmd_state_q <= CMD_DIFF;
             cmd_q <= loop_cmd_i;
             cmd_cell_q <= loop_cell;
             cmd_initial_q <= !params_loaded_q[loop_cell] ||
                 params_gen_q[loop_cell] != loop_cmd_i.gen;
+            cmd_armed_q <= cell_armed_i[loop_cell];
           end
         end
         CMD_DIFF: begin
           cmd_freq_diff_q <= params_q[cmd_cell_q].freq_new - cmd_q.freq_word;
+          cmd_place_lo_q <= {1'b0, cmd_q.effective_index[CYCLE_W-1:0]} -
+              {1'b0, cell_open_i[cmd_cell_q][CYCLE_W-1:0]};
+          cmd_state_q <= CMD_PLACE;
+        end
+
+        // A command whose index lies in a slot the generator has begun acts from the first slot
+        // it has not begun, so that every window of a slot is made and rotated with one set. The
+        // cell's visits are held from acceptance to the write, so that slot cannot begin meanwhile.
+        CMD_PLACE: begin
+          logic [INDEX_W-CYCLE_W-1:0] place_hi;
+          place_hi = cmd_q.effective_index[INDEX_W-1:CYCLE_W] -
+              cell_open_i[cmd_cell_q][INDEX_W-1:CYCLE_W] -
+              (INDEX_W - CYCLE_W)'(cmd_place_lo_q[CYCLE_W]);
+          cmd_index_q <= (cmd_armed_q && place_hi[INDEX_W-CYCLE_W-1]) ? cell_open_i[cmd_cell_q] :
+              cmd_q.effective_index;
           cmd_state_q <= CMD_MULTIPLY;
         end
         CMD_MULTIPLY: begin
-          cmd_low_q <= cmd_freq_diff_q[PHASE_W/2-1:0] * cmd_q.effective_index[PHASE_W/2-1:0];
-          cmd_cross_a_q <= cmd_freq_diff_q[PHASE_W/2-1:0] *
-              cmd_q.effective_index[PHASE_W-1:PHASE_W/2];
-          cmd_cross_b_q <= cmd_freq_diff_q[PHASE_W-1:PHASE_W/2] *
-              cmd_q.effective_index[PHASE_W/2-1:0];
+          cmd_low_q <= cmd_freq_diff_q[PHASE_W/2-1:0] * cmd_index_q[PHASE_W/2-1:0];
+          cmd_cross_a_q <= cmd_freq_diff_q[PHASE_W/2-1:0] * cmd_index_q[PHASE_W-1:PHASE_W/2];
+          cmd_cross_b_q <= cmd_freq_diff_q[PHASE_W-1:PHASE_W/2] * cmd_index_q[PHASE_W/2-1:0];
           cmd_state_q <= CMD_SUM;
         end
         CMD_SUM: begin
@@ -172,7 +205,7 @@ module hoh_loop_params
       params_loaded_q <= '0;
       params_gen_q <= '0;
     end else begin
-      if (cmd_state_q == CMD_WRITE && !soft_reset_i[cmd_q.carrier]) begin
+      if (cmd_state_q == CMD_WRITE && cmd_q.set_freq && !soft_reset_i[cmd_q.carrier]) begin
         params_loaded_q[cmd_cell_q] <= 1'b1;
         params_gen_q[cmd_cell_q] <= cmd_q.gen;
         if (cmd_initial_q) begin
@@ -180,13 +213,13 @@ module hoh_loop_params
           params_q[cmd_cell_q].offset_old <= cmd_q.phase_offset;
           params_q[cmd_cell_q].freq_new <= cmd_q.freq_word;
           params_q[cmd_cell_q].offset_new <= cmd_q.phase_offset;
-          params_q[cmd_cell_q].effective_index <= cmd_q.effective_index;
+          params_q[cmd_cell_q].effective_index <= cmd_index_q;
         end else begin
           params_q[cmd_cell_q].freq_old <= params_q[cmd_cell_q].freq_new;
           params_q[cmd_cell_q].offset_old <= params_q[cmd_cell_q].offset_new;
           params_q[cmd_cell_q].freq_new <= cmd_q.freq_word;
           params_q[cmd_cell_q].offset_new <= params_q[cmd_cell_q].offset_new + cmd_offset_q;
-          params_q[cmd_cell_q].effective_index <= cmd_q.effective_index;
+          params_q[cmd_cell_q].effective_index <= cmd_index_q;
         end
       end
       for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin

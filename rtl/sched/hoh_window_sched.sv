@@ -211,10 +211,15 @@ module hoh_window_sched
   logic gen_late_valid;
   hoh_job_t gen_late_job;
   logic timing_valid;
+  logic [CELL_IDX_W-1:0] timing_cell;
+  logic [INDEX_W-1:0] timing_frame_start;
+  logic [FRAC_W-1:0] timing_frame_frac;
+  logic [INDEX_W-1:0] timing_effective;
   logic [NUM_CELLS-1:0] gen_inflight;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] gen_cursor;
   logic [NUM_CELLS-1:0] gen_armed;
   logic [NUM_CELLS-1:0] gen_moving;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] gen_open;
   logic [NUM_CELLS-1:0] cell_passed;
 
   hoh_job_gen #(
@@ -230,14 +235,16 @@ module hoh_window_sched
       .carrier_backoff_i   (carrier_backoff_i),
       .carrier_index_i     (carrier_index_i),
       .timing_valid_i      (timing_valid),
-      .timing_cell_i       (cell_of(loop_cmd_i.carrier, loop_cmd_i.entry)),
-      .timing_frame_start_i(loop_cmd_i.frame_start),
-      .timing_frame_frac_i (loop_cmd_i.frame_frac),
-      .timing_effective_i  (loop_cmd_i.effective_index),
+      .timing_cell_i       (timing_cell),
+      .timing_frame_start_i(timing_frame_start),
+      .timing_frame_frac_i (timing_frame_frac),
+      .timing_effective_i  (timing_effective),
       .cell_inflight_o     (gen_inflight),
+      .cell_hold_i         (cell_hold),
       .cell_cursor_o       (gen_cursor),
       .cell_armed_o        (gen_armed),
       .cell_moving_o       (gen_moving),
+      .cell_open_o         (gen_open),
       .job_valid_o         (gen_job_valid),
       .job_ready_i         (gen_job_ready),
       .job_o               (gen_job),
@@ -471,12 +478,17 @@ module hoh_window_sched
       .cell_cursor_i    (gen_cursor),
       .cell_armed_i     (gen_armed),
       .cell_moving_i    (gen_moving),
+      .cell_open_i      (gen_open),
       .cell_passed_o    (cell_passed),
       .mark_old_o       (mark_old),
       .loop_cmd_valid_i(loop_cmd_valid_i),
       .loop_cmd_ready_o(loop_cmd_ready_o),
       .loop_cmd_i      (loop_cmd_i),
       .timing_valid_o  (timing_valid),
+      .timing_cell_o   (timing_cell),
+      .timing_frame_start_o(timing_frame_start),
+      .timing_frame_frac_o(timing_frame_frac),
+      .timing_effective_o(timing_effective),
       .cell_hold_o     (cell_hold),
       .params_o        (params)
   );

@@ -895,6 +895,7 @@ task automatic run_test(string name);
     "sched_catch_up": test_catch_up();
     "sched_loop_cmd_early": test_loop_cmd_early();
     "sched_lost_windows": test_lost_windows();
+    "sched_loop_cmd_late": test_loop_cmd_late();
     default: begin
       $error("unknown test %s", name);
       errors++;
@@ -1083,6 +1084,60 @@ task automatic test_lost_windows();
       cell_drops[number] != 0) begin
     $error("lost: started at slot %0d symbol %0d, %0d starts, %0d drops", first_slot[number],
            first_symbol[number], cell_starts[number], cell_drops[number]);
+    errors++;
+  end
+endtask
+
+// A command for slot 1 that comes after both symbol 0 windows of slot 1 were made acts from
+// slot 2, with its timing and its set, so that every window of slot 1 keeps the old ones.
+task automatic test_loop_cmd_late();
+  localparam int SLOT = 15360;
+  longint frame;
+  hoh_loop_cmd_t cmd;
+  int number;
+  chest_model_on = 1'b1;
+  expect_no_drops = 1'b1;
+  rotation_check = 1'b1;
+  number = cell_number(0, 5);
+  frame = longint'(carrier_index[0]) + 1500 - window_last_offset(0, 16);
+  set_cell(0, 5, CELL_PENDING, 1'b0, 1'b0, 10'h003);
+  load_cell(0, 5, frame, 32'h0040_0000, 32'h1234_5678);
+  cell_history[number].push_back('{0, 32'h0040_0000, 32'h1234_5678});
+  window_frame[number] = frame;
+  window_check[number] = 1'b1;
+  wait_cycles(600);
+  enable_cell(0, 5);
+
+  wait_index(0, frame + SLOT + window_last_offset(0, 16) + 1);
+  wait_cycles(1500);
+  if (cell_starts[number] < 6) begin
+    $error("late: %0d windows started before the command, 6 expected", cell_starts[number]);
+    errors++;
+  end
+  cmd = '0;
+  cmd.carrier = 1'b0;
+  cmd.entry = 3'd5;
+  cmd.gen = cell_cfg[number].gen;
+  cmd.set_timing = 1'b1;
+  cmd.set_freq = 1'b1;
+  cmd.frame_start = INDEX_W'(frame + 3);
+  cmd.frame_frac = 8'h20;
+  cmd.freq_word = 32'hffe0_0000;
+  cmd.effective_index = INDEX_W'(frame + SLOT);
+  window_shift_slot[number] = 2;
+  window_shift[number] = 3;
+  window_frac_new[number] = 8'h20;
+  cell_history[number].push_back(next_set(number, frame + 2 * SLOT, cmd.freq_word));
+  send_loop(cmd);
+
+  wait_index(0, frame + 3 + 2 * SLOT + window_last_offset(4, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (cell_starts[number] != 12 || cell_drops[number] != 0) begin
+    $error("late: %0d windows started and %0d dropped, 12 and 0 expected", cell_starts[number],
+           cell_drops[number]);
     errors++;
   end
 endtask

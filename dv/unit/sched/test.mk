@@ -72,3 +72,8 @@ TESTS += sched_lost_windows
 
 test-sched_lost_windows:
 	$(call sim_run,sched_lost_windows,tb_sched,dv/unit/sched/tb.f,29,+test=sched_lost_windows)
+
+TESTS += sched_loop_cmd_late
+
+test-sched_loop_cmd_late:
+	$(call sim_run,sched_loop_cmd_late,tb_sched,dv/unit/sched/tb.f,30,+test=sched_loop_cmd_late)

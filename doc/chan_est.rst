@@ -41,7 +41,11 @@ Structure
        the measurement stage, PDP release of stale results
    * - ``hoh_chan_path``
      - Measurement sequence: levels, noise region, window noise, thresholds,
-       fractions, SINR, frequency angle, measurement output
+       fractions, SINR
+   * - ``hoh_chan_angle``
+     - Frequency statistic scaled into the CORDIC and its angle
+   * - ``hoh_chan_report``
+     - Measurement output, PDP release and clear, first tap for the snapshot
    * - ``hoh_chan_first``
      - Window peak, first-path search and the taps around it
    * - ``hoh_chan_fraction``

@@ -9,8 +9,9 @@ registered on both sides) and one shared sequential divider.
 Every update produces a loop command for the scheduler and a result for the
 record. The state format is ``hoh_track_state_t`` in ``hoh_track_pkg``. The
 measurement and command queues, the state register file and the loads are in
-``hoh_track_queue``, the lock test and its settled sums in ``hoh_track_lock``
-and the result register in ``hoh_track_result``.
+``hoh_track_queue``, the lock test and its settled sums in ``hoh_track_lock``,
+the shared divider with its operands and rounding in ``hoh_track_divide`` and
+the result register in ``hoh_track_result``.
 
 Loop form
 ---------

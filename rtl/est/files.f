@@ -6,6 +6,7 @@ rtl/est/hoh_track_pkg.sv
 rtl/est/hoh_track_lock.sv
 rtl/est/hoh_track_result.sv
 rtl/est/hoh_track_queue.sv
+rtl/est/hoh_track_divide.sv
 rtl/est/hoh_track_loop.sv
 rtl/est/hoh_sss_pkg.sv
 rtl/est/hoh_sss_rom_pkg.sv
@@ -32,6 +33,8 @@ rtl/est/hoh_chan_spread.sv
 rtl/est/hoh_chan_fraction.sv
 rtl/est/hoh_chan_window.sv
 rtl/est/hoh_chan_lerp.sv
+rtl/est/hoh_chan_angle.sv
+rtl/est/hoh_chan_report.sv
 rtl/est/hoh_chan_path.sv
 rtl/est/hoh_chan_snap.sv
 rtl/est/hoh_chan_est.sv

@@ -102,8 +102,6 @@ module hoh_chan_path
     end
   end
 
-  logic [          49:0]       unused_angle_out;
-  logic                        unused_angle_tag;
   logic [PDP_WORD_W-1:0]       mean_q;
 
   // thresholds
@@ -275,58 +273,20 @@ module hoh_chan_path
       .out_db_o     (db_value)
   );
 
-  function automatic logic signed [15:0] db_less(logic signed [15:0] value,
-                                                 logic signed [15:0] offset);
-    logic signed [16:0] difference;
-    if (value == -16'sd32768) return value;
-    difference = 17'(value) - 17'(offset);
-    if (difference < -17'sd32767) return -16'sd32767;
-    if (difference > 17'sd32767) return 16'sd32767;
-    return 16'(difference);
-  endfunction
-
   // frequency statistic angle
   logic               angle_start;
   logic               angle_valid;
   logic signed [15:0] angle;
-  logic signed [23:0] angle_x;
-  logic signed [23:0] angle_y;
   logic signed [15:0] angle_q;
 
-  always_comb begin
-    logic [ACC_W-1:0] magnitude_re;
-    logic [ACC_W-1:0] magnitude_im;
-    logic [ACC_W-1:0] larger;
-    logic [3:0] shift;
-    magnitude_re = slot_q.fll_re[ACC_W-1] ? -slot_q.fll_re : slot_q.fll_re;
-    magnitude_im = slot_q.fll_im[ACC_W-1] ? -slot_q.fll_im : slot_q.fll_im;
-    larger = magnitude_re > magnitude_im ? magnitude_re : magnitude_im;
-    shift = '0;
-    for (int bit_index = 22; bit_index < ACC_W; bit_index++) begin
-      if (larger[bit_index]) shift = 4'(bit_index - 21);
-    end
-    angle_x = 24'(slot_q.fll_re >>> shift);
-    angle_y = 24'(slot_q.fll_im >>> shift);
-  end
-
-  hoh_cordic #(
-      .IN_W   (24),
-      .ANGLE_W(16),
-      .TAG_W  (1)
-  ) u_angle (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (angle_start),
-      .in_vector_i(1'b1),
-      .in_x_i     (angle_x),
-      .in_y_i     (angle_y),
-      .in_angle_i ('0),
-      .in_tag_i   ('0),
-      .out_valid_o(angle_valid),
-      .out_x_o    (unused_angle_out[24:0]),
-      .out_y_o    (unused_angle_out[49:25]),
-      .out_angle_o(angle),
-      .out_tag_o  (unused_angle_tag)
+  hoh_chan_angle u_angle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(angle_start),
+      .re_i   (slot_q.fll_re),
+      .im_i   (slot_q.fll_im),
+      .valid_o(angle_valid),
+      .angle_o(angle)
   );
 
   // control
@@ -397,19 +357,9 @@ module hoh_chan_path
       .value_o(lerp_value)
   );
 
-  function automatic logic signed [15:0] db_add(logic signed [15:0] a, logic signed [15:0] b);
-    logic signed [16:0] sum;
-    sum = 17'(a) + 17'(b);
-    if (sum < -17'sd32767) return -16'sd32767;
-    if (sum > 17'sd32767) return 16'sd32767;
-    return 16'(sum);
-  endfunction
-
   logic report;
-  logic release_pdp;
 
   assign report = state_q == PATH_REPORT;
-  assign release_pdp = report && slot_q.pdp_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,10 +413,10 @@ module hoh_chan_path
         PATH_LEVELS: begin
           if (step_q != 4'd15) step_q <= step_q + 4'd1;
           if (db_valid && !first_db_seen_q) begin
-            received_db_q   <= db_less(db_value, chan_power_offset(bw_q));
+            received_db_q   <= chan_db_less(db_value, chan_power_offset(bw_q));
             first_db_seen_q <= 1'b1;
           end else if (db_valid) begin
-            noise_db_q <= db_less(db_value, chan_noise_offset(bw_q));
+            noise_db_q <= chan_db_less(db_value, chan_noise_offset(bw_q));
           end
           if (step_q == 4'd12) begin
             step_q <= '0;
@@ -490,7 +440,7 @@ module hoh_chan_path
           if (step_q != 4'd15) step_q <= step_q + 4'd1;
           if (db_valid) begin
             logic signed [15:0] region_db;
-            region_db = db_less(db_value, chan_region_offset(bw_q));
+            region_db = chan_db_less(db_value, chan_region_offset(bw_q));
             if (region_db < noise_db_q) noise_db_q <= region_db;
             step_q  <= '0;
             state_q <= PATH_NOISE;
@@ -588,10 +538,10 @@ module hoh_chan_path
           step_q <= step_q + 4'd1;
           if (step_q == '0) ratio_q <= 17'(received_db_q) - 17'(noise_db_q);
           if (step_q == 4'd5) begin
-            sinr_q <= noise_db_q == DB_ZERO ? db_less(received_db_q, noise_db_q) : lerp_value;
+            sinr_q <= noise_db_q == DB_ZERO ? chan_db_less(received_db_q, noise_db_q) : lerp_value;
           end
           if (step_q == 4'd6) begin
-            power_db_q <= noise_db_q == DB_ZERO ? received_db_q : db_add(noise_db_q, sinr_q);
+            power_db_q <= noise_db_q == DB_ZERO ? received_db_q : chan_db_add(noise_db_q, sinr_q);
             step_q <= '0;
             state_q <= PATH_ANGLE;
           end
@@ -613,53 +563,31 @@ module hoh_chan_path
   end
 
   // measurement out, buffer back to the scheduler
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chest_meas_valid_o <= 1'b0;
-      chest_meas_o <= '0;
-      chest_pdp_release_valid_o <= 1'b0;
-      chest_pdp_release_pdp_o <= '0;
-      chest_pdp_release_owner_o <= '0;
-      pdp_clear_valid_o <= 1'b0;
-      pdp_clear_pdp_o <= '0;
-      path_first_valid_o <= 1'b0;
-      path_first_found_o <= 1'b0;
-      path_first_tap_o <= '0;
-    end else begin
-      logic found;
-      found = slot_q.measured && first_found;
-      chest_meas_valid_o <= report && !slot_q.discard && !stale_now;
-      path_first_valid_o <= report && !slot_q.discard && !stale_now;
-      chest_pdp_release_valid_o <= release_pdp;
-      pdp_clear_valid_o <= release_pdp;
-      if (report) begin
-        chest_meas_o.carrier <= slot_q.carrier;
-        chest_meas_o.entry <= slot_q.entry;
-        chest_meas_o.gen <= slot_q.gen;
-        chest_meas_o.slot <= slot_q.slot;
-        chest_meas_o.invalid <= slot_q.invalid;
-        chest_meas_o.dropped <= slot_q.dropped;
-        chest_meas_o.timing_valid <= found;
-        chest_meas_o.timing_error <= found ? timing_code_q : '0;
-        chest_meas_o.freq_valid <= slot_q.freq_valid;
-        chest_meas_o.freq_angle <= slot_q.freq_valid ? angle_q : '0;
-        chest_meas_o.freq_span <= slot_q.freq_valid ? slot_q.span : '0;
-        chest_meas_o.rs_power <= slot_q.measured ? power_db_q : -16'sd32768;
-        chest_meas_o.noise <= slot_q.measured ? noise_db_q : -16'sd32768;
-        chest_meas_o.sinr <= slot_q.measured ? sinr_q : '0;
-        chest_meas_o.delay_spread <= slot_q.measured ? spread_q : '0;
-        chest_pdp_release_pdp_o <= slot_q.pdp;
-        chest_pdp_release_owner_o.carrier <= slot_q.carrier;
-        chest_pdp_release_owner_o.entry <= slot_q.entry;
-        chest_pdp_release_owner_o.gen <= slot_q.gen;
-        chest_pdp_release_owner_o.slot <= slot_q.slot;
-        chest_pdp_release_owner_o.antenna <= 1'b0;
-        pdp_clear_pdp_o <= slot_q.pdp;
-        path_first_found_o <= found;
-        path_first_tap_o <= (TAP_W + 1)'(timing_q >>> 12);
-      end
-    end
-  end
+  hoh_chan_report u_report (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .report_i                 (report),
+      .stale_i                  (stale_now),
+      .slot_i                   (slot_q),
+      .first_found_i            (first_found),
+      .timing_i                 (timing_q),
+      .timing_code_i            (timing_code_q),
+      .angle_i                  (angle_q),
+      .power_db_i               (power_db_q),
+      .noise_db_i               (noise_db_q),
+      .sinr_i                   (sinr_q),
+      .spread_i                 (spread_q),
+      .pdp_clear_valid_o        (pdp_clear_valid_o),
+      .pdp_clear_pdp_o          (pdp_clear_pdp_o),
+      .chest_pdp_release_valid_o(chest_pdp_release_valid_o),
+      .chest_pdp_release_pdp_o  (chest_pdp_release_pdp_o),
+      .chest_pdp_release_owner_o(chest_pdp_release_owner_o),
+      .chest_meas_valid_o       (chest_meas_valid_o),
+      .chest_meas_o             (chest_meas_o),
+      .path_first_valid_o       (path_first_valid_o),
+      .path_first_found_o       (path_first_found_o),
+      .path_first_tap_o         (path_first_tap_o)
+  );
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

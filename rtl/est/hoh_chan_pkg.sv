@@ -182,4 +182,23 @@ package hoh_chan_pkg;
     return symbol == '0 || symbol == (extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4));
   endfunction
 
+  // dB codes, -32,768 standing for zero, saturated to +-32,767
+  function automatic logic signed [15:0] chan_db_less(logic signed [15:0] value,
+                                                      logic signed [15:0] offset);
+    logic signed [16:0] difference;
+    if (value == -16'sd32768) return value;
+    difference = 17'(value) - 17'(offset);
+    if (difference < -17'sd32767) return -16'sd32767;
+    if (difference > 17'sd32767) return 16'sd32767;
+    return 16'(difference);
+  endfunction
+
+  function automatic logic signed [15:0] chan_db_add(logic signed [15:0] a, logic signed [15:0] b);
+    logic signed [16:0] sum;
+    sum = 17'(a) + 17'(b);
+    if (sum < -17'sd32767) return -16'sd32767;
+    if (sum > 17'sd32767) return 16'sd32767;
+    return 16'(sum);
+  endfunction
+
 endpackage

@@ -59,7 +59,6 @@ module hoh_track_loop
   localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS);
   localparam logic signed [RATE_W:0] RATE_MAX = (RATE_W + 1)'(2 ** (RATE_W - 1) - 1);
   localparam logic signed [RATE_W:0] RATE_MIN = -(RATE_W + 1)'(2 ** (RATE_W - 1));
-  localparam int unsigned ERROR_MAX = 2 ** (ERROR_W - 1) - 1;
   localparam int unsigned ROUND_HALF = 2 ** (TIMING_FRAC_W - FRAC_W - 1);
 
   typedef enum logic [4:0] {
@@ -100,9 +99,8 @@ module hoh_track_loop
     return value[RATE_W-1:0];
   endfunction
 
-  // the divider's busy and the product's top bits are not needed
+  // the product's top bits are not needed
   // verilator lint_off UNUSEDSIGNAL
-  logic div_busy;
   logic signed [2*MUL_W-1:0] mul_p_q;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -163,31 +161,6 @@ module hoh_track_loop
   );
 
   assign meas_out_ready = idle_take;
-
-  // shared divider
-  logic div_start;
-  logic [DIV_NUM_W-1:0] div_numerator;
-  logic [POINTS_W-1:0] div_denominator;
-  logic div_done;
-  logic [DIV_QUO_W-1:0] div_quotient;
-  logic div_by_zero;
-
-  hoh_divider #(
-      .NUM_W(DIV_NUM_W),
-      .DEN_W(POINTS_W),
-      .QUO_W(DIV_QUO_W),
-      .FRAC (1)
-  ) u_divider (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_i      (div_start),
-      .numerator_i  (div_numerator),
-      .denominator_i(div_denominator),
-      .busy_o       (div_busy),
-      .done_o       (div_done),
-      .quotient_o   (div_quotient),
-      .by_zero_o    (div_by_zero)
-  );
 
   // sequencer registers
   // the record path takes the powers and delay spread from the estimator itself
@@ -264,56 +237,39 @@ module hoh_track_loop
       .fail_run_o      (fail_run_next)
   );
 
-  // divider operands
-  logic [DIV_NUM_W-1:0] angle_numerator;
-  logic signed [OFFSET_W-1:0] offset_from_ifo;
+  // shared divider
   logic [DIV_NUM_W-1:0] offset_abs_q;
   logic offset_carry_q;
-
-  always_comb begin
-    logic signed [ERROR_W:0] angle;
-    angle = (ERROR_W + 1)'(meas_head.freq_angle);
-    angle = angle < 0 ? -angle : angle;
-    angle_numerator = DIV_NUM_W'(angle) << 7;
-    offset_from_ifo = {
-      st_q.freq[OFFSET_W-1:OFFSET_FRAC_W] - (OFFSET_W - OFFSET_FRAC_W)'(st_q.ifo),
-      st_q.freq[OFFSET_FRAC_W-1:0]
-    };
-  end
-
-  always_comb begin
-    div_start = 1'b0;
-    div_numerator = angle_numerator;
-    div_denominator = meas_head.freq_span;
-    if (idle_take && !head_stale && meas_head.freq_valid && meas_head.timing_valid &&
-        !meas_head.invalid && !meas_head.dropped) begin
-      div_start = 1'b1;
-    end
-    if (step_q == ST_ROUND_HIGH) begin
-      div_start = 1'b1;
-      div_numerator = offset_abs_q;
-      div_denominator = track_points(bw);
-    end
-  end
-
-  // rounded divider results, half up; the word keeps 32 bits, as it wraps anyway
+  logic signed [OFFSET_W-1:0] offset_from_ifo;
+  logic div_done;
+  logic div_by_zero;
   logic [PHASE_W-1:0] word_rounded;
   logic [ERROR_W-1:0] error_magnitude;
+  logic angle_start;
+  logic word_start;
 
-  // the sums' low bits are the dropped halves
-  // verilator lint_off UNUSEDSIGNAL
-  always_comb begin
-    logic [PHASE_W:0] word_sum;
-    logic [ERROR_W:0] error_sum;
-    word_sum = div_quotient[PHASE_W:0] + 1'b1;
-    word_rounded = word_sum[PHASE_W:1];
-    error_sum = {1'b0, div_quotient[ERROR_W-1:0]} + 1'b1;
-    error_magnitude = error_sum[ERROR_W:1];
-    if (div_quotient[DIV_QUO_W-1:ERROR_W] != '0 || div_quotient[ERROR_W-1:0] == '1) begin
-      error_magnitude = ERROR_W'(ERROR_MAX);
-    end
-  end
-  // verilator lint_on UNUSEDSIGNAL
+  assign angle_start = idle_take && !head_stale && meas_head.freq_valid &&
+      meas_head.timing_valid && !meas_head.invalid && !meas_head.dropped;
+  assign word_start = step_q == ST_ROUND_HIGH;
+  assign offset_from_ifo = {
+    st_q.freq[OFFSET_W-1:OFFSET_FRAC_W] - (OFFSET_W - OFFSET_FRAC_W)'(st_q.ifo),
+    st_q.freq[OFFSET_FRAC_W-1:0]
+  };
+
+  hoh_track_divide u_divide (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .angle_start_i    (angle_start),
+      .angle_i          (meas_head.freq_angle),
+      .span_i           (meas_head.freq_span),
+      .word_start_i     (word_start),
+      .offset_abs_i     (offset_abs_q),
+      .points_i         (track_points(bw)),
+      .done_o           (div_done),
+      .by_zero_o        (div_by_zero),
+      .word_o           (word_rounded),
+      .error_magnitude_o(error_magnitude)
+  );
 
   // command and record
   always_comb begin

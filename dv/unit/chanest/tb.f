@@ -19,6 +19,8 @@ rtl/est/hoh_chan_spread.sv
 rtl/est/hoh_chan_fraction.sv
 rtl/est/hoh_chan_window.sv
 rtl/est/hoh_chan_lerp.sv
+rtl/est/hoh_chan_angle.sv
+rtl/est/hoh_chan_report.sv
 rtl/est/hoh_chan_path.sv
 rtl/est/hoh_chan_snap.sv
 rtl/est/hoh_chan_est.sv

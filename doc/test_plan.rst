@@ -547,8 +547,8 @@ start and with ``NO_MEAS``.
        ``FFT_BUSY`` of every one-slot window printed.
      - 700,561
      - 546
-     - passes. No deadline drop. ``FFT_BUSY`` 71.7 % (121,168 cycles) in
-       each one-slot window after the first.
+     - passes. No deadline drop. ``FFT_BUSY`` 48.5 % (81,920 input cycles)
+       in each one-slot window after the first.
    * - ``top_soft_reset_load``
      - As ``top_load_spread``. After two slots, carrier 1 is soft reset in
        mid-traffic and released half a slot later by a write offered in an

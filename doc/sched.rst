@@ -522,7 +522,7 @@ Checkers
        pair, their owner and a PDP buffer, a drop raises the interrupt, the
        sources hold a request until it is taken, and no parameter set is
        written for a cell whose last generator window of the same generation
-       reads a sample at or after the set's index
+       starts at or after the set's index
    * - ``hoh_reservations_chk``
      - A grid is freed only by a release naming its owner or its carrier's
        soft reset, one owner per slot's PDP buffer and per grid pair, only

@@ -318,6 +318,26 @@ must lie within 1 dB of the model's.
        in at least one slot, elements EVM 0.72 dB against the model's 1.22 dB
        with the neighbours as interference, at the edge of the 0.5 dB
        tolerance (1,164,000 cycles, 612 s)
+   * - ``top_rx_lost``
+     - 16QAM, two layers, 1.4 MHz, 20 dB, ``LOCK_SLOTS`` 2 and
+       ``UNLOCK_SLOTS`` 1, 16 missing beats on antenna 0 inside the symbol-4
+       window of slot 3, eight slots. The serving cell must go LOST in the
+       slot of the gap (``INVALID`` and ``NO_MEAS``) and LOCKED two slots
+       later, with ``IRQ.CELL_LOST``, one record per slot throughout and
+       ``CELL_LOST_MAP`` bit 0, read every 2,048 cycles, set from the release
+       of the LOST record until the symbol-4 window of the slot that locks
+       again and clear before the gap and after the LOCKED record. The stream
+       must leave out one unbroken run of the model's symbols, which starts
+       at symbol 1 to 5 of the lost slot (symbols 1 to 4 are sent when the
+       invalid symbol 4 has been read, which may come after the loss) and
+       ends with symbol 6 of the slot that locks again, and every symbol sent
+       is checked against the model. At 1.4 MHz a record is released 308
+       samples after its symbol-4 window and symbol 0 of the next slot ends
+       412 samples after it, so symbols 5 and 6 are still held at each
+       transition.
+     - passes: LOST in slot 3, LOCKED in slot 5, 35 symbols against the
+       model, EVM -19.77 dB against the model's -19.77 dB (1,503,000
+       cycles, 462 s)
 
 The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 1.4 and 20 MHz, 10, 20 and 30 dB, 36 runs named

@@ -72,6 +72,8 @@ class hoh_eq_checker;
   real evm_tolerance_db = 0.5;
   int unsigned matched = 0;
   int unsigned skipped_after_first = 0;
+  int skipped_slot[$];
+  int skipped_symbol[$];
   int unsigned drop_beats = 0;
   real design_error = 0.0;
   real model_error = 0.0;
@@ -132,7 +134,11 @@ class hoh_eq_checker;
     // the model's next symbol of this slot and symbol number, in time order
     while (position < expected.symbols.size()
            && !(expected.symbols[position].slot == slot && expected.symbols[position].symbol == symbol)) begin
-      if (matched > 0) skipped_after_first++;
+      if (matched > 0) begin
+        skipped_after_first++;
+        skipped_slot.push_back(expected.symbols[position].slot);
+        skipped_symbol.push_back(expected.symbols[position].symbol);
+      end
       position++;
     end
     if (!hoh_tb_log::check(position < expected.symbols.size(), "eq_symbol_order",
@@ -638,6 +644,158 @@ class hoh_test_rx_search extends hoh_test_smoke;
   endfunction
 endclass
 
+// the serving cell at 1.4 MHz with a gap on antenna 0 inside the symbol 4 window (samples 558 to
+// 685 of the slot) of one slot
+class hoh_scn_rx_lost extends hoh_scn_rx;
+  int unsigned gap_slot = 3;
+
+  function void post_randomize();
+    hoh_fault_span_t span;
+    super.post_randomize();
+    span.antenna = 0;
+    span.offset = cells[0][0].timing_q8 / 256 + gap_slot * bw_slot_samples(BW_1M4) + 600;
+    span.count = 16;
+    gap_list[0].push_back(span);
+  endfunction
+endclass
+
+// The serving cell locks after two slots, loses lock in the slot whose reference window is cut and
+// locks again two slots later. Records go on in LOST, CELL_LOST is raised, CELL_LOST_MAP follows the
+// state, and the stream leaves out the symbols from the loss to the first reference symbol after the
+// lock, and nothing else.
+class hoh_test_rx_lost extends hoh_test_rx;
+  localparam int unsigned LOST_LOCK_SLOTS = 2;
+  longint map_cycle[$];
+  bit map_lost[$];
+
+  function new(hoh_env env);
+    super.new(env);
+    rx_slots = 8;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_rx_lost scenario;
+    scenario = new();
+    return scenario;
+  endfunction
+
+  virtual function void configure();
+    env.scoreboard.lock_slots = LOST_LOCK_SLOTS;
+    env.scoreboard.unlock_slots = 1;
+    env.scoreboard.check_model_loops = 1'b0;
+  endfunction
+
+  function int position(int slot, int symbol);
+    return 7 * slot + symbol;
+  endfunction
+
+  virtual task body();
+    longint finish;
+    logic [31:0] data;
+    hoh_record lost_record;
+    hoh_record relock_record;
+    int first_skipped;
+    bit skipped_ok;
+    hoh_tb_log::require("eq_evm");
+    hoh_tb_log::require("eq_fields");
+    hoh_tb_log::require("eq_symbol_whole");
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("lock_rule");
+    hoh_tb_log::require("rx_lost_records");
+    hoh_tb_log::require("rx_lost_map");
+    hoh_tb_log::require("rx_lost_elements");
+    load_elements();
+
+    // lock windows written before the carrier runs, so that they apply at once
+    env.firmware.identify();
+    env.firmware.wait_replicas();
+    configure_receiver(env.firmware.irq_mask);
+    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_LOCK_WINDOWS),
+                     (1 << HOH_UNLOCK_SLOTS_SHIFT) | (LOST_LOCK_SLOTS << HOH_LOCK_SLOTS_SHIFT));
+    env.start_carrier(0, 1'b0, 2'b01);
+    seed_serving();
+
+    // CELL_LOST_MAP sampled through the run
+    finish = env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
+                                   + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000;
+    while (now() < finish) begin
+      service(now() + 2048);
+      read(HOH_CELL_LOST_MAP, data);
+      map_cycle.push_back(now());
+      map_lost.push_back(data[0]);
+    end
+
+    // the serving cell's first LOST record and its first LOCKED record after it
+    foreach (env.scoreboard.records[n]) begin
+      hoh_record record;
+      record = env.scoreboard.records[n];
+      if (record.fields.w0.entry != 0) continue;
+      if (lost_record == null && record.fields.w0.lock == LOCK_LOST) lost_record = record;
+      if (lost_record != null && relock_record == null && record.fields.w0.lock == LOCK_LOCKED) relock_record = record;
+    end
+    if (!hoh_tb_log::check(lost_record != null && relock_record != null, "rx_lost_records",
+                           $sformatf("LOST record %0b, LOCKED record after it %0b", lost_record != null,
+                                     relock_record != null))) begin
+      wind_down_now();
+      return;
+    end
+    hoh_tb_log::note($sformatf("LOST in slot %0d, LOCKED again in slot %0d", lost_record.fields.w0.slot,
+                               relock_record.fields.w0.slot));
+    void'(hoh_tb_log::check(lost_record.flag(REC_FLAG_NO_MEAS) && lost_record.flag(REC_FLAG_INVALID)
+                            && relock_record.fields.w0.slot == (lost_record.fields.w0.slot + LOST_LOCK_SLOTS) % 20,
+                            "rx_lost_records", $sformatf("LOST %s, LOCKED again %s", lost_record.describe(),
+                                                         relock_record.describe())));
+    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(5), "rx_lost_records", "no CELL_LOST interrupt"));
+    check_map(lost_record, relock_record);
+
+    // The stream leaves out symbols 5 and 6 of the lost slot up to symbol 6 of the slot that locks
+    // again. At 1.4 MHz a record is released 308 samples after its symbol 4 window, before the next
+    // symbol 0 window ends 412 samples after it, so symbols 5 and 6 of both slots are still held at
+    // each transition. Symbols 1 to 4 of the lost slot are sent when the invalid symbol 4 has been
+    // read, which may come after the loss, so the left-out run may start with any of them.
+    element_check.check(env.sink.elements);
+    element_check.report();
+    first_skipped = element_check.skipped_slot.size() == 0 ? -1
+                    : position(element_check.skipped_slot[0], element_check.skipped_symbol[0]);
+    skipped_ok = first_skipped >= position(lost_record.fields.w0.slot, 1)
+                 && first_skipped <= position(lost_record.fields.w0.slot, 5);
+    foreach (element_check.skipped_slot[n])
+      skipped_ok &= position(element_check.skipped_slot[n], element_check.skipped_symbol[n]) == first_skipped + n;
+    skipped_ok &= first_skipped + element_check.skipped_slot.size() == position(relock_record.fields.w0.slot, 7);
+    hoh_tb_log::note($sformatf("%0d of the model's symbols left out, the first at slot %0d symbol %0d",
+                               element_check.skipped_slot.size(), first_skipped / 7, first_skipped % 7));
+    void'(hoh_tb_log::check(skipped_ok && element_check.matched > 0, "rx_lost_elements",
+                            $sformatf("%0d of the model's symbols left out from position %0d, expected from slot %0d symbol 1 to 5 up to slot %0d symbol 6",
+                                      element_check.skipped_slot.size(), first_skipped, lost_record.fields.w0.slot,
+                                      relock_record.fields.w0.slot)));
+    expect_field(env.firmware.carrier_reg(0, HOH_EQ_DROPS), '1, 0, "rx_lost_elements", "EQ_DROPS with a ready sink");
+    wind_down_now();
+  endtask
+
+  // The bit is set from the release of the LOST record until the symbol 4 window of the slot that
+  // locks again, and clear before the lost slot's symbol 4 window and after the LOCKED record.
+  function void check_map(hoh_record lost_record, hoh_record relock_record);
+    hoh_tick_grid grid;
+    int unsigned wrong;
+    int unsigned set_samples;
+    grid = env.sync[0].grid;
+    wrong = 0;
+    set_samples = 0;
+    foreach (map_cycle[n]) begin
+      if (map_cycle[n] >= lost_record.aw_first_cycle && map_cycle[n] < grid.index_tick(relock_record.fields.w7.last_index)) begin
+        set_samples++;
+        if (!map_lost[n]) wrong++;
+      end
+      if ((map_cycle[n] < grid.index_tick(lost_record.fields.w7.last_index) || map_cycle[n] >= relock_record.aw_first_cycle)
+          && map_lost[n])
+        wrong++;
+    end
+    void'(hoh_tb_log::check(wrong == 0 && set_samples > 0, "rx_lost_map",
+                            $sformatf("CELL_LOST_MAP wrong in %0d of %0d reads, %0d reads while LOST", wrong,
+                                      map_cycle.size(), set_samples)));
+  endfunction
+endclass
+
 function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
   hoh_test_rx evm;
   hoh_test_rx_tdd tdd;
@@ -646,6 +804,7 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
   hoh_test_rx_seeded seeded;
   hoh_test_rx_irq irq;
   hoh_test_rx_search search;
+  hoh_test_rx_lost lost;
   if (name.substr(0, 10) == "top_rx_evm_") begin
     evm = new(env);
     return evm;
@@ -674,6 +833,10 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
     "top_rx_search": begin
       search = new(env);
       return search;
+    end
+    "top_rx_lost": begin
+      lost = new(env);
+      return lost;
     end
     default: return null;
   endcase

@@ -1,9 +1,10 @@
 # Receiver tests on hoh_receiver_top. The EVM runs take their case from plusargs given to both
 # passes: bandwidth code, SNR in dB, layers (1 is MRC, 2 is MMSE) and QAM order.
 TOPEQ_NAMES := top_rx_evm_qpsk_mrc_1m4 top_rx_evm_64qam_mmse_20m top_rx_tdd top_rx_backpressure top_rx_reset \
-               top_rx_seeded top_rx_irq
+               top_rx_seeded top_rx_irq top_rx_lost
 # in make test once they have run on the receiver top
-TOPEQ_CI := top_rx_evm_qpsk_mrc_1m4 top_rx_evm_64qam_mmse_20m top_rx_seeded top_rx_backpressure top_rx_tdd top_rx_reset top_rx_irq
+TOPEQ_CI := top_rx_evm_qpsk_mrc_1m4 top_rx_evm_64qam_mmse_20m top_rx_seeded top_rx_backpressure top_rx_tdd top_rx_reset top_rx_irq \
+            top_rx_lost
 TESTS += $(TOPEQ_CI)
 
 TOPEQ = $(BUILD)/topeq
@@ -12,6 +13,7 @@ TOPEQ_SLOTS = 20
 TOPEQ_ELEMENT_SLOTS = 6
 TOPEQ_ELEMENT_SLOTS_top_rx_tdd = 14
 TOPEQ_ELEMENT_SLOTS_top_rx_irq = 10
+TOPEQ_ELEMENT_SLOTS_top_rx_lost = 9
 
 TOPEQ_ARGS_top_rx_evm_qpsk_mrc_1m4 = +eq_bw=0 +eq_snr=10 +eq_layers=1 +eq_order=4
 TOPEQ_ARGS_top_rx_evm_64qam_mmse_20m = +eq_bw=5 +eq_snr=30 +eq_layers=2 +eq_order=64
@@ -20,6 +22,7 @@ TOPEQ_ARGS_top_rx_backpressure = +eq_bw=5 +eq_snr=20 +eq_layers=2 +eq_order=16
 TOPEQ_ARGS_top_rx_reset = +eq_bw=0 +eq_snr=20 +eq_layers=2 +eq_order=16
 TOPEQ_ARGS_top_rx_seeded = +eq_bw=0 +eq_snr=20 +eq_layers=2 +eq_order=16
 TOPEQ_ARGS_top_rx_irq = +eq_bw=0 +eq_snr=20 +eq_layers=1 +eq_order=4
+TOPEQ_ARGS_top_rx_lost = +eq_bw=0 +eq_snr=20 +eq_layers=2 +eq_order=16
 TOPEQ_MASK_top_rx_tdd = --mask 0x21
 TOPEQ_CYCLES_top_rx_evm_qpsk_mrc_1m4 = 2000000
 TOPEQ_CYCLES_top_rx_evm_64qam_mmse_20m = 2000000
@@ -28,6 +31,7 @@ TOPEQ_CYCLES_top_rx_backpressure = 2000000
 TOPEQ_CYCLES_top_rx_reset = 4000000
 TOPEQ_CYCLES_top_rx_seeded = 3000000
 TOPEQ_CYCLES_top_rx_irq = 2500000
+TOPEQ_CYCLES_top_rx_lost = 3000000
 
 # the EQ sweep of the requirements, outside CI: QAM order, layers, bandwidth and SNR
 TOPEQ_SWEEP := $(foreach order,4 16 64,$(foreach layers,1 2,$(foreach bw,0 5,$(foreach snr,10 20 30,\

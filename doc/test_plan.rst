@@ -110,13 +110,17 @@ already checks the same rule it is named beside it.
      - passes
    * - ``top_rx_smoke``
      - Receiver top, one seeded FDD serving cell at 1.4 MHz and at least
-       25 dB, one frame, sink ready 70 % of cycles. Records as in
+       25 dB in a one-frame waveform, sink ready 70 % of cycles, stopped
+       12 slots after the seed (``+run_slots=12``). Records as in
        ``top_seeded_track``. At least 50 whole symbols in time order, no
        discard, and the data estimates of valid windows within -15 dB EVM
-       of the nearest 16QAM point and within 1 dB of unit mean power.
-     - 3,470,000
-     - 1,103 (machine loaded)
-     - passes
+       of the nearest 16QAM point and within 1 dB of unit mean power. A
+       symbol cut by the stop at the end of the stream is left out. The
+       same test over the whole frame is ``top_rx_smoke_frame``, a run of
+       ``make measure``.
+     - 2,042,000
+     - 486
+     - passes: 75 symbols, EVM to the grid -18.9 dB, mean power 0.05 dB
    * - ``top_sectors_1m4``
      - Three sectors of one TDD site at 1.4 MHz and 10 dB (one N1, roots 25,
        29 and 34, one timing and offset, equal power, standard SSS), found by

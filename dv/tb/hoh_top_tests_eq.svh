@@ -805,6 +805,7 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
   hoh_test_rx_irq irq;
   hoh_test_rx_search search;
   hoh_test_rx_lost lost;
+  hoh_test_receiver_smoke smoke;
   if (name.substr(0, 10) == "top_rx_evm_") begin
     evm = new(env);
     return evm;
@@ -837,6 +838,10 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
     "top_rx_lost": begin
       lost = new(env);
       return lost;
+    end
+    "top_rx_smoke_frame": begin
+      smoke = new(env);
+      return smoke;
     end
     default: return null;
   endcase

@@ -10,9 +10,12 @@ endclass
 class hoh_test_receiver_smoke extends hoh_top_test;
   localparam int MIN_SYMBOLS = 50;
   localparam real MAX_EVM_DB = -15.0;
+  int unsigned run_slots = 0;
 
+  // +run_slots stops the run that many slots after the seed instead of at the end of the frame
   function new(hoh_env env);
     super.new(env);
+    void'($value$plusargs("run_slots=%d", run_slots));
   endfunction
 
   virtual function hoh_scenario make_scenario();
@@ -45,7 +48,9 @@ class hoh_test_receiver_smoke extends hoh_top_test;
     return (position % 3) == (cell_id % 3);
   endfunction
 
-  task check_elements(int cell_id);
+  // A run stopped before the end of the waveform can cut the symbol on the stream, so its last
+  // symbol may be incomplete and is then left out.
+  task check_elements(int cell_id, bit cut = 1'b0);
     int symbols;
     int index;
     real error;
@@ -64,7 +69,9 @@ class hoh_test_receiver_smoke extends hoh_top_test;
       int symbol;
       int position;
       bit whole;
+      bit ended;
       first = index;
+      ended = 1'b0;
       slot = int'(env.sink.elements[first].data[116:112]);
       symbol = int'(env.sink.elements[first].data[111:108]);
       whole = 1'b1;
@@ -73,6 +80,7 @@ class hoh_test_receiver_smoke extends hoh_top_test;
         int k;
         if (first + n >= env.sink.elements.size()) begin
           whole = 1'b0;
+          ended = 1'b1;
           break;
         end
         element = env.sink.elements[first + n];
@@ -93,6 +101,10 @@ class hoh_test_receiver_smoke extends hoh_top_test;
             used++;
           end
         end
+      end
+      if (cut && ended) begin
+        hoh_tb_log::note($sformatf("last symbol cut by the stop after %0d beats", env.sink.elements.size() - first));
+        break;
       end
       void'(hoh_tb_log::check(whole, "eq_symbol_whole",
                               $sformatf("symbol at element %0d (slot %0d symbol %0d) not whole", first,
@@ -128,10 +140,14 @@ class hoh_test_receiver_smoke extends hoh_top_test;
     hoh_tb_log::require("record_latency");
     bring_up();
     seed_planted_cells();
-    wind_down();
+    if (run_slots == 0) wind_down();
+    else env.firmware.serve(env.pins.cb.cycle + longint'(run_slots) * bw_slot_samples(BW_1M4) * bw_cycles_per_sample(BW_1M4));
     env.bus.read_ok(env.firmware.carrier_reg(0, HOH_EQ_DROPS), drops);
     void'(hoh_tb_log::check(drops == 0 && env.sink.drop_beats == 0, "eq_no_drops",
                             $sformatf("EQ_DROPS %0d, drop beats %0d", drops, env.sink.drop_beats)));
-    check_elements(env.truth.cells[0].cell_id);
+    check_elements(env.truth.cells[0].cell_id, run_slots != 0);
+
+    // a stop in mid-stream ends the symbol on the stream with a drop beat, so it comes after the checks
+    if (run_slots != 0) stop_carriers();
   endtask
 endclass

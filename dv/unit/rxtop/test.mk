@@ -1,8 +1,16 @@
 RXTOP_NAMES := top_rx_smoke
 TESTS += $(RXTOP_NAMES)
 
+# The per-landing run stops twelve slots after the seed, which still gives more than the 50 symbols
+# the test asks for. The run over the whole frame is a measure run.
+RXTOP_MEASURES := top_rx_smoke_frame
+MEASURES += $(addprefix test-,$(RXTOP_MEASURES))
+
 RXTOP_SEED_top_rx_smoke = 1
-RXTOP_CYCLES_top_rx_smoke = 4500000
+RXTOP_SEED_top_rx_smoke_frame = 1
+RXTOP_ARGS_top_rx_smoke = +run_slots=12
+RXTOP_CYCLES_top_rx_smoke = 3000000
+RXTOP_CYCLES_top_rx_smoke_frame = 4500000
 RXTOP_SLOTS = 20
 RXTOP = $(BUILD)/toptest
 RXTOP_MODEL = $(wildcard dv/model/hoh_model/*.py) dv/tb/truth_table.py
@@ -18,7 +26,7 @@ $(RXTOP)/$(1)/truth.txt: $(RXTOP_MODEL) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	$(PYTHON) dv/tb/truth_table.py $(RXTOP)/$(1)
 
 test-$(1): $(RXTOP)/$(1)/truth.txt
-	$$(call sim_run,$(1),tb_receiver,dv/tb/tb_receiver.f,$(RXTOP_SEED_$(1)),+test=$(1) +run=$(RXTOP)/$(1) +seed=$(RXTOP_SEED_$(1)) +max_cycles=$(RXTOP_CYCLES_$(1)))
+	$$(call sim_run,$(1),tb_receiver,dv/tb/tb_receiver.f,$(RXTOP_SEED_$(1)),+test=$(1) +run=$(RXTOP)/$(1) +seed=$(RXTOP_SEED_$(1)) +max_cycles=$(RXTOP_CYCLES_$(1)) $(RXTOP_ARGS_$(1)))
 endef
 
-$(foreach test,$(RXTOP_NAMES),$(eval $(call rxtop_rule,$(test))))
+$(foreach test,$(RXTOP_NAMES) $(RXTOP_MEASURES),$(eval $(call rxtop_rule,$(test))))

@@ -496,11 +496,17 @@ times are from a machine shared with other runs.
      - 0.01
      - 657,552, 152 s
 
-At three frames the cold search found, confirmed and answered the cell
-(identity 438) and all 28 records after table-ready had the right identity and
-latency, but none reached LOCKED, so the checks against the planted frame
-start and offset never ran (10,220,000 cycles, 3,475 s). The run now lasts
-four frames and has not been repeated at that length.
+Over four frames the cold search found, confirmed and answered the cell
+(identity 438), and all 48 records after table-ready had the right identity
+and latency. The first confirmed frame start was 0.21 sample early. With
+``LOCK_SLOTS`` at 8, as in ``top_smoke_1m4``, the cell locked in its 19th
+record, and the 30 records after lock have a frame-start RMS of 0.0286 sample
+and a frequency RMS of 0.00015 subcarrier against the planted cell
+(13,599,000 cycles, 3,062 s on a loaded machine, on the design before
+confirmations were bounded). Every later search cycle started two more
+confirmations on the carrier, and each that finished was rejected (8 started,
+5 rejected, 2 still in CONFIRM at the end). The run has not been made with
+``LOCK_SLOTS`` at its reset value of 20.
 
 Scanner feature tests
 ~~~~~~~~~~~~~~~~~~~~~

@@ -116,8 +116,13 @@ metric, the design picks the extended prefix when
 where phi_ext is the energy at the extended maximum and
 b = (23/32) k(rho), k(rho) = -(1 - rho^2) ln(1 - rho^2) / (2 rho). The factor
 23/32 is (L_ext - L_normal) / L_ext at every bandwidth. Firmware writes b with
-rho. A normal-prefix cell then loses at least (rho - k) phi_ext, about half its
-extended correlation energy, so it is never taken for extended at any SNR.
+rho. For samples that are uncorrelated outside the prefix, a normal-prefix
+cell then loses at least (rho - k) phi_ext, about half its extended
+correlation energy. At 1.4 MHz with rho below the actual SNR this margin does
+not hold. With the reset rho of 0.5, a 30 dB normal-prefix cell of the
+reference model's waveform is taken for extended on one PSS occurrence in
+eight, and the extended timing then puts the PSS estimate about five samples
+late (``make test-cp_prefix_1m4``, a listed known issue).
 
 Averaging contexts
 ~~~~~~~~~~~~~~~~~~
@@ -317,6 +322,13 @@ one cycle.
        reset in mid-job
      - counts 4 invalid, 1 dropped, 1 stale as expected, one result with
        ``valid`` = 0, residual error at most 0.024
+   * - ``make test-cp_prefix_1m4``
+     - the FDD cell of the 1.4 MHz top-level smoke test at 30 dB, windows
+       placed by the cell control on three PSS occurrences of the reference
+       model's waveform, reset rho and bias
+     - normal prefix and timing error -1 on occurrences 1 and 3, extended
+       prefix and timing error -110 on occurrence 2, as the reference
+       gives it (fails, known issue)
    * - ``make test-cp_metric``
      - 14 symbols at 20 MHz and 30 dB, both prefixes, against a rho of 10 dB
      - result metrics 3,891 and 1,067, as the reference gives them, timing

@@ -706,7 +706,7 @@ and give its measured results.
      - Relabelling, common phase and ramp, both splits of a half
        subcarrier, pilot extraction, inverse pass-through, mixed jobs
    * - CP correlator
-     - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``,
+     - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``, ``cp_prefix_1m4``,
        ``cp_metric``
      - Timing, prefix and residual against a NumPy reference and the
        planted truth, averaging contexts, invalid and stale jobs, result

@@ -9,6 +9,7 @@ the fixed-point table of doc/cp_corr.rst gives them. It never uses the design.
 """
 import argparse
 import pathlib
+import sys
 
 import numpy as np
 
@@ -415,8 +416,68 @@ def case_metric(rng, writer):
             writer.job(scenario, gap=0)
 
 
+class LteScenario:
+    """the four cp windows of a confirmation, placed as the cell control places them before the
+    pss of an FDD cell in a waveform of the reference model's generator, one window across the
+    slot start"""
+
+    def __init__(self, samples, start_index, pss, snr_db, offset):
+        self.samples = samples
+        self.start_index = start_index
+        self.carrier = 0
+        self.entry = 1
+        self.bw = 0
+        self.extended = False
+        self.snr_db = snr_db
+        self.offset = offset
+        self.n = 128
+        self.pss = pss
+        self.job_number = 0
+        self.stream = self
+
+    def pairs(self, start):
+        first = start - self.start_index
+        count = 3 * self.n // 2
+        return self.samples[first:first + count], self.samples[first + self.n:first + self.n + count]
+
+    def take(self, symbols):
+        job = self.job_number
+        self.job_number += 1
+        start = self.pss - (4 + symbols - job) * 137 - 40
+        return start, job, self.pss - 685 - 137 * (symbols - 1 - job)
+
+
+def model_fdd_cell(seed, start_index, timing, offset, power_db, snr_db, frames):
+    """antenna 0 of one FDD cell at 1.4 MHz from the reference model's waveform generator"""
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+    from hoh_model import waveform
+    cell = {"cell_id": 394, "timing": timing, "freq_offset": offset, "power_db": power_db,
+            "taps": [[0.0, 0.0]], "extended_cp": False, "tdd": False, "tdd_config": 0,
+            "serving": False, "layers": 2, "data_order": 16}
+    spec = {"seed": seed, "sss_mode": "random", "carriers": [
+        {"bandwidth": 0, "extended_cp": False, "tdd": False, "tdd_config": 0, "frames": frames,
+         "start_index": start_index, "snr_db": snr_db, "gaps": [], "overflow": [], "cells": [cell]}]}
+    streams, _, _ = waveform.generate(spec)
+    return streams[0]["re"] + 1j * streams[0]["im"]
+
+
+def case_prefix_1m4(rng, writer):
+    # The cell of top_smoke_1m4 at seed 1 against the reset rho and bias, which are set for 0 dB,
+    # on the pss occurrences 1 to 3 of its waveform. On occurrence 2 the extended prefix wins,
+    # and its timing puts the pss estimate five samples late.
+    start_index = 312378017992
+    timing = 1241.12890625
+    samples = model_fdd_cell(1, start_index, timing, -0.86328125, -4.0, 30.0, 4)
+    for occurrence in (1, 2, 3):
+        writer.config(0, 0, 4, 4, 0)
+        pss = start_index + int(round(timing + 9600 * occurrence)) + 832
+        scenario = LteScenario(samples, start_index, pss, 30, -0.86328125)
+        for _ in range(4):
+            writer.job(scenario, gap=1)
+
+
 CASES = {"snr": case_snr, "half": case_half, "average": case_average, "invalid": case_invalid,
-         "metric": case_metric}
+         "metric": case_metric, "prefix_1m4": case_prefix_1m4}
 
 
 def main():

@@ -1,8 +1,8 @@
-CP_CASES := snr half average invalid metric
+CP_CASES := snr half average invalid metric prefix_1m4
 TESTS += $(addprefix cp_,$(CP_CASES))
 LINT_TOPS += hoh_cp_corr
 
-build/cp/%.exp: dv/unit/cp/gen_vectors.py
+build/cp/%.exp: dv/unit/cp/gen_vectors.py $(wildcard dv/model/hoh_model/*.py)
 	@mkdir -p $(@D)
 	$(PYTHON) $< --case $* --seed 1 --out build/cp/$*
 

@@ -195,6 +195,8 @@ modulo 9,600. The rotator multiplies sample n by exp(j 2 pi (fw n + offset)
 2^-32), so removing an offset of e subcarriers takes fw = -e 2^32 / N. The
 post-FFT ramp for a window started B samples before the integer timing, with
 fraction f, is k (B + f) / N turns, which puts the first path on CIR tap 0.
+The timing that places a tracked cell's windows is the loop's frame start
+rounded to 1/256 sample, as the loop command carries it.
 
 The CIR is the inverse transform (1/M) of the M-point grid with step D, with
 zeros outside the occupied band. First path, delay spread and the noise
@@ -290,7 +292,8 @@ Each is a single constant or function in the named module.
      - A slot without ``FREQ_VALID`` leaves the settled frequency sum as it
        is, and a sum not yet written passes.
    * - Loop command
-     - Effective at the first sample of the next slot.
+     - Effective at the first sample of the next slot. The model does not
+       follow a command that the scheduler applies a slot late.
    * - Slot without measurement
      - ``rs_power`` and ``noise`` are coded ``0x8000``, ``sinr`` and
        ``delay_spread`` are zero, and ``last_index`` is that of the nominal

@@ -34,10 +34,14 @@ class CellState:
         self.lock = loops.LockDetector(self.params.loop)
         self.sequence = 0
 
+    def window_timing(self):
+        """frame start as the loop command carries it, rounded to 1/256 sample"""
+        return np.round(self.timing.value * 256) / 256
+
     def window(self, captures, slot_count, symbol):
         num = self.num
         backoff = self.params.backoff_samples(num)
-        useful = self.timing.value + slot_count * num.slot_samples + num.useful_start(0, symbol)
+        useful = self.window_timing() + slot_count * num.slot_samples + num.useful_start(0, symbol)
         whole = int(np.floor(useful))
         start = whole - backoff
         spectra = []
@@ -95,7 +99,7 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None):
             measured = meas["first_path"] is not None
     else:
         cell.pairs.make_stale()
-        useful = cell.timing.value + slot_count * num.slot_samples + num.useful_start(0, references[-1])
+        useful = cell.window_timing() + slot_count * num.slot_samples + num.useful_start(0, references[-1])
         last_index = int(np.floor(useful)) - cell.params.backoff_samples(num) + num.n_fft - 1
 
     timing_error = meas["first_path"]["timing"] if measured else 0.0

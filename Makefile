@@ -44,22 +44,32 @@ lint-build-%: rtl/hoh_%.f
 	$(VERILATOR_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top-module hoh_$*_top
 	$(SLANG_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top hoh_$*_top
 
-# test, the longest top-level runs started first so that they do not finish last
+# test, the longest runs started first so that they do not finish last. A run's time in the build
+# folder, from an earlier make test, ranks it. Without one, the runs of TEST_FIRST come first in
+# their order, then the other top-level runs, the mutants and the unit tests.
 TEST_FIRST := top_smoke_1m4 top_sectors_1m4 top_pending_delay top_target_acquisition top_target_false_cells \
               top_target_timing top_target_multipath top_target_freq
-TEST_ORDER = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(filter top_%,$(TESTS))) \
-             $(filter mutants,$(TESTS)) $(filter-out top_% mutants,$(TESTS))
+TEST_ORDER = $(shell for test in $(TESTS); do \
+    dir=$(SIM_DIR)/$$test; first=$$(printf '%s\n' $(TEST_FIRST) | grep -nx "$$test" | cut -d: -f1); \
+    if [ -f $$dir/verdict ] && [ -f $$dir/sim_started ]; then \
+      seconds=$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/sim_started) )); \
+    elif [ -n "$$first" ]; then seconds=$$(( 100000 - first )); \
+    else case $$test in (top_*) seconds=50000 ;; (mutants) seconds=40000 ;; (*) seconds=0 ;; esac; fi; \
+    echo "$$seconds $$test"; \
+  done | sort -s -k1,1nr | cut -d' ' -f2)
 
 test:
 	@mkdir -p $(SIM_DIR)
 	@rm -f $(SIM_DIR)/*/verdict $(SIM_DIR)/summary.txt
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TEST_ORDER))
-	@failed=0; passed=0; unlisted=0; \
+	@failed=0; passed=0; unlisted=0; total=0; longest=0; longest_test=none; \
 	for test in $(TESTS); do \
 	  reason=$$(sed -n "s/^$$test: *//p" dv/known_issues.txt); \
 	  dir=$(SIM_DIR)/$$test; wall=""; \
 	  if [ -f $$dir/verdict ] && [ -f $$dir/sim_started ]; then \
-	    wall=" [$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/sim_started) )) s]"; fi; \
+	    seconds=$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/sim_started) )); wall=" [$$seconds s]"; \
+	    total=$$((total + seconds)); \
+	    if [ $$seconds -gt $$longest ]; then longest=$$seconds; longest_test=$$test; fi; fi; \
 	  if [ "$$(cat $$dir/verdict 2>/dev/null)" = pass ]; then \
 	    passed=$$((passed + 1)); \
 	    echo "PASS   $$test$$wall$${reason:+   (listed as a known issue, but passes)}"; \
@@ -69,6 +79,7 @@ test:
 	    failed=$$((failed + 1)); unlisted=$$((unlisted + 1)); echo "FAIL   $$test$$wall"; \
 	  fi; \
 	done; \
+	echo "simulation time $$total s in all, the longest $$longest_test at $$longest s"; \
 	echo "$$passed passed, $$failed failed"; \
 	echo "$$passed passed, $$failed failed" > $(SIM_DIR)/summary.txt; \
 	test $$unlisted -eq 0
@@ -105,6 +116,7 @@ mutants:
 test-mutants:
 	@mkdir -p $(SIM_DIR)/mutants
 	@rm -f $(SIM_DIR)/mutants/verdict
+	@date +%s > $(SIM_DIR)/mutants/sim_started
 	@if $(MUTANT_RUN) > $(SIM_DIR)/mutants/sim.log 2>&1; then echo pass > $(SIM_DIR)/mutants/verdict; \
 	else echo "mutants: failed, see $(SIM_DIR)/mutants/sim.log"; exit 1; fi
 

@@ -61,7 +61,7 @@ class hoh_top_test_sized extends hoh_top_test;
     return count;
   endfunction
 
-  function bit records_done();
+  virtual function bit records_done();
     foreach (env.truth.cells[n])
       if (cell_records(env.truth.cells[n].carrier, env.truth.cells[n].cell_id) < slots) return 1'b0;
     return 1'b1;

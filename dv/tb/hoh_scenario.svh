@@ -74,6 +74,8 @@ class hoh_scenario;
   rand hoh_jitter_e jitter;
 
   longint unsigned preload[2];
+  // RMS of the whole record below full scale, dB
+  int unsigned backoff_db[2] = '{12, 12};
   hoh_cell_spec cells[2][$];
   hoh_fault_span_t gap_list[2][$];
   hoh_fault_span_t overflow_list[2][$];
@@ -152,10 +154,11 @@ class hoh_scenario;
       text = {text, (c > 0) ? ", " : "",
               $sformatf({"{\"bandwidth\": %0d, \"extended_cp\": %s, \"tdd\": %s, \"tdd_config\": %0d, ",
                          "\"frames\": %0d, \"start_index\": %0d, \"snr_db\": %0d.0, \"gaps\": %s, ",
-                         "\"overflow\": %s, \"cells\": ["},
+                         "\"overflow\": %s, %s\"cells\": ["},
                         bw(c), ((c == 0) ? extended_cp0 : extended_cp1) ? "true" : "false",
                         ((c == 0) ? tdd0 : tdd1) ? "true" : "false", (c == 0) ? tdd_config0 : tdd_config1,
-                        frames, preload[c], snr_db, list_json(gap_list[c]), list_json(overflow_list[c]))};
+                        frames, preload[c], snr_db, list_json(gap_list[c]), list_json(overflow_list[c]),
+                        (backoff_db[c] != 12) ? $sformatf("\"backoff_db\": %0d.0, ", backoff_db[c]) : "")};
       for (int n = 0; n < cells[c].size(); n++) text = {text, (n > 0) ? ", " : "", cells[c][n].json()};
       text = {text, "]}"};
     end

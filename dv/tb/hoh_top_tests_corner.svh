@@ -450,7 +450,8 @@ class hoh_top_test_search extends hoh_top_test_sized;
     end
   endtask
 
-  // every entry in use holds a planted identity of its carrier, each identity in one entry at most
+  // Every entry past confirmation holds a planted identity of its carrier, each identity in one
+  // entry at most. An entry still in CONFIRM has no identity yet and is skipped.
   task check_entries(output int unsigned holders[string]);
     logic [31:0] status;
     holders.delete();
@@ -458,7 +459,7 @@ class hoh_top_test_search extends hoh_top_test_sized;
       string key;
       int unsigned cell_id;
       env.bus.read_ok(env.firmware.cell_reg(number, HOH_CELL_STATUS), status);
-      if ((status & HOH_CELL_STATUS_STATE_MASK) == HOH_CELL_FREE) continue;
+      if ((status & HOH_CELL_STATUS_STATE_MASK) inside {HOH_CELL_FREE, HOH_CELL_CONFIRM}) continue;
       cell_id = (status >> HOH_CELL_STATUS_CELL_ID_SHIFT) & HOH_CELL_STATUS_CELL_ID_MASK;
       key = $sformatf("%0d/%0d", number / 8, cell_id);
       void'(hoh_tb_log::check(env.truth.find(number / 8, cell_id) != null, "search_identity",
@@ -584,9 +585,13 @@ class hoh_scn_mixed_carriers extends hoh_scenario;
   constraint c_frames { frames == run_frames; }
   constraint c_wrap { near_wrap == 0; }
 
+  // The record RMS includes the empty uplink subframes, so the reset backoff clips the downlink of
+  // the TDD carrier. Clipped samples carry the overflow flag and spoil the search windows around the
+  // PSS, so that carrier gets 4 dB more.
   function void post_randomize();
     super.post_randomize();
     for (int c = 0; c < 2; c++) cells[c][0].power_db = 0;
+    backoff_db[0] = 16;
   endfunction
 endclass
 

@@ -62,8 +62,10 @@ class hoh_test_full_load extends hoh_top_test_sized;
     return scenario;
   endfunction
 
+  // The seven seeded cells add their energy to every search window, so the searched cell's metric
+  // reaches the reset DETECT_THRESHOLD only when summed over eight half-frames.
   virtual function void configure();
-    env.firmware.search_half_frames = 2;
+    env.firmware.search_half_frames = with_search ? 8 : 2;
     if (with_search) env.scoreboard.check_model_loops = 1'b0;
   endfunction
 

@@ -66,8 +66,14 @@ MEASURES += test-top_same_root_close test-top_mixed_carriers
 $(eval $(call toptest2_run,test,top_same_root_close,top_same_root_close,1,11000000,40,+frames=3 +slots=2))
 $(eval $(call toptest2_run,test,top_mixed_carriers,top_mixed_carriers,1,11000000,40,+frames=3 +slots=2))
 
-$(eval $(call toptest2_run,measure,load_spread_search,top_load_spread_search,1,24000000,100,+frames=5 +no_deadline_drop))
-$(eval $(call toptest2_run,measure,load_aligned_search,top_load_aligned_search,1,24000000,100,+frames=5 +no_deadline_drop))
+# The searched cells up to four slots after every cell tracks, with a one-slot occupancy window.
+# The search sums eight half-frames, so the first peak list comes after four frames.
+MEASURES += test-top_load_aligned_search test-top_load_spread_search
+$(eval $(call toptest2_run,test,top_load_aligned_search,top_load_aligned_search,1,22000000,120,+frames=6 +no_deadline_drop +slots=4 +fft_window=168960))
+$(eval $(call toptest2_run,test,top_load_spread_search,top_load_spread_search,1,22000000,120,+frames=6 +no_deadline_drop +slots=4 +fft_window=168960))
+
+$(eval $(call toptest2_run,measure,load_spread_search,top_load_spread_search,1,30000000,160,+frames=8 +no_deadline_drop))
+$(eval $(call toptest2_run,measure,load_aligned_search,top_load_aligned_search,1,30000000,160,+frames=8 +no_deadline_drop))
 $(eval $(call toptest2_run,measure,load_spread,top_load_spread,1,12000000,60,+frames=3 +no_deadline_drop))
 $(eval $(call toptest2_run,measure,load_aligned,top_load_aligned,1,12000000,60,+frames=3 +no_deadline_drop))
 $(eval $(call toptest2_run,measure,soft_reset_load,top_soft_reset_load,1,12000000,60,+frames=3 +no_deadline_drop +slots=40))

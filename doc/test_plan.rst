@@ -862,12 +862,16 @@ does not pass.
    * - ``measure-mixed_carriers``
      - ``top_mixed_carriers``, an extended-prefix TDD cell at 20 MHz on
        carrier 0 and a normal-prefix FDD cell at 15 MHz on carrier 1, both
-       found by search, four frames.
+       found by search, four frames. The RMS of the TDD carrier's record is
+       16 dB below full scale rather than 12 dB, because its empty uplink
+       subframes lower the RMS and the downlink would otherwise clip.
      - Records with the planted prefix and duplex
    * - ``measure-load_spread_search``, ``measure-load_aligned_search``
      - Full load with seven seeded cells and one searched cell per carrier,
-       cells spread or all on one frame timing, two frames after every cell
-       tracks.
+       cells spread or all on one frame timing, eight half-frames a search
+       cycle, eight frames. The short runs ``test-top_load_spread_search``
+       and ``test-top_load_aligned_search`` end four slots after every cell
+       tracks, with a one-slot occupancy window.
      - Deadline drops, mean and peak ``FFT_BUSY``
    * - ``measure-load_spread``, ``measure-load_aligned``
      - Full load with 16 seeded cells, two frames.

@@ -96,9 +96,9 @@ measure:
 	for target in $(MEASURES); do \
 	  run=$${target#measure-}; run=$${run#test-}; dir=$(SIM_DIR)/$$run; \
 	  verdict=$$(cat $$dir/verdict 2>/dev/null || echo "not run"); \
-	  wall=""; \
-	  if [ -f $$dir/verdict ] && [ -f $$dir/started ]; then \
-	    wall="$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/started) )) s"; fi; \
+	  wall=""; started=$$dir/started; [ -f $$started ] || started=$$dir/sim_started; \
+	  if [ -f $$dir/verdict ] && [ -f $$started ]; then \
+	    wall="$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$started) )) s"; fi; \
 	  cycles=$$(sed -n 's/.*carriers stopped in cycle \([0-9]*\).*/\1/p' $$dir/sim.log 2>/dev/null | tail -1); \
 	  echo "$$run: $$verdict, $${cycles:-?} cycles, $${wall:-? s}"; \
 	  grep '^FIGURE ' $$dir/sim.log 2>/dev/null | sed 's/^FIGURE /    /'; \

@@ -14,7 +14,9 @@ TOPTEST_SLOTS_top_smoke_1m4 = 80
 
 # The scenario pass draws the scenario in the simulator, the model turns it into waveform, tables and
 # expected records, and the run pass draws it again and checks that it matches the file. Arguments:
-# run name, test, seed, watchdog cycles and further plusargs.
+# run name, test, seed, watchdog cycles and further plusargs. The model files are made by the test's
+# own recipe rather than as a prerequisite, because make -j makes the prerequisites of every goal
+# before the recipe of the first, which would hold back the longest runs.
 define toptest_rule
 $(TOPTEST)/$(1)/truth.txt: $(TOPTEST_MODEL) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(TOPTEST)/$(1)
@@ -25,7 +27,8 @@ $(TOPTEST)/$(1)/truth.txt: $(TOPTEST_MODEL) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST)/$(1) --carrier 1 --slots $(or $(TOPTEST_SLOTS_$(2)),$(TOPTEST_SLOTS))
 	$(PYTHON) dv/tb/truth_table.py $(TOPTEST)/$(1)
 
-test-$(1): $(TOPTEST)/$(1)/truth.txt
+test-$(1):
+	+@$(MAKE) --no-print-directory $(TOPTEST)/$(1)/truth.txt
 	$$(call sim_run,$(1),tb_scanner,dv/tb/tb_scanner.f,$(3),+test=$(2) +run=$(TOPTEST)/$(1) +seed=$(3) +max_cycles=$(4) $(5))
 endef
 

@@ -7,6 +7,8 @@ localparam int unsigned FALSE_CELLS_ALLOWED = 1;
 localparam int unsigned FALSE_CELL_RUNS = 8;
 // 20 ms at 337.92 MHz
 localparam longint NOISE_RUN_CYCLES = 6_758_400;
+// after the last modelled record, against 168,960 cycles to the next
+localparam longint MODELLED_MARGIN = 40_000;
 
 // One line per figure. make measure prints these lines from every log.
 function automatic void hoh_target_figure(string name, string value, string requirement);
@@ -134,11 +136,37 @@ class hoh_test_target_tracking extends hoh_top_test_sized;
     return 1'b1;
   endfunction
 
+  // release cycle of the model's last record of the cell, -1 if the model has none
+  function longint modelled_release(hoh_truth_cell planted);
+    longint unsigned last;
+    bit found;
+    found = 1'b0;
+    foreach (env.expected.by_key[key]) begin
+      hoh_record_t fields;
+      fields = env.expected.by_key[key].fields;
+      if (fields.w0.carrier != planted.carrier || fields.w0.cell_id != planted.cell_id) continue;
+      if (!found || hoh_signed48(fields.w7.last_index - last) > 0) last = fields.w7.last_index;
+      found = 1'b1;
+    end
+    if (!found) return -1;
+    return env.sync[planted.carrier].grid.index_tick(last) + hoh_spec_latency(env.truth.bw[planted.carrier]);
+  endfunction
+
+  // The model leaves out the slots at the end of the waveform, so the run stops shortly after the
+  // release of each cell's last modelled record, well before the next slot's record a slot later.
   task serve_locked();
     longint limit;
+    longint step;
+    for (int c = 0; c < int'(env.carriers); c++) while (env.sync[c].grid == null) @(env.pins.cb);
     limit = env.pins.cb.cycle + env.run_cycles();
+    foreach (env.truth.cells[n]) begin
+      longint release_cycle;
+      release_cycle = modelled_release(env.truth.cells[n]);
+      if (release_cycle >= 0 && release_cycle + MODELLED_MARGIN < limit) limit = release_cycle + MODELLED_MARGIN;
+    end
     while (env.pins.cb.cycle < limit && !enough_locked()) begin
-      env.firmware.serve(env.pins.cb.cycle + 20_000);
+      step = env.pins.cb.cycle + 20_000;
+      env.firmware.serve((step < limit) ? step : limit);
       if (env.pins.cb.cycle % 1_000_000 < 20_000)
         hoh_tb_log::note($sformatf("cycle %0d: %0d records", env.pins.cb.cycle, env.scoreboard.records.size()));
     end
@@ -183,10 +211,11 @@ class hoh_test_target_tracking extends hoh_top_test_sized;
 endclass
 
 // Frame start against the planted first path, single path or three paths. Carriers with the same
-// spread are pooled, so that two cells of a run give the records of one figure.
+// spread are pooled into one figure, so that two cells of a run can give the records of one figure
+// and a run with two spreads gives one figure each.
 class hoh_test_target_timing extends hoh_test_target_tracking;
   bit reported_only;
-  real pooled[$];
+  real carrier_errors[2][$];
 
   function new(hoh_env env);
     super.new(env, BW_20M, BW_20M, 10);
@@ -202,28 +231,36 @@ class hoh_test_target_timing extends hoh_test_target_tracking;
     hoh_target_figure($sformatf("frame timing RMS, %s, %s", paths_name(spread[planted.carrier]), cell_name(planted)),
                       $sformatf("%.4f sample over %0d records after lock", rms(timing), timing.size()),
                       "none for one cell");
-    if (spread[planted.carrier] == spread[0]) foreach (timing[n]) pooled.push_back(timing[n]);
+    foreach (timing[n]) carrier_errors[planted.carrier].push_back(timing[n]);
   endfunction
 
-  virtual task body();
+  function void check_spread(real spread_samples);
+    real pooled[$];
     real target;
     real value;
     int unsigned cells;
-    pooled.delete();
-    super.body();
     cells = 0;
-    foreach (env.truth.cells[n]) if (spread[env.truth.cells[n].carrier] == spread[0]) cells++;
-    target = (spread[0] > 0.0) ? TARGET_TIMING_RMS_MULTIPATH : TARGET_TIMING_RMS_SINGLE;
+    foreach (env.truth.cells[n]) if (spread[env.truth.cells[n].carrier] == spread_samples) cells++;
+    for (int c = 0; c < 2; c++) if (spread[c] == spread_samples) pooled = {pooled, carrier_errors[c]};
+    target = (spread_samples > 0.0) ? TARGET_TIMING_RMS_MULTIPATH : TARGET_TIMING_RMS_SINGLE;
     value = rms(pooled);
-    if (!reported_only) begin
-      hoh_tb_log::require("target_timing");
+    if (!reported_only)
       void'(hoh_tb_log::check(pooled.size() >= cells * after_lock && value <= target, "target_timing",
-                              $sformatf("timing RMS %.4f sample over %0d records after lock", value, pooled.size())));
-    end
-    hoh_target_figure($sformatf("frame timing RMS, 20 MHz, %0d dB, %s, %0d cells", snr_db, paths_name(spread[0]), cells),
+                              $sformatf("%s: timing RMS %.4f sample over %0d records after lock",
+                                        paths_name(spread_samples), value, pooled.size())));
+    hoh_target_figure($sformatf("frame timing RMS, 20 MHz, %0d dB, %s, %0d cells", snr_db, paths_name(spread_samples),
+                                cells),
                       $sformatf("%.4f sample over %0d records after lock", value, pooled.size()),
                       reported_only ? "none, reported only"
                                     : $sformatf("at most %.4f sample over 60 records after lock", target));
+  endfunction
+
+  virtual task body();
+    for (int c = 0; c < 2; c++) carrier_errors[c].delete();
+    if (!reported_only) hoh_tb_log::require("target_timing");
+    super.body();
+    check_spread(spread[0]);
+    if (spread[1] != spread[0]) check_spread(spread[1]);
   endtask
 endclass
 

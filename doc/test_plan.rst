@@ -770,37 +770,100 @@ and give its measured results.
 Targets
 -------
 
+The timing and frequency targets are measured on cells seeded by firmware at
+their planted frame start and offset (design review, DR9), and the acquisition
+and false-cell targets on cold search at 1.4 MHz with two half-frames a search
+cycle. Every record is also checked by the scoreboard against the model. A
+tracking run ends when each cell has the wanted number of measured records
+from its first ``LOCKED`` record on, or shortly after the model's last record,
+because the model leaves out the last slots of the waveform. All runs are in
+``dv/unit/targets/test.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 24 24
+
+   * - Target
+     - Figure
+     - ``make test`` run (cycles)
+     - ``make measure`` runs
+   * - Frame timing, 20 MHz, single path, 10 dB SNR per element, 60 records
+       after lock
+     - RMS error against the planted first path at most 1/16 sample
+     - ``top_target_timing``, carrier 0, 6 records after lock (5,741,190
+       with carrier 1)
+     - ``measure-target_timing``, 30 records after lock on each carrier
+   * - Frame timing, three paths at 0, s and 3s samples (-3, 0 and -6 dB),
+       s = 3.3
+     - RMS error at most 1/4 sample
+     - ``top_target_timing``, carrier 1, 6 records after lock
+     - ``measure-target_multipath``, 30 records after lock on each carrier
+   * - Frequency, 5 dB, planted offsets of ±2.2 subcarriers (±563/256), and
+       +1.5 and -0.5, 20 MHz on carrier 0 and 1.4 MHz on carrier 1
+     - Residual RMS at most 0.01 subcarrier per cell
+     - ``top_target_freq``, 6 records after lock (4,521,188)
+     - ``measure-target_freq_ends``, ``-freq_swapped``, ``-freq_half``, 30
+       records after lock
+   * - Acquisition, 1.4 MHz, 0 dB, one trial per carrier
+     - Right identity and a frame start within half a sample in a record
+       written within 25 ms of the first sample, in at least 7 of 8 trials
+     - ``top_target_acquisition``, two trials, ends when both succeed
+       (6,320,006)
+     - ``measure-target_cold``: the two short runs and six more of one trial
+       and one noise carrier each
+   * - False cells, 20 ms of noise on a carrier
+     - At most one cell confirmed over eight runs
+     - ``top_target_false_cells``, two noise carriers (6,780,006)
+     - ``measure-target_cold``
+   * - Delay spread sweep, s = 1.7 to 6.5 samples
+     - Timing RMS reported, no target
+     - none
+     - ``measure-target_spread_short``, ``-spread_middle``, ``-spread_long``
+
+The short runs hold the scenario of each target and its threshold, over
+fewer records, about 23.4 million cycles in all. The cold runs cannot be made
+shorter without losing their case: a noise run is 20 ms (6,758,400 cycles) by
+definition, and an acquisition trial takes two search cycles and a
+confirmation, about 19 ms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Run
+     - Figure
+     - Cycles
+     - Design
+   * - ``measure-target_timing``, seed 2
+     - 0.0031 sample over 60 records after lock (0.0033 and 0.0029 for the
+       two cells)
+     - 8,601,191
+     - an earlier design, before the later first-path and loop changes
+   * - ``measure-target_multipath``, seed 2
+     - 0.0782 sample over 60 records after lock (0.1077 and 0.0251)
+     - 9,541,189
+     - as above
+   * - ``test-top_target_timing``, seed 2
+     - 0.0039 sample single path, 0.1511 sample three paths, 6 records after
+       lock each
+     - 5,741,190
+     - as above
+   * - ``test-top_target_acquisition``, seed 1
+     - two of two trials correct, in records at 18.66 and 16.81 ms
+     - 6,320,006
+     - as above
+
+The frequency runs, the six further cold runs and the spread sweep of
+``make measure`` have not completed on any design yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 22 24 20
 
-   * - Target
+   * - Other target
      - Figure
      - Test
      - Make target
-   * - Frame timing, 20 MHz, single path, 10 dB SNR per element, 60 records
-       after lock
-     - RMS error at most 1/16 sample
-     - ``top_timing_single_20m``
-     - ``measure-timing``
-   * - Frame timing, three paths, first path 3 dB below the strongest
-     - RMS error at most 1/4 sample
-     - ``top_timing_multipath_20m``
-     - ``measure-timing``
-   * - Frequency, 5 dB, planted offsets up to 2.2 subcarriers
-     - Residual RMS at most 0.01 subcarrier
-     - ``top_freq_5db``
-     - ``measure-freq``
-   * - Acquisition, 1.4 MHz, 0 dB, 8 seeded trials (two per run, one per
-       carrier)
-     - Correct identity and frame start within one sample, PENDING within
-       25 ms, in at least 7 trials
-     - ``top_acq_1m4``
-     - ``measure-acq``
-   * - False cells, eight 20 ms noise-only runs
-     - At most one cell reaches TRACK
-     - ``top_false_alarm``
-     - ``measure-acq``
    * - Load, two 20 MHz carriers, 16 cells, two frames after every cell
        tracks, one cell per carrier found by search
      - No deadline drop, ``FFT_BUSY`` reported beside the budget of 48.5 %
@@ -816,8 +879,7 @@ Targets
      - ``measure-eq``
 
 The load target has a short run in ``make test`` (``top_load_spread``) and its
-full runs in ``make measure``. The timing, frequency, acquisition and false-cell
-tests and their ``measure-*`` runs do not exist yet.
+full runs in ``make measure``.
 
 Measurement runs
 ----------------

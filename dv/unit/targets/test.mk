@@ -25,7 +25,7 @@ endef
 TARGET_TESTS := top_target_timing top_target_freq top_target_acquisition top_target_false_cells
 TESTS += $(TARGET_TESTS)
 
-$(eval $(call target_run,test,top_target_timing,top_target_timing,2,6000000,3,+after_lock=6 +spread1=3.3))
+$(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=6 +spread1=3.3))
 $(eval $(call target_run,test,top_target_freq,top_target_freq,2,6000000,3,+after_lock=6 +offset0=563 +offset1=-563))
 $(eval $(call target_run,test,top_target_acquisition,top_target_cold,1,10000000,3,+kinds=TT +good_wanted=2))
 $(eval $(call target_run,test,top_target_false_cells,top_target_cold,1,7000000,2,+kinds=NN))

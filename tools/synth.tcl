@@ -129,6 +129,10 @@ stat -flat
 report_memories
 report_units $wrappers $top
 
+# every failing endpoint, one line each, so that a round of fixes sees all of them
+puts "\nfailing endpoints"
+report_checks -path_count 4000 -slack_max 0 -format end
+
 set worst [worst_slack -max]
 if {$worst < 0} {
   puts "timing: missed by [format %.1f [expr {-$worst}]] ps"

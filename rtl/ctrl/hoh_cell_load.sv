@@ -61,7 +61,8 @@ module hoh_cell_load
   logic ahead_q;
   logic [INDEX_W-1:0] frame_start_q;
   logic signed [FREQ_W-1:0] ffo_q;
-  logic signed [47:0] product_q;
+  logic signed [32:0] product_high_q;
+  logic [31:0] product_low_q;
   logic [PHASE_W-1:0] freq_word_q;
 
   // lowest entry first
@@ -127,7 +128,8 @@ module hoh_cell_load
       ahead_q <= 1'b0;
       frame_start_q <= '0;
       ffo_q <= '0;
-      product_q <= '0;
+      product_high_q <= '0;
+      product_low_q <= '0;
       freq_word_q <= '0;
     end else begin
       case (state_q)
@@ -191,15 +193,19 @@ module hoh_cell_load
 
       // Initial rotator word, -FFO 2^16 / N from the split of the entry frequency, over three
       // cycles while the mark is formed. It takes the negated fraction, as the loops' words do.
+      // The 15 MHz product is registered as two partial products of the upper and lower half.
       if (state_q == LOAD_LEAD_LO) ffo_q <= (FREQ_W'(entry.ifo) <<< 16) - entry.params.freq;
-      if (state_q == LOAD_LEAD_HI) product_q <= 48'(ffo_q) * 48'sd43691;
+      if (state_q == LOAD_LEAD_HI) begin
+        product_high_q <= 33'($signed(ffo_q[FREQ_W-1:16])) * 33'sd43691;
+        product_low_q  <= 32'(ffo_q[15:0]) * 32'd43691;
+      end
       if (state_q == LOAD_SIGN_LO) begin
         case (bw)
           BW_1M4:  freq_word_q <= ffo_q <<< 9;
           BW_3M:   freq_word_q <= ffo_q <<< 8;
           BW_5M:   freq_word_q <= ffo_q <<< 7;
           BW_10M:  freq_word_q <= ffo_q <<< 6;
-          BW_15M:  freq_word_q <= PHASE_W'(product_q >>> 10);
+          BW_15M:  freq_word_q <= PHASE_W'(product_high_q <<< 6) + (product_low_q >> 10);
           default: freq_word_q <= ffo_q <<< 5;
         endcase
       end

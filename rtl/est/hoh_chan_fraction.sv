@@ -53,10 +53,16 @@ module hoh_chan_fraction
   );
 
   // The taps and the quotient hold still from the divider's done until the measurement is
-  // reported at least twelve cycles later, so the bias correction runs free over six stages.
+  // reported at least twelve cycles later, so the bias correction runs free over seven stages.
+  // The bandwidth is held from the start, so the table is read from registers of its own.
+  hoh_bw_e                  bw_q;
   logic                     up_q;
   logic                     flat_q;
   logic signed [      13:0] raw_q;
+  logic signed [      13:0] raw_index_q;
+  logic        [       6:0] index_q;
+  logic        [       6:0] next_q;
+  logic        [       5:0] step_index_q;
   logic signed [      13:0] raw_entry_q;
   logic signed [      15:0] low_entry_q;
   logic signed [      15:0] high_entry_q;
@@ -70,9 +76,14 @@ module hoh_chan_fraction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bw_q <= BW_1M4;
       up_q <= 1'b0;
       flat_q <= 1'b1;
       raw_q <= '0;
+      raw_index_q <= '0;
+      index_q <= '0;
+      next_q <= '0;
+      step_index_q <= '0;
       raw_entry_q <= '0;
       low_entry_q <= '0;
       high_entry_q <= '0;
@@ -85,8 +96,9 @@ module hoh_chan_fraction
       timing_code_q <= '0;
     end else begin
       logic [12:0] position;
-      logic [6:0] index;
       logic signed [TAP_W+15:0] rounded;
+
+      if (start_i) bw_q <= bw_i;
 
       // signed raw offset
       up_q   <= up;
@@ -95,13 +107,17 @@ module hoh_chan_fraction
       else if (up_q) raw_q <= $signed({1'b0, quotient});
       else raw_q <= -$signed({1'b0, quotient});
 
-      // bias table entries
+      // bias table indices, then entries
       position = 13'(raw_q + 14'sd2048);
-      index = position[12:6];
-      raw_entry_q <= raw_q;
-      low_entry_q <= chan_bias(bw_i, index);
-      high_entry_q <= index == 7'd64 ? chan_bias(bw_i, index) : chan_bias(bw_i, index + 7'd1);
-      step_q <= position[5:0];
+      raw_index_q <= raw_q;
+      index_q <= position[12:6];
+      next_q <= position[12:6] == 7'd64 ? 7'd64 : position[12:6] + 7'd1;
+      step_index_q <= position[5:0];
+
+      raw_entry_q <= raw_index_q;
+      low_entry_q <= chan_bias(bw_q, index_q);
+      high_entry_q <= chan_bias(bw_q, next_q);
+      step_q <= step_index_q;
 
       // linear interpolation between entries
       raw_slope_q <= raw_entry_q;

@@ -18,8 +18,8 @@ module hoh_chan_lerp
   localparam logic signed [15:0] LEAD_HALF = 16'sd2048;
 
   // indices, entries, then the slope, then the sum: the value is ready four cycles after start
+  hoh_bw_e            bw_q;
   logic               sinr_q;
-  logic               negative_q;
   logic        [ 7:0] index_q;
   logic        [ 7:0] next_q;
   logic signed [15:0] low_q;
@@ -33,8 +33,8 @@ module hoh_chan_lerp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bw_q <= BW_1M4;
       sinr_q <= 1'b0;
-      negative_q <= 1'b0;
       index_q <= '0;
       next_q <= '0;
       low_q <= '0;
@@ -50,8 +50,8 @@ module hoh_chan_lerp
       if (start_i) begin
         logic signed [16:0] floored;
         floored = ratio_i + 17'(SINR_FLOOR_DB);
+        bw_q <= bw_i;
         sinr_q <= sinr_i;
-        negative_q <= ratio_i < 0;
         fraction_q <= ratio_i[5:0];
         if (sinr_i) begin
           index_q <= 8'(ratio_i[13:6]);
@@ -60,8 +60,8 @@ module hoh_chan_lerp
           direct_value_q <= ratio_i >= SINR_LAST ? (ratio_i > 17'sd32767 ? 16'sd32767 : 16'(ratio_i)) :
               (floored < -17'sd32767 ? -16'sd32767 : 16'(floored));
         end else begin
-          index_q <= {1'b0, ratio_i[12:6]};
-          next_q <= {1'b0, ratio_i[12:6] + 7'd1};
+          index_q <= ratio_i < 0 ? '0 : {1'b0, ratio_i[12:6]};
+          next_q <= ratio_i < 0 ? '0 : {1'b0, ratio_i[12:6] + 7'd1};
           direct_q <= ratio_i >= LEAD_LAST;
           direct_value_q <= LEAD_HALF;
           if (ratio_i < 0) fraction_q <= '0;
@@ -73,8 +73,8 @@ module hoh_chan_lerp
         low_q  <= chan_sinr(index_q);
         high_q <= chan_sinr(next_q);
       end else begin
-        low_q  <= negative_q ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, index_q[6:0]);
-        high_q <= negative_q ? chan_lead(bw_i, 7'd0) : chan_lead(bw_i, next_q[6:0]);
+        low_q  <= chan_lead(bw_q, index_q[6:0]);
+        high_q <= chan_lead(bw_q, next_q[6:0]);
       end
 
       slope_q <= (24'(high_q) - 24'(low_q)) * $signed({18'd0, fraction_q});

@@ -244,18 +244,28 @@ module hoh_pss_gen
     end
   end
 
-  // result capture and scaling
-  function automatic replica_t scale_tap(logic signed [SAMPLE_W-1:0] mantissa,
-                                         logic signed [EXP_W-1:0] exponent);
+  // result capture and scaling, with rounding half up and saturation
+  typedef struct packed {
+    logic               round;
     logic signed [31:0] value;
-    logic signed [ 7:0] shift;
-    value = 32'(mantissa);
+  } shifted_t;
+
+  // A right shift by s is taken as a shift by s - 1 and a rounding step, so that the rounding
+  // add stays out of the shift stage.
+  function automatic shifted_t shift_tap(logic signed [SAMPLE_W-1:0] mantissa,
+                                         logic signed [EXP_W-1:0] exponent);
+    shifted_t result;
+    logic signed [7:0] shift;
     shift = 8'(exponent) - 8'(EXP_BIAS);
-    if (shift < 0) begin
-      value = (value + (32'sd1 <<< (-shift - 1))) >>> (-shift);
-    end else begin
-      value = value <<< shift;
-    end
+    result.round = shift < 0;
+    if (shift < 0) result.value = 32'(mantissa) >>> (-shift - 8'sd1);
+    else result.value = 32'(mantissa) <<< shift;
+    return result;
+  endfunction
+
+  function automatic replica_t scale_tap(shifted_t shifted);
+    logic signed [31:0] value;
+    value = shifted.round ? (shifted.value + 32'sd1) >>> 1 : shifted.value;
     if (value > REPLICA_MAX) begin
       return replica_t'(REPLICA_MAX);
     end else if (value < -REPLICA_MAX - 1) begin
@@ -311,6 +321,34 @@ module hoh_pss_gen
     end
   end
 
+  // exponent shift, then rounding and saturation
+  logic                              shift_valid_q;
+  logic     [       1:0]             shift_tap_valid_q;
+  logic     [ROOT_W-1:0]             shift_root_q;
+  logic     [       1:0][ TAP_W-1:0] shift_tap_q;
+  shifted_t [       1:0][       1:0] shift_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_valid_q <= 1'b0;
+      shift_tap_valid_q <= '0;
+      shift_root_q <= '0;
+      shift_tap_q <= '0;
+      shift_value_q <= '0;
+    end else begin
+      shift_valid_q <= beat_valid_q;
+      shift_tap_valid_q <= beat_tap_valid_q;
+      if (beat_valid_q) begin
+        shift_root_q <= beat_root_q;
+        shift_tap_q  <= beat_tap_q;
+        for (int lane = 0; lane < 2; lane++) begin
+          shift_value_q[lane][1] <= shift_tap(beat_value_q[lane].im, beat_exponent_q);
+          shift_value_q[lane][0] <= shift_tap(beat_value_q[lane].re, beat_exponent_q);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int lane = 0; lane < 2; lane++) begin
@@ -321,13 +359,12 @@ module hoh_pss_gen
       end
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        write_valid_q[lane] <= beat_tap_valid_q[lane];
-        if (beat_valid_q) begin
-          write_root_q[lane] <= beat_root_q;
-          write_tap_q[lane] <= beat_tap_q[lane];
+        write_valid_q[lane] <= shift_tap_valid_q[lane];
+        if (shift_valid_q) begin
+          write_root_q[lane] <= shift_root_q;
+          write_tap_q[lane] <= shift_tap_q[lane];
           write_data_q[lane] <= {
-            scale_tap(beat_value_q[lane].im, beat_exponent_q),
-            scale_tap(beat_value_q[lane].re, beat_exponent_q)
+            scale_tap(shift_value_q[lane][1]), scale_tap(shift_value_q[lane][0])
           };
         end
       end

@@ -196,16 +196,32 @@ module hoh_eq_mimo
     n_sigma_q <= sigma == '0 ? (NORM_W + 1)'(1) : (NORM_W + 1)'(sigma);
   end
 
-  // products of the closed-form solve
+  // products of the closed-form solve, each split over two stages: the partial products of
+  // the upper and the lower half of the second operand, then their sum
   typedef logic signed [NUM_W-1:0] wide_t;
+  typedef logic signed [31:0] partial_t;
+  typedef partial_t [1:0] partials_t;
+
+  localparam int unsigned HALF_W = Z_W / 2;
+
+  function automatic partials_t split_multiply(logic signed [Z_W-1:0] a, logic signed [Z_W-1:0] b);
+    partials_t partials;
+    partials[1] = partial_t'(a) * partial_t'($signed(b[Z_W-1:HALF_W]));
+    partials[0] = partial_t'(a) * partial_t'($signed({1'b0, b[HALF_W-1:0]}));
+    return partials;
+  endfunction
+
+  function automatic wide_t join_product(partials_t partials);
+    return (wide_t'(partials[1]) <<< HALF_W) + wide_t'(partials[0]);
+  endfunction
 
   logic m_valid_q;
   hoh_eq_meta_t m_meta_q;
-  wide_t [1:0] m_det_q;
-  wide_t [1:0] m_cross_power_q;
-  wide_t [1:0][1:0] m_direct_q;
-  wide_t [1:0][3:0] m_coupled_q;
-  wide_t [1:0] m_noise_q;
+  partials_t [1:0] m_det_q;
+  partials_t [1:0] m_cross_power_q;
+  partials_t [1:0][1:0] m_direct_q;
+  partials_t [1:0][3:0] m_coupled_q;
+  partials_t [1:0] m_noise_q;
   logic signed [NORM_W:0] m_power0_q;
   logic signed [NORM_W:0] m_sigma_q;
   match_t [1:0] m_match0_q;
@@ -220,25 +236,57 @@ module hoh_eq_mimo
     m_power0_q <= n_power_q[0];
     m_sigma_q <= n_sigma_q;
     m_match0_q <= n_match_q[0];
-    m_det_q[0] <= wide_t'(n_diag_q[1]) * wide_t'(n_power_q[0]);
-    m_det_q[1] <= wide_t'(n_diag_q[0]) * wide_t'(n_power_q[1]);
-    m_cross_power_q[0] <= wide_t'(n_cross_q[0]) * wide_t'(n_cross_q[0]);
-    m_cross_power_q[1] <= wide_t'(n_cross_q[1]) * wide_t'(n_cross_q[1]);
+    m_det_q[0] <= split_multiply(Z_W'(n_diag_q[1]), Z_W'(n_power_q[0]));
+    m_det_q[1] <= split_multiply(Z_W'(n_diag_q[0]), Z_W'(n_power_q[1]));
+    m_cross_power_q[0] <= split_multiply(Z_W'(n_cross_q[0]), Z_W'(n_cross_q[0]));
+    m_cross_power_q[1] <= split_multiply(Z_W'(n_cross_q[1]), Z_W'(n_cross_q[1]));
     for (int part = 0; part < 2; part++) begin
-      m_direct_q[0][part] <= wide_t'(n_diag_q[1]) * wide_t'(n_match_q[0][part]);
-      m_direct_q[1][part] <= wide_t'(n_diag_q[0]) * wide_t'(n_match_q[1][part]);
+      m_direct_q[0][part] <= split_multiply(Z_W'(n_diag_q[1]), n_match_q[0][part]);
+      m_direct_q[1][part] <= split_multiply(Z_W'(n_diag_q[0]), n_match_q[1][part]);
     end
     // g z1 for layer 0, conj(g) z0 for layer 1
-    m_coupled_q[0][0] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[1][0]);
-    m_coupled_q[0][1] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[1][1]);
-    m_coupled_q[0][2] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[1][1]);
-    m_coupled_q[0][3] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[1][0]);
-    m_coupled_q[1][0] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[0][0]);
-    m_coupled_q[1][1] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[0][1]);
-    m_coupled_q[1][2] <= wide_t'(n_cross_q[0]) * wide_t'(n_match_q[0][1]);
-    m_coupled_q[1][3] <= wide_t'(n_cross_q[1]) * wide_t'(n_match_q[0][0]);
-    m_noise_q[0] <= wide_t'(n_sigma_q) * wide_t'(n_diag_q[1]);
-    m_noise_q[1] <= wide_t'(n_sigma_q) * wide_t'(n_diag_q[0]);
+    m_coupled_q[0][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][0]);
+    m_coupled_q[0][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][1]);
+    m_coupled_q[0][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][1]);
+    m_coupled_q[0][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][0]);
+    m_coupled_q[1][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][0]);
+    m_coupled_q[1][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][1]);
+    m_coupled_q[1][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][1]);
+    m_coupled_q[1][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][0]);
+    m_noise_q[0] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[1]));
+    m_noise_q[1] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[0]));
+  end
+
+  logic c_valid_q;
+  hoh_eq_meta_t c_meta_q;
+  wide_t [1:0] c_det_q;
+  wide_t [1:0] c_cross_power_q;
+  wide_t [1:0][1:0] c_direct_q;
+  wide_t [1:0][3:0] c_coupled_q;
+  wide_t [1:0] c_noise_q;
+  logic signed [NORM_W:0] c_power0_q;
+  logic signed [NORM_W:0] c_sigma_q;
+  match_t [1:0] c_match0_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) c_valid_q <= 1'b0;
+    else c_valid_q <= m_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    c_meta_q <= m_meta_q;
+    c_power0_q <= m_power0_q;
+    c_sigma_q <= m_sigma_q;
+    c_match0_q <= m_match0_q;
+    for (int layer = 0; layer < 2; layer++) begin
+      c_det_q[layer] <= join_product(m_det_q[layer]);
+      c_cross_power_q[layer] <= join_product(m_cross_power_q[layer]);
+      c_noise_q[layer] <= join_product(m_noise_q[layer]);
+      for (int part = 0; part < 2; part++)
+        c_direct_q[layer][part] <= join_product(m_direct_q[layer][part]);
+      for (int part = 0; part < 4; part++)
+        c_coupled_q[layer][part] <= join_product(m_coupled_q[layer][part]);
+    end
   end
 
   // per layer numerator, denominator and noise term
@@ -250,30 +298,30 @@ module hoh_eq_mimo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) q_valid_q <= 1'b0;
-    else q_valid_q <= m_valid_q;
+    else q_valid_q <= c_valid_q;
   end
 
   always_ff @(posedge clk) begin
     wide_t det;
-    q_meta_q <= m_meta_q;
-    if (m_meta_q.mrc) begin
-      q_den_q[0] <= DEN_W'(m_power0_q);
+    q_meta_q <= c_meta_q;
+    if (c_meta_q.mrc) begin
+      q_den_q[0] <= DEN_W'(c_power0_q);
       q_den_q[1] <= '0;
-      q_num_q[0][0] <= wide_t'(m_match0_q[0]);
-      q_num_q[0][1] <= wide_t'(m_match0_q[1]);
+      q_num_q[0][0] <= wide_t'(c_match0_q[0]);
+      q_num_q[0][1] <= wide_t'(c_match0_q[1]);
       q_num_q[1] <= '0;
-      q_noise_q[0] <= DEN_W'(m_sigma_q);
+      q_noise_q[0] <= DEN_W'(c_sigma_q);
       q_noise_q[1] <= '0;
     end else begin
       for (int layer = 0; layer < 2; layer++) begin
-        det = m_det_q[layer] - m_cross_power_q[0] - m_cross_power_q[1];
+        det = c_det_q[layer] - c_cross_power_q[0] - c_cross_power_q[1];
         q_den_q[layer] <= det < 0 ? '0 : DEN_W'(det);
-        q_noise_q[layer] <= DEN_W'(m_noise_q[layer]);
+        q_noise_q[layer] <= DEN_W'(c_noise_q[layer]);
       end
-      q_num_q[0][0] <= m_direct_q[0][0] - (m_coupled_q[0][0] - m_coupled_q[0][1]);
-      q_num_q[0][1] <= m_direct_q[0][1] - (m_coupled_q[0][2] + m_coupled_q[0][3]);
-      q_num_q[1][0] <= m_direct_q[1][0] - (m_coupled_q[1][0] + m_coupled_q[1][1]);
-      q_num_q[1][1] <= m_direct_q[1][1] - (m_coupled_q[1][2] - m_coupled_q[1][3]);
+      q_num_q[0][0] <= c_direct_q[0][0] - (c_coupled_q[0][0] - c_coupled_q[0][1]);
+      q_num_q[0][1] <= c_direct_q[0][1] - (c_coupled_q[0][2] + c_coupled_q[0][3]);
+      q_num_q[1][0] <= c_direct_q[1][0] - (c_coupled_q[1][0] + c_coupled_q[1][1]);
+      q_num_q[1][1] <= c_direct_q[1][1] - (c_coupled_q[1][2] - c_coupled_q[1][3]);
     end
   end
 

@@ -18,7 +18,7 @@ module hoh_eq_mimo
   localparam int unsigned DEN_W = 40;
   localparam int unsigned NUM_W = 44;
   localparam int unsigned QUOT_W = 20;
-  localparam int unsigned RECIP_LATENCY = 8;
+  localparam int unsigned RECIP_LATENCY = 9;
   localparam logic [15:0] ROOT_TWO = 16'd46341;
 
   typedef logic signed [31:0] product_t;
@@ -33,6 +33,19 @@ module hoh_eq_mimo
   typedef logic signed [7:0] quotient_exp_t;
   typedef logic signed [DB_W-1:0] sinr_t;
 
+  // The element fans out to 24 multipliers, so it is registered before them.
+  logic in_valid_q;
+  hoh_eq_elem_t in_elem_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_valid_q <= 1'b0;
+    else in_valid_q <= elem_valid_i;
+  end
+
+  always_ff @(posedge clk) begin
+    in_elem_q <= elem_i;
+  end
+
   // products of the channel with itself and with the received values
   logic p_valid_q;
   hoh_eq_meta_t p_meta_q;
@@ -46,18 +59,18 @@ module hoh_eq_mimo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) p_valid_q <= 1'b0;
-    else p_valid_q <= elem_valid_i;
+    else p_valid_q <= in_valid_q;
   end
 
   always_ff @(posedge clk) begin
     hoh_cplx_t h0;
     hoh_cplx_t h1;
     hoh_cplx_t y;
-    p_meta_q <= elem_i.meta;
+    p_meta_q <= in_elem_q.meta;
     for (int antenna = 0; antenna < 2; antenna++) begin
-      h0 = elem_i.h[antenna][0];
-      h1 = elem_i.h[antenna][1];
-      y = elem_i.y[antenna];
+      h0 = in_elem_q.h[antenna][0];
+      h1 = in_elem_q.h[antenna][1];
+      y = in_elem_q.y[antenna];
       p_power_q[antenna][0][0] <= multiply(h0.re, h0.re);
       p_power_q[antenna][0][1] <= multiply(h0.im, h0.im);
       p_power_q[antenna][1][0] <= multiply(h1.re, h1.re);
@@ -67,7 +80,7 @@ module hoh_eq_mimo
       p_cross_q[antenna][2] <= multiply(h0.re, h1.im);
       p_cross_q[antenna][3] <= multiply(h0.im, h1.re);
       for (int port = 0; port < 2; port++) begin
-        h0 = elem_i.h[antenna][port];
+        h0 = in_elem_q.h[antenna][port];
         p_match_q[antenna][port][0] <= multiply(h0.re, y.re);
         p_match_q[antenna][port][1] <= multiply(h0.im, y.im);
         p_match_q[antenna][port][2] <= multiply(h0.re, y.im);
@@ -257,12 +270,18 @@ module hoh_eq_mimo
     m_noise_q[1] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[0]));
   end
 
+  // Terms of one sum are added as upper and lower partial sums, then joined in the next stage.
+  typedef logic signed [33:0] partial_sum_t;
+  typedef partial_sum_t [1:0] partial_sums_t;
+
+  function automatic wide_t join_sum(partial_sums_t sums);
+    return (wide_t'(sums[1]) <<< HALF_W) + wide_t'(sums[0]);
+  endfunction
+
   logic c_valid_q;
   hoh_eq_meta_t c_meta_q;
-  wide_t [1:0] c_det_q;
-  wide_t [1:0] c_cross_power_q;
-  wide_t [1:0][1:0] c_direct_q;
-  wide_t [1:0][3:0] c_coupled_q;
+  partial_sums_t [1:0] c_det_q;
+  partial_sums_t [1:0][1:0] c_num_q;
   wide_t [1:0] c_noise_q;
   logic signed [NORM_W:0] c_power0_q;
   logic signed [NORM_W:0] c_sigma_q;
@@ -278,14 +297,20 @@ module hoh_eq_mimo
     c_power0_q <= m_power0_q;
     c_sigma_q <= m_sigma_q;
     c_match0_q <= m_match0_q;
-    for (int layer = 0; layer < 2; layer++) begin
-      c_det_q[layer] <= join_product(m_det_q[layer]);
-      c_cross_power_q[layer] <= join_product(m_cross_power_q[layer]);
-      c_noise_q[layer] <= join_product(m_noise_q[layer]);
-      for (int part = 0; part < 2; part++)
-        c_direct_q[layer][part] <= join_product(m_direct_q[layer][part]);
-      for (int part = 0; part < 4; part++)
-        c_coupled_q[layer][part] <= join_product(m_coupled_q[layer][part]);
+    for (int layer = 0; layer < 2; layer++) c_noise_q[layer] <= join_product(m_noise_q[layer]);
+    for (int half = 0; half < 2; half++) begin
+      for (int layer = 0; layer < 2; layer++) begin
+        c_det_q[layer][half] <= partial_sum_t'(m_det_q[layer][half]) -
+            partial_sum_t'(m_cross_power_q[0][half]) - partial_sum_t'(m_cross_power_q[1][half]);
+      end
+      c_num_q[0][0][half] <= partial_sum_t'(m_direct_q[0][0][half]) -
+          partial_sum_t'(m_coupled_q[0][0][half]) + partial_sum_t'(m_coupled_q[0][1][half]);
+      c_num_q[0][1][half] <= partial_sum_t'(m_direct_q[0][1][half]) -
+          partial_sum_t'(m_coupled_q[0][2][half]) - partial_sum_t'(m_coupled_q[0][3][half]);
+      c_num_q[1][0][half] <= partial_sum_t'(m_direct_q[1][0][half]) -
+          partial_sum_t'(m_coupled_q[1][0][half]) - partial_sum_t'(m_coupled_q[1][1][half]);
+      c_num_q[1][1][half] <= partial_sum_t'(m_direct_q[1][1][half]) -
+          partial_sum_t'(m_coupled_q[1][2][half]) + partial_sum_t'(m_coupled_q[1][3][half]);
     end
   end
 
@@ -314,19 +339,17 @@ module hoh_eq_mimo
       q_noise_q[1] <= '0;
     end else begin
       for (int layer = 0; layer < 2; layer++) begin
-        det = c_det_q[layer] - c_cross_power_q[0] - c_cross_power_q[1];
+        det = join_sum(c_det_q[layer]);
         q_den_q[layer] <= det < 0 ? '0 : DEN_W'(det);
         q_noise_q[layer] <= DEN_W'(c_noise_q[layer]);
+        for (int part = 0; part < 2; part++) q_num_q[layer][part] <= join_sum(c_num_q[layer][part]);
       end
-      q_num_q[0][0] <= c_direct_q[0][0] - (c_coupled_q[0][0] - c_coupled_q[0][1]);
-      q_num_q[0][1] <= c_direct_q[0][1] - (c_coupled_q[0][2] + c_coupled_q[0][3]);
-      q_num_q[1][0] <= c_direct_q[1][0] - (c_coupled_q[1][0] + c_coupled_q[1][1]);
-      q_num_q[1][1] <= c_direct_q[1][1] - (c_coupled_q[1][2] - c_coupled_q[1][3]);
     end
   end
 
   // reciprocals and dB conversions
-  // all four run in step with the first reciprocal
+  // The dB conversions take one cycle less than the reciprocals, so their results are held a
+  // cycle to stay in step with the first reciprocal.
   // verilator lint_off UNUSEDSIGNAL
   logic [1:0] recip_valid;
   logic [1:0][1:0] db_valid;
@@ -375,6 +398,12 @@ module hoh_eq_mimo
     );
   end
 
+  db_t [1:0][1:0] db_q;
+
+  always_ff @(posedge clk) begin
+    db_q <= db;
+  end
+
   hoh_eq_meta_t [RECIP_LATENCY-1:0] meta_delay_q;
 
   always_ff @(posedge clk) begin
@@ -410,7 +439,7 @@ module hoh_eq_mimo
         o_scaled_q[layer][part] <= (QUOT_W + 17)'(quotient[layer][part]) * $signed({1'b0, ROOT_TWO});
       o_exp_q[layer] <= scale_exp_t'(quotient_exp[layer]) +
           scale_exp_t'(meta_delay_q[RECIP_LATENCY-1].shift);
-      o_sinr_q[layer] <= db_difference(db[layer][0], db[layer][1]);
+      o_sinr_q[layer] <= db_difference(db_q[layer][0], db_q[layer][1]);
     end
   end
 

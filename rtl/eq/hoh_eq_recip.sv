@@ -15,7 +15,7 @@ module hoh_eq_recip
     output logic signed [     EXP_W-1:0] out_exp_o
 );
 
-  localparam int unsigned LATENCY = 8;
+  localparam int unsigned LATENCY = 9;
   localparam int unsigned POS_W = $clog2(NUM_W > DEN_W ? NUM_W : DEN_W);
 
   typedef logic signed [NUM_W-1:0] num_t;
@@ -136,26 +136,41 @@ module hoh_eq_recip
     zero_q6 <= zero_q5;
   end
 
-  logic [17:0] recip_q7;
+  // the seed times the upper and the lower ten bits of the correction, then their sum
+  logic [27:0] upper_q7;
+  logic [27:0] lower_q7;
   mantissa_t num_q7[2];
   exp_t exp_q7;
   logic zero_q7;
 
   always_ff @(posedge clk) begin
-    recip_q7 <= 18'((37'(seed_q6) * 37'(correction_q6) + 37'h1_0000) >> 17);
+    upper_q7 <= 28'(seed_q6) * 28'(correction_q6[18:10]);
+    lower_q7 <= 28'(seed_q6) * 28'(correction_q6[9:0]);
     num_q7 <= num_q6;
     exp_q7 <= exp_q6;
     zero_q7 <= zero_q6;
+  end
+
+  logic [17:0] recip_q8;
+  mantissa_t num_q8[2];
+  exp_t exp_q8;
+  logic zero_q8;
+
+  always_ff @(posedge clk) begin
+    recip_q8 <= 18'(((37'(upper_q7) << 10) + 37'(lower_q7) + 37'h1_0000) >> 17);
+    num_q8 <= num_q7;
+    exp_q8 <= exp_q7;
+    zero_q8 <= zero_q7;
   end
 
   // quotient = out_quot 2^out_exp; num/den = num_m r1 2^(exp - 32)
   always_ff @(posedge clk) begin
     logic signed [36:0] product;
     for (int part = 0; part < 2; part++) begin
-      product = 37'(num_q7[part]) * $signed({1'b0, recip_q7});
-      out_quot_o[part] <= zero_q7 ? '0 : 20'((product + 37'sh8000) >>> 16);
+      product = 37'(num_q8[part]) * $signed({1'b0, recip_q8});
+      out_quot_o[part] <= zero_q8 ? '0 : 20'((product + 37'sh8000) >>> 16);
     end
-    out_exp_o <= exp_q7 - exp_t'(16);
+    out_exp_o <= exp_q8 - exp_t'(16);
   end
 
 endmodule

@@ -66,7 +66,6 @@ module hoh_confirm_seq
   localparam int unsigned HALF_W = INDEX_W / 2;
   localparam int unsigned GUARD = 64;
   localparam int unsigned FFO_W = 17;
-  localparam int unsigned WORD_W = 48;
   // the correlator's averaging contexts, shared by both carriers
   localparam int unsigned CP_AVERAGES = 2;
   localparam int unsigned EXPIRY_FRAMES = 4;
@@ -142,8 +141,8 @@ module hoh_confirm_seq
   logic [2:0] fd_slot_q;
   hoh_job_t job_q;
   logic signed [FREQ_W-1:0] word_freq_q;
-  logic signed [WORD_W-1:0] word_low_q;
-  logic signed [WORD_W-1:0] word_high_q;
+  logic [31:0] word_low_q;
+  logic signed [32:0] word_high_q;
   logic [PHASE_W-1:0] word_q;
   logic [INDEX_W-1:0] effective_q;
   logic [NUM_CARRIERS-1:0][2:0] fd_busy;
@@ -437,10 +436,11 @@ module hoh_confirm_seq
           end
         end
 
-        // rotator word of the frequency, 2^16 / N, split in two partial products at 15 MHz
+        // rotator word of the frequency, 2^16 / N, at 15 MHz from the partial products of the
+        // upper and lower half of the frequency
         ENG_WORD_PARTS: begin
-          word_low_q <= WORD_W'(word_freq_q) * 48'sd171;
-          word_high_q <= WORD_W'(word_freq_q) * 48'sd170;
+          word_low_q <= 32'(word_freq_q[15:0]) * 32'd43691;
+          word_high_q <= 33'($signed(word_freq_q[FREQ_W-1:16])) * 33'sd43691;
           engine_q <= ENG_WORD_SUM;
         end
         ENG_WORD_SUM: begin
@@ -449,7 +449,7 @@ module hoh_confirm_seq
             BW_3M:   word_q <= word_freq_q <<< 8;
             BW_5M:   word_q <= word_freq_q <<< 7;
             BW_10M:  word_q <= word_freq_q <<< 6;
-            BW_15M:  word_q <= PHASE_W'(((word_high_q <<< 8) + word_low_q) >>> 10);
+            BW_15M:  word_q <= PHASE_W'(word_high_q <<< 6) + (word_low_q >> 10);
             default: word_q <= word_freq_q <<< 5;
           endcase
           engine_q <= ENG_ROT;

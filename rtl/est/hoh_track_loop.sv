@@ -181,6 +181,10 @@ module hoh_track_loop
   logic signed [ERROR_W-1:0] freq_error_q;
   logic signed [RATE_W:0] delta_q;
   logic signed [RATE_W-1:0] proportional_q;
+  logic signed [RATE_W:0] timing_rate_sum_q;
+  logic signed [RATE_W:0] freq_rate_sum_q;
+  logic signed [RATE_W:0] timing_delta;
+  logic signed [RATE_W:0] freq_delta;
   logic [CHUNK_W:0] chunk_q;
   logic [INDEX_W-1:0] effective_q;
   logic [INDEX_W+FRAC_W-1:0] rounded_q;
@@ -292,6 +296,11 @@ module hoh_track_loop
     state_wr_data.phase_offset = offset_low_q;
   end
 
+  // Rate and step sums are formed apart from the sequencer, each from fixed operands, so that
+  // the step decode selects only their results. A rate sum is taken a step after its product.
+  assign timing_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.timing_rate);
+  assign freq_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
+
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,6 +324,8 @@ module hoh_track_loop
       freq_error_q <= '0;
       delta_q <= '0;
       proportional_q <= '0;
+      timing_rate_sum_q <= '0;
+      freq_rate_sum_q <= '0;
       chunk_q <= '0;
       effective_q <= '0;
       rounded_q <= '0;
@@ -327,6 +338,9 @@ module hoh_track_loop
       mul_b_q <= '0;
       stale_count_q <= '0;
     end else begin
+      timing_rate_sum_q <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.timing_rate);
+      freq_rate_sum_q <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.freq_rate);
+
       if (step_q != ST_IDLE && (soft_reset_i[carrier_q] || entry_gen_i[cell_q] != meas_q.gen)) begin
         abort_q <= 1'b1;
       end
@@ -372,18 +386,14 @@ module hoh_track_loop
           mul_a_q <= MUL_W'(timing_kp_q);
           step_q  <= ST_T_PROP;
         end
-        ST_T_PROP: begin
-          if (measured_q) begin
-            st_q.timing_rate <= saturate_rate(RATE_W'(mul_p_q) + st_q.timing_rate);
-          end
-          step_q <= ST_T_SUM;
-        end
+        ST_T_PROP: step_q <= ST_T_SUM;
         ST_T_SUM: begin
+          if (measured_q) st_q.timing_rate <= saturate_rate(timing_rate_sum_q);
           proportional_q <= measured_q ? RATE_W'(mul_p_q) : '0;
           step_q <= ST_T_LOW;
         end
         ST_T_LOW: begin
-          delta_q <= (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.timing_rate);
+          delta_q <= timing_delta;
           step_q  <= ST_T_MID;
         end
         ST_T_MID: begin
@@ -431,16 +441,14 @@ module hoh_track_loop
           mul_a_q <= MUL_W'(freq_kp_q);
           step_q  <= ST_F_PROP;
         end
-        ST_F_PROP: begin
-          if (freq_use_q) st_q.freq_rate <= saturate_rate(RATE_W'(mul_p_q) + st_q.freq_rate);
-          step_q <= ST_F_SUM;
-        end
+        ST_F_PROP: step_q <= ST_F_SUM;
         ST_F_SUM: begin
+          if (freq_use_q) st_q.freq_rate <= saturate_rate(freq_rate_sum_q);
           proportional_q <= freq_use_q ? RATE_W'(mul_p_q) : '0;
           step_q <= ST_F_LOW;
         end
         ST_F_LOW: begin
-          delta_q <= (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
+          delta_q <= freq_delta;
           step_q  <= ST_F_HIGH;
         end
         ST_F_HIGH: begin

@@ -52,8 +52,19 @@ module hoh_chan_fraction
       .by_zero_o    (unused_zero)
   );
 
+  typedef logic signed [15:0] entry_t;
+  typedef entry_t [7:0] row_t;
+
+  // The table is read as a row of eight neighbouring entries and the entry is picked from the
+  // row a cycle later, because a whole table in one cycle was built as a chain of over 70 gates.
+  function automatic row_t bias_row(hoh_bw_e bw, logic [3:0] group);
+    row_t row;
+    for (int column = 0; column < 8; column++) row[column] = chan_bias(bw, {group, 3'(column)});
+    return row;
+  endfunction
+
   // The taps and the quotient hold still from the divider's done until the measurement is
-  // reported at least twelve cycles later, so the bias correction runs free over seven stages.
+  // reported at least twelve cycles later, so the bias correction runs free over eight stages.
   // The bandwidth is held from the start, so the table is read from registers of its own.
   hoh_bw_e                  bw_q;
   logic                     up_q;
@@ -63,6 +74,12 @@ module hoh_chan_fraction
   logic        [       6:0] index_q;
   logic        [       6:0] next_q;
   logic        [       5:0] step_index_q;
+  logic signed [      13:0] raw_row_q;
+  row_t                     low_row_q;
+  row_t                     high_row_q;
+  logic        [       2:0] low_column_q;
+  logic        [       2:0] high_column_q;
+  logic        [       5:0] step_row_q;
   logic signed [      13:0] raw_entry_q;
   logic signed [      15:0] low_entry_q;
   logic signed [      15:0] high_entry_q;
@@ -84,6 +101,12 @@ module hoh_chan_fraction
       index_q <= '0;
       next_q <= '0;
       step_index_q <= '0;
+      raw_row_q <= '0;
+      low_row_q <= '0;
+      high_row_q <= '0;
+      low_column_q <= '0;
+      high_column_q <= '0;
+      step_row_q <= '0;
       raw_entry_q <= '0;
       low_entry_q <= '0;
       high_entry_q <= '0;
@@ -107,17 +130,24 @@ module hoh_chan_fraction
       else if (up_q) raw_q <= $signed({1'b0, quotient});
       else raw_q <= -$signed({1'b0, quotient});
 
-      // bias table indices, then entries
+      // bias table indices, rows, then entries
       position = 13'(raw_q + 14'sd2048);
       raw_index_q <= raw_q;
       index_q <= position[12:6];
       next_q <= position[12:6] == 7'd64 ? 7'd64 : position[12:6] + 7'd1;
       step_index_q <= position[5:0];
 
-      raw_entry_q <= raw_index_q;
-      low_entry_q <= chan_bias(bw_q, index_q);
-      high_entry_q <= chan_bias(bw_q, next_q);
-      step_q <= step_index_q;
+      raw_row_q <= raw_index_q;
+      low_row_q <= bias_row(bw_q, index_q[6:3]);
+      high_row_q <= bias_row(bw_q, next_q[6:3]);
+      low_column_q <= index_q[2:0];
+      high_column_q <= next_q[2:0];
+      step_row_q <= step_index_q;
+
+      raw_entry_q <= raw_row_q;
+      low_entry_q <= low_row_q[low_column_q];
+      high_entry_q <= high_row_q[high_column_q];
+      step_q <= step_row_q;
 
       // linear interpolation between entries
       raw_slope_q <= raw_entry_q;

@@ -17,13 +17,32 @@ module hoh_chan_lerp
   localparam logic signed [16:0] SINR_LAST = 17'sd8192;
   localparam logic signed [15:0] LEAD_HALF = 16'sd2048;
 
-  // indices, entries, then the slope, then the sum: the value is ready four cycles after start
+  typedef logic signed [15:0] entry_t;
+  typedef entry_t [7:0] row_t;
+
+  // Each table is read as a row of eight neighbouring entries and the entry is picked from the
+  // row a cycle later, because a whole table in one cycle was built as a chain of over 70 gates.
+  function automatic row_t lead_row(hoh_bw_e bw, logic [3:0] group);
+    row_t row;
+    for (int column = 0; column < 8; column++) row[column] = chan_lead(bw, {group, 3'(column)});
+    return row;
+  endfunction
+
+  function automatic row_t sinr_row(logic [4:0] group);
+    row_t row;
+    for (int column = 0; column < 8; column++) row[column] = chan_sinr({group, 3'(column)});
+    return row;
+  endfunction
+
+  // indices, rows, then the slope, then the sum: the value is ready four cycles after start
   hoh_bw_e            bw_q;
   logic               sinr_q;
   logic        [ 7:0] index_q;
   logic        [ 7:0] next_q;
-  logic signed [15:0] low_q;
-  logic signed [15:0] high_q;
+  row_t               low_row_q;
+  row_t               high_row_q;
+  logic        [ 2:0] low_column_q;
+  logic        [ 2:0] high_column_q;
   logic        [ 5:0] fraction_q;
   logic               direct_q;
   logic signed [15:0] direct_value_q;
@@ -37,8 +56,10 @@ module hoh_chan_lerp
       sinr_q <= 1'b0;
       index_q <= '0;
       next_q <= '0;
-      low_q <= '0;
-      high_q <= '0;
+      low_row_q <= '0;
+      high_row_q <= '0;
+      low_column_q <= '0;
+      high_column_q <= '0;
       fraction_q <= '0;
       direct_q <= 1'b0;
       direct_value_q <= '0;
@@ -47,6 +68,9 @@ module hoh_chan_lerp
       direct_slope_q <= 1'b0;
       value_o <= '0;
     end else begin
+      entry_t low;
+      entry_t high;
+
       if (start_i) begin
         logic signed [16:0] floored;
         floored = ratio_i + 17'(SINR_FLOOR_DB);
@@ -68,17 +92,22 @@ module hoh_chan_lerp
         end
       end
 
-      // table entries
+      // table rows
       if (sinr_q) begin
-        low_q  <= chan_sinr(index_q);
-        high_q <= chan_sinr(next_q);
+        low_row_q  <= sinr_row(index_q[7:3]);
+        high_row_q <= sinr_row(next_q[7:3]);
       end else begin
-        low_q  <= chan_lead(bw_q, index_q[6:0]);
-        high_q <= chan_lead(bw_q, next_q[6:0]);
+        low_row_q  <= lead_row(bw_q, index_q[6:3]);
+        high_row_q <= lead_row(bw_q, next_q[6:3]);
       end
+      low_column_q  <= index_q[2:0];
+      high_column_q <= next_q[2:0];
 
-      slope_q <= (24'(high_q) - 24'(low_q)) * $signed({18'd0, fraction_q});
-      base_q <= direct_q ? direct_value_q : low_q;
+      // entries and slope
+      low = low_row_q[low_column_q];
+      high = high_row_q[high_column_q];
+      slope_q <= (24'(high) - 24'(low)) * $signed({18'd0, fraction_q});
+      base_q <= direct_q ? direct_value_q : low;
       direct_slope_q <= direct_q;
       value_o <= direct_slope_q ? base_q : base_q + 16'(slope_q >>> 6);
     end

@@ -110,6 +110,7 @@ module hoh_chan_path
   logic [           4:0]       weight_shift_q;
   logic [           1:0][23:0] limit_part_q;
   logic [          23:0]       peak_part_q;
+  logic [          23:0]       peak_low_part_q;
 
   function automatic logic [PDP_WORD_W-1:0] saturate_word(logic [47:0] value);
     return value > 48'(32'hffff_ffff) ? 32'hffff_ffff : value[31:0];
@@ -378,6 +379,7 @@ module hoh_chan_path
       weight_shift_q <= '0;
       limit_part_q <= '0;
       peak_part_q <= '0;
+      peak_low_part_q <= '0;
       fraction_done_q <= 1'b0;
       spread_done_q <= 1'b0;
       spread_q <= '0;
@@ -462,13 +464,13 @@ module hoh_chan_path
               limit_part_q[1] <= 24'(mean_q[31:16]) * 24'(limits_q.noise_multiple);
               limit_part_q[0] <= 24'(mean_q[15:0]) * 24'(limits_q.noise_multiple);
               peak_part_q <= 24'(peak_q[31:16]) * 24'(limits_q.peak_fraction);
+              peak_low_part_q <= 24'(peak_q[15:0]) * 24'(limits_q.peak_fraction);
             end
             4'd1: begin
               logic [47:0] noise_limit;
               logic [47:0] peak_limit;
               noise_limit = ((48'(limit_part_q[1]) << 16) + 48'(limit_part_q[0])) >> 4;
-              peak_limit = (48'(peak_part_q) << 8) +
-                  48'((24'(peak_q[15:0]) * 24'(limits_q.peak_fraction)) >> 8);
+              peak_limit = (48'(peak_part_q) << 8) + 48'(peak_low_part_q >> 8);
               path_limit_q <= saturate_word(noise_limit > peak_limit ? noise_limit : peak_limit);
               limit_part_q[1] <= 24'(mean_q[31:16]) * 24'(limits_q.spread_multiple);
               limit_part_q[0] <= 24'(mean_q[15:0]) * 24'(limits_q.spread_multiple);

@@ -104,6 +104,7 @@ module hoh_chan_slot
 
   logic   event_take;
   logic   event_load;
+  logic   event_same_context;
   logic   event_valid_q;
   event_t event_now;
   event_t event_pick;
@@ -122,7 +123,7 @@ module hoh_chan_slot
     end
     // a stale symbol-4 result hands its pdp buffer back, and waits for the output to do so
     event_take = event_valid_q && (!stale_release || output_free);
-    event_load = (|event_valid) && (!event_valid_q || event_take);
+    event_load = (|event_valid) && (!event_valid_q || (event_take && !event_same_context));
     if (event_load) begin
       if (event_valid[2]) event_pop[2] = 1'b1;
       else if (event_valid[1]) event_pop[1] = 1'b1;
@@ -199,6 +200,7 @@ module hoh_chan_slot
 
   // event applied to its ctx
   logic [CONTEXT_W-1:0] event_context;
+  logic [CONTEXT_W-1:0] pick_context;
   logic                 event_stale;
   logic                 event_fresh;
   logic [NUM_CELLS-1:0] cell_stale;
@@ -213,6 +215,95 @@ module hoh_chan_slot
         slot_q[event_context] != job.slot;
     for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
       cell_stale[cell_index] = soft_reset_i[cell_index/NUM_ENTRIES];
+    end
+  end
+
+  always_comb begin
+    hoh_chan_job_t job;
+    job = event_pick.summary.job;
+    pick_context = context_of(job.carrier, job.entry, job.slot);
+    event_same_context = event_valid_q && pick_context == event_context;
+  end
+
+  // The sums of the event's context are read when the event is chosen, a cycle ahead of the
+  // add. An event of the context that is being written waits a cycle for the new sums.
+  logic [    ACC_W-1:0] fll_re_next;
+  logic [    ACC_W-1:0] fll_im_next;
+  hoh_xexp_t            fll_exponent_next;
+  logic [    ACC_W-1:0] power_next;
+  hoh_xexp_t            power_exponent_next;
+  logic [    ACC_W-1:0] difference_next;
+  hoh_xexp_t            difference_exponent_next;
+  logic [    ACC_W-1:0] operand_fll_re_q;
+  logic [    ACC_W-1:0] operand_fll_im_q;
+  hoh_xexp_t            operand_fll_exponent_q;
+  logic [    ACC_W-1:0] operand_power_q;
+  hoh_xexp_t            operand_power_exponent_q;
+  logic [    ACC_W-1:0] operand_difference_q;
+  hoh_xexp_t            operand_difference_exponent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_fll_re_q <= '0;
+      operand_fll_im_q <= '0;
+      operand_fll_exponent_q <= '0;
+      operand_power_q <= '0;
+      operand_power_exponent_q <= '0;
+      operand_difference_q <= '0;
+      operand_difference_exponent_q <= '0;
+    end else if (event_load) begin
+      logic symbol;
+      symbol = event_pick.summary.job.second;
+      operand_fll_re_q <= fll_re_q[pick_context][symbol];
+      operand_fll_im_q <= fll_im_q[pick_context][symbol];
+      operand_fll_exponent_q <= fll_exponent_q[pick_context][symbol];
+      operand_power_q <= power_q[pick_context];
+      operand_power_exponent_q <= power_exponent_q[pick_context];
+      operand_difference_q <= difference_q[pick_context];
+      operand_difference_exponent_q <= difference_exponent_q[pick_context];
+    end
+  end
+
+  // new sums of the event's context
+  logic event_apply;
+
+  assign event_apply = event_take && !event_stale &&
+      !(event_fresh && (event_now.kind inside {EVENT_CIR, EVENT_DROP_CIR}));
+
+  always_comb begin
+    hoh_chan_summary_t summary;
+    logic [ACC_W+XEXP_W-1:0] sum_re;
+    logic [ACC_W+XEXP_W-1:0] sum_im;
+    logic [ACC_W+XEXP_W-1:0] sum;
+    logic [ACC_W+XEXP_W-1:0] difference_sum;
+    summary = event_now.summary;
+    sum_re = aligned_add(operand_fll_re_q, operand_fll_exponent_q, summary.fll_re,
+                         summary.fll_exponent, 1'b1);
+    sum_im = aligned_add(operand_fll_im_q, operand_fll_exponent_q, summary.fll_im,
+                         summary.fll_exponent, 1'b1);
+    sum = aligned_add(operand_power_q, operand_power_exponent_q, summary.power,
+                      summary.power_exponent, 1'b0);
+    difference_sum = aligned_add(operand_difference_q, operand_difference_exponent_q,
+                                 summary.difference, summary.difference_exponent, 1'b0);
+    if (event_fresh || fll_count_q[event_context][summary.job.second] == '0) begin
+      fll_re_next = summary.fll_re;
+      fll_im_next = summary.fll_im;
+      fll_exponent_next = summary.fll_exponent;
+    end else begin
+      fll_re_next = sum_re[ACC_W-1:0];
+      fll_im_next = sum_im[ACC_W-1:0];
+      fll_exponent_next = sum_re[ACC_W+:XEXP_W];
+    end
+    if (event_fresh || !power_seen_q[event_context]) begin
+      power_next = summary.power;
+      power_exponent_next = summary.power_exponent;
+      difference_next = summary.difference;
+      difference_exponent_next = summary.difference_exponent;
+    end else begin
+      power_next = sum[ACC_W-1:0];
+      power_exponent_next = sum[ACC_W+:XEXP_W];
+      difference_next = difference_sum[ACC_W-1:0];
+      difference_exponent_next = difference_sum[ACC_W+:XEXP_W];
     end
   end
 
@@ -307,8 +398,7 @@ module hoh_chan_slot
       difference_exponent_q <= '0;
     end else begin
       // a cir result or drop never opens a slot, so a late one after a reset is ignored
-      if (event_take && !event_stale && !(event_fresh && (event_now.kind inside {EVENT_CIR,
-                                                                             EVENT_DROP_CIR}))) begin
+      if (event_apply) begin
         hoh_chan_summary_t summary;
         logic [CONTEXT_W-1:0] ctx;
         logic [1:0] index;
@@ -343,57 +433,17 @@ module hoh_chan_slot
               pdp_q[ctx] <= summary.job.pdp;
             end
             if (summary.paired) begin
-              if (event_fresh || fll_count_q[ctx][symbol] == '0) begin
-                fll_re_q[ctx][symbol] <= summary.fll_re;
-                fll_im_q[ctx][symbol] <= summary.fll_im;
-                fll_exponent_q[ctx][symbol] <= summary.fll_exponent;
-              end else begin
-                logic [ACC_W+XEXP_W-1:0] sum_re;
-                logic [ACC_W+XEXP_W-1:0] sum_im;
-                sum_re = aligned_add(
-                  fll_re_q[ctx][symbol],
-                  fll_exponent_q[ctx][symbol],
-                  summary.fll_re,
-                  summary.fll_exponent,
-                  1'b1
-                );
-                sum_im = aligned_add(
-                  fll_im_q[ctx][symbol],
-                  fll_exponent_q[ctx][symbol],
-                  summary.fll_im,
-                  summary.fll_exponent,
-                  1'b1
-                );
-                fll_re_q[ctx][symbol] <= sum_re[ACC_W-1:0];
-                fll_im_q[ctx][symbol] <= sum_im[ACC_W-1:0];
-                fll_exponent_q[ctx][symbol] <= sum_re[ACC_W+:XEXP_W];
-              end
+              fll_re_q[ctx][symbol] <= fll_re_next;
+              fll_im_q[ctx][symbol] <= fll_im_next;
+              fll_exponent_q[ctx][symbol] <= fll_exponent_next;
               fll_count_q[ctx][symbol] <= (event_fresh ? 2'd0 : fll_count_q[ctx][symbol]) + 2'd1;
               span_q[ctx][symbol] <= summary.span;
             end
             if (!summary.job.invalid) begin
-              if (event_fresh || !power_seen_q[ctx]) begin
-                power_q[ctx] <= summary.power;
-                power_exponent_q[ctx] <= summary.power_exponent;
-                difference_q[ctx] <= summary.difference;
-                difference_exponent_q[ctx] <= summary.difference_exponent;
-              end else begin
-                logic [ACC_W+XEXP_W-1:0] sum;
-                logic [ACC_W+XEXP_W-1:0] difference_sum;
-                sum = aligned_add(power_q[ctx], power_exponent_q[ctx], summary.power,
-                                  summary.power_exponent, 1'b0);
-                difference_sum = aligned_add(
-                  difference_q[ctx],
-                  difference_exponent_q[ctx],
-                  summary.difference,
-                  summary.difference_exponent,
-                  1'b0
-                );
-                power_q[ctx] <= sum[ACC_W-1:0];
-                power_exponent_q[ctx] <= sum[ACC_W+:XEXP_W];
-                difference_q[ctx] <= difference_sum[ACC_W-1:0];
-                difference_exponent_q[ctx] <= difference_sum[ACC_W+:XEXP_W];
-              end
+              power_q[ctx] <= power_next;
+              power_exponent_q[ctx] <= power_exponent_next;
+              difference_q[ctx] <= difference_next;
+              difference_exponent_q[ctx] <= difference_exponent_next;
               power_seen_q[ctx] <= 1'b1;
             end
           end

@@ -54,7 +54,7 @@ Results
 
 The figures below come from ``make -k synth SYNTH_EFFORT=medium`` (run as
 ``make synth-build-scanner`` and ``make synth-build-receiver`` side by side,
-one thread each, about 25 minutes on a loaded machine). The default effort
+one thread each, 25 to 45 minutes on a loaded machine). The default effort
 ``high`` builds at medium effort as well and keeps the better netlist, in
 several times the run time, and was not run on a whole build. The run includes
 every change described under "Paths mended in the RTL" below.
@@ -78,10 +78,10 @@ Scanner
 ~~~~~~~
 
 The whole scanner misses the clock. Its worst setup slack in the static timing
-report is -227.2 ps and its total negative slack -127,173 ps, in five units.
-Synthesis' own estimate of the placed design meets the clock with 109 ps to
-spare. The design has 1,052,612 cells, 238,866 of them registers, on an area
-of 384,260 um2. Of that, 567 RAM macros holding 5,639,488 bits take 219,377
+report is -304.8 ps and its total negative slack -88,255 ps, in four units.
+Synthesis' own estimate of the placed design meets the clock with 23 ps to
+spare. The design has 1,055,111 cells, 241,653 of them registers, on an area
+of 385,200 um2. Of that, 567 RAM macros holding 5,639,488 bits take 219,377
 um2.
 
 .. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``
@@ -95,105 +95,105 @@ um2.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 4
-     - +2,032.9
-     - 5,292
-     - 54,432
+     - +1,896.9
+     - 5,294
+     - 54,431
      - 16
      - 1,277,952
    * - ``hoh_cell_ctrl``
-     - -129.2
-     - 79,648
-     - 14,112
+     - +5.1
+     - 80,613
+     - 14,187
      - 0
      - 0
    * - ``hoh_chan_est``
-     - -227.2
-     - 161,474
-     - 95,336
+     - -304.8
+     - 158,532
+     - 95,301
      - 240
      - 1,966,080
    * - ``hoh_core_carrier`` (its own logic) x 2
      - not timed
-     - 4,932
-     - 304
+     - 4,930
+     - 305
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 2,097
-     - 197
+     - 2,089
+     - 196
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 51
+     - 48
      - 3
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 194
-     - 9
+     - 179
+     - 8
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +152.7
-     - 75,518
-     - 31,758
+     - +58.7
+     - 75,511
+     - 31,757
      - 60
      - 491,520
    * - ``hoh_fft``
-     - +219.1
-     - 107,734
-     - 35,990
+     - +237.0
+     - 106,547
+     - 35,866
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,525.9
+     - +2,570.6
      - 574
      - 112
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +540.3
-     - 3,446
+     - +542.4
+     - 3,450
      - 616
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 6,121
-     - 586
+     - 5,115
+     - 532
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +414.9
-     - 32,059
-     - 5,255
+     - +352.6
+     - 31,878
+     - 5,260
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - -72.3
-     - 25,178
-     - 3,754
+     - +1,333.8
+     - 25,702
+     - 3,818
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - +338.8
-     - 141,512
-     - 74,016
+     - +287.8
+     - 141,454
+     - 74,011
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +344.8
-     - 20,161
-     - 3,363
+     - +218.5
+     - 19,881
+     - 3,351
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +693.1
-     - 11,344
-     - 2,781
+     - +468.2
+     - 11,035
+     - 2,756
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -203,21 +203,21 @@ um2.
      - 0
      - 0
    * - ``hoh_scanner_top`` (ports and top level)
-     - +1,262.3
-     - 706
-     - 83
+     - +1,146.1
+     - 702
+     - 84
      - 0
      - 0
    * - ``hoh_search_decim`` x 4
-     - +186.3
-     - 62,208
-     - 11,905
+     - +195.4
+     - 62,188
+     - 11,906
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +17.0
-     - 190,660
-     - 29,113
+     - -62.8
+     - 192,317
+     - 29,314
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -227,27 +227,27 @@ um2.
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,648.2
-     - 2,330
+     - +1,666.0
+     - 2,332
      - 424
      - 0
      - 0
    * - ``hoh_track_loop``
-     - -34.2
-     - 15,828
-     - 3,102
+     - +201.6
+     - 16,334
+     - 3,126
      - 7
      - 10,304
    * - ``hoh_window_reader``
-     - +193.4
-     - 22,224
-     - 3,608
+     - -261.3
+     - 22,010
+     - 3,596
      - 0
      - 0
    * - ``hoh_window_sched``
-     - -28.4
-     - 81,315
-     - 13,401
+     - -41.0
+     - 86,390
+     - 14,238
      - 2
      - 8,192
 
@@ -255,10 +255,11 @@ Receiver
 ~~~~~~~~
 
 The whole receiver misses the clock. Its worst setup slack in the static
-timing report is -238.4 ps and its total negative slack -17,694 ps, in six
-units. Synthesis' own estimate of the placed design misses the clock by 37 ps.
-The design has 897,180 cells, 196,779 of them registers, on an area of 312,327
-um2. Of that, 519 RAM macros holding 4,719,872 bits take 174,426 um2.
+timing report is -229.4 ps and its total negative slack -21,191 ps, in two
+units. Synthesis' own estimate of the placed design meets the clock with 38 ps
+to spare. The design has 901,132 cells, 200,437 of them registers, on an area
+of 313,515 um2. Of that, 519 RAM macros holding 4,719,872 bits take 174,426
+um2.
 
 .. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -271,117 +272,117 @@ um2. Of that, 519 RAM macros holding 4,719,872 bits take 174,426 um2.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 2
-     - +2,139.4
-     - 2,609
-     - 27,213
+     - +2,127.1
+     - 2,614
+     - 27,215
      - 8
      - 638,976
    * - ``hoh_cell_ctrl``
-     - -135.6
-     - 32,358
-     - 5,968
+     - +236.2
+     - 32,498
+     - 5,991
      - 0
      - 0
    * - ``hoh_chan_est``
-     - -238.4
-     - 119,053
-     - 48,891
+     - -229.4
+     - 115,841
+     - 48,856
      - 108
      - 884,736
    * - ``hoh_core_carrier`` (its own logic)
      - not timed
-     - 162
-     - 10
+     - 161
+     - 9
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 1,152
-     - 99
+     - 857
+     - 84
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 103
-     - 7
+     - 81
+     - 5
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 285
-     - 13
+     - 308
+     - 14
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +21.4
-     - 73,755
-     - 31,709
+     - +141.1
+     - 73,862
+     - 31,712
      - 60
      - 491,520
    * - ``hoh_equalizer``
-     - -200.2
-     - 86,366
-     - 60,531
+     - -112.6
+     - 91,052
+     - 61,228
      - 174
      - 1,425,408
    * - ``hoh_fft``
-     - +129.3
-     - 107,532
-     - 35,962
+     - +73.6
+     - 106,408
+     - 35,847
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,598.0
+     - +2,472.7
      - 572
      - 112
      - 0
      - 0
    * - ``hoh_ingress`` x 2
-     - +1,055.3
-     - 1,937
-     - 325
+     - +1,072.3
+     - 1,925
+     - 326
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 4,896
-     - 439
+     - 4,598
+     - 422
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +397.2
-     - 31,989
-     - 5,256
+     - +408.2
+     - 31,957
+     - 5,237
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - -95.4
-     - 22,421
-     - 3,368
+     - +1,166.3
+     - 22,868
+     - 3,420
      - 0
      - 0
    * - ``hoh_pss_search``
-     - +278.7
-     - 71,342
-     - 37,048
+     - +335.7
+     - 71,744
+     - 37,075
      - 75
      - 614,400
    * - ``hoh_receiver_top`` (ports and top level)
-     - +1,336.2
-     - 707
-     - 70
+     - +1,248.9
+     - 704
+     - 72
      - 0
      - 0
    * - ``hoh_regs``
-     - +281.2
-     - 9,895
-     - 1,649
+     - +284.9
+     - 9,677
+     - 1,636
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +820.4
-     - 11,136
-     - 2,743
+     - +679.7
+     - 11,186
+     - 2,746
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -391,15 +392,15 @@ um2. Of that, 519 RAM macros holding 4,719,872 bits take 174,426 um2.
      - 0
      - 0
    * - ``hoh_search_decim`` x 2
-     - +87.4
-     - 31,659
-     - 5,963
+     - +210.0
+     - 31,566
+     - 5,957
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - -17.8
-     - 191,049
-     - 29,164
+     - +111.8
+     - 191,731
+     - 29,290
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -409,27 +410,27 @@ um2. Of that, 519 RAM macros holding 4,719,872 bits take 174,426 um2.
      - 0
      - 0
    * - ``hoh_timebase``
-     - +1,339.8
-     - 1,155
-     - 211
+     - +1,283.2
+     - 1,149
+     - 210
      - 0
      - 0
    * - ``hoh_track_loop``
-     - -18.7
-     - 14,987
-     - 2,405
+     - +387.1
+     - 15,034
+     - 2,426
      - 0
      - 0
    * - ``hoh_window_reader``
-     - +116.3
-     - 21,875
-     - 3,560
+     - +134.1
+     - 21,860
+     - 3,558
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +98.0
-     - 58,179
-     - 9,609
+     - +9.5
+     - 60,873
+     - 10,066
      - 2
      - 8,192
 
@@ -513,13 +514,14 @@ registered in the load states. The confirmation sequencer registers its chosen
 entry before it decodes the entry's phase, and a job's window offset before
 the anchor add. Alone (``make synth-unit UNIT=hoh_cell_ctrl
 SYNTH_EFFORT=medium``) the cell control meets the clock by 762.2 ps, but in
-the whole design the registered product still misses (below).
+the whole design the registered product still missed until it was split
+(below).
 
 The replica generator (``hoh_pss_gen``) registers the post-FFT element beat at
 its input, ahead of the tap scaling, because the beat reaches it through nets
 of 74 and 83 loads. It missed by 24.5 ps in the receiver and meets by 1,084.8
-ps alone, but the tap scaling behind the new register still misses in the
-whole design (below).
+ps alone, but the tap scaling behind the new register still missed in the
+whole design until it was given a stage of its own (below).
 
 The channel store of the receiver drove the read enables of 26 macros from one
 net, which took 4.2 ns and missed by 3,958.3 ps. It now has one RAM per cell
@@ -529,22 +531,73 @@ from -294.4 ps to +845.1 ps alone (``make synth-unit UNIT=hoh_equalizer
 SYNTH_EFFORT=medium``).
 
 The first-path fraction of the channel estimator has a module of its own with
-the bias correction over six register stages. The snapshot read address is
+the bias correction over eight register stages. The snapshot read address is
 registered ahead of the store macros, and the tracking loop writes a loop load
 to its state memory and command queue from registers, one cycle after the
 load is taken. Alone, the channel estimator meets the clock by 212.3 ps and
 the tracking loop by 1,234.0 ps.
 
+Whole-design runs at medium effort build logic differently from a unit run.
+They built the 390-entry first-path bias and leading-edge tables of the
+channel estimator as a chain of more than 70 gates, where the same table
+alone takes about 500 ps, and the shared rate adder of the tracking loop as a
+32-bit ripple-carry chain behind the step decode of its sequencer. The
+changes below split such paths so that they meet whichever way synthesis
+builds them.
+
+Each of the two tables is now read as a row of eight neighbouring entries,
+from the bandwidth held in the reading module for the job and a registered
+index, and the entry is picked from the registered row in the next stage.
+The leading-edge and SINR interpolation picks it ahead of the slope multiply
+and keeps its result latency of four cycles. The bias correction of the
+fraction takes eight stages, within the twelve cycles that pass before the
+measurement is reported.
+
+The tracking loop forms its rate and step sums from fixed operands outside
+the sequencer, so the step decode selects only a finished sum. Each rate sum
+is registered a step after its integral product and written to the loop
+state in the following step, before it is read, so an update takes the same
+number of cycles as before.
+
+The slot bookkeeping of the channel estimator read the sums of an event's
+context through a select over every context and added them, aligned to the
+larger exponent, in one cycle. It now reads the sums when the event is
+chosen, a cycle ahead of the add. An event whose context is being written in
+that cycle waits one cycle, so it reads the new sums. This path still misses
+(below).
+
+The cell load and the confirmation sequencer form the 15 MHz rotator word
+from the constant product 43,691 FFO. Both now register the products of the
+upper and lower 16 bits of the fraction and add them, shifted, in the word
+stage. The first-path limit registers the product of the peak's lower half
+in the step before the limit sum.
+
+The replica generator shifts each tap by its exponent in one stage and
+rounds and saturates it in the next. A right shift by s is taken as a shift
+by s - 1 followed by an increment and a halving, so no add precedes the
+shifter. The replicas are unchanged for every shift below 32 bits and are
+ready one cycle later.
+
+The 2x2 solver of the equalizer registers its element input, which fans out
+to 24 multipliers. Every product of the solve is registered as the partial
+products of the upper and lower ten bits of its second operand. The terms of
+each determinant and numerator are added as upper and lower partial sums, and
+the two are joined in the next stage. The Newton step of the reciprocal
+multiplies the seed by the upper and lower bits of the correction in one
+stage and adds them in the next, and the dB conversions are held a cycle to
+stay in step with it. The solver takes three cycles more, which nothing
+downstream depends on, and its results are bit-exact.
+
 Paths still failing
 -------------------
 
-The paths below miss the clock in the run above. Every one is a single stage
-that holds more logic than a cycle at the whole-design wire loads, and each
-needs a register stage or a split in the RTL. The estimate of the placed
-design meets the clock in the scanner and misses it by 37 ps in the receiver,
-so layout's buffering would close some of them, but none is waived.
+The paths below miss the clock in the run above. Each is a single stage that
+holds more logic than a cycle at the whole-design wire loads, and each needs
+a register stage or a split in the RTL. The estimate of the placed design
+meets the clock in both builds, so layout's buffering would close some of
+them, but none is waived.
 
-.. list-table:: Worst failing path of each unit, ``make -k synth SYNTH_EFFORT=medium``
+.. list-table:: Failing paths, ``make -k synth SYNTH_EFFORT=medium``
    :header-rows: 1
    :widths: 16 10 10 64
 
@@ -553,50 +606,59 @@ so layout's buffering would close some of them, but none is waived.
      - Receiver (ps)
      - Path
    * - ``hoh_chan_est``
-     - -227.2
-     - -238.4
-     - First-path interpolation, from the bandwidth register of the path
-       finder to the table entry of the fraction (scanner, 73 cells) or of the
-       interpolation (receiver, 79 cells), through the table index
+     - -304.8
+     - -7.6
+     - Slot hand-over, from the cell table's generation through the choice
+       of the completed or stale context to the slot output
+   * - ``hoh_chan_est``
+     - -278.7
+     - -229.4
+     - Slot bookkeeping, from the registered event through the exponent
+       difference and the alignment shift to the 32-bit add of the frequency
+       statistic (the power and difference sums follow at -197.8 and
+       -140.8 ps in the scanner and -14.2 ps in the receiver)
+   * - ``hoh_window_reader``
+     - -261.3
+     -
+     - Rotator start phase, from the index register of the first partial
+       product to the low half of the next
    * - ``hoh_equalizer``
      -
-     - -200.2
-     - 2x2 solver, from the noise diagonal to the direct term, 53 cells
-   * - ``hoh_cell_ctrl``
-     - -129.2
-     - -135.6
-     - Cell load, from the registered frequency split to the registered
-       15 MHz product, a 48-bit constant product in one stage (47 cells)
-   * - ``hoh_pss_gen``
-     - -72.3
-     - -95.4
-     - From the registered beat exponent through the tap scaling to the
-       replica write data, 48 cells
-   * - ``hoh_track_loop``
-     - -34.2
-     - -18.7
-     - From the loop's step register to its state register, 42 cells
-   * - ``hoh_window_sched``
-     - -28.4
-     - +98.0
-     - From the EDF tree winner through the start decision, which other
-       units answer in the same cycle with an enqueue, to the old-window mark
-       of the place that the enqueue fills (44 cells)
+     - -112.6
+     - Pilot power sum of the capture, from the registered reference value
+       to the power accumulator
+   * - ``hoh_equalizer``
+     -
+     - -88.7
+     - Output product of the reciprocal, from the reciprocal register to the
+       quotient
    * - ``hoh_sss_detect``
-     - +17.0
-     - -17.8
-     - A 16 x 16 product of the SSS products stage, 41 cells
+     - -62.8
+     -
+     - A product of the SSS products stage, from the position pipeline
+   * - ``hoh_window_sched``
+     - -41.0
+     -
+     - From the channel estimator's CIR job queue through the enqueue choice
+       to the old-window mark of the place that the enqueue fills
+   * - ``hoh_chan_est``
+     -
+     - -8.2
+     - A micro-rotation of the frequency angle's CORDIC
 
-A second run of ``make -k synth SYNTH_EFFORT=medium`` came after the SSS
-products were registered as two byte partial products each, in the way of the
-CP correlator's pair products, and after two further changes to the channel
-estimator. The tracking loop did not change between the runs. In it the scanner misses by 181.1 ps in three
-units (channel estimator -181.1 ps, cell control -109.2 ps, replica generator
--39.7 ps) and the receiver by 88.9 ps in three (channel estimator -88.9 ps,
-cell control -83.7 ps, equalizer -62.6 ps). The SSS detector (+114.6 and
-+105.4 ps), the scheduler (+58.6 and +121.1 ps), the tracking loop, the FFT and
-the CP correlator meet the clock in both builds. The tables above are those of
-the first run.
+The slot bookkeeping reads its operands a cycle ahead of the add, but the
+alignment shift and the add, which this flow builds as a ripple-carry chain,
+still take more than a cycle. The next split is to register the aligned
+operands in the choice stage, so that the add stage holds the add alone, and
+to register the choice of the hand-over context ahead of the slot output.
+
+Other paths move by up to a few hundred picoseconds between whole-design
+runs. The window reader's rotator met the clock by 217.9 ps in a run earlier
+in this round and missed by 261.3 ps in the run above, with no change to the
+rotator, and the reciprocal's output product met the clock before the Newton
+step was split. The tracking loop, the cell load, the confirmation sequencer,
+the replica generator, the first-path tables and the 2x2 solve, which missed
+in the earlier runs, meet the clock in both builds.
 
 What was not run
 ----------------

@@ -516,7 +516,14 @@ bits, and the difference of the two shifts joins the exponent of the result,
 so a weak serving cell beside a strong signal keeps its precision. The
 reciprocal returns a mantissa and an exponent. sigma^2 comes from the pilot
 power in dB less the SINR, turned back to a mantissa and exponent by a
-256-entry table of 2^(i/256). The estimator's least-squares values are
+256-entry table of 2^(i/256). The equalizer keeps the last two measured records
+of the serving cell, and each pilot buffer takes its SINR from them when its
+power is converted, comparing the low 24 bits of the window's last sample with
+the record's ``last_index`` plus L\ :sub:`bw`. The newest record is marked
+settled once it has counted for a window, and a settled record is not compared
+again. Only a record released since the last estimated reference symbol is
+therefore compared, which in TRACK lies far inside the reach of a 24-bit
+compare. The estimator's least-squares values are
 sqrt(2) times the channel, and the output stage multiplies by sqrt(2) to
 restore the unit scale. The tables are in ``hoh_eq_tables_pkg``, which
 ``rtl/eq/gen_eq_tables.py`` writes.

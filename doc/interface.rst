@@ -380,9 +380,33 @@ A reference symbol uses its own estimate. The noise variance is
 
 where P is the mean |H|^2 over the pilots of both antennas and ports of the
 reference symbol r1 (the symbol's own estimate for a reference symbol, the one
-used otherwise) and SINR is the latest measured SINR of cell 0, the value of
-its last record whose slot was measured. Before the first such record of the
-cell, 30 dB is used.
+used otherwise). SINR is the ``sinr`` of the last record of cell 0 without
+``NO_MEAS`` that was released by the end of the window of that same reference
+symbol. A record counts when its ``last_index`` plus L\ :sub:`bw` is at most
+the last sample index of that window, where L\ :sub:`bw` is D\ :sub:`bw` in
+samples rounded down. A record released after the window never applies to the
+elements that take P from it, however late they are equalized, so the element
+SINR depends only on the input samples. Before the first such record, and after
+the entry's generation changes or its carrier is soft reset, 30 dB is used.
+
+.. list-table:: Record lag in samples
+   :header-rows: 1
+   :widths: 30 30
+
+   * - Bandwidth
+     - L\ :sub:`bw`
+   * - 1.4 MHz
+     - 308
+   * - 3 MHz
+     - 628
+   * - 5 MHz
+     - 1,314
+   * - 10 MHz
+     - 2,862
+   * - 15 MHz
+     - 5,061
+   * - 20 MHz
+     - 7,493
 
 With ``EQ_CTRL.MODE`` = 0 (MMSE, two layers on ports 0 and 1) and
 G = H\ :sup:`H` H + sigma^2 I, layer l is

@@ -255,7 +255,10 @@ number in time order. Every beat is checked for its subcarrier, mode, flags,
 reserved bits and ``tlast``, and the EVM of the design over the data elements
 (no pilot of either port, nothing in the band of a PSS or SSS) must lie
 within 0.5 dB of the model's EVM over the same elements. The mean element SINR
-must lie within 1 dB of the model's.
+must lie within 1 dB of the model's, and its mean over each symbol within
+0.2 dB, because a noise variance taken from another record moves one symbol
+and hardly the mean of the run. The design's own error reaches 0.12 dB in a
+symbol (``top_rx_tdd``).
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +316,16 @@ must lie within 1 dB of the model's.
      - passes: ``EQ_DROPS`` 6 with 6 symbols missing, EVM -21.24 dB
        against the model's -21.23 dB over 30 symbols (1,017,000 cycles,
        482 s)
+   * - ``top_rx_evm_sinr_15m``
+     - 16QAM, two layers, 15 MHz, 20 dB, six slots (``dv/unit/topsinr``).
+       At 15 MHz a record is released about 120 samples after the window
+       of a symbol 0 closes, and before the symbols that take their noise
+       variance from that window are equalized, so the record must not
+       apply to them.
+     - passes: EVM -18.74 dB against the model's -18.74 dB over 19
+       symbols, element SINR of a symbol at most 0.083 dB from the model's
+       (2,000,000 cycles, 173 s). An equalizer that takes the SINR when its
+       job starts puts six symbols 0.23 to 9.9 dB off and fails.
    * - ``top_rx_seeded``
      - The serving cell and three neighbours seeded, the neighbours' first
        frames starting in the first two slots so that all four are measured,

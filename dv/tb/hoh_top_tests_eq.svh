@@ -80,6 +80,10 @@ class hoh_eq_checker;
   real sent_power = 0.0;
   real sinr_difference = 0.0;
   int unsigned sinr_count = 0;
+  // Each symbol's mean element SINR is held to the model too, because a noise term taken from
+  // another record moves a whole symbol and disappears in the overall mean.
+  real symbol_sinr_tolerance_db = 0.2;
+  real symbol_sinr_worst_db = 0.0;
   real design_evm_db;
   real model_evm_db;
 
@@ -117,6 +121,8 @@ class hoh_eq_checker;
     int symbol;
     hoh_eq_expected_symbol model;
     bit fields_ok;
+    real symbol_difference;
+    int unsigned symbol_count;
     slot = beats[0].data[116:112];
     symbol = beats[0].data[111:108];
 
@@ -149,6 +155,8 @@ class hoh_eq_checker;
     matched++;
 
     fields_ok = 1'b1;
+    symbol_difference = 0.0;
+    symbol_count = 0;
     foreach (beats[n]) begin
       logic [127:0] data;
       data = beats[n].data;
@@ -171,7 +179,18 @@ class hoh_eq_checker;
         sent_power += sent_re ** 2 + sent_im ** 2;
         sinr_difference += real'($signed(data[64 + 16 * layer+:16])) - real'(model.sinr[layer][n]);
         sinr_count++;
+        symbol_difference += real'($signed(data[64 + 16 * layer+:16])) - real'(model.sinr[layer][n]);
+        symbol_count++;
       end
+    end
+    if (symbol_count > 0) begin
+      real symbol_db;
+      symbol_db = symbol_difference / symbol_count / 256.0;
+      if (symbol_db > symbol_sinr_worst_db || -symbol_db > symbol_sinr_worst_db)
+        symbol_sinr_worst_db = symbol_db < 0.0 ? -symbol_db : symbol_db;
+      void'(hoh_tb_log::check(symbol_db <= symbol_sinr_tolerance_db && -symbol_db <= symbol_sinr_tolerance_db,
+                              "eq_symbol_sinr", $sformatf("slot %0d symbol %0d: element SINR %.3f dB from the model",
+                                                          slot, symbol, symbol_db)));
     end
     void'(hoh_tb_log::check(fields_ok, "eq_fields", $sformatf("slot %0d symbol %0d: subcarrier, mode, flags or reserved bits",
                                                               slot, symbol)));
@@ -184,6 +203,7 @@ class hoh_eq_checker;
     mean_sinr = (sinr_count == 0) ? 0.0 : sinr_difference / sinr_count / 256.0;
     hoh_tb_log::note($sformatf("elements: %0d symbols against the model, EVM %.2f dB, model %.2f dB, SINR %.2f dB from the model",
                                matched, design_evm_db, model_evm_db, mean_sinr));
+    hoh_tb_log::note($sformatf("element SINR of a symbol at most %.3f dB from the model", symbol_sinr_worst_db));
     if (!hoh_tb_log::check(matched > 0 && sent_power > 0.0, "eq_evm", "no symbol to measure")) return;
     evm_met = design_evm_db - model_evm_db <= evm_tolerance_db && model_evm_db - design_evm_db <= evm_tolerance_db;
     sinr_met = mean_sinr <= 1.0 && mean_sinr >= -1.0;

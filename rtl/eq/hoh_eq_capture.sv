@@ -50,6 +50,10 @@ module hoh_eq_capture
     // verilator lint_on UNUSEDSIGNAL
     input logic        reader_done_i,
 
+    // sinr taken by each pilot buffer as it completes
+    input  hoh_eq_sinr_hist_t sinr_hist_i,
+    output logic              sinr_settle_o,
+
     output logic discard_o
 );
 
@@ -275,6 +279,8 @@ module hoh_eq_capture
       .ls_i           (ls_i),
       .pbuf_i         (ref_q.pbuf),
       .complete_i     (ls_done_next == 2'b11 && ref_q.ls_done != 2'b11),
+      .sinr_hist_i    (sinr_hist_i),
+      .sinr_settle_o  (sinr_settle_o),
       .pilot_wr_en_o  (pilot_wr_en_o),
       .pilot_wr_bank_o(pilot_wr_bank_o),
       .pilot_wr_addr_o(pilot_wr_addr_o),

@@ -1,6 +1,7 @@
 module hoh_eq_pilots
   import hoh_pkg::*;
   import hoh_chan_pkg::hoh_chan_ls_t;
+  import hoh_chan_pkg::STAMP_W;
   import hoh_eq_pkg::*;
   import hoh_eq_tables_pkg::*;
 (
@@ -17,6 +18,9 @@ module hoh_eq_pilots
     input logic         [PBUF_W-1:0] pbuf_i,
     input logic                      complete_i,
 
+    input  hoh_eq_sinr_hist_t sinr_hist_i,
+    output logic              sinr_settle_o,
+
     // pilot store writes, bank {antenna, port, parity}
     output logic                         pilot_wr_en_o,
     output logic      [             2:0] pilot_wr_bank_o,
@@ -28,6 +32,8 @@ module hoh_eq_pilots
 );
 
   localparam int unsigned POWER_W = 44;
+  // a record later than the window by up to 2^16 samples
+  localparam int unsigned LATE_BITS = STAMP_W - 16;
 
   // pilot power, aligned across antennas, then in dB
   // The block exponent is left out of the conversion, because with it a strong channel reads
@@ -49,6 +55,33 @@ module hoh_eq_pilots
       .out_valid_o  (power_valid_o),
       .out_db_o     (power_db)
   );
+
+  // sinr of the last measured record out by the end of this reference window
+  // The newest record counts unless it came out after the window. Indices are compared on their
+  // low bits, so a record that has counted once is marked settled and never compared again.
+  logic [STAMP_W-1:0] window_last_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [STAMP_W-1:0] due_margin;
+  // verilator lint_on UNUSEDSIGNAL
+  logic newest_late;
+  logic signed [DB_W-1:0] sinr_chosen;
+
+  always_ff @(posedge clk) begin
+    if (ls_hit_i && ls_i.first) begin
+      window_last_q <= ls_i.job.start_index + STAMP_W'(bw_fft_points(bw_i) - 1);
+    end
+  end
+
+  assign due_margin = window_last_q - sinr_hist_i.newest_due;
+  assign newest_late = !sinr_hist_i.newest_settled && due_margin[STAMP_W-1-:LATE_BITS] == '1;
+
+  always_comb begin
+    if (sinr_hist_i.newest_valid && !newest_late) sinr_chosen = sinr_hist_i.newest_sinr;
+    else if (sinr_hist_i.newest_valid && sinr_hist_i.older_valid) sinr_chosen = sinr_hist_i.older_sinr;
+    else sinr_chosen = SINR_DEFAULT;
+  end
+
+  assign sinr_settle_o = power_valid_o && sinr_hist_i.newest_valid && !newest_late;
 
   // pilot writes, exponents, offsets and power sums
   logic [31:0] pilot_re_square;
@@ -80,7 +113,10 @@ module hoh_eq_pilots
           (ls_i.pilot_valid ? POWER_W'(pilot_re_square) + POWER_W'(pilot_im_square) : '0);
       if (ls_i.pilot_valid) pbuf_o[pbuf_i].offset[ls_i.pilot.port] <= ls_i.pilot.offset;
     end
-    if (power_valid_o) pbuf_o[pbuf_i].power_db <= power_db - $signed(eq_count_db(bw_i));
+    if (power_valid_o) begin
+      pbuf_o[pbuf_i].power_db <= power_db - $signed(eq_count_db(bw_i));
+      pbuf_o[pbuf_i].sinr_db  <= sinr_chosen;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -41,7 +41,33 @@ package hoh_eq_pkg;
     logic [1:0][2:0]        offset;
     hoh_eq_exp_t [1:0]      exponent;
     logic signed [DB_W-1:0] power_db;
+    logic signed [DB_W-1:0] sinr_db;
   } hoh_eq_pbuf_t;
+
+  // last two measured records of the serving cell
+  typedef struct packed {
+    logic                                  newest_valid;
+    logic                                  newest_settled;
+    logic signed [DB_W-1:0]                newest_sinr;
+    logic [hoh_chan_pkg::STAMP_W-1:0]      newest_due;
+    logic                                  older_valid;
+    logic signed [DB_W-1:0]                older_sinr;
+  } hoh_eq_sinr_hist_t;
+
+  // Whole samples from the nominal tick of a record's last_index to its release, the record
+  // latency in samples rounded down. None of them is a whole number, so a record is out by the
+  // end of a window exactly when its last_index plus this lag is at most the window's last
+  // sample.
+  function automatic logic [15:0] eq_record_lag(hoh_bw_e bw);
+    case (bw)
+      BW_1M4:  return 16'd308;
+      BW_3M:   return 16'd628;
+      BW_5M:   return 16'd1314;
+      BW_10M:  return 16'd2862;
+      BW_15M:  return 16'd5061;
+      default: return 16'd7493;
+    endcase
+  endfunction
 
   // per element, travels with it to the stream
   typedef struct packed {

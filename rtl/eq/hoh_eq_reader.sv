@@ -9,7 +9,6 @@ module hoh_eq_reader
 
     input hoh_bw_e                bw_i,
     input logic                   mode_i,
-    input logic signed [DB_W-1:0] sinr_i,
 
     input  logic        job_valid_i,
     output logic        job_ready_o,
@@ -114,7 +113,7 @@ module hoh_eq_reader
         h_exp_q[1] <= pbuf_i[job_q.later].exponent;
         offset_q[0] <= pbuf_i[job_q.earlier].offset;
         offset_q[1] <= pbuf_i[job_q.later].offset;
-        difference = (DB_W + 1)'(pbuf_i[job_q.later].power_db) - (DB_W + 1)'(sinr_i);
+        difference = (DB_W + 1)'(pbuf_i[job_q.later].power_db) - (DB_W + 1)'(pbuf_i[job_q.later].sinr_db);
         sigma_db_q <= difference;
         mode_q <= mode_i;
       end

@@ -18,9 +18,11 @@ module hoh_equalizer
     input hoh_elem_beat_t            post_elem_beat_i,
     input logic                      chest_ls_valid_i,
     input hoh_chan_ls_t              chest_ls_i,
-    // sinr of each released record of the serving cell whose slot was measured
-    input logic                      record_sinr_valid_i,
-    input logic signed    [DB_W-1:0] record_sinr_i,
+    // sinr and low last_index bits of each released record of the serving cell whose slot was
+    // measured
+    input logic                                   record_sinr_valid_i,
+    input logic signed    [                DB_W-1:0] record_sinr_i,
+    input logic           [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index_i,
     input logic                      sched_drop_valid_i,
     input hoh_drop_t                 sched_drop_i,
 
@@ -33,20 +35,28 @@ module hoh_equalizer
     output logic eq_drop_o
 );
 
-  // sinr of the last measured record of the serving cell
-  logic signed [DB_W-1:0] sinr_q;
+  // last two measured records of the serving cell
+  hoh_eq_sinr_hist_t sinr_hist_q;
+  logic sinr_settle;
   logic [GEN_W-1:0] sinr_gen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sinr_q <= SINR_DEFAULT;
+      sinr_hist_q <= '0;
       sinr_gen_q <= '0;
     end else begin
       sinr_gen_q <= cfg_i.gen;
       if (soft_reset_i || cfg_i.gen != sinr_gen_q) begin
-        sinr_q <= SINR_DEFAULT;
+        sinr_hist_q <= '0;
       end else if (record_sinr_valid_i) begin
-        sinr_q <= record_sinr_i;
+        sinr_hist_q.older_valid <= sinr_hist_q.newest_valid;
+        sinr_hist_q.older_sinr <= sinr_hist_q.newest_sinr;
+        sinr_hist_q.newest_valid <= 1'b1;
+        sinr_hist_q.newest_settled <= 1'b0;
+        sinr_hist_q.newest_sinr <= record_sinr_i;
+        sinr_hist_q.newest_due <= record_sinr_index_i + hoh_chan_pkg::STAMP_W'(eq_record_lag(bw_i));
+      end else if (sinr_settle) begin
+        sinr_hist_q.newest_settled <= 1'b1;
       end
     end
   end
@@ -100,6 +110,8 @@ module hoh_equalizer
       .reader_active_i  (reader_active),
       .reader_job_i     (reader_job),
       .reader_done_i    (reader_done),
+      .sinr_hist_i      (sinr_hist_q),
+      .sinr_settle_o    (sinr_settle),
       .discard_o        (capture_discard)
   );
 
@@ -166,7 +178,6 @@ module hoh_equalizer
       .abort_i        (soft_reset_i),
       .bw_i           (bw_i),
       .mode_i         (mode_i),
-      .sinr_i         (sinr_q),
       .job_valid_i    (job_valid),
       .job_ready_o    (job_ready),
       .job_i          (job),

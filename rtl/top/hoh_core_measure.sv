@@ -58,6 +58,7 @@ module hoh_core_measure
     output logic signed [hoh_track_pkg::ERROR_W-1:0] track_freq_error,
     input logic record_sinr_valid,
     input logic signed [DB_W-1:0] record_sinr,
+    input logic [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index,
     input logic ctrl_cmd_valid,
     output logic ctrl_cmd_ready,
     input hoh_loop_cmd_t ctrl_cmd,
@@ -301,6 +302,7 @@ module hoh_core_measure
         .chest_ls_i         (chest_ls),
         .record_sinr_valid_i(record_sinr_valid),
         .record_sinr_i      (record_sinr),
+        .record_sinr_index_i(record_sinr_index),
         .sched_drop_valid_i (sched_drop_valid),
         .sched_drop_i       (sched_drop),
         .m_axis_eq_tvalid   (m_axis_eq_tvalid),
@@ -313,7 +315,8 @@ module hoh_core_measure
   end else begin : g_no_eq
     logic unused_eq;
 
-    assign unused_eq = ^{m_axis_eq_tready, chest_ls_valid, chest_ls, record_sinr_valid, record_sinr};
+    assign unused_eq = ^{m_axis_eq_tready, chest_ls_valid, chest_ls, record_sinr_valid, record_sinr,
+                         record_sinr_index};
     assign m_axis_eq_tvalid = 1'b0;
     assign m_axis_eq_tdata = '0;
     assign m_axis_eq_tuser = '0;

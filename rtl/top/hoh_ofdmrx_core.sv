@@ -391,6 +391,7 @@ module hoh_ofdmrx_core
   logic eq_drop;
   logic record_sinr_valid;
   logic signed [DB_W-1:0] record_sinr;
+  logic [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index;
 
   // cp correlator, tracking loops, channel estimator and equalizer
   hoh_core_measure #(
@@ -444,6 +445,7 @@ module hoh_ofdmrx_core
       .track_freq_error(track_freq_error),
       .record_sinr_valid(record_sinr_valid),
       .record_sinr(record_sinr),
+      .record_sinr_index(record_sinr_index),
       .ctrl_cmd_valid(ctrl_cmd_valid),
       .ctrl_cmd_ready(ctrl_cmd_ready),
       .ctrl_cmd(ctrl_cmd),
@@ -523,6 +525,7 @@ module hoh_ofdmrx_core
       .eq_drop(eq_drop),
       .record_sinr_valid(record_sinr_valid),
       .record_sinr(record_sinr),
+      .record_sinr_index(record_sinr_index),
       .fft_busy(fft_busy),
       .gen_search_replica_ready(gen_search_replica_ready),
       .ingress_discard_count(ingress_discard_count),

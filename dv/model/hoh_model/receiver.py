@@ -69,8 +69,8 @@ def serving_symbols(cell, captures, slots, first_slot=0, mode=equalizer.MODE_MMS
     A data symbol uses the channel interpolated between the reference symbols around it, or the
     last valid estimate when the following one is invalid or masked, or the following estimate
     alone when the one before was invalid. The noise is P 10^(-SINR/10), with P the pilot power
-    of the estimate the symbol takes last and SINR that of the latest measured record by the end
-    of that reference symbol's window.
+    of the estimate the symbol takes last and SINR that of the latest measured record released by
+    the end of that estimate's own reference window.
     """
     num = cell.num
     references = num.reference_symbols()
@@ -103,7 +103,7 @@ def serving_symbols(cell, captures, slots, first_slot=0, mode=equalizer.MODE_MMS
             if last_valid is None:
                 continue
             channel, power = last_valid["estimate"]
-            decided = entry["end"]
+            decided = last_valid["end"]
         else:
             if last_valid is None:
                 continue
@@ -112,12 +112,9 @@ def serving_symbols(cell, captures, slots, first_slot=0, mode=equalizer.MODE_MMS
                 after = by_position.get((count, references[-1]))
             else:
                 after = by_position.get((count + 1, references[0]))
-            if after is None:
+            if after is None or after["estimate"] is None:
                 channel, power = last_valid["estimate"]
-                decided = entry["end"]
-            elif after["estimate"] is None:
-                channel, power = last_valid["estimate"]
-                decided = after["end"]
+                decided = last_valid["end"]
             elif before is not None and before["estimate"] is not None:
                 start_channel, _ = before["estimate"]
                 end_channel, power = after["estimate"]

@@ -27,6 +27,8 @@ module tb_equalizer;
   hoh_chan_ls_t ls;
   logic record_sinr_valid;
   logic signed [DB_W-1:0] record_sinr;
+  // the stimulus windows start at index 0, so a record index of 0xF00000 counts as long past
+  logic [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index = 24'hF00000;
   logic drop_valid;
   hoh_drop_t drop;
   logic soft_reset;
@@ -50,6 +52,7 @@ module tb_equalizer;
       .chest_ls_i        (ls),
       .record_sinr_valid_i(record_sinr_valid),
       .record_sinr_i      (record_sinr),
+      .record_sinr_index_i(record_sinr_index),
       .sched_drop_valid_i(drop_valid),
       .sched_drop_i      (drop),
       .m_axis_eq_tvalid  (tvalid),

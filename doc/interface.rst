@@ -436,9 +436,12 @@ dropped and the following one is valid, the held symbols use the following
 estimate alone.
 
 The following symbols are not sent: a symbol either of whose windows was
-dropped, a symbol before the first valid reference symbol after cell 0
-entered TRACK, and held symbols when cell 0 leaves TRACK, changes generation
-or its carrier is soft reset. The equalizer keeps six symbol buffers, enough
+dropped, a symbol whose antenna-0 window was not transformed for the stream
+(cell 0 entered TRACK between its two windows), a symbol before the first
+valid reference symbol after cell 0 entered TRACK, and held symbols when cell
+0 leaves TRACK, changes generation or its carrier is soft reset. A reference
+symbol left out for its antenna-0 window counts as a dropped one for the held
+symbols around it. The equalizer keeps six symbol buffers, enough
 for the held symbols, the reference symbol and those that arrive while they
 are sent. A symbol that finds no free buffer is discarded (see Backpressure).
 

@@ -743,7 +743,7 @@ and give its measured results.
    * - Equalizer
      - ``eq_mmse``, ``eq_mrc``, ``eq_extended``, ``eq_held``,
        ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``,
-       ``eq_scale``, ``eq_gain``
+       ``eq_scale``, ``eq_gain``, ``eq_half``
      - Every element and its SINR against a NumPy implementation of the
        interface manual's equalization and held-symbol rules: MMSE and MRC,
        both prefixes, 1.4 to 20 MHz, TDD mask with an invalid, a dropped and
@@ -754,7 +754,8 @@ and give its measured results.
        stronger so that the block exponents are positive as at the top
        level, and a flat channel whose power sits in the middle of a step of
        the reciprocal table, where the least-squares gain of the stream
-       against the model must be within 1e-5
+       against the model must be within 1e-5, and a reference and a data
+       symbol whose antenna-0 window never came, left out as if dropped
    * - Control
      - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
        ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,

@@ -333,8 +333,12 @@ module hoh_eq_capture
 
   // the symbol this beat belongs to
   logic new_discard;
+  logic half_start;
 
-  assign new_discard = beat_dropped || !free_buffer_found ||
+  // A symbol that starts on antenna 1 lacks its antenna-0 window, which happens when cell 0
+  // enters TRACK between the two windows of a symbol. It is left out like a dropped window.
+  assign half_start = beat_q.tag.antenna;
+  assign new_discard = beat_dropped || half_start || !free_buffer_found ||
       (beat_reference && !free_pbuf_found);
   assign write_buffer = new_symbol ? free_buffer : open_q.buffer;
   assign write_enable = new_symbol ? !new_discard : open_q.valid && !open_q.discard;
@@ -425,7 +429,7 @@ module hoh_eq_capture
         open_q.invalid <= beat_q.tag.invalid;
         open_q.discard <= new_discard;
         if (!new_discard) alloc_q[free_buffer] <= 1'b1;
-        if (!beat_dropped && new_discard) discard_o <= 1'b1;
+        if (!beat_dropped && !half_start && new_discard) discard_o <= 1'b1;
         if (!new_discard && beat_reference) begin
           ref_q.valid <= 1'b1;
           ref_q.slot <= beat_q.tag.slot;

@@ -29,6 +29,9 @@ CASES = {
     "bandwidth": dict(bw="20m", mrc=0, extended=0, mask=0x3FF, slots=2, gap=4000),
     "backpressure": dict(bw="5m", mrc=0, extended=0, mask=0x3FF, slots=4, ready=10, gap=100),
     "scale": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=4, scale=22),
+    # symbols whose antenna-0 window never came, one reference and one data symbol, with the
+    # reference symbol's antenna-0 pilots still delivered
+    "half": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=4, missing=[(1, 0), (2, 3)]),
     # A flat channel of 2^10 (16 + 3j) on every pilot, whose power 265 2^20 is the middle of a
     # step of the reciprocal table, so the least-squares gain of the stream against the model is
     # left to the sqrt(2) constant (3.2e-6) and to rounding. The limit is 1e-5.
@@ -124,6 +127,8 @@ def build(name, seed, out):
     start_slot = cfg.get("start_slot", 0)
     invalid = set(cfg.get("invalid", []))
     dropped = {(slot, symbol): antenna for slot, symbol, antenna in cfg.get("dropped", [])}
+    missing = set(cfg.get("missing", []))
+    dropped.update({position: 0 for position in missing})
     gap = cfg.get("gap", 40)
     refs = reference_symbols(case.extended)
     noise_power = 10 ** (-cfg.get("snr", 25) / 10)
@@ -157,12 +162,14 @@ def build(name, seed, out):
             for antenna in range(2):
                 mant, exponent = case.mantissa(y[antenna], spread=int(rng.integers(0, 2)))
                 entry["y"].append(mant * 2.0 ** exponent)
-                if entry["dropped"] == antenna:
+                absent = (slot, symbol) in missing and antenna == 0
+                if entry["dropped"] == antenna and not absent:
                     stimulus.append(f"6 {gap} {slot} {symbol} {antenna}")
                     continue
-                stimulus.append(f"1 {gap} {antenna} {slot} {symbol} {int(entry['invalid'])} {exponent} "
-                                f"{case.n // 2}")
-                for beat in range(case.n // 2):
+                if not absent:
+                    stimulus.append(f"1 {gap} {antenna} {slot} {symbol} {int(entry['invalid'])} {exponent} "
+                                    f"{case.n // 2}")
+                for beat in range(0 if absent else case.n // 2):
                     fields = []
                     for lane in range(2):
                         b = 2 * beat + lane

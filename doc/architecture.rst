@@ -257,7 +257,10 @@ The job generator walks the cell table one entry per cycle and enqueues a
 window job once the ingress index has passed the window's last sample. A
 tracked cell needs its two reference symbols per slot on both antennas in the
 downlink subframes of its mask. The serving cell of the receiver needs every
-symbol of its downlink subframes. The window starts at the symbol's FFT start
+symbol of its downlink subframes while it is in TRACK. In LOST it gets its
+reference symbols only, like any other tracked cell, because the equalizer
+takes no elements from it, and the core clears its serving bit in the
+scheduler's view of the cell table for that. The window starts at the symbol's FFT start
 less the effective backoff.
 
 The scheduler starts a job with a one-cycle ``sched_<executor>_start`` pulse

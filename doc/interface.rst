@@ -346,6 +346,14 @@ signal, PSS and SSS positions are equalized like data elements, and their
 positions follow from the cell identity. ``tuser[1]`` is set on every element
 of a symbol whose own window read an invalid sample.
 
+When cell 0 goes from TRACK to LOST the stream stops, and only the reference
+symbols of the cell are transformed, as for any other tracked cell, so the
+cell is still measured and reported and can lock again. No data window of the
+cell is queued while it is in LOST, and one queued before the loss is
+transformed and discarded. When the cell is back in TRACK its data windows are
+queued again from the next window, and the stream restarts with the first
+valid reference symbol as after table-ready (see Held symbols).
+
 Equalization
 ^^^^^^^^^^^^
 

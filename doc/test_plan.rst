@@ -351,7 +351,8 @@ symbol (``top_rx_tdd``).
        is checked against the model. At 1.4 MHz a record is released 308
        samples after its symbol-4 window and symbol 0 of the next slot ends
        412 samples after it, so symbols 5 and 6 are still held at each
-       transition.
+       transition. The core's checker fails the run if a data window of the
+       cell starts later than its record budget after the cell left TRACK.
      - passes: LOST in slot 3, LOCKED in slot 5, 35 symbols against the
        model, EVM -19.77 dB against the model's -19.77 dB (1,503,000
        cycles, 462 s)

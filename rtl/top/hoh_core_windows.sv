@@ -102,6 +102,17 @@ module hoh_core_windows
         (regs_backoff[carrier] < limit) ? regs_backoff[carrier] : limit);
   end
 
+  // A serving cell out of TRACK gets its reference windows only, because the equalizer takes no
+  // elements from it.
+  hoh_cell_cfg_t [NUM_CELLS-1:0] sched_cell_cfg;
+
+  always_comb begin
+    sched_cell_cfg = cell_cfg;
+    for (int number = 0; number < NUM_CELLS; number++) begin
+      if (cell_cfg[number].state != CELL_TRACK) sched_cell_cfg[number].serving = 1'b0;
+    end
+  end
+
   // The correlator and the replica generator take a start in any cycle the scheduler offers one.
   // The scheduler sees only the soft reset bits. Jobs of a disabled carrier leave the queue as
   // stale once the cell table advances their generation.
@@ -112,7 +123,7 @@ module hoh_core_windows
       .clk                       (clk),
       .rst_n                     (core_rst_n),
       .soft_reset_i              (regs_soft_reset),
-      .cell_cfg_i                (cell_cfg),
+      .cell_cfg_i                (sched_cell_cfg),
       .carrier_bw_i              (timebase_bw),
       .carrier_backoff_i         (carrier_backoff),
       .carrier_index_i           (carrier_index_q),

@@ -503,6 +503,11 @@ model's interpolation, checks every release, and has a cycle watchdog.
      - 10 MHz, second path 46 samples late and 3 dB down, 10 dB. The mean
        noise of the slots must be within 1 dB of the planted noise, which
        the second difference alone misses by 5.8 dB
+   * - ``test-chanest_full_scale_1m4``, ``_20m``
+     - Single path at 30 dB with the pilots at the largest power that a
+       full-scale window can give them, 2^31 N_FFT / (4 N_RB) LSB^2 (100.6 dB at
+       1.4 MHz, 100.4 dB at 20 MHz), so that the record powers are near the
+       top of what the interface allows
 
 Measured against the model (worst over all cases, simulator run of the targets
 above): first path within 1/256 sample, RS power 2/256 dB, noise 7/256 dB,

@@ -424,7 +424,8 @@ G = H\ :sup:`H` H + sigma^2 I, layer l is
 and its SINR is b(l) / (1 - b(l)). With ``MODE`` = 1 (MRC, one layer on port 0)
 and h the port-0 column of H, the layer is h\ :sup:`H` y / |h|^2 and its SINR is
 |h|^2 / sigma^2. SINR is coded as round(2,560 log10 SINR), the code of the
-record's SINR field. Estimates saturate at the 16-bit range.
+record's SINR field, saturated to -32,767 to +32,767. Estimates saturate at the
+16-bit range.
 ``EQ_CTRL`` is shadowed, so a mode change applies from the first symbol of
 the next radio frame, and every element carries the mode it was equalized
 with.
@@ -1509,6 +1510,19 @@ at low SNR. A zero linear value is coded ``0x8000``. A ``noise`` of ``0x8000``
 gives ``rs_power`` = R and a ``sinr`` of +32,767, and a ``sinr`` is otherwise
 saturated to -32,767 to +32,767. ``sinr`` is ``0x8000`` when ``rs_power`` is
 ``0x8000``.
+
+The codes span -128 dB to +128 dB, and the input scale keeps ``rs_power`` and
+``noise`` well inside the top of that range. The pilots of both ports in one
+window are 4 N\ :sub:`RB` elements, and by Parseval's relation their summed
+power cannot exceed the window's energy, at most 2^31 LSB^2 per sample of
+16-bit I and Q times the transform size N\ :sub:`FFT`. Rotation, phase ramp
+and transform add no gain, so R is at most 2^31 N\ :sub:`FFT` / (4
+N\ :sub:`RB`), which is 100.6 dB at 1.4 MHz, 99.6 dB at 3 MHz and 100.4 dB
+at 5 to 20 MHz. The second difference bounds the noise by 3 N\ :sub:`RB` /
+(N\ :sub:`RB` - 1) times R, so ``noise`` is at most 106.2 dB, and
+``rs_power`` never exceeds R. Small powers have no such bound, so a nonzero
+``rs_power`` or ``noise`` below -128 dB is coded -32,767. A ``noise`` held at
+-32,767 makes ``sinr`` read low, never high.
 
 .. list-table:: Flag bits (``flags``)
    :header-rows: 1

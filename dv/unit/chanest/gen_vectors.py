@@ -16,7 +16,8 @@ MANTISSA_MAX = 16000
 class Case:
     def __init__(self, bw, slots, snr_db=None, seed=1, paths=((0.0, 0.0),), delays=None,
                  offset=0.0, mask=None, invalid=(), dropped=(), stale=(), reset_after=None,
-                 soft_reset_after=None, snapshot=False, thresholds=(16, 64, 32), planted=False):
+                 soft_reset_after=None, snapshot=False, thresholds=(16, 64, 32), planted=False,
+                 amplitude=2000.0):
         self.bw = bw
         self.slots = slots
         self.snr_db = snr_db
@@ -33,6 +34,13 @@ class Case:
         self.snapshot = snapshot
         self.thresholds = thresholds
         self.planted = planted
+        self.amplitude = amplitude
+
+
+def full_scale_amplitude(bw):
+    """pilot magnitude at which a full-scale window puts all its energy on the pilots of both ports"""
+    num = lte.Numerology(bw)
+    return math.sqrt(2.0 ** 31 * num.n_fft / (4 * num.n_rb))
 
 
 CASES = {
@@ -51,6 +59,8 @@ CASES = {
     "noise_edge": Case(5, 4, snr_db=25.0, seed=19, delays=[0.4, 0.4, -0.45, 0.3]),
     "low_snr": Case(0, 8, snr_db=0.0, seed=21, thresholds=(32, 64, 32)),
     "late_path": Case(3, 8, snr_db=10.0, seed=23, paths=((0.0, 0.0), (46.0, -3.0)), planted=True),
+    "full_scale_1m4": Case(0, 4, snr_db=30.0, seed=25, amplitude=full_scale_amplitude(0)),
+    "full_scale_20m": Case(5, 4, snr_db=30.0, seed=27, amplitude=full_scale_amplitude(5)),
 }
 
 
@@ -91,7 +101,7 @@ def main():
     total_power = sum(10 ** (power / 10) for _, power in case.paths)
     paths = [(delay, power - 10 * math.log10(total_power)) for delay, power in case.paths]
     phases = np.exp(2j * np.pi * rng.random((len(paths), 2, 2)))
-    amplitude = 2000.0
+    amplitude = case.amplitude
     noise_sigma = 0.0 if case.snr_db is None else amplitude * 10 ** (-case.snr_db / 20)
 
     lines = [f"cfg {case.bw} {cell_id} {case.thresholds[0]} {case.thresholds[1]} {case.thresholds[2]} "

@@ -174,28 +174,41 @@ module hoh_chan_slot
     return CONTEXT_W'((carrier * NUM_ENTRIES + 32'(entry)) * 2 + 32'(slot[0]));
   endfunction
 
-  // aligned sum of two values with exponents
-  function automatic logic [ACC_W+XEXP_W-1:0] aligned_add(logic [ACC_W-1:0] a, hoh_xexp_t a_exp,
-                                                          logic [ACC_W-1:0] b, hoh_xexp_t b_exp,
-                                                          logic is_signed);
-    logic [ACC_W-1:0] sum;
-    hoh_xexp_t exponent;
+  // the two values of an aligned sum, the larger exponent's value first, and that exponent
+  typedef struct packed {
+    hoh_xexp_t        exponent;
+    logic [ACC_W-1:0] larger;
+    logic [ACC_W-1:0] shifted;
+  } aligned_t;
+
+  function automatic aligned_t align(logic [ACC_W-1:0] a, hoh_xexp_t a_exp, logic [ACC_W-1:0] b,
+                                     hoh_xexp_t b_exp, logic is_signed);
+    aligned_t result;
     hoh_xexp_t difference;
     logic [4:0] shift;
     if (a_exp >= b_exp) begin
       difference = a_exp - b_exp;
       shift = difference > 31 ? 5'd31 : 5'(difference);
-      if (is_signed) sum = a + unsigned'($signed(b) >>> shift);
-      else sum = a + (b >> shift);
-      exponent = a_exp;
+      result.larger = a;
+      result.shifted = is_signed ? unsigned'($signed(b) >>> shift) : b >> shift;
+      result.exponent = a_exp;
     end else begin
       difference = b_exp - a_exp;
       shift = difference > 31 ? 5'd31 : 5'(difference);
-      if (is_signed) sum = b + unsigned'($signed(a) >>> shift);
-      else sum = b + (a >> shift);
-      exponent = b_exp;
+      result.larger = b;
+      result.shifted = is_signed ? unsigned'($signed(a) >>> shift) : a >> shift;
+      result.exponent = b_exp;
     end
-    return {exponent, sum};
+    return result;
+  endfunction
+
+  // aligned sum of two values with exponents
+  function automatic logic [ACC_W+XEXP_W-1:0] aligned_add(logic [ACC_W-1:0] a, hoh_xexp_t a_exp,
+                                                          logic [ACC_W-1:0] b, hoh_xexp_t b_exp,
+                                                          logic is_signed);
+    aligned_t aligned;
+    aligned = align(a, a_exp, b, b_exp, is_signed);
+    return {aligned.exponent, aligned.larger + aligned.shifted};
   endfunction
 
   // event applied to its ctx
@@ -225,8 +238,9 @@ module hoh_chan_slot
     event_same_context = event_valid_q && pick_context == event_context;
   end
 
-  // The sums of the event's context are read when the event is chosen, a cycle ahead of the
-  // add. An event of the context that is being written waits a cycle for the new sums.
+  // The sums of the event's context are read and aligned when the event is chosen, a cycle
+  // ahead of the add. An event of the context that is being written waits a cycle for the new
+  // sums.
   logic [    ACC_W-1:0] fll_re_next;
   logic [    ACC_W-1:0] fll_im_next;
   hoh_xexp_t            fll_exponent_next;
@@ -234,33 +248,31 @@ module hoh_chan_slot
   hoh_xexp_t            power_exponent_next;
   logic [    ACC_W-1:0] difference_next;
   hoh_xexp_t            difference_exponent_next;
-  logic [    ACC_W-1:0] operand_fll_re_q;
-  logic [    ACC_W-1:0] operand_fll_im_q;
-  hoh_xexp_t            operand_fll_exponent_q;
-  logic [    ACC_W-1:0] operand_power_q;
-  hoh_xexp_t            operand_power_exponent_q;
-  logic [    ACC_W-1:0] operand_difference_q;
-  hoh_xexp_t            operand_difference_exponent_q;
+  aligned_t             aligned_fll_re_q;
+  aligned_t             aligned_fll_im_q;
+  aligned_t             aligned_power_q;
+  aligned_t             aligned_difference_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      operand_fll_re_q <= '0;
-      operand_fll_im_q <= '0;
-      operand_fll_exponent_q <= '0;
-      operand_power_q <= '0;
-      operand_power_exponent_q <= '0;
-      operand_difference_q <= '0;
-      operand_difference_exponent_q <= '0;
+      aligned_fll_re_q <= '0;
+      aligned_fll_im_q <= '0;
+      aligned_power_q <= '0;
+      aligned_difference_q <= '0;
     end else if (event_load) begin
+      hoh_chan_summary_t summary;
       logic symbol;
-      symbol = event_pick.summary.job.second;
-      operand_fll_re_q <= fll_re_q[pick_context][symbol];
-      operand_fll_im_q <= fll_im_q[pick_context][symbol];
-      operand_fll_exponent_q <= fll_exponent_q[pick_context][symbol];
-      operand_power_q <= power_q[pick_context];
-      operand_power_exponent_q <= power_exponent_q[pick_context];
-      operand_difference_q <= difference_q[pick_context];
-      operand_difference_exponent_q <= difference_exponent_q[pick_context];
+      summary = event_pick.summary;
+      symbol = summary.job.second;
+      aligned_fll_re_q <= align(fll_re_q[pick_context][symbol], fll_exponent_q[pick_context][symbol],
+                                summary.fll_re, summary.fll_exponent, 1'b1);
+      aligned_fll_im_q <= align(fll_im_q[pick_context][symbol], fll_exponent_q[pick_context][symbol],
+                                summary.fll_im, summary.fll_exponent, 1'b1);
+      aligned_power_q <= align(power_q[pick_context], power_exponent_q[pick_context], summary.power,
+                               summary.power_exponent, 1'b0);
+      aligned_difference_q <= align(difference_q[pick_context],
+                                    difference_exponent_q[pick_context], summary.difference,
+                                    summary.difference_exponent, 1'b0);
     end
   end
 
@@ -272,27 +284,15 @@ module hoh_chan_slot
 
   always_comb begin
     hoh_chan_summary_t summary;
-    logic [ACC_W+XEXP_W-1:0] sum_re;
-    logic [ACC_W+XEXP_W-1:0] sum_im;
-    logic [ACC_W+XEXP_W-1:0] sum;
-    logic [ACC_W+XEXP_W-1:0] difference_sum;
     summary = event_now.summary;
-    sum_re = aligned_add(operand_fll_re_q, operand_fll_exponent_q, summary.fll_re,
-                         summary.fll_exponent, 1'b1);
-    sum_im = aligned_add(operand_fll_im_q, operand_fll_exponent_q, summary.fll_im,
-                         summary.fll_exponent, 1'b1);
-    sum = aligned_add(operand_power_q, operand_power_exponent_q, summary.power,
-                      summary.power_exponent, 1'b0);
-    difference_sum = aligned_add(operand_difference_q, operand_difference_exponent_q,
-                                 summary.difference, summary.difference_exponent, 1'b0);
     if (event_fresh || fll_count_q[event_context][summary.job.second] == '0) begin
       fll_re_next = summary.fll_re;
       fll_im_next = summary.fll_im;
       fll_exponent_next = summary.fll_exponent;
     end else begin
-      fll_re_next = sum_re[ACC_W-1:0];
-      fll_im_next = sum_im[ACC_W-1:0];
-      fll_exponent_next = sum_re[ACC_W+:XEXP_W];
+      fll_re_next = aligned_fll_re_q.larger + aligned_fll_re_q.shifted;
+      fll_im_next = aligned_fll_im_q.larger + aligned_fll_im_q.shifted;
+      fll_exponent_next = aligned_fll_re_q.exponent;
     end
     if (event_fresh || !power_seen_q[event_context]) begin
       power_next = summary.power;
@@ -300,10 +300,10 @@ module hoh_chan_slot
       difference_next = summary.difference;
       difference_exponent_next = summary.difference_exponent;
     end else begin
-      power_next = sum[ACC_W-1:0];
-      power_exponent_next = sum[ACC_W+:XEXP_W];
-      difference_next = difference_sum[ACC_W-1:0];
-      difference_exponent_next = difference_sum[ACC_W+:XEXP_W];
+      power_next = aligned_power_q.larger + aligned_power_q.shifted;
+      power_exponent_next = aligned_power_q.exponent;
+      difference_next = aligned_difference_q.larger + aligned_difference_q.shifted;
+      difference_exponent_next = aligned_difference_q.exponent;
     end
   end
 

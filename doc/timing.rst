@@ -563,8 +563,10 @@ The slot bookkeeping of the channel estimator read the sums of an event's
 context through a select over every context and added them, aligned to the
 larger exponent, in one cycle. It now reads the sums when the event is
 chosen, a cycle ahead of the add. An event whose context is being written in
-that cycle waits one cycle, so it reads the new sums. This path still misses
-(below).
+that cycle waits one cycle, so it reads the new sums. This still missed in
+the run above (below), so the operands are now also aligned to the larger
+exponent in the choice stage, and the apply stage holds the add alone. That
+last change came after the run and is not in its figures.
 
 The cell load and the confirmation sequencer form the 15 MHz rotator word
 from the constant product 43,691 FFO. Both now register the products of the
@@ -646,11 +648,12 @@ them, but none is waived.
      - -8.2
      - A micro-rotation of the frequency angle's CORDIC
 
-The slot bookkeeping reads its operands a cycle ahead of the add, but the
-alignment shift and the add, which this flow builds as a ripple-carry chain,
-still take more than a cycle. The next split is to register the aligned
-operands in the choice stage, so that the add stage holds the add alone, and
-to register the choice of the hand-over context ahead of the slot output.
+In the run above the slot bookkeeping read its operands a cycle ahead of the
+add, but the alignment shift and the add, which this flow builds as a
+ripple-carry chain, still took more than a cycle. The aligned operands are
+now registered in the choice stage, which no whole-design run has timed yet.
+The choice of the hand-over context still needs a register ahead of the slot
+output.
 
 Other paths move by up to a few hundred picoseconds between whole-design
 runs. The window reader's rotator met the clock by 217.9 ps in a run earlier

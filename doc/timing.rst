@@ -590,6 +590,11 @@ stage and adds them in the next, and the dB conversions are held a cycle to
 stay in step with it. The solver takes three cycles more, which nothing
 downstream depends on, and its results are bit-exact.
 
+With all of these changes each touched unit meets the clock alone
+(``make synth-unit UNIT=<module> SYNTH_EFFORT=medium``): the channel
+estimator by 222.9 ps, the replica generator by 223.9 ps, the cell control by
+810.5 ps, the equalizer by 832.8 ps and the tracking loop by 1,282.0 ps.
+
 Paths still failing
 -------------------
 

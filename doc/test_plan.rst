@@ -364,10 +364,11 @@ The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 four frames at 1.4 MHz, entries 1 to 3 only because search never takes entry
 0) under ``make measure-rx-search``, both outside CI.
 
-The twelve sweep runs at 20 dB and four at 10 dB (QPSK with one layer at 20 MHz, QPSK with two layers at 20 MHz, 16QAM with one layer at 20 MHz, 16QAM with two layers at 20 MHz) have been
-run, each over 19 symbols of three slots, and every one is within 0.5 dB of the
-model. The other runs at 10 dB and those at 30 dB have not been run yet. Wall
-times are from a machine shared with other runs.
+All 36 sweep runs have been made, each over 19 symbols of three slots, on the
+design before the element SINR was taken by the end of the reference window.
+Every EVM is within 0.01 dB of the model's, against the limit of 0.5 dB, and
+every mean element SINR within 0.06 dB of the model's. Wall times are from a
+machine shared with other runs.
 
 .. list-table:: EVM sweep (``make measure-eq``)
    :header-rows: 1
@@ -509,6 +510,166 @@ times are from a machine shared with other runs.
      - -9.77
      - 0.01
      - 657,552, 152 s
+   * - QPSK
+     - 1
+     - 1.4
+     - 10
+     - -11.09
+     - -11.09
+     - 0.02
+     - 657,436, 126 s
+   * - QPSK
+     - 2
+     - 1.4
+     - 10
+     - -9.75
+     - -9.75
+     - 0.03
+     - 657,436, 229 s
+   * - 16QAM
+     - 1
+     - 1.4
+     - 10
+     - -11.11
+     - -11.11
+     - 0.02
+     - 657,436, 230 s
+   * - 16QAM
+     - 2
+     - 1.4
+     - 10
+     - -9.77
+     - -9.77
+     - 0.02
+     - 657,436, 234 s
+   * - 64QAM
+     - 1
+     - 1.4
+     - 10
+     - -11.15
+     - -11.15
+     - 0.02
+     - 657,436, 227 s
+   * - 64QAM
+     - 2
+     - 1.4
+     - 10
+     - -9.79
+     - -9.79
+     - 0.02
+     - 657,436, 193 s
+   * - 64QAM
+     - 1
+     - 20
+     - 10
+     - -11.34
+     - -11.34
+     - 0.03
+     - 657,552, 234 s
+   * - 64QAM
+     - 2
+     - 20
+     - 10
+     - -9.77
+     - -9.77
+     - 0.01
+     - 657,552, 174 s
+   * - QPSK
+     - 1
+     - 1.4
+     - 30
+     - -30.67
+     - -30.67
+     - 0.04
+     - 657,436, 225 s
+   * - QPSK
+     - 2
+     - 1.4
+     - 30
+     - -29.17
+     - -29.18
+     - 0.04
+     - 657,436, 277 s
+   * - 16QAM
+     - 1
+     - 1.4
+     - 30
+     - -30.82
+     - -30.81
+     - 0.05
+     - 657,436, 177 s
+   * - 16QAM
+     - 2
+     - 1.4
+     - 30
+     - -29.26
+     - -29.27
+     - 0.04
+     - 657,436, 258 s
+   * - 64QAM
+     - 1
+     - 1.4
+     - 30
+     - -30.92
+     - -30.92
+     - 0.03
+     - 657,436, 309 s
+   * - 64QAM
+     - 2
+     - 1.4
+     - 30
+     - -29.35
+     - -29.35
+     - 0.04
+     - 657,436, 238 s
+   * - QPSK
+     - 1
+     - 20
+     - 30
+     - -31.27
+     - -31.27
+     - 0.04
+     - 657,552, 290 s
+   * - QPSK
+     - 2
+     - 20
+     - 30
+     - -29.94
+     - -29.94
+     - 0.03
+     - 657,552, 230 s
+   * - 16QAM
+     - 1
+     - 20
+     - 30
+     - -31.27
+     - -31.27
+     - 0.06
+     - 657,552, 140 s
+   * - 16QAM
+     - 2
+     - 20
+     - 30
+     - -29.95
+     - -29.95
+     - 0.04
+     - 657,552, 145 s
+   * - 64QAM
+     - 1
+     - 20
+     - 30
+     - -31.27
+     - -31.27
+     - 0.05
+     - 657,552, 183 s
+   * - 64QAM
+     - 2
+     - 20
+     - 30
+     - -29.95
+     - -29.95
+     - 0.04
+     - 657,552, 163 s
 
 Over four frames the cold search found, confirmed and answered the cell
 (identity 438), and all 48 records after table-ready had the right identity

@@ -45,16 +45,17 @@ lint-build-%: rtl/hoh_%.f
 	$(SLANG_LINT) -f $< -f rtl/macros/files.f $(CHECKER_LISTS) $(BUILD_CHECKERS_$*) --top hoh_$*_top
 
 # test, the longest runs started first so that they do not finish last. A run's time in the build
-# folder, from an earlier make test, ranks it. Without one, the runs of TEST_FIRST come first in
-# their order, then the other top-level runs, the mutants and the unit tests.
+# folder, from an earlier make test, ranks it. Without one, a run of TEST_FIRST counts as 1,200 s
+# less its place in the list, another top-level run as 600 s, the mutants as 300 s and a unit test
+# as none.
 TEST_FIRST := top_smoke_1m4 top_sectors_1m4 top_pending_delay top_target_acquisition top_target_false_cells \
               top_target_timing top_target_multipath top_target_freq
 TEST_ORDER = $(shell for test in $(TESTS); do \
     dir=$(SIM_DIR)/$$test; first=$$(printf '%s\n' $(TEST_FIRST) | grep -nx "$$test" | cut -d: -f1); \
     if [ -f $$dir/verdict ] && [ -f $$dir/sim_started ]; then \
       seconds=$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/sim_started) )); \
-    elif [ -n "$$first" ]; then seconds=$$(( 100000 - first )); \
-    else case $$test in (top_*) seconds=50000 ;; (mutants) seconds=40000 ;; (*) seconds=0 ;; esac; fi; \
+    elif [ -n "$$first" ]; then seconds=$$(( 1200 - first )); \
+    else case $$test in (top_*) seconds=600 ;; (mutants) seconds=300 ;; (*) seconds=0 ;; esac; fi; \
     echo "$$seconds $$test"; \
   done | sort -s -k1,1nr | cut -d' ' -f2)
 

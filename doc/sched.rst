@@ -366,9 +366,13 @@ start of its open slot, the first slot none of whose windows it has made or
 passed over (the frame start after a timing load, one slot later once symbol 0
 antenna 0 is made or passed, and moved with the cursor by a timing move). When
 ``effective_index`` lies before the open slot of an armed entry, the command
-acts from the open slot instead, with its word and its timing alike. Every
-window of a slot is therefore made and rotated with one parameter set, and the
-set takes effect exactly at the index m used. The entry's visits are held from
+acts from the open slot instead, with its word and its timing alike. A
+backward timing step can leave the last window made, which the serving cell
+has at the end of every slot, running past the start of the open slot. The
+generator also keeps the first sample after the last window it made, and m is
+never earlier than that sample. Every window of a slot is therefore made and
+rotated with one parameter set, and the set takes effect exactly at the index m
+used. The entry's visits are held from
 the cycle after acceptance until the set is written, so the open slot cannot
 move meanwhile. The loop names the slot after its measurement, so a measurement
 that comes after that slot's first window is applied one or more slots later,
@@ -398,8 +402,8 @@ after m therefore never holds a command back.
        the first load of an entry generation starts the cursor at once, a
        later one moves it at the first window at or after m
 
-The offset is formed over five cycles (difference and the low half of the
-open-slot compare, choice of m, three 16 x 16 partial products, sum, write),
+The offset is formed over five cycles (difference and the low halves of the
+compares, choice of m, three 16 x 16 partial products, sum, write),
 during which the cell's capture jobs are not started and its visits are held.
 Two more cycles let the cursor comparison see the new m before the next
 command is taken.
@@ -522,7 +526,7 @@ Checkers
        pair, their owner and a PDP buffer, a drop raises the interrupt, the
        sources hold a request until it is taken, and no parameter set is
        written for a cell whose last generator window of the same generation
-       starts at or after the set's index
+       reads a sample at or after the set's index
    * - ``hoh_reservations_chk``
      - A grid is freed only by a release naming its owner or its carrier's
        soft reset, one owner per slot's PDP buffer and per grid pair, only
@@ -588,6 +592,10 @@ in the testbench and every sample with a floating-point rotation.
        made acts from slot 2: slot 1 keeps the old timing and set, every
        sample is checked against the history of sets and every window start
        against the timing
+   * - ``sched_loop_cmd_behind``
+     - A timing step 40 samples back leaves the serving cell's last window
+       of slot 0 past the new start of slot 1, and a command for an index
+       inside that window acts from the first sample after it
    * - ``sched_serving_extended``
      - Serving cell data jobs, extended prefix reference symbols, window
        starts and capture limits

@@ -31,6 +31,7 @@ module hoh_job_gen
     output logic [NUM_CELLS-1:0]              cell_armed_o,
     output logic [NUM_CELLS-1:0]              cell_moving_o,
     output logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_open_o,
+    output logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_made_end_o,
 
     output logic     job_valid_o,
     input  logic     job_ready_i,
@@ -99,6 +100,7 @@ module hoh_job_gen
   // per-entry state
   logic [NUM_CELLS-1:0][INDEX_W-1:0] cursor_q;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] open_q;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] made_end_q;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] cursor_frame_q;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] frame_start_q;
   logic [NUM_CELLS-1:0][FRAC_W-1:0] frame_frac_q;
@@ -500,6 +502,8 @@ module hoh_job_gen
   logic reached6_q;
   logic flip6_q;
   logic [CYCLE_W:0] cursor_lo6_q;
+  logic emit6_q;
+  logic [CYCLE_W:0] made_end_lo6_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,12 +512,16 @@ module hoh_job_gen
       reached6_q <= 1'b0;
       flip6_q <= 1'b0;
       cursor_lo6_q <= '0;
+      emit6_q <= 1'b0;
+      made_end_lo6_q <= '0;
     end else begin
       advance6_q <= advance5;
       settle6_q <= settle5;
       reached6_q <= reached4_q;
       flip6_q <= flip5;
       cursor_lo6_q <= {1'b0, stage_q[4].cursor[CYCLE_W-1:0]} + (CYCLE_W + 1)'(step4_q);
+      emit6_q <= emit5;
+      made_end_lo6_q <= {1'b0, start4_q[CYCLE_W-1:0]} + (CYCLE_W + 1)'(sched_points(stage_q[4].bw));
     end
   end
 
@@ -523,6 +531,7 @@ module hoh_job_gen
   logic [ INDEX_W-1:0] init6_q;
   logic [ INDEX_W-1:0] open_next6_q;
   logic [ INDEX_W-1:0] open_adjust6_q;
+  logic [INDEX_W-1:CYCLE_W] start6_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -532,7 +541,9 @@ module hoh_job_gen
       init6_q <= '0;
       open_next6_q <= '0;
       open_adjust6_q <= '0;
+      start6_q <= '0;
     end else begin
+      start6_q <= start4_q[INDEX_W-1:CYCLE_W];
       open_next6_q <= open_next4_q;
       open_adjust6_q <= open_adjust4_q;
       next_symbol6_q <= next_symbol4_q;
@@ -565,6 +576,7 @@ module hoh_job_gen
     if (!rst_n) begin
       cursor_q <= '0;
       open_q <= '0;
+      made_end_q <= '0;
       cursor_frame_q <= '0;
       frame_start_q <= '0;
       frame_frac_q <= '0;
@@ -588,6 +600,7 @@ module hoh_job_gen
         VISIT_INIT: begin
           cursor_q[visit.cell_index] <= init6_q;
           open_q[visit.cell_index] <= visit.frame_start;
+          made_end_q[visit.cell_index] <= visit.frame_start;
           cursor_frame_q[visit.cell_index] <= visit.frame_start;
           slot_q[visit.cell_index] <= '0;
           symbol_q[visit.cell_index] <= '0;
@@ -600,6 +613,13 @@ module hoh_job_gen
         end
         // a new timing waits for the first window at or after its effective index
         VISIT_ADJUST, VISIT_WINDOW: begin
+          // first sample after the last window made
+          if (emit6_q) begin
+            made_end_q[visit.cell_index] <= {
+              start6_q + (INDEX_W - CYCLE_W)'(made_end_lo6_q[CYCLE_W]),
+              made_end_lo6_q[CYCLE_W-1:0]
+            };
+          end
           if (visit.visit == VISIT_ADJUST && reached6_q) begin
             cursor_q[visit.cell_index] <= adjust6_q;
             open_q[visit.cell_index] <= open_adjust6_q;
@@ -659,6 +679,7 @@ module hoh_job_gen
 
   assign cell_cursor_o = cursor_q;
   assign cell_moving_o = dirty_q;
-  assign cell_open_o   = open_q;
+  assign cell_open_o = open_q;
+  assign cell_made_end_o = made_end_q;
 
 endmodule

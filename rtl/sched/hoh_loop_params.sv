@@ -20,6 +20,7 @@ module hoh_loop_params
     input  logic [NUM_CELLS-1:0]              cell_armed_i,
     input  logic [NUM_CELLS-1:0]              cell_moving_i,
     input  logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_open_i,
+    input  logic [NUM_CELLS-1:0][INDEX_W-1:0] cell_made_end_i,
     output logic [NUM_CELLS-1:0]              cell_passed_o,
     output logic [NUM_CELLS-1:0]              mark_old_o,
 
@@ -59,6 +60,8 @@ module hoh_loop_params
   logic cmd_initial_q;
   logic cmd_armed_q;
   logic [CYCLE_W:0] cmd_place_lo_q;
+  logic [CYCLE_W:0] cmd_end_lo_q;
+  logic [CYCLE_W:0] cmd_open_end_lo_q;
   logic [INDEX_W-1:0] cmd_index_q;
   logic [PHASE_W-1:0] cmd_freq_diff_q;
   logic [PHASE_W-1:0] cmd_low_q;
@@ -141,6 +144,8 @@ module hoh_loop_params
       cmd_initial_q <= 1'b0;
       cmd_armed_q <= 1'b0;
       cmd_place_lo_q <= '0;
+      cmd_end_lo_q <= '0;
+      cmd_open_end_lo_q <= '0;
       cmd_index_q <= '0;
       cmd_freq_diff_q <= '0;
       cmd_low_q <= '0;
@@ -163,19 +168,38 @@ module hoh_loop_params
           cmd_freq_diff_q <= params_q[cmd_cell_q].freq_new - cmd_q.freq_word;
           cmd_place_lo_q <= {1'b0, cmd_q.effective_index[CYCLE_W-1:0]} -
               {1'b0, cell_open_i[cmd_cell_q][CYCLE_W-1:0]};
+          cmd_end_lo_q <= {1'b0, cmd_q.effective_index[CYCLE_W-1:0]} -
+              {1'b0, cell_made_end_i[cmd_cell_q][CYCLE_W-1:0]};
+          cmd_open_end_lo_q <= {1'b0, cell_open_i[cmd_cell_q][CYCLE_W-1:0]} -
+              {1'b0, cell_made_end_i[cmd_cell_q][CYCLE_W-1:0]};
           cmd_state_q <= CMD_PLACE;
         end
 
         // A command whose index lies in a slot the generator has begun acts from the first slot
-        // it has not begun, so that every window of a slot is made and rotated with one set. The
-        // cell's visits are held from acceptance to the write, so that slot cannot begin meanwhile.
+        // it has not begun, so that every window of a slot is made and rotated with one set, and
+        // never before the end of the last window made, which a backward timing step can leave
+        // past the open slot's start. The cell's visits are held from acceptance to the write,
+        // so neither index can move meanwhile.
         CMD_PLACE: begin
           logic [INDEX_W-CYCLE_W-1:0] place_hi;
-          place_hi = cmd_q.effective_index[INDEX_W-1:CYCLE_W] -
-              cell_open_i[cmd_cell_q][INDEX_W-1:CYCLE_W] -
+          logic [INDEX_W-CYCLE_W-1:0] end_hi;
+          logic [INDEX_W-CYCLE_W-1:0] open_end_hi;
+          logic [INDEX_W-1:0] open;
+          logic [INDEX_W-1:0] made_end;
+          open = cell_open_i[cmd_cell_q];
+          made_end = cell_made_end_i[cmd_cell_q];
+          place_hi = cmd_q.effective_index[INDEX_W-1:CYCLE_W] - open[INDEX_W-1:CYCLE_W] -
               (INDEX_W - CYCLE_W)'(cmd_place_lo_q[CYCLE_W]);
-          cmd_index_q <= (cmd_armed_q && place_hi[INDEX_W-CYCLE_W-1]) ? cell_open_i[cmd_cell_q] :
-              cmd_q.effective_index;
+          end_hi = cmd_q.effective_index[INDEX_W-1:CYCLE_W] - made_end[INDEX_W-1:CYCLE_W] -
+              (INDEX_W - CYCLE_W)'(cmd_end_lo_q[CYCLE_W]);
+          open_end_hi = open[INDEX_W-1:CYCLE_W] - made_end[INDEX_W-1:CYCLE_W] -
+              (INDEX_W - CYCLE_W)'(cmd_open_end_lo_q[CYCLE_W]);
+          if (!cmd_armed_q) cmd_index_q <= cmd_q.effective_index;
+          else if (place_hi[INDEX_W-CYCLE_W-1]) begin
+            cmd_index_q <= open_end_hi[INDEX_W-CYCLE_W-1] ? made_end : open;
+          end else begin
+            cmd_index_q <= end_hi[INDEX_W-CYCLE_W-1] ? made_end : cmd_q.effective_index;
+          end
           cmd_state_q <= CMD_MULTIPLY;
         end
         CMD_MULTIPLY: begin

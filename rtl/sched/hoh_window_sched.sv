@@ -220,6 +220,7 @@ module hoh_window_sched
   logic [NUM_CELLS-1:0] gen_armed;
   logic [NUM_CELLS-1:0] gen_moving;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] gen_open;
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] gen_made_end;
   logic [NUM_CELLS-1:0] cell_passed;
 
   hoh_job_gen #(
@@ -245,6 +246,7 @@ module hoh_window_sched
       .cell_armed_o        (gen_armed),
       .cell_moving_o       (gen_moving),
       .cell_open_o         (gen_open),
+      .cell_made_end_o     (gen_made_end),
       .job_valid_o         (gen_job_valid),
       .job_ready_i         (gen_job_ready),
       .job_o               (gen_job),
@@ -479,6 +481,7 @@ module hoh_window_sched
       .cell_armed_i     (gen_armed),
       .cell_moving_i    (gen_moving),
       .cell_open_i      (gen_open),
+      .cell_made_end_i  (gen_made_end),
       .cell_passed_o    (cell_passed),
       .mark_old_o       (mark_old),
       .loop_cmd_valid_i(loop_cmd_valid_i),

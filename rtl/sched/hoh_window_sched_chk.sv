@@ -93,9 +93,9 @@ module hoh_window_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    loop_cmd_valid_i && !loop_cmd_ready_o |=> loop_cmd_valid_i);
 
-  // A new set takes effect exactly at its index, so no window that starts at or after that index
-  // may have been made before the set is written.
-  logic [NUM_CELLS-1:0][INDEX_W-1:0] made_start_q;
+  // A new set takes effect exactly at its index, so no window made before the set is written may
+  // read a sample at or after that index.
+  logic [NUM_CELLS-1:0][INDEX_W-1:0] made_last_q;
   logic [NUM_CELLS-1:0][GEN_W-1:0] made_gen_q;
   logic [NUM_CELLS-1:0] made_valid_q;
   hoh_rot_params_t [NUM_CELLS-1:0] params_q;
@@ -106,14 +106,14 @@ module hoh_window_sched_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      made_start_q <= '0;
+      made_last_q <= '0;
       made_gen_q <= '0;
       made_valid_q <= '0;
       params_q <= '0;
     end else begin
       params_q <= params;
       if (gen_accept) begin
-        made_start_q[made_cell] <= gen_job.start_index;
+        made_last_q[made_cell] <= gen_job.start_index + INDEX_W'(fft_size_points(gen_job.size) - 1);
         made_gen_q[made_cell] <= gen_job.gen;
         made_valid_q[made_cell] <= 1'b1;
       end
@@ -123,7 +123,7 @@ module hoh_window_sched_chk
   always_comb begin
     for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
       logic [INDEX_W-1:0] distance;
-      distance = params[cell_index].effective_index - made_start_q[cell_index];
+      distance = params[cell_index].effective_index - made_last_q[cell_index];
       set_after_window[cell_index] = params[cell_index] != params_q[cell_index] &&
           made_valid_q[cell_index] && made_gen_q[cell_index] == cell_gen[cell_index] &&
           (distance == '0 || distance[INDEX_W-1]);

@@ -896,6 +896,7 @@ task automatic run_test(string name);
     "sched_loop_cmd_early": test_loop_cmd_early();
     "sched_lost_windows": test_lost_windows();
     "sched_loop_cmd_late": test_loop_cmd_late();
+    "sched_loop_cmd_behind": test_loop_cmd_behind();
     default: begin
       $error("unknown test %s", name);
       errors++;
@@ -1137,6 +1138,65 @@ task automatic test_loop_cmd_late();
   errors += window_errors;
   if (cell_starts[number] != 12 || cell_drops[number] != 0) begin
     $error("late: %0d windows started and %0d dropped, 12 and 0 expected", cell_starts[number],
+           cell_drops[number]);
+    errors++;
+  end
+endtask
+
+// A timing step of 40 samples back leaves the serving cell's last window of slot 0 running past
+// the new start of slot 1, so a command for an index inside that window acts from the first
+// sample after it.
+task automatic test_loop_cmd_behind();
+  localparam int SLOT = 15360;
+  longint frame;
+  hoh_loop_cmd_t cmd;
+  int number;
+  chest_model_on = 1'b1;
+  expect_no_drops = 1'b1;
+  rotation_check = 1'b1;
+  number = cell_number(0, 6);
+  frame = longint'(carrier_index[0]) + 1500 - window_last_offset(0, 16);
+  set_cell(0, 6, CELL_PENDING, 1'b1, 1'b0, 10'h001);
+  load_cell(0, 6, frame, 32'h0040_0000, 32'h1234_5678);
+  cell_history[number].push_back('{0, 32'h0040_0000, 32'h1234_5678});
+  window_frame[number] = frame;
+  window_check[number] = 1'b1;
+  wait_cycles(600);
+  enable_cell(0, 6);
+
+  // timing 40 samples back from slot 1, sent after slot 0 has begun
+  wait_index(0, frame + window_last_offset(4, 16) + 1);
+  wait_cycles(300);
+  cmd = '0;
+  cmd.carrier = 1'b0;
+  cmd.entry = 3'd6;
+  cmd.gen = cell_cfg[number].gen;
+  cmd.set_timing = 1'b1;
+  cmd.set_freq = 1'b1;
+  cmd.frame_start = INDEX_W'(frame - 40);
+  cmd.freq_word = 32'h0010_0000;
+  cmd.effective_index = INDEX_W'(frame + SLOT - 40);
+  window_shift_slot[number] = 1;
+  window_shift[number] = -40;
+  cell_history[number].push_back(next_set(number, frame + SLOT, cmd.freq_word));
+  send_loop(cmd);
+
+  // the last window of slot 0 ends 17 samples before the old slot 1 start
+  wait_index(0, frame + SLOT + 200);
+  wait_cycles(100);
+  cmd.set_timing = 1'b0;
+  cmd.freq_word = 32'h0020_0000;
+  cmd.effective_index = INDEX_W'(frame + SLOT - 30);
+  cell_history[number].push_back(next_set(number, frame + SLOT - 16, cmd.freq_word));
+  send_loop(cmd);
+
+  wait_index(0, frame - 40 + SLOT + window_last_offset(6, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (data_starts != 28 || cell_drops[number] != 0) begin
+    $error("behind: %0d data windows started and %0d dropped, 28 and 0 expected", data_starts,
            cell_drops[number]);
     errors++;
   end

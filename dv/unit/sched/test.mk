@@ -77,3 +77,8 @@ TESTS += sched_loop_cmd_late
 
 test-sched_loop_cmd_late:
 	$(call sim_run,sched_loop_cmd_late,tb_sched,dv/unit/sched/tb.f,30,+test=sched_loop_cmd_late)
+
+TESTS += sched_loop_cmd_behind
+
+test-sched_loop_cmd_behind:
+	$(call sim_run,sched_loop_cmd_behind,tb_sched,dv/unit/sched/tb.f,31,+test=sched_loop_cmd_behind)

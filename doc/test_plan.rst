@@ -343,7 +343,12 @@ symbol (``top_rx_tdd``).
        later, with ``IRQ.CELL_LOST``, one record per slot throughout and
        ``CELL_LOST_MAP`` bit 0, read every 2,048 cycles, set from the release
        of the LOST record until the symbol-4 window of the slot that locks
-       again and clear before the gap and after the LOCKED record. The stream
+       again and clear before the gap and after the LOCKED record.
+       ``FFT_WINDOW`` is set to one slot from 80 samples into the slot after
+       the gap, where no job of the cell takes input, and ``FFT_BUSY`` of
+       that window (in LOST) must be at least the four reference windows
+       (256 cycles) and exactly the ten data windows (640 cycles) below that
+       of the third window (in TRACK). The stream
        must leave out one unbroken run of the model's symbols, which starts
        at symbol 1 to 5 of the lost slot (symbols 1 to 4 are sent when the
        invalid symbol 4 has been read, which may come after the loss) and
@@ -353,9 +358,10 @@ symbol (``top_rx_tdd``).
        412 samples after it, so symbols 5 and 6 are still held at each
        transition. The core's checker fails the run if a data window of the
        cell starts later than its record budget after the cell left TRACK.
-     - passes: LOST in slot 3, LOCKED in slot 5, 35 symbols against the
-       model, EVM -19.77 dB against the model's -19.77 dB (1,503,000
-       cycles, 462 s)
+     - passes: LOST in slot 3, LOCKED in slot 5, ``FFT_BUSY`` 512 in LOST
+       and 1,152 in TRACK, 19 of the model's symbols left out from slot 3
+       symbol 2, 35 symbols against the model, EVM -19.77 dB against the
+       model's -19.77 dB (1,504,000 cycles, 462 s)
 
 The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 1.4 and 20 MHz, 10, 20 and 30 dB, 36 runs named

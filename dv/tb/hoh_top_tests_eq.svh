@@ -681,12 +681,15 @@ endclass
 
 // The serving cell locks after two slots, loses lock in the slot whose reference window is cut and
 // locks again two slots later. Records go on in LOST, CELL_LOST is raised, CELL_LOST_MAP follows the
-// state, and the stream leaves out the symbols from the loss to the first reference symbol after the
-// lock, and nothing else.
+// state, only the reference windows reach the FFT in LOST, and the stream leaves out the symbols from
+// the loss to the first reference symbol after the lock, and nothing else.
 class hoh_test_rx_lost extends hoh_test_rx;
   localparam int unsigned LOST_LOCK_SLOTS = 2;
+  localparam int unsigned JOB_INPUT_CYCLES = 128 / 2;
   longint map_cycle[$];
   bit map_lost[$];
+  hoh_record lost_record;
+  hoh_record relock_record;
 
   function new(hoh_env env);
     super.new(env);
@@ -709,11 +712,28 @@ class hoh_test_rx_lost extends hoh_test_rx;
     return 7 * slot + symbol;
   endfunction
 
+  // the serving cell's first LOST record and its first LOCKED record after it
+  function void find_records();
+    lost_record = null;
+    relock_record = null;
+    foreach (env.scoreboard.records[n]) begin
+      hoh_record record;
+      record = env.scoreboard.records[n];
+      if (record.fields.w0.entry != 0) continue;
+      if (lost_record == null && record.fields.w0.lock == LOCK_LOST) lost_record = record;
+      if (lost_record != null && relock_record == null && record.fields.w0.lock == LOCK_LOCKED) relock_record = record;
+    end
+  endfunction
+
   virtual task body();
     longint finish;
+    longint window_start;
+    longint slot_length;
     logic [31:0] data;
-    hoh_record lost_record;
-    hoh_record relock_record;
+    logic [31:0] windows_before;
+    logic [31:0] windows;
+    longint busy_lost;
+    longint busy_track;
     int first_skipped;
     bit skipped_ok;
     hoh_tb_log::require("eq_evm");
@@ -724,6 +744,7 @@ class hoh_test_rx_lost extends hoh_test_rx;
     hoh_tb_log::require("rx_lost_records");
     hoh_tb_log::require("rx_lost_map");
     hoh_tb_log::require("rx_lost_elements");
+    hoh_tb_log::require("rx_lost_fft");
     load_elements();
 
     // lock windows written before the carrier runs, so that they apply at once
@@ -735,24 +756,39 @@ class hoh_test_rx_lost extends hoh_test_rx;
     env.start_carrier(0, 1'b0, 2'b01);
     seed_serving();
 
-    // CELL_LOST_MAP sampled through the run
+    // CELL_LOST_MAP sampled through the run. Once the LOST record is in, FFT_WINDOW is set to one
+    // slot from 80 samples into the next slot, where no job of the cell takes input, so that the
+    // first window lies in LOST and the third in TRACK again.
     finish = env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
                                    + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000;
+    slot_length = slot_cycles();
+    window_start = -1;
+    busy_lost = -1;
+    busy_track = -1;
     while (now() < finish) begin
       service(now() + 2048);
       read(HOH_CELL_LOST_MAP, data);
       map_cycle.push_back(now());
       map_lost.push_back(data[0]);
+      if (window_start < 0) begin
+        find_records();
+        if (lost_record == null) continue;
+        window_start = env.sync[0].grid.index_tick(lost_record.fields.w7.last_index + 275 + 80);
+        void'(hoh_tb_log::check(now() < window_start, "rx_lost_fft", "LOST record seen after the window start"));
+        service(window_start);
+        env.bus.write_ok(HOH_FFT_WINDOW, 32'(slot_length));
+        read(HOH_FFT_WINDOWS, windows_before);
+      end else if (busy_lost < 0 && now() >= window_start + slot_length + 2000) begin
+        read(HOH_FFT_BUSY, data);
+        read(HOH_FFT_WINDOWS, windows);
+        busy_lost = (windows == windows_before + 1) ? longint'(data) : 0;
+      end else if (busy_track < 0 && now() >= window_start + 3 * slot_length + 2000) begin
+        read(HOH_FFT_BUSY, data);
+        read(HOH_FFT_WINDOWS, windows);
+        busy_track = (windows == windows_before + 3) ? longint'(data) : 0;
+      end
     end
-
-    // the serving cell's first LOST record and its first LOCKED record after it
-    foreach (env.scoreboard.records[n]) begin
-      hoh_record record;
-      record = env.scoreboard.records[n];
-      if (record.fields.w0.entry != 0) continue;
-      if (lost_record == null && record.fields.w0.lock == LOCK_LOST) lost_record = record;
-      if (lost_record != null && relock_record == null && record.fields.w0.lock == LOCK_LOCKED) relock_record = record;
-    end
+    find_records();
     if (!hoh_tb_log::check(lost_record != null && relock_record != null, "rx_lost_records",
                            $sformatf("LOST record %0b, LOCKED record after it %0b", lost_record != null,
                                      relock_record != null))) begin
@@ -767,6 +803,14 @@ class hoh_test_rx_lost extends hoh_test_rx;
                                                          relock_record.describe())));
     void'(hoh_tb_log::check(env.firmware.irq_seen.exists(5), "rx_lost_records", "no CELL_LOST interrupt"));
     check_map(lost_record, relock_record);
+
+    // In LOST the cell's reference windows alone are transformed, so the slot in LOST takes the
+    // input cycles of the ten data windows fewer than the slot in TRACK, with the same CIR jobs.
+    hoh_tb_log::note($sformatf("FFT_BUSY %0d in the slot in LOST, %0d in the slot in TRACK", busy_lost, busy_track));
+    void'(hoh_tb_log::check(busy_lost >= 4 * JOB_INPUT_CYCLES && busy_track - busy_lost == 10 * JOB_INPUT_CYCLES,
+                            "rx_lost_fft", $sformatf("FFT_BUSY %0d in LOST and %0d in TRACK, %0d apart, %0d expected",
+                                                     busy_lost, busy_track, busy_track - busy_lost,
+                                                     10 * JOB_INPUT_CYCLES)));
 
     // The stream leaves out symbols 5 and 6 of the lost slot up to symbol 6 of the slot that locks
     // again. At 1.4 MHz a record is released 308 samples after its symbol 4 window, before the next

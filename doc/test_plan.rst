@@ -1135,6 +1135,15 @@ since. The run fails against the model on 83 delay spreads, 4
 powers and 1 timing error of records at -10 to -17 dB SINR, and on 2 records
 whose burst started 3 cycles after their release.
 
+``make test-top_load_aligned_search`` ran once with two half-frames a search
+cycle (11,123,894 cycles), too few for the searched cells, so 14 seeded cells
+of one frame timing ran the whole time. No job was dropped, the record
+latency was exact at all 1,071 checks, and ``FFT_BUSY`` read 36.4 % of each
+one-slot window. Against the model, 8 ``rs_power`` and 1 ``sinr`` near the
+R/64 floor (record SINR about -16 dB) were up to 1.52 dB high with the same
+noise, and one cell's frame start parted from the model's by 212/256 sample
+after a first-path measurement at -12 dB that differed.
+
 ``make measure`` has not been run in full yet. Its 15 runs simulate about 130
 million cycles: about 6.9 million for each bandwidth, offset and wrap run,
 5.6 million for the locked gap run, 7 million for each seeded load and reset

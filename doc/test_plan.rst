@@ -1034,9 +1034,21 @@ confirmation, about 19 ms.
      - two of two trials correct, in records at 18.66 and 16.81 ms
      - 6,320,006
      - as above
+   * - ``measure-target_cold_2``
+     - trial correct in a record at 20.11 ms (0.035 sample), no false cell
+       on the noise carrier
+     - 6,820,003
+     - as above
+   * - ``measure-target_cold_3``
+     - trial missed (cell 81 at +1.53 subcarriers, no PENDING and no record
+       within 25 ms), no false cell on the noise carrier
+     - 8,476,130
+     - as above
 
-The frequency runs, the six further cold runs and the spread sweep of
-``make measure`` have not completed on any design yet.
+Four trials of eight therefore give three correct, and two noise runs of
+eight give no false cell. The frequency runs, ``test-top_target_false_cells``,
+``measure-target_cold_4`` to ``_7`` and the spread sweep of ``make measure``
+have not completed on any design yet.
 
 .. list-table::
    :header-rows: 1

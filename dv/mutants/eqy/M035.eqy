@@ -3,13 +3,13 @@
 # The SAT strategy goes first, and the SMT strategy takes the partitions with multiplies. The
 # constant tables are mapped to logic, which the SMT engine needs.
 [gold]
-read_slang rtl/pkg/hoh_pkg.sv rtl/eq/hoh_eq_tables_pkg.sv rtl/eq/hoh_eq_pkg.sv rtl/eq/hoh_eq_reader.sv --top hoh_eq_reader
+read_slang rtl/pkg/hoh_pkg.sv rtl/sched/hoh_sched_pkg.sv rtl/est/hoh_chan_pkg.sv rtl/eq/hoh_eq_tables_pkg.sv rtl/eq/hoh_eq_pkg.sv rtl/eq/hoh_eq_reader.sv --top hoh_eq_reader
 prep -top hoh_eq_reader
 memory_map
 opt_clean
 
 [gate]
-read_slang rtl/pkg/hoh_pkg.sv rtl/eq/hoh_eq_tables_pkg.sv rtl/eq/hoh_eq_pkg.sv @MUTANT@ --top hoh_eq_reader
+read_slang rtl/pkg/hoh_pkg.sv rtl/sched/hoh_sched_pkg.sv rtl/est/hoh_chan_pkg.sv rtl/eq/hoh_eq_tables_pkg.sv rtl/eq/hoh_eq_pkg.sv @MUTANT@ --top hoh_eq_reader
 prep -top hoh_eq_reader
 memory_map
 opt_clean

@@ -46,8 +46,17 @@ sums of the tracking-loop manual. What works at the top level:
 
 - cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware and
   tracked to LOCKED, with frame start and frequency checked against the planted cell
-  (`top_smoke_1m4`, four frames with `LOCK_SLOTS` set to 8), and firmware answering after the
-  next search cycle with no second entry for the cell (`top_pending_delay`);
+  (`top_smoke_1m4`, stopped after two LOCKED records with `LOCK_SLOTS` set to 8), and firmware
+  answering after the next search cycle with no second entry for the cell
+  (`top_pending_delay`);
+- every confirmation ends in PENDING or a rejection: a CP average ends at its last job placed
+  and has no usable result when that job read an invalid sample, at most two CP averages run at
+  once, SSS windows move to the next PSS occurrence when nearly overwritten, and a confirmation
+  not finished by the fourth frame wrap is rejected (`ctrl_confirm_expiry`, `cp_invalid`);
+- a loop command that comes after its slot has begun acts from the first slot the scheduler
+  has not begun and never before the end of the last window made, and the checker holds that
+  no window made before a set reads a sample at or after its index (`sched_loop_cmd_late`,
+  `sched_loop_cmd_behind`);
 - seeded tracking, reset in mid-traffic and random AXI4 backpressure on the records
   (`top_seeded_track`, `top_reset_traffic`, `top_backpressure`);
 - one cell at every bandwidth from 1.4 to 20 MHz, 15 MHz through the 1536-point transform and
@@ -68,12 +77,17 @@ sums of the tracking-loop manual. What works at the top level:
   model, TDD with the default subframe mask, hard and soft reset in mid-stream, interrupts,
   sink backpressure with whole-symbol drops, and three seeded neighbours (`top_rx_smoke`,
   `top_rx_evm_qpsk_mrc_1m4`, `top_rx_evm_64qam_mmse_20m`, `top_rx_tdd`, `top_rx_reset`,
-  `top_rx_irq`, `top_rx_backpressure`, `top_rx_seeded`).
+  `top_rx_irq`, `top_rx_backpressure`, `top_rx_seeded`); each equalized symbol's SINR taken
+  from the last measured record released by the end of the reference window that gives its
+  noise, within 0.2 dB of the model per symbol (`top_rx_evm_sinr_15m`); a serving cell LOST at
+  an input gap, which gets its reference windows only while LOST and whose element stream stops
+  and resumes after it locks again (`top_rx_lost`).
 
 Outside CI, two same-root cells three samples apart at 20 MHz give the stronger cell's identity
-and no wrong or second entry (`make test-top_same_root_close`), and 16 aligned cells at
-20 MHz ran two frames with no deadline drop (`make measure-load_aligned`, listed below for its
-other checks). The failing top-level tests and the targets not yet met or measured are in the
+and no wrong or second entry (`make test-top_same_root_close`), the receiver's cold search
+locks within four frames (`make measure-rx-search`), and 16 spread seeded cells at 20 MHz ran
+two frames with no deadline drop (`make measure-load_spread`, listed below for its model
+differences). The failing top-level tests and the targets not yet met or measured are in the
 known issues below.
 
 ## Running
@@ -90,11 +104,13 @@ top-level test on a fixed seed with assertions on and prints one line per test a
 KNOWN and does not fail the run. `make test-<name>` runs one test, and `SIMULATOR=verilator`
 runs the same testbench in Verilator. `make mutants` runs the mutation table of
 `dv/mutants/` for the units listed in `dv/mutants/enabled.txt` (also part of `make test`).
-The summary gives each test's simulation time in seconds.
+The summary gives each run's time, their sum and the longest run. Runs start longest first,
+ranked by their times in the last run of the build folder.
 
 Outside CI, `make measure` runs the long top-level runs and seed sets listed in `MEASURES`
 (two frames of tracking at every bandwidth, full load, cells found by search, the receiver's
-EVM sweep) and prints each figure beside its requirement. `make synth` synthesizes every
+EVM sweep, the target sets, and the basic top-level tests over their whole waveform as
+`test-top_smoke_1m4_full` and four more) and prints each figure beside its requirement. `make synth` synthesizes every
 shipped build at the slow ASAP7 corner and prints figures by unit, and
 `make synth-unit UNIT=<module>` synthesizes one unit. `make formal` runs the scheduler proofs.
 `make coverage` runs the unit tests in Verilator and gives the RTL's line and branch coverage
@@ -121,12 +137,13 @@ ran on where the design changed after them.
 
 | quantity | result | requirement | measured by |
 |---|---|---|---|
-| frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.078 sample over 60 records after lock (two cells of 30), on the design before the delay-spread weighting | at most 1/4 sample | `make measure-target_multipath` |
-| frame timing RMS, 20 MHz, single path, 10 dB | no figure: the run on the design before the loop's carry fix lost one cell at a 2^24 sample boundary | at most 1/16 sample | `make measure-target_timing` |
-| frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | not measured | at most 0.01 subcarrier | `make measure-target_freq_ends` and two more |
-| acquisition at 1.4 MHz and 0 dB | one trial of eight run: right identity, frame timing within 0.035 sample, in a record 20.1 ms after the first sample | 7 of 8 within 25 ms | `make measure-target_cold_2` (full set `make measure-target_cold`, not run) |
-| false cells, noise only, 20 ms | one run of eight: no cell confirmed | at most one over eight runs | `make measure-target_cold_2` |
-| full load, 16 aligned seeded cells at 20 MHz, two frames | no deadline drop, `FFT_BUSY` 51.9 % of a 10 ms window (it counts each job's FFT latency too) against the plan's 48.5 % | no drop, occupancy reported | `make measure-load_aligned` |
+| frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the design at the start of the last round of changes; the short run on the current design gives 0.1511 sample over 6 records | at most 1/4 sample | `make measure-target_multipath`, `make test-top_target_timing` |
+| frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 6 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
+| frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00023 at -2.2 (1.4 MHz), 6 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
+| acquisition at 1.4 MHz and 0 dB | on the design at the start of the last round of changes, 3 of 4 trials made (seeds 1 to 3): right identity and frame timing in records at 16.8, 18.7 and 20.1 ms, one trial (seed 3, +1.53 subcarrier) with no record by 25 ms; on the current design the seed-1 pair gives 1 of 2 (known issues) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
+| false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
+| full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
+| FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
@@ -136,15 +153,18 @@ ran on where the design changed after them.
 | CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot` |
 | equalized elements, 64QAM MMSE, 20 MHz, 30 dB | EVM -29.95 dB, model -29.95 dB, element SINR 0.04 dB from the model | within 0.5 dB | `make test-top_rx_evm_64qam_mmse_20m` |
 | equalized elements, QPSK MRC, 1.4 MHz, 10 dB | EVM -11.09 dB, model -11.09 dB | within 0.5 dB | `make test-top_rx_evm_qpsk_mrc_1m4` |
-| EVM sweep, QPSK to 64QAM, one and two layers, 1.4 and 20 MHz | 16 of 36 runs made (20 dB and part of 10 dB), every EVM within 0.01 dB and element SINR within 0.03 dB of the model | within 0.5 dB | `make measure-eq` |
+| EVM sweep, QPSK to 64QAM, one and two layers, 1.4 and 20 MHz, 10 to 30 dB | 36 of 36 runs, every EVM within 0.01 dB and mean element SINR within 0.06 dB of the model, on the design before the element SINR window change | within 0.5 dB | `make measure-eq` |
+| element SINR per symbol against the model | at most 0.083 dB at 15 MHz, 0.123 dB over the receiver tests (test tolerance 0.2 dB) | | `make test-top_rx_evm_sinr_15m` |
+| receiver cold search, 1.4 MHz | right identity in all 48 records over four frames, 30 records after lock with timing RMS 0.0286 sample and frequency RMS 0.00015 subcarrier (`LOCK_SLOTS` 8), on the design before confirmations were bounded | | `make measure-rx-search` |
+| largest record power, full-scale pilots | 100.6 dB at 1.4 MHz, design equal to the model, below the +128 dB end of the code | | `make test-chanest_full_scale_1m4` |
 | equalizer against NumPy | fixed-point error 60 to 78 dB below the signal | | `make test-eq_mmse` and the other `eq_*` tests |
 | SSS detection latency | 1,467 to 1,470 cycles for four positions, 459 for one | | `make test-sss_all_candidates` |
 | rotator spurs below the carrier | 106.8 dB | at least 80 dB | `make test-sched_rotator_sfdr` |
 | search decimator | passband within 0.043 dB, aliases at most -60.7 dB | design targets 0.05 dB and 50 dB | `make test-search_decim_response` |
 | measurement burst of 16 aligned cells into the loops | served in 1,634 cycles (at most 102 a measurement) against 86,528 before any cell can send again | no refusal | `make test-meas_aligned_burst` |
-| whole scanner, slow corner, 2,959 ps | worst setup slack -181.1 ps (channel estimator, cell load, PSS replica generator), 1,052,612 cells, 567 macros holding 5,639,488 bits | met | `make -k synth SYNTH_EFFORT=medium` |
-| whole receiver, slow corner, 2,959 ps | worst setup slack -88.9 ps (channel estimator, cell load, equalizer), 897,180 cells, 519 macros holding 4,719,872 bits | met | `make -k synth SYNTH_EFFORT=medium` |
-| units alone, slow corner, 2,959 ps | channel estimator +113.1 ps, tracking loop +1,234.0 ps, cell control +762.2 ps, equalizer +845.1 ps, SSS detector +979.4 ps, window scheduler +838.6 ps | met | `make synth-unit UNIT=<module> SYNTH_EFFORT=medium` |
+| whole scanner, slow corner, 2,959 ps | latest run: worst setup slack -304.8 ps, total -88,255 ps (channel estimator slot hand-over and sums, window reader rotator start phase, SSS products, scheduler enqueue), 1,055,111 cells, 567 macros holding 5,639,488 bits; best run so far -181.1 ps | met | `make -k synth SYNTH_EFFORT=medium` |
+| whole receiver, slow corner, 2,959 ps | latest run: worst setup slack -229.4 ps, total -21,191 ps (channel estimator slot sums, equalizer pilot power sum and reciprocal output product), 901,132 cells, 519 macros holding 4,719,872 bits; best run so far -88.9 ps | met | `make -k synth SYNTH_EFFORT=medium` |
+| units alone, slow corner, 2,959 ps | channel estimator +222.9 ps, replica generator +223.9 ps, cell control +810.5 ps, equalizer +832.8 ps, tracking loop +1,236.8 ps, window scheduler +876.3 ps, SSS detector +979.4 ps | met | `make synth-unit UNIT=<module> SYNTH_EFFORT=medium` |
 | scheduler proofs | one owner per PDP buffer and grid pair proved by k-induction, rotator phase exactness bounded at 18 cycles with 4-bit words | | `make formal` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3
@@ -165,22 +185,25 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 
 | issue | reason |
 |---|---|
-| Targets partly measured | the short per-landing runs meet every target they measure (`top_target_timing` 0.0028 sample single path, `top_target_multipath` 0.079 sample on three paths, 12 records each; `top_target_acquisition` two correct trials at 16.8 and 18.7 ms; `top_target_false_cells` no cell on two 20 ms noise runs; `top_target_freq` 0.00003 and 0.00023 subcarrier), but the full sets over 60 records, eight trials and eight noise runs, the frequency runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not completed on the final design |
-| `top_target_freq` | both cells meet the frequency target, but the 1.4 MHz carrier writes one record after the last slot the model tracks for its waveform, which the model comparison fails |
-| `top_sectors_1m4` | three equal aligned sectors at reset settings: four confirmations start in four frames (13.6 million cycles) and none ends in PENDING or a rejection |
-| `top_rx_search`, `top_load_aligned` | `make measure` runs: the receiver's cold search found and tracked its cell but its four-frame run to lock has not been made; 16 aligned cells at 20 MHz dropped no job over two frames, but two records started their burst 3 cycles after release and delay spreads, powers and one timing error differ from the model at record SINR of -10 to -17 dB, on a design before later fixes |
-| Tests written but not run | full load with one cell per carrier found by search (spread and aligned, about 24 million cycles each), the spread full load over two frames, the extended-prefix TDD carrier beside a normal-prefix FDD carrier, the same-root pair over four frames, `top_sectors_20m`, 20 of the 36 EVM sweep runs (10 dB at 1.4 MHz, 64QAM at 10 dB, all 30 dB) |
-| Whole-design timing | after two rounds of RTL fixes the scanner misses 2,959 ps by 181.1 ps and the receiver by 88.9 ps (`synth_scanner`, `synth_receiver`; paths in `doc/timing.rst`); every unit meets alone; no layout, hold, equivalence or gate-level run |
-| Confirmation timing | the frame start found by confirmation of a 1.4 MHz cell at 30 dB was 3.5 samples after the planted first path, so the delay loop takes about 50 slots to lock at the reset `LOCK_SLOTS` of 20; `top_smoke_1m4` sets `LOCK_SLOTS` to 8 (`confirm_frame_start`) |
+| Targets partly measured | the full timing and three-path sets (60 records each) ran on the design at the start of the last round of changes and meet their targets; the frequency runs, four of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made, and one acquisition trial of the four made (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
+| `top_target_acquisition` | a regression: the seed-1 pair of trials, both correct on the design at the start of the last round of changes, now gives carrier 1 correct at 21.31 ms and carrier 0 no record within 25 ms; the cause, most likely among that round's confirmation changes, has not been found |
+| `top_sectors_1m4` | three equal aligned sectors at reset settings: confirmations now end in time (one PENDING with identity 394, one rejected from a peak at the wrong frequency hypothesis), but the second peak list comes at the end of the four-frame waveform, so the other sectors are never confirmed; the run needs about seven frames or two half-frames a search cycle |
+| `top_sectors_20m` (`make measure`) | at 20 MHz and 10 dB the three equal sectors give a summed metric of 0.199 in the model against the reset `DETECT_THRESHOLD` of 0.375, so no peak is listed, although the search manual expects the reset threshold to list them |
+| `top_mixed_carriers` (`make measure`) | the 15 MHz FDD cell is confirmed with its prefix and duplex alone; with the TDD carrier's backoff raised, both carriers started confirmations and none ended in the run, on the design before confirmations were bounded; not run since |
+| Full load with search (`make measure`) | over two half-frames the seeded cells' energy keeps the searched cell below the reset detection threshold (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests now sum eight half-frames and have not been run since (`test-top_load_aligned_search`, `test-top_load_spread_search`) |
+| Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
+| Tests written but not run | the same-root pair over four frames, `measure-load_aligned` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
+| Whole-design timing | after three rounds of RTL fixes the scanner misses 2,959 ps by 304.8 ps and the receiver by 229.4 ps in the latest run (best runs -181.1 and -88.9 ps; `synth_scanner`, `synth_receiver`; paths in `doc/timing.rst`); the paths move by a few hundred ps between runs with no change to their unit, the last alignment of the slot sums has not been timed in a whole-design run, and every unit meets alone; no layout, hold, equivalence or gate-level run |
+| Confirmation timing | at 1.4 MHz and the reset CP rho the CP prefix rule took a normal-prefix cell for extended on one PSS occurrence, which put the confirmed frame start 4.9 samples late (`cp_prefix_1m4` fails on it, `confirm_frame_start`); the delay loop then needs about 30 slots, so `top_smoke_1m4` sets `LOCK_SLOTS` to 8; a change to the prefix rule is studied and not made |
+| Late command records | a slot measured on the earlier parameter set because its command came late gives the values after the loop update in its record, no field says so, and the loop takes that slot's errors as measured on its latest set (`late_command_record`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
-| FFT occupancy | `FFT_BUSY` counts each job's FFT latency as busy, so it reads 51.9 % of a window at the aligned full load against the plan's 48.5 % budget of input cycles |
-| Late loop commands | the loop sets a command's index to the next slot start, so a command that arrives late leaves windows at or after that index on the old parameter set |
-| Three-sector limits | a sector 3 dB or more below the strongest of its site gets the right identity with too little confidence, and at 20 MHz a second detection on one PSS occurrence is retried from a later peak list, because the detector takes one request at a time |
-| Receiver details | a LOST serving cell gets data windows whose elements the equalizer discards; the equalizer takes the slot's SINR when its job starts, the model at the end of the later reference window, which no test compares |
-| Coverage and formal | not in CI. `make coverage` gave 97.4 % of lines and 92.7 % of branches of the 97 RTL files that the unit tests build (checkers left out, 116 of 119 tests built in Verilator), but that run spanned several changes to the tree and has not been repeated on one tree; the core and both tops are in no unit test and not in the figure; the test plan's cover points are not counted. `make formal` passes outside CI |
-| CI time | the last full `.ci/run` took 65 minutes on 8 cores shared with other runs, against the 30-minute aim; the long cold-search, three-sector and target runs at 1.4 and 20 MHz set it |
-| Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits, and two files slightly over 600 lines (`hoh_chan_path` 665 and `hoh_track_loop` 630 lines) remain |
-| Unit tests written by the designers | the unit testbenches' models and the estimator changes to the reference model were written by the units' designers; the top-level tests were written without reading the RTL |
-| CP correlator contexts | two confirmations can average CP at once; a third is dropped and counted |
+| Three-sector limits | a sector 3 dB or more below the strongest of its site gets the right identity with too little confidence, and each search cycle of the cold-search runs starts confirmations that are rejected (the receiver's cold search started 8 and rejected 5), whose cause is not known |
+| CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job; two averages run at once and a third waits |
+| Equalizer index compare | the equalizer compares record and window indices on their low 24 bits (`eq_sinr_index_reach`), which would misjudge a record that no estimated reference symbol follows for 0.55 s at 20 MHz |
+| TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the mixed-carrier test raises it by 4 dB |
+| Coverage and formal | not in CI. `make coverage` gave 97.4 % of lines and 92.7 % of branches of the 97 RTL files that the unit tests build (checkers left out, 116 of 119 tests built in Verilator), but that run spanned several changes to the tree and has not been repeated on one tree; the core and both tops are in no unit test and not in the figure; the test plan's cover points are not counted. Verilator does not build the top-level testbench package (a `%+` format in the target tests). `make formal` passes outside CI |
+| CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, but the cold-search, target and three-sector runs still take 25 to 45 minutes each beside the others |
+| Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
+| Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -37,7 +37,15 @@ CASES = {
     # left to the sqrt(2) constant (3.2e-6) and to rounding. The limit is 1e-5.
     "gain": dict(bw="1m4", mrc=1, extended=0, mask=0x3FF, slots=4, snr=60, exponent=-14,
                  flat=16384 + 3072j, gain_limit=10, min_snr=45),
+    # Windows far into the index range, and the one record 2^24 - 2^12 samples before the first
+    # window's end, so that a compare of the low 24 bits takes the record for one released after
+    # the windows.
+    "reach": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=2, index_base=0x12_3456_7000,
+                  record_age=(1 << 24) - (1 << 12)),
 }
+
+# record latency in whole samples per bandwidth code
+RECORD_LAG = {0: 308, 1: 628, 2: 1314, 5: 7493}
 
 
 def reference_symbols(extended):
@@ -137,8 +145,12 @@ def build(name, seed, out):
     # 1e-6, SINR in 1/256 dB, and the least implementation SNR in dB
     stimulus = [f"7 {case.bw_code} {cfg['mrc']} {case.extended} {cfg['mask']} {case.cell_id} "
                 f"{cfg.get('ready', 100)} {cfg.get('relative', 40)} {cfg.get('gain_limit', 0)} "
-                f"{cfg.get('sinr_tolerance', 16)} {cfg.get('min_snr', 45)}",
-                f"5 10 {case.sinr_code}"]
+                f"{cfg.get('sinr_tolerance', 16)} {cfg.get('min_snr', 45)}"]
+    if "index_base" in cfg:
+        base = cfg["index_base"]
+        record_index = base + case.n - 1 - RECORD_LAG[case.bw_code] - cfg["record_age"]
+        stimulus.append(f"9 {base >> 24} {base & 0xFFFFFF} {record_index >> 24} {record_index & 0xFFFFFF}")
+    stimulus.append(f"5 10 {case.sinr_code}")
     symbols = []
     for count in range(slots):
         slot = (start_slot + count) % 20

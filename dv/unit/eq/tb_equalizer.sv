@@ -27,8 +27,10 @@ module tb_equalizer;
   hoh_chan_ls_t ls;
   logic record_sinr_valid;
   logic signed [DB_W-1:0] record_sinr;
-  // the stimulus windows start at index 0, so a record index of 0xF00000 counts as long past
-  logic [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index = 24'hF00000;
+  // the stimulus windows start at index 0 unless a case moves them, so a record index of
+  // 0xF00000 counts as long past
+  logic [INDEX_W-1:0] record_sinr_index = INDEX_W'(24'hF00000);
+  logic [INDEX_W-1:0] window_start_index = '0;
   logic drop_valid;
   hoh_drop_t drop;
   logic soft_reset;
@@ -202,6 +204,7 @@ module tb_equalizer;
           repeat (gap) @(posedge clk);
           job = '0;
           job.antenna = antenna[0];
+          job.start_index = $bits(job.start_index)'(window_start_index);
           job.slot = SLOT_W'(slot);
           job.second = second[0];
           job.invalid = invalid[0];
@@ -228,6 +231,13 @@ module tb_equalizer;
           @(posedge clk);
           ls_valid <= 1'b0;
           ls.last <= 1'b0;
+        end
+        9: begin
+          int window_high, window_low, record_high, record_low;
+          items = $fscanf(fd, "%d %d %d %d", window_high, window_low, record_high, record_low);
+          if (items != 4) $fatal(1, "TEST FAILED: unreadable index line");
+          window_start_index = {24'(window_high), 24'(window_low)};
+          record_sinr_index <= {24'(record_high), 24'(record_low)};
         end
         8: begin
           int gap, hold;

@@ -1,4 +1,4 @@
-EQ_CASES := mmse mrc extended held bandwidth backpressure rounding reset scale gain half
+EQ_CASES := mmse mrc extended held bandwidth backpressure rounding reset scale gain half reach
 TESTS += $(addprefix eq_,$(EQ_CASES))
 LINT_TOPS += hoh_equalizer
 

@@ -1,7 +1,6 @@
 module hoh_eq_pilots
   import hoh_pkg::*;
   import hoh_chan_pkg::hoh_chan_ls_t;
-  import hoh_chan_pkg::STAMP_W;
   import hoh_eq_pkg::*;
   import hoh_eq_tables_pkg::*;
 (
@@ -32,8 +31,9 @@ module hoh_eq_pilots
 );
 
   localparam int unsigned POWER_W = 44;
-  // a record later than the window by up to 2^16 samples
-  localparam int unsigned LATE_BITS = STAMP_W - 16;
+  localparam int unsigned HALF_W = INDEX_W / 2;
+  // a record is late for a window by at most 2^16 samples
+  localparam int unsigned LATE_W = 16;
 
   // pilot power, aligned across antennas, then in dB
   // The block exponent is left out of the conversion, because with it a strong channel reads
@@ -57,23 +57,34 @@ module hoh_eq_pilots
   );
 
   // sinr of the last measured record out by the end of this reference window
-  // The newest record counts unless it came out after the window. Indices are compared on their
-  // low bits, so a record that has counted once is marked settled and never compared again.
-  logic [STAMP_W-1:0] window_last_q;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [STAMP_W-1:0] due_margin;
-  // verilator lint_on UNUSEDSIGNAL
+  // The newest record came out after the window when its last_index is at or after
+  // X = start + N - L, and then by less than 2^16 samples. X is formed in halves from the window's
+  // first pilots, with X and X + 2^24 in the high half, so the compare is one 24-bit subtraction.
+  // A record that has counted once is marked settled and never compared again.
+  logic [HALF_W+1:0] reach_low_q;
+  logic [HALF_W-1:0] reach_start_q;
+  logic [HALF_W-1:0] reach_high_q;
+  logic [HALF_W-1:0] reach_next_q;
+  logic [HALF_W:0] late_low;
+  logic [HALF_W-1:0] newest_high;
   logic newest_late;
   logic signed [DB_W-1:0] sinr_chosen;
 
   always_ff @(posedge clk) begin
     if (ls_hit_i && ls_i.first) begin
-      window_last_q <= ls_i.job.start_index + STAMP_W'(bw_fft_points(bw_i) - 1);
+      reach_low_q <= {2'b00, ls_i.job.start_index[HALF_W-1:0]} + (HALF_W + 2)'(bw_fft_points(bw_i)) -
+          (HALF_W + 2)'(eq_record_lag(bw_i));
+      reach_start_q <= ls_i.job.start_index[INDEX_W-1:HALF_W];
     end
+    reach_high_q <= reach_start_q + {{(HALF_W - 2) {reach_low_q[HALF_W+1]}}, reach_low_q[HALF_W+1:HALF_W]};
+    reach_next_q <= reach_start_q + {{(HALF_W - 2) {reach_low_q[HALF_W+1]}}, reach_low_q[HALF_W+1:HALF_W]} +
+        HALF_W'(1);
   end
 
-  assign due_margin = window_last_q - sinr_hist_i.newest_due;
-  assign newest_late = !sinr_hist_i.newest_settled && due_margin[STAMP_W-1-:LATE_BITS] == '1;
+  assign late_low = {1'b0, sinr_hist_i.newest_index[HALF_W-1:0]} - {1'b0, reach_low_q[HALF_W-1:0]};
+  assign newest_high = sinr_hist_i.newest_index[INDEX_W-1:HALF_W];
+  assign newest_late = !sinr_hist_i.newest_settled && late_low[HALF_W-1:LATE_W] == '0 &&
+      newest_high == (late_low[HALF_W] ? reach_next_q : reach_high_q);
 
   always_comb begin
     if (sinr_hist_i.newest_valid && !newest_late) sinr_chosen = sinr_hist_i.newest_sinr;

@@ -49,7 +49,7 @@ package hoh_eq_pkg;
     logic                                  newest_valid;
     logic                                  newest_settled;
     logic signed [DB_W-1:0]                newest_sinr;
-    logic [hoh_chan_pkg::STAMP_W-1:0]      newest_due;
+    logic [INDEX_W-1:0]                    newest_index;
     logic                                  older_valid;
     logic signed [DB_W-1:0]                older_sinr;
   } hoh_eq_sinr_hist_t;

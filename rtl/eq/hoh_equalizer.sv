@@ -18,11 +18,10 @@ module hoh_equalizer
     input hoh_elem_beat_t            post_elem_beat_i,
     input logic                      chest_ls_valid_i,
     input hoh_chan_ls_t              chest_ls_i,
-    // sinr and low last_index bits of each released record of the serving cell whose slot was
-    // measured
-    input logic                                   record_sinr_valid_i,
-    input logic signed    [                DB_W-1:0] record_sinr_i,
-    input logic           [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index_i,
+    // sinr and last_index of each released record of the serving cell whose slot was measured
+    input logic                     record_sinr_valid_i,
+    input logic signed [  DB_W-1:0] record_sinr_i,
+    input logic        [INDEX_W-1:0] record_sinr_index_i,
     input logic                      sched_drop_valid_i,
     input hoh_drop_t                 sched_drop_i,
 
@@ -54,7 +53,7 @@ module hoh_equalizer
         sinr_hist_q.newest_valid <= 1'b1;
         sinr_hist_q.newest_settled <= 1'b0;
         sinr_hist_q.newest_sinr <= record_sinr_i;
-        sinr_hist_q.newest_due <= record_sinr_index_i + hoh_chan_pkg::STAMP_W'(eq_record_lag(bw_i));
+        sinr_hist_q.newest_index <= record_sinr_index_i;
       end else if (sinr_settle) begin
         sinr_hist_q.newest_settled <= 1'b1;
       end

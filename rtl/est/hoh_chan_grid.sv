@@ -203,7 +203,7 @@ module hoh_chan_grid
         logic [STAMP_W-1:0] lag;
         hoh_bw_e bw;
         bw   = carrier_bw_i[store_summary_i.job.carrier];
-        last = store_summary_i.job.start_index + STAMP_W'(bw_fft_points(bw) - 1);
+        last = store_summary_i.job.start_index[STAMP_W-1:0] + STAMP_W'(bw_fft_points(bw) - 1);
         lag  = carrier_index_i[store_summary_i.job.carrier][STAMP_W-1:0] - last;
         d1_q <= store_summary_i;
         d1_lag_q <= lag > STAMP_W'(16'hffff) ? 16'hffff : lag[15:0];
@@ -278,7 +278,7 @@ module hoh_chan_grid
     job.gen = entry.job.gen;
     job.slot = entry.job.slot;
     job.symbol = entry.job.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4);
-    job.start_index = INDEX_W'(entry.job.start_index);
+    job.start_index = entry.job.start_index;
     job.size = chan_cir_size(bw);
     job.inverse = 1'b1;
     job.extended_cp = entry.job.extended_cp;

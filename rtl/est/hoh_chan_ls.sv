@@ -93,7 +93,7 @@ module hoh_chan_ls
 
   assign pilot_elem = lane0_pilot ? post_elem_beat_i.elem0 : post_elem_beat_i.elem1;
   assign tag = post_elem_beat_i.tag;
-  assign unused_fields = ^{pilot_elem.kind, tag.job_type, tag.position, tag.start_index[INDEX_W-1:STAMP_W],
+  assign unused_fields = ^{pilot_elem.kind, tag.job_type, tag.position,
                            tag.size, tag.inverse, tag.ifo, tag.ramp_step, tag.symbol};
 
   always_ff @(posedge clk) begin
@@ -110,7 +110,7 @@ module hoh_chan_ls
       s1_q.job.slot <= tag.slot;
       s1_q.job.second <= tag.symbol != '0;
       s1_q.job.extended_cp <= tag.extended_cp;
-      s1_q.job.start_index <= tag.start_index[STAMP_W-1:0];
+      s1_q.job.start_index <= tag.start_index;
       s1_q.job.invalid <= tag.invalid;
       s1_q.job.grid_valid <= tag.grid_valid;
       s1_q.job.grid <= tag.grid;

@@ -44,7 +44,7 @@ package hoh_chan_pkg;
     logic [SLOT_W-1:0]    slot;
     logic                 second;
     logic                 extended_cp;
-    logic [STAMP_W-1:0]   start_index;
+    logic [INDEX_W-1:0]   start_index;
     logic                 invalid;
     logic                 grid_valid;
     logic [GRID_W-1:0]    grid;

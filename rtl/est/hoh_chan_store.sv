@@ -310,7 +310,7 @@ module hoh_chan_store
             shift_previous_q <= previous_ok ?
                 (job_q.exponent - previous > 8'sd15 ? 5'd15 : 5'(job_q.exponent - previous)) : '0;
           end
-          job_span_q <= job_q.start_index - status_start_q[job_status_q];
+          job_span_q <= job_q.start_index[STAMP_W-1:0] - status_start_q[job_status_q];
           job_pilots_q <= chan_pilots(carrier_bw_i[job_q.carrier]);
           held_valid_q <= '0;
           junction_valid_q <= '0;
@@ -352,7 +352,7 @@ module hoh_chan_store
             status_slot_q[job_status_q] <= job_q.slot;
             status_second_q[job_status_q] <= job_q.second;
             status_exponent_q[job_status_q] <= job_q.exponent;
-            status_start_q[job_status_q] <= job_q.start_index;
+            status_start_q[job_status_q] <= job_q.start_index[STAMP_W-1:0];
           end
           state_q <= STORE_IDLE;
         end

@@ -36,7 +36,7 @@ module hoh_core_control
     input logic eq_drop,
     output logic record_sinr_valid,
     output logic signed [DB_W-1:0] record_sinr,
-    output logic [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index,
+    output logic [INDEX_W-1:0] record_sinr_index,
     input logic fft_busy,
     input logic gen_search_replica_ready,
     input logic [NUM_STREAMS-1:0][COUNT_W-1:0] ingress_discard_count,
@@ -174,7 +174,7 @@ module hoh_core_control
   logic [COUNT_W-1:0] dma_regs_stop_drops;
   logic [COUNT_W-1:0] dma_regs_queue_drops;
 
-  // serving cell sinr and the low bits of its last_index, for the equalizer
+  // serving cell sinr and its last_index, for the equalizer
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       record_sinr_valid <= 1'b0;
@@ -185,7 +185,7 @@ module hoh_core_control
           asm_dma_rec.record.w0.carrier == '0 && asm_dma_rec.record.w0.entry == '0 &&
           !asm_dma_rec.record.w0.flags[REC_FLAG_NO_MEAS];
       record_sinr <= asm_dma_rec.record.w5.sinr;
-      record_sinr_index <= asm_dma_rec.record.w7.last_index[hoh_chan_pkg::STAMP_W-1:0];
+      record_sinr_index <= asm_dma_rec.record.w7.last_index;
     end
   end
 

@@ -58,7 +58,7 @@ module hoh_core_measure
     output logic signed [hoh_track_pkg::ERROR_W-1:0] track_freq_error,
     input logic record_sinr_valid,
     input logic signed [DB_W-1:0] record_sinr,
-    input logic [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index,
+    input logic [INDEX_W-1:0] record_sinr_index,
     input logic ctrl_cmd_valid,
     output logic ctrl_cmd_ready,
     input hoh_loop_cmd_t ctrl_cmd,

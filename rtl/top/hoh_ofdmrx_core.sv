@@ -391,7 +391,7 @@ module hoh_ofdmrx_core
   logic eq_drop;
   logic record_sinr_valid;
   logic signed [DB_W-1:0] record_sinr;
-  logic [hoh_chan_pkg::STAMP_W-1:0] record_sinr_index;
+  logic [INDEX_W-1:0] record_sinr_index;
 
   // cp correlator, tracking loops, channel estimator and equalizer
   hoh_core_measure #(

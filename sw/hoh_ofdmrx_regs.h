@@ -451,6 +451,7 @@ _Static_assert(sizeof(struct hoh_record) == 64, "record is 64 bytes");
 #define HOH_REC_FLAG_TIMING_VALID    (1u << 3)
 #define HOH_REC_FLAG_FREQ_VALID      (1u << 4)
 #define HOH_REC_FLAG_PPS_VALID       (1u << 5)
+#define HOH_REC_FLAG_EARLIER_SET     (1u << 6)
 
 #define HOH_LOCK_ACQUIRING           0u
 #define HOH_LOCK_LOCKED              1u

@@ -43,7 +43,7 @@ class hoh_record;
   // every reserved bit of the layout is zero
   function bit reserved_clear();
     return fields.w0.reserved0 == 0 && fields.w0.reserved1 == 0 && fields.w0.reserved_slot == 0
-        && fields.w0.reserved_cell == 0 && fields.w0.flags[7:6] == 0 && fields.w1.reserved == 0
+        && fields.w0.reserved_cell == 0 && fields.w0.flags[7] == 0 && fields.w1.reserved == 0
         && fields.w2.reserved == 0 && fields.w3.reserved == 0 && fields.w6.reserved == 0
         && fields.w7.reserved == 0;
   endfunction

@@ -42,7 +42,7 @@ class hoh_scoreboard;
   bit check_burst_gap = 1'b1;
   bit check_truth = 1'b1;
   // PPS_VALID left out where a test drives PPS edges that the model does not see
-  logic [5:0] model_flag_mask = 6'h3f;
+  logic [6:0] model_flag_mask = 7'h7f;
   hoh_record records[$];
   int entry_cell_id[int];
   int identity_entry[string];
@@ -367,6 +367,10 @@ class hoh_scoreboard;
     if (!record.flag(REC_FLAG_PPS_VALID))
       void'(hoh_tb_log::check(f.w2.pps_count == 0 && f.w2.pps_phase == 0 && f.w3.pps_offset == 0, "record_flags",
                               {"PPS fields without PPS_VALID: ", record.describe()}));
+    // a slot on an earlier set is used with its errors corrected, or not at all
+    if (record.flag(REC_FLAG_EARLIER_SET))
+      void'(hoh_tb_log::check(record.flag(REC_FLAG_NO_MEAS) != record.flag(REC_FLAG_TIMING_VALID), "record_flags",
+                              {"EARLIER_SET needs either TIMING_VALID or NO_MEAS: ", record.describe()}));
   endfunction
 
   function void compare_model(hoh_record record);
@@ -386,7 +390,7 @@ class hoh_scoreboard;
     void'(hoh_tb_log::check(e.w0.cell_id == a.w0.cell_id && e.w0.slot == a.w0.slot && e.w0.extended_cp == a.w0.extended_cp
                             && e.w0.tdd == a.w0.tdd && e.w0.bw == a.w0.bw && e.w7.last_index == a.w7.last_index,
                             "model_exact", {"model ", model.describe(), " design ", record.describe()}));
-    void'(hoh_tb_log::check((e.w0.flags[5:0] & model_flag_mask) == (a.w0.flags[5:0] & model_flag_mask), "model_flags",
+    void'(hoh_tb_log::check((e.w0.flags[6:0] & model_flag_mask) == (a.w0.flags[6:0] & model_flag_mask), "model_flags",
                             {"model ", model.describe(), " design ", record.describe()}));
     if (!a.w0.flags[REC_FLAG_NO_MEAS] && !e.w0.flags[REC_FLAG_NO_MEAS]) begin
       void'(near(a.w5.rs_power, e.w5.rs_power, TOL_RS_POWER, "model_rs_power", record));

@@ -401,6 +401,7 @@ package hoh_tb_regs_pkg;
   localparam int unsigned HOH_REC_FLAG_TIMING_VALID = (32'h1 << 32'h3);
   localparam int unsigned HOH_REC_FLAG_FREQ_VALID = (32'h1 << 32'h4);
   localparam int unsigned HOH_REC_FLAG_PPS_VALID = (32'h1 << 32'h5);
+  localparam int unsigned HOH_REC_FLAG_EARLIER_SET = (32'h1 << 32'h6);
   localparam int unsigned HOH_LOCK_ACQUIRING = 32'h0;
   localparam int unsigned HOH_LOCK_LOCKED = 32'h1;
   localparam int unsigned HOH_LOCK_HOLDOVER = 32'h2;

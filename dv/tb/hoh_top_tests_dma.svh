@@ -596,7 +596,7 @@ class hoh_test_irq extends hoh_test_short;
     env.scoreboard.lock_slots = 1;
     env.scoreboard.unlock_slots = 1;
     env.scoreboard.check_model_loops = 1'b0;
-    env.scoreboard.model_flag_mask = 6'h1f;
+    env.scoreboard.model_flag_mask = 7'h5f;
   endfunction
 
   task seed_pending(int unsigned cell_number, int unsigned cell_id);

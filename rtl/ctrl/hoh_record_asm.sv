@@ -43,6 +43,7 @@ module hoh_record_asm
     input logic                        track_freq_valid_i,
     input logic signed [         15:0] track_timing_error_i,
     input logic signed [         15:0] track_freq_error_i,
+    input logic                        track_earlier_set_i,
     input logic                        sched_drop_valid_i,
     input hoh_drop_t                   sched_drop_i,
     input logic                        chest_snap_capture_valid_i,
@@ -139,6 +140,7 @@ module hoh_record_asm
     logic                     freq_valid;
     logic signed [15:0]       timing_error;
     logic signed [15:0]       freq_error;
+    logic                     earlier_set;
   } track_hold_t;
 
   typedef struct packed {
@@ -272,7 +274,8 @@ module hoh_record_asm
               timing_valid: track_timing_valid_i,
               freq_valid: track_freq_valid_i,
               timing_error: track_timing_error_i,
-              freq_error: track_freq_error_i
+              freq_error: track_freq_error_i,
+              earlier_set: track_earlier_set_i
           };
         end
 
@@ -336,6 +339,7 @@ module hoh_record_asm
     logic                     no_meas;
     logic                     timing_valid;
     logic                     freq_valid;
+    logic                     earlier_set;
     logic                     snapshot;
     logic [INDEX_W-1:0]       frame_start;
     logic [FRAC_W-1:0]        frame_frac;
@@ -411,9 +415,11 @@ module hoh_record_asm
           drop_tag_q[cell_index].gen == rel_gen_q[cell_index];
       snap_ok = have_snap_q[cell_index] && snap_tag_q[cell_index].slot == rel_slot_q[cell_index] &&
           snap_tag_q[cell_index].gen == rel_gen_q[cell_index];
-      // a slot whose estimator found no first path is unmeasured, like an invalid window
+      // A slot whose estimator found no first path is unmeasured, like an invalid window, and so
+      // is a slot made on a set that the loops no longer keep, which they do not use.
       no_meas = !meas_ok || meas_q[cell_index].invalid || meas_q[cell_index].dropped ||
-          !meas_q[cell_index].path_found || drop_ok;
+          !meas_q[cell_index].path_found || drop_ok ||
+          (track_ok && track_q[cell_index].earlier_set && !track_q[cell_index].timing_valid);
 
       // stage 1: gather
       asm1_valid_q <= select_valid;
@@ -435,6 +441,7 @@ module hoh_record_asm
       asm1_q.no_meas <= no_meas;
       asm1_q.timing_valid <= !no_meas && track_ok && track_q[cell_index].timing_valid;
       asm1_q.freq_valid <= !no_meas && track_ok && track_q[cell_index].freq_valid;
+      asm1_q.earlier_set <= track_ok && track_q[cell_index].earlier_set;
       asm1_q.snapshot <= snap_ok;
       asm1_q.frame_start <= track_ok ? track_q[cell_index].frame_start : rel_frame_q[cell_index];
       asm1_q.frame_frac <= track_ok ? track_q[cell_index].frame_frac : select_entry.params.frame_frac;
@@ -487,7 +494,8 @@ module hoh_record_asm
       asm4_q.record.w0.tdd <= asm3_q.tdd;
       asm4_q.record.w0.bw <= asm3_q.bw;
       asm4_q.record.w0.flags <= {
-        2'b00,
+        1'b0,
+        asm3_q.earlier_set,
         pps_behind_q[0] || pps_behind_q[1],
         asm3_q.freq_valid,
         asm3_q.timing_valid,
@@ -530,7 +538,7 @@ module hoh_record_asm
 
   logic unused;
   assign unused = ^{meas_i.timing_error, meas_i.freq_valid, meas_i.freq_angle,
-                    meas_i.freq_span, sched_drop_i.job_type, sched_drop_i.antenna,
+                    meas_i.freq_span, meas_i.param_set, sched_drop_i.job_type, sched_drop_i.antenna,
                     sched_drop_i.symbol, sched_drop_i.grid_valid, sched_drop_i.grid,
                     asm3_q.pps_valid, asm3_q.pps_index, asm3_q.pps_phase, select_entry.state, select_entry.gen,
                     select_entry.root, select_entry.ifo, select_entry.params.dl_mask,

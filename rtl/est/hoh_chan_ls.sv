@@ -111,6 +111,7 @@ module hoh_chan_ls
       s1_q.job.second <= tag.symbol != '0;
       s1_q.job.extended_cp <= tag.extended_cp;
       s1_q.job.start_index <= tag.start_index;
+      s1_q.job.param_set <= tag.param_set;
       s1_q.job.invalid <= tag.invalid;
       s1_q.job.grid_valid <= tag.grid_valid;
       s1_q.job.grid <= tag.grid;

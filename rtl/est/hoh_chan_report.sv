@@ -60,6 +60,7 @@ module hoh_chan_report
         chest_meas_o.entry <= slot_i.entry;
         chest_meas_o.gen <= slot_i.gen;
         chest_meas_o.slot <= slot_i.slot;
+        chest_meas_o.param_set <= slot_i.param_set;
         chest_meas_o.invalid <= slot_i.invalid;
         chest_meas_o.dropped <= slot_i.dropped;
         chest_meas_o.timing_valid <= found;

@@ -158,6 +158,7 @@ module hoh_chan_slot
   logic      [NUM_CONTEXTS-1:0][ PDP_W-1:0]                   pdp_q;
   logic      [NUM_CONTEXTS-1:0][       2:0]                   cirs_q;
   logic      [NUM_CONTEXTS-1:0]                               cir_bad_q;
+  logic      [NUM_CONTEXTS-1:0][PARAM_SET_W-1:0]              param_set_q;
   logic      [NUM_CONTEXTS-1:0][       1:0][       ACC_W-1:0] fll_re_q;
   logic      [NUM_CONTEXTS-1:0][       1:0][       ACC_W-1:0] fll_im_q;
   hoh_xexp_t [NUM_CONTEXTS-1:0][       1:0]                   fll_exponent_q;
@@ -386,6 +387,7 @@ module hoh_chan_slot
       pdp_q <= '0;
       cirs_q <= '0;
       cir_bad_q <= '0;
+      param_set_q <= '0;
       fll_re_q <= '0;
       fll_im_q <= '0;
       fll_exponent_q <= '0;
@@ -424,6 +426,7 @@ module hoh_chan_slot
         end
         case (event_now.kind)
           EVENT_SUMMARY: begin
+            param_set_q[ctx] <= summary.job.param_set;
             seen_q[ctx][index] <= 1'b1;
             if (event_fresh) seen_q[ctx] <= 4'(1) << index;
             if (summary.job.invalid) invalid_q[ctx] <= 1'b1;
@@ -519,6 +522,7 @@ module hoh_chan_slot
         slot_o.slot <= slot_q[ctx];
         slot_o.discard <= handover_discard;
         slot_o.measured <= measured;
+        slot_o.param_set <= param_set_q[ctx];
         slot_o.invalid <= invalid_q[ctx] || seen_q[ctx] != 4'hf;
         slot_o.dropped <= dropped_q[ctx] || cir_bad_q[ctx];
         slot_o.pdp_valid <= pdp_valid_q[ctx];

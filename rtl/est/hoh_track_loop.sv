@@ -52,6 +52,7 @@ module hoh_track_loop
     output logic                                                    track_freq_valid_o,
     output logic signed   [                 ERROR_W-1:0]            track_timing_error_o,
     output logic signed   [                 ERROR_W-1:0]            track_freq_error_o,
+    output logic                                                    track_earlier_set_o,
     output logic          [                        15:0]            track_stale_count_o
 );
 
@@ -65,6 +66,7 @@ module hoh_track_loop
     ST_IDLE,
     ST_READ,
     ST_LATCH,
+    ST_T_CORRECT,
     ST_T_GAIN,
     ST_T_RATE,
     ST_T_PROP,
@@ -73,6 +75,7 @@ module hoh_track_loop
     ST_T_MID,
     ST_T_HIGH,
     ST_F_WAIT,
+    ST_F_CORRECT,
     ST_F_GAIN,
     ST_F_RATE,
     ST_F_PROP,
@@ -97,6 +100,21 @@ module hoh_track_loop
     if (value > RATE_MAX) return RATE_MAX[RATE_W-1:0];
     if (value < RATE_MIN) return RATE_MIN[RATE_W-1:0];
     return value[RATE_W-1:0];
+  endfunction
+
+  function automatic logic signed [ERROR_W-1:0] saturate_error(logic signed [ERROR_W:0] value);
+    if (value[ERROR_W] != value[ERROR_W-1]) return {value[ERROR_W], {(ERROR_W - 1) {!value[ERROR_W]}}};
+    return value[ERROR_W-1:0];
+  endfunction
+
+  // a step of the state from its bit 15 up, 2^-16 of an error code, rounded half up to the code
+  // and saturated
+  function automatic logic signed [ERROR_W-1:0] step_code(logic signed [RATE_W-15:0] delta);
+    logic signed [RATE_W-15:0] rounded;
+    rounded = (RATE_W - 14)'($signed(delta[RATE_W-15:1])) + (RATE_W - 14)'(delta[0]);
+    if (rounded > (RATE_W - 14)'(2 ** (ERROR_W - 1) - 1)) return ERROR_W'(2 ** (ERROR_W - 1) - 1);
+    if (rounded < -(RATE_W - 14)'(2 ** (ERROR_W - 1))) return ERROR_W'(-(2 ** (ERROR_W - 1)));
+    return rounded[ERROR_W-1:0];
   endfunction
 
   // the product's top bits are not needed
@@ -171,6 +189,9 @@ module hoh_track_loop
   logic [CARRIER_W-1:0] carrier_q;
   logic measured_q;
   logic freq_use_q;
+  logic earlier_q;
+  logic discard_q;
+  logic [PARAM_SET_W-1:0] behind_q;
   logic advance_q;
   logic angle_negative_q;
   logic offset_negative_q;
@@ -288,6 +309,7 @@ module hoh_track_loop
     cmd_push_data.freq_word = word_q;
     cmd_push_data.phase_offset = st_q.phase_offset;
     cmd_push_data.effective_index = effective_q;
+    cmd_push_data.param_set = st_q.param_set;
   end
 
   always_comb begin
@@ -311,6 +333,9 @@ module hoh_track_loop
       carrier_q <= '0;
       measured_q <= 1'b0;
       freq_use_q <= 1'b0;
+      earlier_q <= 1'b0;
+      discard_q <= 1'b0;
+      behind_q <= '0;
       abort_q <= 1'b0;
       advance_q <= 1'b0;
       angle_negative_q <= 1'b0;
@@ -359,6 +384,8 @@ module hoh_track_loop
               measured_q <= meas_head.timing_valid && !meas_head.invalid && !meas_head.dropped;
               freq_use_q <= meas_head.timing_valid && meas_head.freq_valid && !meas_head.invalid &&
                   !meas_head.dropped;
+              earlier_q <= 1'b0;
+              discard_q <= 1'b0;
               angle_negative_q <= meas_head.freq_angle < 0;
             end
           end
@@ -372,6 +399,22 @@ module hoh_track_loop
           timing_ki_q <= dll_gains[31:16];
           freq_kp_q <= fll_gains[15:0];
           freq_ki_q <= fll_gains[31:16];
+          behind_q <= st_rd.param_set - meas_q.param_set;
+          step_q <= ST_T_GAIN;
+          if (measured_q && st_rd.param_set != meas_q.param_set) step_q <= ST_T_CORRECT;
+        end
+
+        // A slot made on the set before the latest is referred to the latest set by its step. A
+        // slot on an older set is not used, but its angle divide, already started, runs out.
+        ST_T_CORRECT: begin
+          earlier_q <= 1'b1;
+          if (behind_q == PARAM_SET_W'(1)) begin
+            meas_q.timing_error <= saturate_error(
+                (ERROR_W + 1)'(meas_q.timing_error) - (ERROR_W + 1)'(st_q.timing_step));
+          end else begin
+            measured_q <= 1'b0;
+            discard_q  <= 1'b1;
+          end
           step_q <= ST_T_GAIN;
         end
 
@@ -398,7 +441,8 @@ module hoh_track_loop
         end
         ST_T_MID: begin
           chunk_q <= {1'b0, st_q.timing[CHUNK_W-1:0]} + {1'b0, delta_q[CHUNK_W-1:0]};
-          step_q  <= ST_T_HIGH;
+          st_q.timing_step <= step_code(delta_q[RATE_W:15]);
+          step_q <= ST_T_HIGH;
         end
         ST_T_HIGH: begin
           // Four terms can carry twice out of the middle chunk (a negative step and a frame
@@ -428,9 +472,14 @@ module hoh_track_loop
             step_q <= ST_F_GAIN;
           end else if (div_done) begin
             freq_error_q <= angle_negative_q ? -error_magnitude : error_magnitude;
-            if (div_by_zero) freq_use_q <= 1'b0;
-            step_q <= ST_F_GAIN;
+            if (div_by_zero || discard_q) freq_use_q <= 1'b0;
+            step_q <= (earlier_q && !discard_q && !div_by_zero) ? ST_F_CORRECT : ST_F_GAIN;
           end
+        end
+        ST_F_CORRECT: begin
+          freq_error_q <= saturate_error(
+              (ERROR_W + 1)'(freq_error_q) - (ERROR_W + 1)'(st_q.freq_step));
+          step_q <= ST_F_GAIN;
         end
         ST_F_GAIN: begin
           mul_a_q <= MUL_W'(freq_ki_q);
@@ -456,6 +505,7 @@ module hoh_track_loop
           low = {1'b0, st_q.freq[OFFSET_W/2-1:0]} + {1'b0, delta_q[OFFSET_W/2-1:0]};
           st_q.freq[OFFSET_W/2-1:0] <= low[OFFSET_W/2-1:0];
           chunk_q <= (CHUNK_W + 1)'(low[OFFSET_W/2]);
+          st_q.freq_step <= step_code(delta_q[RATE_W:15]);
           st_q.settled_timing <= settled_timing;
           st_q.settled_freq <= settled_freq;
           st_q.timing_seen <= timing_seen;
@@ -474,6 +524,7 @@ module hoh_track_loop
           st_q.fail_run <= fail_run_next;
           st_q.last_slot <= meas_q.slot;
           st_q.stepped <= 1'b1;
+          st_q.param_set <= st_q.param_set + 1'b1;
           mul_a_q <= MUL_W'(meas_q.slot) + MUL_W'(1);
           mul_b_q <= MUL_W'(track_slot_samples(bw));
           step_q <= ST_ROUND_LOW;
@@ -573,6 +624,7 @@ module hoh_track_loop
       .freq_use_i          (freq_use_q),
       .timing_error_i      (meas_q.timing_error),
       .freq_error_i        (freq_error_q),
+      .earlier_set_i       (earlier_q),
       .track_valid_o       (track_valid_o),
       .track_carrier_o     (track_carrier_o),
       .track_entry_o       (track_entry_o),
@@ -586,7 +638,8 @@ module hoh_track_loop
       .track_timing_valid_o(track_timing_valid_o),
       .track_freq_valid_o  (track_freq_valid_o),
       .track_timing_error_o(track_timing_error_o),
-      .track_freq_error_o  (track_freq_error_o)
+      .track_freq_error_o  (track_freq_error_o),
+      .track_earlier_set_o (track_earlier_set_o)
   );
 
   assign track_stale_count_o = stale_count_q;

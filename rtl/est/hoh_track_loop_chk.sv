@@ -19,7 +19,7 @@ module hoh_track_loop_chk
     input logic          [4:0] step
 );
 
-  localparam logic [4:0] STEP_LAST = 5'd28;
+  localparam logic [4:0] STEP_LAST = 5'd30;
 
   // measurements in the sequencer
   logic armed_q;

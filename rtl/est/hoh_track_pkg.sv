@@ -42,6 +42,9 @@ package hoh_track_pkg;
     logic                        freq_seen;
     logic [SLOT_W-1:0]           last_slot;
     logic                        stepped;
+    logic [PARAM_SET_W-1:0]      param_set;
+    logic signed [ERROR_W-1:0]   timing_step;
+    logic signed [ERROR_W-1:0]   freq_step;
   } hoh_track_state_t;
 
   function automatic logic [POINTS_W-1:0] track_points(hoh_bw_e bw);

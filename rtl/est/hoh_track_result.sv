@@ -19,6 +19,7 @@ module hoh_track_result
     input logic                             freq_use_i,
     input logic signed [       ERROR_W-1:0] timing_error_i,
     input logic signed [       ERROR_W-1:0] freq_error_i,
+    input logic                             earlier_set_i,
 
     output logic                        track_valid_o,
     output logic        [CARRIER_W-1:0] track_carrier_o,
@@ -33,7 +34,8 @@ module hoh_track_result
     output logic                        track_timing_valid_o,
     output logic                        track_freq_valid_o,
     output logic signed [  ERROR_W-1:0] track_timing_error_o,
-    output logic signed [  ERROR_W-1:0] track_freq_error_o
+    output logic signed [  ERROR_W-1:0] track_freq_error_o,
+    output logic                        track_earlier_set_o
 );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -52,6 +54,7 @@ module hoh_track_result
       track_freq_valid_o <= 1'b0;
       track_timing_error_o <= '0;
       track_freq_error_o <= '0;
+      track_earlier_set_o <= 1'b0;
     end else begin
       track_valid_o <= accept_i;
       if (push_i) begin
@@ -68,6 +71,7 @@ module hoh_track_result
         track_freq_valid_o <= freq_use_i;
         track_timing_error_o <= measured_i ? timing_error_i : '0;
         track_freq_error_o <= freq_use_i ? freq_error_i : '0;
+        track_earlier_set_o <= earlier_set_i;
       end
     end
   end

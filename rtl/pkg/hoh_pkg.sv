@@ -127,6 +127,9 @@ package hoh_pkg;
     hoh_cplx_t value;
   } hoh_capture_word_t;
 
+  // loop parameter set number, per cell
+  localparam int unsigned PARAM_SET_W = 4;
+
   // fft job descriptor, built by the scheduler's sources and held in the edf queue
   typedef struct packed {
     hoh_job_type_e          job_type;
@@ -147,6 +150,7 @@ package hoh_pkg;
     logic [GRID_W-1:0]      grid;
     logic                   pdp_valid;
     logic [PDP_W-1:0]       pdp;
+    logic [PARAM_SET_W-1:0] param_set;
     logic [CYCLE_W-1:0]     ready_time;
     logic [CYCLE_W-1:0]     deadline;
   } hoh_job_t;
@@ -171,6 +175,7 @@ package hoh_pkg;
     logic [GRID_W-1:0]      grid;
     logic                   pdp_valid;
     logic [PDP_W-1:0]       pdp;
+    logic [PARAM_SET_W-1:0] param_set;
     logic                   invalid;
   } hoh_tag_t;
 
@@ -270,6 +275,7 @@ package hoh_pkg;
     logic signed [DB_W-1:0] noise;
     logic signed [DB_W-1:0] sinr;
     logic [15:0]            delay_spread;
+    logic [PARAM_SET_W-1:0] param_set;
   } hoh_meas_t;
 
   // loop update, effective from sample index m onward
@@ -284,6 +290,7 @@ package hoh_pkg;
     logic [PHASE_W-1:0]     freq_word;
     logic [PHASE_W-1:0]     phase_offset;
     logic [INDEX_W-1:0]     effective_index;
+    logic [PARAM_SET_W-1:0] param_set;
   } hoh_loop_cmd_t;
 
   // per-cell view the scheduler needs from the cell table
@@ -374,6 +381,7 @@ package hoh_pkg;
   localparam int unsigned REC_FLAG_TIMING_VALID = 3;
   localparam int unsigned REC_FLAG_FREQ_VALID = 4;
   localparam int unsigned REC_FLAG_PPS_VALID = 5;
+  localparam int unsigned REC_FLAG_EARLIER_SET = 6;
 
   // bandwidth table
   function automatic int unsigned bw_fft_points(hoh_bw_e bw);
@@ -498,6 +506,7 @@ package hoh_pkg;
     tag.grid        = job.grid;
     tag.pdp_valid   = job.pdp_valid;
     tag.pdp         = job.pdp;
+    tag.param_set   = job.param_set;
     tag.invalid     = invalid;
     return tag;
   endfunction

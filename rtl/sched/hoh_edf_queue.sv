@@ -133,6 +133,7 @@ module hoh_edf_queue
     job.grid        = fields.grid;
     job.pdp_valid   = fields.pdp_valid;
     job.pdp         = fields.pdp;
+    job.param_set   = '0;
     job.ready_time  = rest.ready_time;
     job.deadline    = fields.deadline;
     return job;

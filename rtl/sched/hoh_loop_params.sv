@@ -238,12 +238,16 @@ module hoh_loop_params
           params_q[cmd_cell_q].freq_new <= cmd_q.freq_word;
           params_q[cmd_cell_q].offset_new <= cmd_q.phase_offset;
           params_q[cmd_cell_q].effective_index <= cmd_index_q;
+          params_q[cmd_cell_q].set_old <= cmd_q.param_set;
+          params_q[cmd_cell_q].set_new <= cmd_q.param_set;
         end else begin
           params_q[cmd_cell_q].freq_old <= params_q[cmd_cell_q].freq_new;
           params_q[cmd_cell_q].offset_old <= params_q[cmd_cell_q].offset_new;
           params_q[cmd_cell_q].freq_new <= cmd_q.freq_word;
           params_q[cmd_cell_q].offset_new <= params_q[cmd_cell_q].offset_new + cmd_offset_q;
           params_q[cmd_cell_q].effective_index <= cmd_index_q;
+          params_q[cmd_cell_q].set_old <= params_q[cmd_cell_q].set_new;
+          params_q[cmd_cell_q].set_new <= cmd_q.param_set;
         end
       end
       for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin

@@ -41,7 +41,10 @@ module hoh_rotator
   logic r0_valid_q;
   logic [PHASE_W-1:0] r0_index_q;
   logic [INDEX_W-1:0] r0_index_full_q;
+  // the set numbers are for the reader's tag
+  /* verilator lint_off UNUSEDSIGNAL */
   hoh_rot_params_t r0_params_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   hoh_read_mode_e r0_mode_q;
   logic [SPAN_W-1:0] r0_points_q;
 

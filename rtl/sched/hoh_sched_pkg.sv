@@ -35,6 +35,8 @@ package hoh_sched_pkg;
     logic [PHASE_W-1:0] freq_new;
     logic [PHASE_W-1:0] offset_new;
     logic [INDEX_W-1:0] effective_index;
+    logic [PARAM_SET_W-1:0] set_old;
+    logic [PARAM_SET_W-1:0] set_new;
   } hoh_rot_params_t;
 
   // owner of a staging grid or pdp buffer

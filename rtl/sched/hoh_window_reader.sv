@@ -73,6 +73,44 @@ module hoh_window_reader
   assign issue_last = issue && beats_left_q == SPAN_W'(1);
   assign load = next_valid_q && next_wait_q == '0;
 
+  // The set that rotates the job is the new one when the window starts at or after m. The start
+  // and m are compared in two halves, the high half and the choice a cycle after the start, while
+  // the job still waits for its first read.
+  localparam int unsigned HALF_W = INDEX_W / 2;
+
+  logic set_check_q;
+  logic [HALF_W:0] set_low_q;
+  logic [HALF_W-1:0] set_start_high_q;
+  logic [HALF_W-1:0] set_switch_high_q;
+  logic [PARAM_SET_W-1:0] set_old_q;
+  logic [PARAM_SET_W-1:0] set_new_q;
+  logic [HALF_W-1:0] set_high;
+  logic set_after;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_check_q <= 1'b0;
+      set_low_q <= '0;
+      set_start_high_q <= '0;
+      set_switch_high_q <= '0;
+      set_old_q <= '0;
+      set_new_q <= '0;
+    end else begin
+      set_check_q <= start_valid_i;
+      if (start_valid_i) begin
+        set_low_q <= {1'b0, start_job_i.start_index[HALF_W-1:0]} -
+            {1'b0, start_params_i.effective_index[HALF_W-1:0]};
+        set_start_high_q <= start_job_i.start_index[INDEX_W-1:HALF_W];
+        set_switch_high_q <= start_params_i.effective_index[INDEX_W-1:HALF_W];
+        set_old_q <= start_params_i.set_old;
+        set_new_q <= start_params_i.set_new;
+      end
+    end
+  end
+
+  assign set_high  = set_start_high_q - set_switch_high_q - HALF_W'(set_low_q[HALF_W]);
+  assign set_after = !set_high[HALF_W-1];
+
   // the next job waits here while the previous one may still be reading
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,10 +121,13 @@ module hoh_window_reader
       next_job_q   <= start_job_i;
       next_valid_q <= 1'b1;
       next_wait_q  <= 3'(FIRST_READ - 3);
-    end else if (load) begin
-      next_valid_q <= 1'b0;
-    end else if (next_valid_q) begin
-      next_wait_q <= next_wait_q - 1'b1;
+    end else begin
+      if (set_check_q) next_job_q.param_set <= set_after ? set_new_q : set_old_q;
+      if (load) begin
+        next_valid_q <= 1'b0;
+      end else if (next_valid_q) begin
+        next_wait_q <= next_wait_q - 1'b1;
+      end
     end
   end
 

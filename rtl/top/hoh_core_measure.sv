@@ -56,6 +56,7 @@ module hoh_core_measure
     output logic track_freq_valid,
     output logic signed [hoh_track_pkg::ERROR_W-1:0] track_timing_error,
     output logic signed [hoh_track_pkg::ERROR_W-1:0] track_freq_error,
+    output logic track_earlier_set,
     input logic record_sinr_valid,
     input logic signed [DB_W-1:0] record_sinr,
     input logic [INDEX_W-1:0] record_sinr_index,
@@ -221,6 +222,7 @@ module hoh_core_measure
       .track_freq_valid_o  (track_freq_valid),
       .track_timing_error_o(track_timing_error),
       .track_freq_error_o  (track_freq_error),
+      .track_earlier_set_o (track_earlier_set),
       .track_stale_count_o (track_stale_count)
   );
 

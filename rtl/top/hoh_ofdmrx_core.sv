@@ -362,6 +362,7 @@ module hoh_ofdmrx_core
   logic track_freq_valid;
   logic signed [hoh_track_pkg::ERROR_W-1:0] track_timing_error;
   logic signed [hoh_track_pkg::ERROR_W-1:0] track_freq_error;
+  logic track_earlier_set;
   logic ctrl_cmd_valid;
   logic ctrl_cmd_ready;
   hoh_loop_cmd_t ctrl_cmd;
@@ -443,6 +444,7 @@ module hoh_ofdmrx_core
       .track_freq_valid(track_freq_valid),
       .track_timing_error(track_timing_error),
       .track_freq_error(track_freq_error),
+      .track_earlier_set(track_earlier_set),
       .record_sinr_valid(record_sinr_valid),
       .record_sinr(record_sinr),
       .record_sinr_index(record_sinr_index),
@@ -633,6 +635,7 @@ module hoh_ofdmrx_core
       .track_frame_frac(track_frame_frac),
       .track_frame_start(track_frame_start),
       .track_freq_error(track_freq_error),
+      .track_earlier_set(track_earlier_set),
       .track_freq_offset(track_freq_offset),
       .track_freq_valid(track_freq_valid),
       .track_freq_word(track_freq_word),

@@ -1,3 +1,5 @@
+import math
+
 import numpy as np
 
 from . import chanest
@@ -6,6 +8,8 @@ LOCK_ACQUIRING, LOCK_LOCKED, LOCK_HOLDOVER, LOCK_LOST = range(4)
 LOCK_NAMES = ("ACQUIRING", "LOCKED", "HOLDOVER", "LOST")
 MAX_PAIR_SYMBOLS = 4
 SETTLE_SHIFT = 3
+SET_STEPS = 16
+ERROR_MAX = (1 << 15) - 1
 
 
 class LoopParams:
@@ -65,14 +69,27 @@ class SecondOrderLoop:
         self.value = float(value)
         self.rate = 0.0
         self.gains = gains
+        self.step = 0.0
 
     def update(self, error, mode):
         proportional, integral = self.gains[mode]
         self.rate += integral * error
-        self.value += proportional * error + self.rate
+        self.step = proportional * error + self.rate
+        self.value += self.step
 
     def coast(self):
-        self.value += self.rate
+        self.step = self.rate
+        self.value += self.step
+
+
+def step_code(step, units):
+    """the latest update's change in error codes, rounded half up and saturated to 16 bits"""
+    return int(np.clip(math.floor(step * units + 0.5), -ERROR_MAX - 1, ERROR_MAX))
+
+
+def correct_code(code, step, units):
+    """an error measured one set back, referred to the latest set"""
+    return int(np.clip(int(code) - step_code(step, units), -ERROR_MAX - 1, ERROR_MAX))
 
 
 SETTLED_MAX = (1 << 19) - 1

@@ -16,7 +16,8 @@ WORDS = (
     (("last_index", 48), ("reserved_w7", 16)),
 )
 SIGNED = {"pps_offset", "freq_offset", "rs_power", "noise", "sinr", "timing_error", "freq_error"}
-FLAG_INVALID, FLAG_DEADLINE, FLAG_NO_MEAS, FLAG_TIMING_VALID, FLAG_FREQ_VALID, FLAG_PPS_VALID = range(6)
+(FLAG_INVALID, FLAG_DEADLINE, FLAG_NO_MEAS, FLAG_TIMING_VALID, FLAG_FREQ_VALID, FLAG_PPS_VALID,
+ FLAG_EARLIER_SET) = range(7)
 
 # scoreboard tolerances against the model, in field units
 TOLERANCE = {
@@ -85,7 +86,7 @@ def compare(expected, actual, tolerance=None):
     if expected.get("lock") != actual.get("lock"):
         faults.append(("lock", expected.get("lock"), actual.get("lock")))
     both_timing = (expected["flags"] >> FLAG_TIMING_VALID) & (actual["flags"] >> FLAG_TIMING_VALID) & 1
-    if expected["flags"] & 0x3F != actual["flags"] & 0x3F:
+    if expected["flags"] & 0x7F != actual["flags"] & 0x7F:
         faults.append(("flags", expected["flags"], actual["flags"]))
     total_expected = (expected["frame_start"] << 8) + expected["frame_frac"]
     total_actual = (actual["frame_start"] << 8) + actual["frame_frac"]

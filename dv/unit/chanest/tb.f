@@ -27,4 +27,5 @@ rtl/est/hoh_chan_est.sv
 -f rtl/lib/chk.f
 rtl/est/hoh_chan_noise_chk.sv
 rtl/est/hoh_chan_est_chk.sv
+rtl/est/hoh_chan_slot_chk.sv
 dv/unit/chanest/tb_chan_est.sv

@@ -117,6 +117,7 @@ module tb_ctrl;
   logic tb_track_freq_valid;
   logic signed [15:0] tb_track_timing_error;
   logic signed [15:0] tb_track_freq_error;
+  logic tb_track_earlier_set;
   logic tb_load_ready;
   logic tb_snap_capture_valid;
   logic [CARRIER_W-1:0] tb_snap_capture_carrier;
@@ -384,6 +385,7 @@ module tb_ctrl;
       .track_freq_valid_i          (tb_track_freq_valid),
       .track_timing_error_i        (tb_track_timing_error),
       .track_freq_error_i          (tb_track_freq_error),
+      .track_earlier_set_i         (tb_track_earlier_set),
       .ctrl_load_valid_o           (load_valid),
       .load_ready_i                (tb_load_ready),
       .ctrl_load_carrier_o         (load_carrier),

@@ -366,6 +366,7 @@ task automatic idle_inputs();
   tb_track_freq_valid = 1'b0;
   tb_track_timing_error = '0;
   tb_track_freq_error = '0;
+  tb_track_earlier_set = 1'b0;
   tb_load_ready = 1'b1;
   tb_snap_capture_valid = 1'b0;
   tb_snap_capture_carrier = '0;

@@ -1566,6 +1566,8 @@ endtask
 // slots given a measurement, shared with the fork below
 int meas_slots[int];
 int no_path_slots[int];
+int earlier_slots[int];
+int discard_slots[int];
 longint meas_frame[int];
 
 // test: records of tracked cells released exactly D after the tick of their last sample
@@ -1584,6 +1586,7 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
   int first;
   int crossings;
   int no_path_seen;
+  int discard_seen;
   enable_carriers(2'b01);
   tb_bw[0] = bw;
   write_ok(car_reg(0, 16'h030), backoff);
@@ -1653,22 +1656,28 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
         tb_track_freq_valid = 1'b1;
         tb_track_timing_error = 16'sd9;
         tb_track_freq_error = -16'sd4;
+        tb_track_earlier_set = sent == 0 || sent == 2;
         meas_frame[slot] = wrap48(frame_now);
 
-        // the second slot finds no first path, so the loops coast in holdover
-        if (sent == 1) begin
+        // The second slot finds no first path, so the loops coast in holdover. The first slot is
+        // measured on the set before the loops' latest and the third on an older one, which the
+        // loops do not use.
+        if (sent == 1 || sent == 2) begin
           tb_track_lock = LOCK_HOLDOVER;
           tb_track_timing_valid = 1'b0;
           tb_track_freq_valid = 1'b0;
           tb_track_timing_error = '0;
           tb_track_freq_error = '0;
-          no_path_slots[slot] = 1;
+          if (sent == 1) no_path_slots[slot] = 1;
+          else discard_slots[slot] = 1;
         end else begin
           meas_slots[slot] = 1;
+          if (sent == 0) earlier_slots[slot] = 1;
         end
         @(negedge clk);
         tb_meas_valid  = 1'b0;
         tb_track_valid = 1'b0;
+        tb_track_earlier_set = 1'b0;
         sent++;
         cycles(bw_slot_samples(bw) * bw_cycles_per_sample(bw) / 2);
       end
@@ -1685,6 +1694,7 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
   // every record against the model
   crossings = 0;
   no_path_seen = 0;
+  discard_seen = 0;
   begin
     int last_slot[int];
     bit measured_before[int];
@@ -1742,6 +1752,8 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
       // flags and measurement fields
       if (entry == entry_a && meas_slots.exists(record.w0.slot)) begin
         check_equal(record.w0.flags[4:0], 5'b11000, "measured flags");
+        check_equal(record.w0.flags[REC_FLAG_EARLIER_SET], earlier_slots.exists(record.w0.slot),
+                    "EARLIER_SET of a measured slot");
         check_equal($unsigned(record.w5.rs_power), 16'(-1000 - record.w0.slot), "rs power");
         check_equal($unsigned(record.w5.sinr), 16'(2000 - record.w0.slot), "sinr");
         check_equal(record.w5.delay_spread, 300 + record.w0.slot, "delay spread");
@@ -1764,15 +1776,20 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
                                    LOCK_ACQUIRING) || record.w0.lock == LOCK_ACQUIRING,
             "lock without measurement");
         check_equal(record.w0.flags[4:0], 5'b00100, "no measurement flags");
+        check_equal(record.w0.flags[REC_FLAG_EARLIER_SET],
+                    entry == entry_a && discard_slots.exists(record.w0.slot),
+                    "EARLIER_SET of a slot without measurement");
         check_equal($unsigned(record.w5.rs_power), 16'h8000, "power without measurement");
         check_equal($unsigned(record.w5.noise), 16'h8000, "noise without measurement");
         check_equal($unsigned(record.w5.sinr), 16'h8000, "sinr without measurement");
         check_equal(record.w5.delay_spread, 0, "spread without measurement");
         check_equal(record.w6, 0, "errors without measurement");
-        if (entry == entry_a && no_path_slots.exists(record.w0.slot)) begin
+        if (entry == entry_a && (no_path_slots.exists(record.w0.slot) ||
+                                 discard_slots.exists(record.w0.slot))) begin
           check_equal(record.w0.lock, LOCK_HOLDOVER, "lock without a first path");
           check_equal(record.w1.frame_start, meas_frame[record.w0.slot], "frame start without a first path");
-          no_path_seen++;
+          if (no_path_slots.exists(record.w0.slot)) no_path_seen++;
+          else discard_seen++;
         end
       end
 
@@ -1798,6 +1815,9 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
   if (expect_crossing) check(crossings > 0, "no record with its frame start below a 2^24 step");
   check(no_path_seen == no_path_slots.size() && no_path_seen > 0,
         $sformatf("%0d records of %0d slots without a first path", no_path_seen, no_path_slots.size()));
+  check(discard_seen == discard_slots.size(),
+        $sformatf("%0d records of %0d slots on a set the loops no longer keep", discard_seen,
+                  discard_slots.size()));
 
   // a new occupant of entry a coasts on its own loaded word, not on the last one of entry a
   begin

@@ -129,6 +129,7 @@ module tb_fft;
     tag.grid        = GRID_W'($urandom);
     tag.pdp_valid   = 1'($urandom);
     tag.pdp         = PDP_W'($urandom);
+    tag.param_set   = PARAM_SET_W'($urandom);
     tag.invalid     = 1'($urandom);
     return tag;
   endfunction

@@ -61,33 +61,51 @@ class Cell:
         self.slot = int(rng.integers(0, lte.SLOTS_PER_FRAME))
         self.base = base
         self.planted_freq = offset
+        # loop values of the latest parameter set and the two before it, latest first
+        self.param_set = 0
+        self.timings = [self.timing.value] * 3
+        self.freqs = [self.freq.value] * 3
 
     def load_line(self):
         return (f"L {self.carrier} {self.entry} {self.gen} {self.frame_start:x} {self.frac:x} "
                 f"{self.freq_code & 0xFFFFFFFF:x} {self.ifo & 0x3F:x} {self.word:x} {self.lock.state}",
                 f"X {self.carrier} {self.entry} {self.gen} {self.frame_start:x} {self.frac:x} "
-                f"{self.word:x} {self.frame_start:x}")
+                f"{self.word:x} {self.frame_start:x} 0")
 
 
 def slot_step(cell, rng, planted_timing, planted_freq, measured=True, freq_valid=True, sinr=2560,
-              invalid=False):
-    """one slot: the measurement line, the expected record and command lines"""
+              invalid=False, behind=0):
+    """one slot: the measurement line, the expected record and command lines
+
+    The slot is measured on the parameter set that is behind sets older than the loop's latest.
+    """
     num = cell.num
     count = cell.count
     slot = (cell.slot + count) % lte.SLOTS_PER_FRAME
     frames = (cell.slot + count) // lte.SLOTS_PER_FRAME
-    error = planted_timing - (cell.timing.value - cell.base)
+    error = planted_timing - (cell.timings[behind] - cell.base)
     timing_code = record.saturate(round(error * 256), 16, True) if measured else 0
     span = int(rng.choice(SPANS))
     angle = 0
     freq_code = 0
     use_freq = measured and freq_valid
     if use_freq:
-        truth = planted_freq - cell.freq.value
+        truth = planted_freq - cell.freqs[behind]
         angle = record.saturate(round(truth * span / 128 * 65536), 16, True)
         statistic = np.exp(2j * np.pi * angle / 65536)
         freq_error = loops.pair_frequency([(statistic, span * num.n_fft / 128)], num.n_fft)[0]
         freq_code = record.saturate(round(freq_error * 65536), 16, True)
+    meas_set = (cell.param_set - behind) % loops.SET_STEPS
+    timing_reported, angle_reported = timing_code, angle
+    if measured and behind == 1:
+        timing_code = loops.correct_code(timing_code, cell.timing.step, 256)
+        if use_freq:
+            freq_code = loops.correct_code(freq_code, cell.freq.step, 65536)
+    elif behind > 1:
+        measured = False
+        use_freq = False
+        timing_code = 0
+        freq_code = 0
     mode = cell.lock.mode()
     if measured:
         cell.timing.update(timing_code / 256, mode)
@@ -109,14 +127,20 @@ def slot_step(cell, rng, planted_timing, planted_freq, measured=True, freq_valid
     cell.rotator.update(word, effective)
     freq_offset = record.saturate(round(cell.freq.value * 65536), 32, True)
     cell.count += 1
+    cell.param_set = (cell.param_set + 1) % loops.SET_STEPS
+    cell.timings = [cell.timing.value] + cell.timings[:-1]
+    cell.freqs = [cell.freq.value] + cell.freqs[:-1]
     flags_invalid = 1 if invalid else 0
-    meas = (f"M {cell.carrier} {cell.entry} {cell.gen} {slot} {flags_invalid} 0 {int(measured and not invalid)} "
-            f"{timing_code & 0xFFFF:x} {int(freq_valid)} {angle & 0xFFFF:x} {span:x} {sinr & 0xFFFF:x}")
+    timing_valid = int((measured or behind > 1) and not invalid)
+    earlier = int(behind > 0 and timing_valid)
+    meas = (f"M {cell.carrier} {cell.entry} {cell.gen} {slot} {flags_invalid} 0 {timing_valid} "
+            f"{timing_reported & 0xFFFF:x} {int(freq_valid)} {angle_reported & 0xFFFF:x} {span:x} "
+            f"{sinr & 0xFFFF:x} {meas_set}")
     expect = (f"E {cell.carrier} {cell.entry} {cell.gen} {slot} {frame_start % (1 << 48):x} {frame_frac:x} "
               f"{freq_offset & 0xFFFFFFFF:x} {word:x} {state} {int(measured)} {int(use_freq)} "
-              f"{timing_code & 0xFFFF:x} {freq_code & 0xFFFF:x}")
+              f"{timing_code & 0xFFFF:x} {freq_code & 0xFFFF:x} {earlier}")
     command = (f"X {cell.carrier} {cell.entry} {cell.gen} {frame_start % (1 << 48):x} {frame_frac:x} "
-               f"{word:x} {effective:x}")
+               f"{word:x} {effective:x} {cell.param_set}")
     del old_offset
     return [meas, expect, command]
 
@@ -132,7 +156,7 @@ def config_lines(cfgs):
 
 def planted(case, cell, count, rng, state):
     """planted timing offset (samples, relative to the load) and total frequency"""
-    if case in ("ramp", "wrap"):
+    if case in ("ramp", "wrap", "late"):
         return state["t0"] + state["t_rate"] * count, state["f0"] + state["f_rate"] * count
     timing = state["t0"] + (state["t_step"] if count >= state["step_at"] else 0.0)
     freq = state["f0"] + (state["f_step"] if count >= state["step_at"] else 0.0)
@@ -153,7 +177,8 @@ def build(case, seed):
         cfgs[1]["fll_trk"] = 0x0200_2000
     params = [params_of(cfg) for cfg in cfgs]
     lines = config_lines(cfgs)
-    slots = {"step": 70, "ramp": 60, "lock": 70, "holdover": 60, "hold": 40, "reset": 40, "wrap": 30}[case]
+    slots = {"step": 70, "ramp": 60, "lock": 70, "holdover": 60, "hold": 40, "reset": 40, "wrap": 30,
+             "late": 60}[case]
     backpressure = {"hold": 3}.get(case, 0)
     lines.append(f"B {backpressure}")
 
@@ -195,7 +220,7 @@ def build(case, seed):
             lines.append("S 1")
             for entry in range(ENTRIES):
                 old = cells[(1, entry)]
-                lines.append(f"M 1 {entry} {old.gen} 3 0 0 1 10 1 100 224 a00")
+                lines.append(f"M 1 {entry} {old.gen} 3 0 0 1 10 1 100 224 a00 0")
             lines.append("W")
             lines.append(f"K {ENTRIES}")
             for entry in range(ENTRIES):
@@ -230,11 +255,23 @@ def build(case, seed):
                     freq_valid = False
             if case == "ramp" and rng.random() < 0.1:
                 freq_valid = False
-            lines.extend(slot_step(cell, rng, timing, freq, measured, freq_valid, sinr, invalid))
+            # Entries 0 and 1 are measured one set late in every slot from 10 to 39, as when every
+            # command reaches the scheduler after its slot has begun. The others are one set late at
+            # random and sometimes two, which the loop must not use.
+            behind = 0
+            if case == "late" and cell.count >= 2:
+                draw = rng.random()
+                if key[1] < 2 and 10 <= count < 40:
+                    behind = 1
+                elif draw < 0.3:
+                    behind = 1
+                elif draw < 0.36:
+                    behind = 2
+            lines.extend(slot_step(cell, rng, timing, freq, measured, freq_valid, sinr, invalid, behind))
         if case == "reset" and count == reset_at - 1:
             # a stale measurement that must be dropped
             cell = cells[(0, 3)]
-            lines.append(f"M 0 3 {(cell.gen + 1) % 16} 5 0 0 1 20 1 200 224 a00")
+            lines.append(f"M 0 3 {(cell.gen + 1) % 16} 5 0 0 1 20 1 200 224 a00 0")
     lines.append("W")
     lines.append(f"K {ENTRIES if case == 'reset' else 0}")
     lines.append("Q")

@@ -53,6 +53,7 @@ module tb_track_loop;
   logic track_freq_valid;
   logic signed [15:0] track_timing_error;
   logic signed [15:0] track_freq_error;
+  logic track_earlier_set;
   logic [15:0] stale_count;
 
   hoh_track_loop u_dut (
@@ -99,6 +100,7 @@ module tb_track_loop;
       .track_freq_valid_o  (track_freq_valid),
       .track_timing_error_o(track_timing_error),
       .track_freq_error_o  (track_freq_error),
+      .track_earlier_set_o (track_earlier_set),
       .track_stale_count_o (stale_count)
   );
 
@@ -116,6 +118,7 @@ module tb_track_loop;
     int unsigned freq_valid;
     int unsigned timing_code;
     int unsigned freq_code;
+    int unsigned earlier_set;
   } report_t;
 
   typedef struct {
@@ -126,6 +129,7 @@ module tb_track_loop;
     int unsigned frac;
     longint unsigned word;
     longint unsigned effective;
+    int unsigned param_set;
     bit initial_set;
   } command_t;
 
@@ -133,6 +137,7 @@ module tb_track_loop;
   command_t commands[$];
   int errors = 0;
   int reports_checked = 0;
+  int earlier_seen = 0;
   int commands_checked = 0;
   int lock_seen[4];
   int unsigned backpressure = 0;
@@ -310,6 +315,17 @@ module tb_track_loop;
                expected.freq_code
                ));
         end
+        if (track_earlier_set != expected.earlier_set[0]) begin
+          fail($sformatf(
+               "cell %0d/%0d slot %0d earlier set %0d, model %0d",
+               track_carrier,
+               track_entry,
+               track_slot,
+               track_earlier_set,
+               expected.earlier_set
+               ));
+        end
+        if (track_earlier_set) earlier_seen++;
         lock_seen[track_lock]++;
         reports_checked++;
       end
@@ -362,6 +378,15 @@ module tb_track_loop;
                expected.word
                ));
         end
+        if (int'(cmd.param_set) != expected.param_set) begin
+          fail($sformatf(
+               "command %0d/%0d set %0d, model %0d",
+               cmd.carrier,
+               cmd.entry,
+               cmd.param_set,
+               expected.param_set
+               ));
+        end
         if (64'(cmd.effective_index) != expected.effective) begin
           fail($sformatf(
                "command %0d/%0d effective index %h, model %h",
@@ -410,7 +435,7 @@ module tb_track_loop;
     string tag;
     count = $fscanf(
         fd,
-        " %s %d %d %d %h %h %h %h",
+        " %s %d %d %d %h %h %h %h %d",
         tag,
         expected.carrier,
         expected.entry,
@@ -418,9 +443,10 @@ module tb_track_loop;
         expected.frame_start,
         expected.frac,
         expected.word,
-        expected.effective
+        expected.effective,
+        expected.param_set
     );
-    if (count != 8 || tag != "X") $fatal(1, "TEST FAILED: bad command line after %s", op);
+    if (count != 9 || tag != "X") $fatal(1, "TEST FAILED: bad command line after %s", op);
     expected.initial_set = initial_set;
     commands.push_back(expected);
   endtask
@@ -458,13 +484,13 @@ module tb_track_loop;
   endtask
 
   task automatic do_meas();
-    int unsigned carrier, entry, gen, slot, invalid, dropped, timing_valid, freq_valid;
+    int unsigned carrier, entry, gen, slot, invalid, dropped, timing_valid, freq_valid, param_set;
     longint unsigned timing_code, angle, span, sinr;
     string   tag;
     report_t expected;
     count = $fscanf(
         fd,
-        " %d %d %d %d %d %d %d %h %d %h %h %h",
+        " %d %d %d %d %d %d %d %h %d %h %h %h %d",
         carrier,
         entry,
         gen,
@@ -476,9 +502,10 @@ module tb_track_loop;
         freq_valid,
         angle,
         span,
-        sinr
+        sinr,
+        param_set
     );
-    if (count != 12) $fatal(1, "TEST FAILED: bad measurement line");
+    if (count != 13) $fatal(1, "TEST FAILED: bad measurement line");
     repeat ($urandom_range(0, 3)) @(posedge clk);
     @(negedge clk);
     meas <= '0;
@@ -494,6 +521,7 @@ module tb_track_loop;
     meas.freq_angle <= 16'(angle);
     meas.freq_span <= 12'(span);
     meas.sinr <= DB_W'(sinr);
+    meas.param_set <= PARAM_SET_W'(param_set);
     meas_valid <= 1'b1;
     handshake(1'b0);
     meas_valid <= 1'b0;
@@ -501,7 +529,7 @@ module tb_track_loop;
     if (tag == "E") begin
       count = $fscanf(
           fd,
-          " %d %d %d %d %h %h %h %h %d %d %d %h %h",
+          " %d %d %d %d %h %h %h %h %d %d %d %h %h %d",
           expected.carrier,
           expected.entry,
           expected.gen,
@@ -514,9 +542,10 @@ module tb_track_loop;
           expected.timing_valid,
           expected.freq_valid,
           expected.timing_code,
-          expected.freq_code
+          expected.freq_code,
+          expected.earlier_set
       );
-      if (count != 13) $fatal(1, "TEST FAILED: bad expectation line");
+      if (count != 14) $fatal(1, "TEST FAILED: bad expectation line");
       reports.push_back(expected);
       read_command(1'b0);
     end else begin
@@ -640,8 +669,8 @@ module tb_track_loop;
         "loop: %0d results and %0d commands checked, lock states %0d %0d %0d %0d in %0d cycles",
         reports_checked, commands_checked, lock_seen[0], lock_seen[1], lock_seen[2], lock_seen[3],
         cycle);
-    $display("loop: update %0d to %0d cycles, at most %0d commands held", update_min, update_max,
-             commands_held_peak);
+    $display("loop: update %0d to %0d cycles, at most %0d commands held, %0d results on an earlier set",
+             update_min, update_max, commands_held_peak, earlier_seen);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

@@ -84,6 +84,7 @@ module tb_meas_path;
       .track_freq_valid_o  (),
       .track_timing_error_o(),
       .track_freq_error_o  (),
+      .track_earlier_set_o (),
       .track_stale_count_o ()
   );
 

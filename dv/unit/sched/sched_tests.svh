@@ -29,7 +29,7 @@ always @(posedge clk) begin
     if (reader_job.job_type == JOB_DATA) data_starts++;
     else track_starts++;
     if (window_check[cell_index]) begin
-      if (longint'(reader_job.start_index) != expected_start(cell_index, reader_job)) begin
+      if (unwrap(reader_job.carrier, reader_job.start_index) != expected_start(cell_index, reader_job)) begin
         $error("window: slot %0d symbol %0d starts at %0d, expected %0d", reader_job.slot,
                reader_job.symbol, reader_job.start_index, expected_start(cell_index, reader_job));
         window_errors++;
@@ -45,7 +45,7 @@ always @(posedge clk) begin
       end
       // the capture limit, 16 cycles before the tick that overwrites the first sample
       limit = first_write_cycle[reader_job.carrier] +
-            (longint'(reader_job.start_index) + CAPTURE_DEPTH - CAPTURE_GUARD -
+            (unwrap(reader_job.carrier, reader_job.start_index) + CAPTURE_DEPTH - CAPTURE_GUARD -
              first_write_index[reader_job.carrier]) * cycles_per_sample[reader_job.carrier] - 16;
       slack = int'(32'(limit) - reader_job.deadline);
       if (slack < 0 || slack > 72) begin
@@ -613,7 +613,9 @@ task automatic test_loop_cmd();
       cmd.phase_offset,
       cmd.freq_word,
       cmd.phase_offset,
-      48'd0
+      48'd0,
+      cmd.param_set,
+      cmd.param_set
   };
   // a queued window of the cell holds the next command back
   cp_exec_ready = 1'b0;
@@ -897,6 +899,8 @@ task automatic run_test(string name);
     "sched_lost_windows": test_lost_windows();
     "sched_loop_cmd_late": test_loop_cmd_late();
     "sched_loop_cmd_behind": test_loop_cmd_behind();
+    "sched_loop_cmd_wrap_near": test_loop_cmd_wrap(100);
+    "sched_loop_cmd_wrap_across": test_loop_cmd_wrap(5000);
     default: begin
       $error("unknown test %s", name);
       errors++;
@@ -988,12 +992,14 @@ task automatic test_loop_cmd_early();
   cmd.set_freq = 1'b1;
   cmd.freq_word = 32'hffd0_0000;
   cmd.effective_index = INDEX_W'(frame + 2 * SLOT);
+  cmd.param_set = PARAM_SET_W'(1);
   send_loop(cmd);
   cell_history[number].push_back(next_set(number, frame + 2 * SLOT, cmd.freq_word));
 
   // set 2 from slot 3, sent at once, waits until the cursor passes slot 2's start
   cmd.freq_word = 32'h0011_0000;
   cmd.effective_index = INDEX_W'(frame + 3 * SLOT);
+  cmd.param_set = PARAM_SET_W'(2);
   @(posedge clk);
   loop_valid <= 1'b1;
   loop_cmd   <= cmd;
@@ -1125,6 +1131,7 @@ task automatic test_loop_cmd_late();
   cmd.frame_frac = 8'h20;
   cmd.freq_word = 32'hffe0_0000;
   cmd.effective_index = INDEX_W'(frame + SLOT);
+  cmd.param_set = PARAM_SET_W'(1);
   window_shift_slot[number] = 2;
   window_shift[number] = 3;
   window_frac_new[number] = 8'h20;
@@ -1139,6 +1146,63 @@ task automatic test_loop_cmd_late();
   if (cell_starts[number] != 12 || cell_drops[number] != 0) begin
     $error("late: %0d windows started and %0d dropped, 12 and 0 expected", cell_starts[number],
            cell_drops[number]);
+    errors++;
+  end
+  // slots 0 and 1 on set 0, slot 2 on set 1, each window's set checked at the transform input
+  if (set_tags_checked != 12) begin
+    $error("late: %0d window sets checked, 12 expected", set_tags_checked);
+    errors++;
+  end
+endtask
+
+// A command in time whose index lies a few samples before the index wrap. Every window of the slot
+// it names starts at or after that index modulo 2^48, whether all of them start after the wrap or
+// the slot straddles it, so all of them are tagged with the new set and rotated with it. The run
+// needs the carrier's index preloaded at least 16,000 samples before the wrap.
+task automatic test_loop_cmd_wrap(longint before_wrap);
+  localparam int SLOT = 15360;
+  longint frame;
+  hoh_loop_cmd_t cmd;
+  int number;
+  chest_model_on = 1'b1;
+  expect_no_drops = 1'b1;
+  rotation_check = 1'b1;
+  number = cell_number(0, 5);
+  frame = (longint'(1) << INDEX_W) - before_wrap - SLOT;
+  if (unwrap(0, carrier_index[0]) > frame + 1500 - window_last_offset(0, 16)) begin
+    $error("wrap: index %0d already past the load point, preload earlier", carrier_index[0]);
+    errors++;
+    return;
+  end
+  wait_index(0, frame - 1500 + window_last_offset(0, 16));
+  set_cell(0, 5, CELL_PENDING, 1'b0, 1'b0, 10'h003);
+  load_cell(0, 5, frame, 32'h0040_0000, 32'h1234_5678);
+  cell_history[number].push_back('{0, 32'h0040_0000, 32'h1234_5678});
+  window_frame[number] = frame;
+  window_check[number] = 1'b1;
+  wait_cycles(600);
+  enable_cell(0, 5);
+
+  // set 1 from slot 1, sent while the cursor is in slot 0
+  cmd = '0;
+  cmd.carrier = 1'b0;
+  cmd.entry = 3'd5;
+  cmd.gen = cell_cfg[number].gen;
+  cmd.set_freq = 1'b1;
+  cmd.freq_word = 32'hffe0_0000;
+  cmd.effective_index = INDEX_W'(frame + SLOT);
+  cmd.param_set = PARAM_SET_W'(1);
+  cell_history[number].push_back(next_set(number, frame + SLOT, cmd.freq_word));
+  send_loop(cmd);
+
+  wait_index(0, frame + SLOT + window_last_offset(4, 16) + 1);
+  wait_cycles(300);
+  cell_cfg[number].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (cell_starts[number] != 8 || cell_drops[number] != 0 || set_tags_checked != 8) begin
+    $error("wrap: %0d windows started, %0d dropped and %0d sets checked, 8, 0 and 8 expected",
+           cell_starts[number], cell_drops[number], set_tags_checked);
     errors++;
   end
 endtask
@@ -1176,6 +1240,7 @@ task automatic test_loop_cmd_behind();
   cmd.frame_start = INDEX_W'(frame - 40);
   cmd.freq_word = 32'h0010_0000;
   cmd.effective_index = INDEX_W'(frame + SLOT - 40);
+  cmd.param_set = PARAM_SET_W'(1);
   window_shift_slot[number] = 1;
   window_shift[number] = -40;
   cell_history[number].push_back(next_set(number, frame + SLOT, cmd.freq_word));
@@ -1187,6 +1252,7 @@ task automatic test_loop_cmd_behind();
   cmd.set_timing = 1'b0;
   cmd.freq_word = 32'h0020_0000;
   cmd.effective_index = INDEX_W'(frame + SLOT - 30);
+  cmd.param_set = PARAM_SET_W'(2);
   cell_history[number].push_back(next_set(number, frame + SLOT - 16, cmd.freq_word));
   send_loop(cmd);
 

@@ -208,6 +208,18 @@ module tb_sched;
   longint first_write_cycle[NUM_CARRIERS];
   longint first_write_index[NUM_CARRIERS];
 
+  // The testbench counts samples without a wrap. A 48-bit index from the design is taken as the
+  // count nearest the carrier's next sample.
+  function automatic longint unwrap(int carrier, logic [INDEX_W-1:0] index);
+    longint near;
+    longint value;
+    near  = next_index[carrier];
+    value = (near & ~((longint'(1) << INDEX_W) - 1)) | longint'(index);
+    if (value > near + (longint'(1) << (INDEX_W - 1))) value -= longint'(1) << INDEX_W;
+    else if (value < near - (longint'(1) << (INDEX_W - 1))) value += longint'(1) << INDEX_W;
+    return value;
+  endfunction
+
   function automatic hoh_cplx_t sample_value(int stream, longint index);
     hoh_cplx_t value;
     longint mix;
@@ -357,9 +369,9 @@ module tb_sched;
 
   function automatic longint beat_index(hoh_job_t job, int beat, int lane);
     if (job.size == FFT_1536) begin
-      return longint'(job.start_index) + beat / 256 + 6 * (beat % 256) + 3 * lane;
+      return unwrap(job.carrier, job.start_index) + beat / 256 + 6 * (beat % 256) + 3 * lane;
     end
-    return longint'(job.start_index) + 2 * beat + lane;
+    return unwrap(job.carrier, job.start_index) + 2 * beat + lane;
   endfunction
 
   // cell parameter sets as the testbench sent them, for end-to-end phase checks
@@ -373,6 +385,7 @@ module tb_sched;
     logic [31:0] offset;
   } phase_set_t;
   phase_set_t cell_history[NUM_CELLS][$];
+  int set_tags_checked = 0;
 
   function automatic logic [31:0] history_phase(int cell_index, longint index);
     phase_set_t set;
@@ -383,6 +396,17 @@ module tb_sched;
     end
     product = 64'(set.freq) * 64'(index[31:0]);
     return product[31:0] + set.offset;
+  endfunction
+
+  // The n-th set of a history carries set number n, so a window must be tagged with the number of
+  // the set that rotates its first sample.
+  function automatic int history_number(int cell_index, longint index);
+    int found;
+    found = 0;
+    for (int number = 1; number < cell_history[cell_index].size(); number++) begin
+      if (index >= cell_history[cell_index][number].from_index) found = number;
+    end
+    return found;
   endfunction
 
   function automatic hoh_cplx_t expected_sample(int stream, longint index, int cell_index);
@@ -441,6 +465,18 @@ module tb_sched;
               fft_beat.tag.start_index != fft_job.start_index) begin
             $error("fft: tag does not match the started job");
             errors++;
+          end
+          if (fft_beat.first && rotation_check && fft_job.job_type inside {JOB_TRACK, JOB_DATA} &&
+              cell_history[fft_job.carrier*NUM_ENTRIES+fft_job.entry].size() != 0) begin
+            int number;
+            number = history_number(fft_job.carrier * NUM_ENTRIES + fft_job.entry,
+                                    unwrap(fft_job.carrier, fft_job.start_index));
+            if (fft_beat.tag.param_set != PARAM_SET_W'(number)) begin
+              $error("fft: window at %0d of slot %0d symbol %0d tagged with set %0d, rotated with set %0d",
+                     fft_job.start_index, fft_job.slot, fft_job.symbol, fft_beat.tag.param_set, number);
+              errors++;
+            end
+            set_tags_checked++;
           end
           if (RefScheduler::uses_reader(fft_job)) begin
             for (int lane = 0; lane < 2; lane++) begin
@@ -508,7 +544,7 @@ module tb_sched;
           cp_job = cp_jobs.pop_front();
         end
       end
-      index  = longint'(cp_job.start_index) + cp_pair_count;
+      index  = unwrap(cp_job.carrier, cp_job.start_index) + cp_pair_count;
       stream = 2 * cp_job.carrier + cp_job.antenna;
       if (invalid_at.exists(
               mark_key(stream, index)
@@ -779,7 +815,7 @@ module tb_sched;
     cmd.frame_start = INDEX_W'(frame_start);
     cmd.freq_word = freq;
     cmd.phase_offset = offset;
-    cmd.effective_index = '0;
+    cmd.effective_index = INDEX_W'(frame_start);
     send_loop(cmd);
   endtask
 
@@ -806,7 +842,7 @@ module tb_sched;
   endtask
 
   task automatic wait_index(int carrier, longint index);
-    while (longint'(carrier_index[carrier]) < index) @(posedge clk);
+    while (unwrap(carrier, carrier_index[carrier]) < index) @(posedge clk);
   endtask
 
   task automatic wait_idle(longint limit);
@@ -878,6 +914,8 @@ module tb_sched;
 
   `include "sched_tests.svh"
 
+  longint index_preload;
+
   initial begin
     errors = 0;
     ref_sched = new();
@@ -892,6 +930,10 @@ module tb_sched;
     ingress_on = 1'b0;
     rst_n = 1'b0;
     init_inputs();
+    if ($value$plusargs("index_preload=%d", index_preload)) begin
+      next_index[0] = index_preload;
+      next_index[1] = index_preload;
+    end
     preload_capture();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

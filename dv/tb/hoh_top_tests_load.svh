@@ -319,6 +319,106 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
   endfunction
 endclass
 
+// The loop command a test holds at the scheduler, read by the probe in tb_scanner. The command of
+// the planned cell whose index lies after after_index and at or before until_index is held until
+// the generator has made the first window of the slot it names.
+class hoh_late_plan;
+  static bit armed = 1'b0;
+  static int unsigned carrier;
+  static int unsigned entry;
+  static int unsigned slot;
+  static longint unsigned after_index;
+  static longint unsigned until_index;
+  static longint held_cycle = -1;
+  static longint released_cycle = -1;
+endclass
+
+// One cell of the spread full load gets its loop command for slot late_count after that slot's
+// first window, so the slot is made on the earlier set. The model takes the same slot as late
+// from late.json, and the scoreboard compares the record's EARLIER_SET and errors with it.
+class hoh_test_late_command extends hoh_test_full_load;
+  int unsigned late_carrier = 1;
+  int unsigned late_entry = 3;
+  int unsigned late_count = 1;
+  longint unsigned late_last_index;
+
+  function new(hoh_env env);
+    super.new(env, 1'b0, 1'b0);
+  endfunction
+
+  // both passes write the same file, the scenario pass before the model runs
+  virtual function hoh_scenario make_scenario();
+    int handle;
+    handle = $fopen({env.folder, "/late.json"}, "w");
+    if (handle == 0) begin
+      hoh_tb_log::fail("scenario", $sformatf("cannot write %s/late.json", env.folder));
+    end else begin
+      $fdisplay(handle, "[[%0d, %0d, %0d]]", late_carrier, late_entry, late_count);
+      $fclose(handle);
+    end
+    return super.make_scenario();
+  endfunction
+
+  // the late slot and the one before it among the model's records of the cell, by last_index
+  function bit plan_hold();
+    int unsigned cell_id;
+    int unsigned entry;
+    longint unsigned last[$];
+    hoh_record slot_record[longint unsigned];
+    entry = 0;
+    cell_id = 0;
+    foreach (env.truth.cells[n])
+      if (env.truth.cells[n].carrier == late_carrier) begin
+        if (entry == late_entry) cell_id = env.truth.cells[n].cell_id;
+        entry++;
+      end
+    foreach (env.expected.by_key[key]) begin
+      hoh_record record;
+      record = env.expected.by_key[key];
+      if (record.fields.w0.carrier == late_carrier && record.fields.w0.cell_id == cell_id) begin
+        last.push_back(record.fields.w7.last_index);
+        slot_record[record.fields.w7.last_index] = record;
+      end
+    end
+    last.sort();
+    if (last.size() <= late_count || late_count == 0) return 1'b0;
+    late_last_index = last[late_count];
+    hoh_late_plan::carrier = late_carrier;
+    hoh_late_plan::entry = late_entry;
+    hoh_late_plan::slot = slot_record[late_last_index].fields.w0.slot;
+    hoh_late_plan::after_index = last[late_count-1];
+    hoh_late_plan::until_index = late_last_index;
+    hoh_late_plan::armed = 1'b1;
+    return 1'b1;
+  endfunction
+
+  virtual task body();
+    bit found;
+    hoh_tb_log::require("late_hold");
+    hoh_tb_log::require("late_record");
+    void'(hoh_tb_log::check(plan_hold(), "late_hold", "no model record for the late slot"));
+    super.body();
+    void'(hoh_tb_log::check(hoh_late_plan::held_cycle >= 0 && hoh_late_plan::released_cycle >= 0, "late_hold",
+                            $sformatf("command held in cycle %0d, released in cycle %0d", hoh_late_plan::held_cycle,
+                                      hoh_late_plan::released_cycle)));
+    found = 1'b0;
+    foreach (env.scoreboard.records[n]) begin
+      hoh_record record;
+      record = env.scoreboard.records[n];
+      if (record.fields.w0.carrier == late_carrier && record.fields.w0.entry == late_entry
+          && record.fields.w7.last_index == late_last_index) begin
+        found = 1'b1;
+        void'(hoh_tb_log::check(record.flag(REC_FLAG_EARLIER_SET) && record.flag(REC_FLAG_TIMING_VALID), "late_record",
+                                {"late slot without EARLIER_SET and TIMING_VALID: ", record.describe()}));
+      end
+    end
+    void'(hoh_tb_log::check(found, "late_record", $sformatf("no record of the late slot (last index %0d)",
+                                                             late_last_index)));
+    hoh_tb_log::note($sformatf("command held from cycle %0d to %0d", hoh_late_plan::held_cycle,
+                               hoh_late_plan::released_cycle));
+  endtask
+endclass
+
 function automatic hoh_top_test hoh_make_scanner_test(string name, hoh_env env);
   hoh_test_bandwidth bandwidth;
   hoh_test_half_offset half;
@@ -328,6 +428,7 @@ function automatic hoh_top_test hoh_make_scanner_test(string name, hoh_env env);
   hoh_test_carrier_reset carrier_reset;
   hoh_test_same_root same_root;
   hoh_test_mixed_carriers mixed;
+  hoh_test_late_command late;
   case (name)
     "top_bw_1m4_3m": begin
       bandwidth = new(env, BW_1M4, BW_3M);
@@ -380,6 +481,10 @@ function automatic hoh_top_test hoh_make_scanner_test(string name, hoh_env env);
     "top_load_aligned_search": begin
       load = new(env, 1'b1, 1'b1);
       return load;
+    end
+    "top_late_command": begin
+      late = new(env);
+      return late;
     end
     "top_soft_reset_load": begin
       carrier_reset = new(env, 1'b0);

@@ -94,6 +94,31 @@ module tb_scanner;
     .wdata (axi.wdata)
   );
 
+  // A command that a test plans to hold is kept from the scheduler from the negative edge it is
+  // first seen at, before any rising edge could take it, and let go once the generator has made
+  // the first window of the slot it names and moved that cell's open slot on.
+  always @(negedge clk) begin
+    hoh_loop_cmd_t command;
+    hoh_job_t job;
+    command = dut.u_core.loop_cmd;
+    job = dut.u_core.u_windows.u_sched.gen_job;
+    if (hoh_late_plan::armed && hoh_late_plan::held_cycle < 0 && dut.u_core.loop_cmd_valid
+        && command.carrier == CARRIER_W'(hoh_late_plan::carrier) && command.entry == ENTRY_W'(hoh_late_plan::entry)
+        && command.effective_index > hoh_late_plan::after_index
+        && command.effective_index <= hoh_late_plan::until_index) begin
+      force dut.u_core.u_windows.u_sched.loop_cmd_valid_i = 1'b0;
+      hoh_late_plan::held_cycle = pins.cycle;
+    end
+    if (hoh_late_plan::held_cycle >= 0 && hoh_late_plan::released_cycle < 0
+        && dut.u_core.u_windows.u_sched.gen_job_valid && dut.u_core.u_windows.u_sched.gen_job_ready
+        && job.carrier == CARRIER_W'(hoh_late_plan::carrier) && job.entry == ENTRY_W'(hoh_late_plan::entry)
+        && job.slot == SLOT_W'(hoh_late_plan::slot) && job.symbol == '0 && !job.antenna) begin
+      repeat (32) @(negedge clk);
+      release dut.u_core.u_windows.u_sched.loop_cmd_valid_i;
+      hoh_late_plan::released_cycle = pins.cycle;
+    end
+  end
+
   initial begin
     hoh_env env;
     env = new(1'b0, pins, axil, axi);

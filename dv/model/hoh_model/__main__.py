@@ -68,11 +68,24 @@ def scenario_pps(folder, carrier):
     return captures or None
 
 
+def scenario_late(folder, carrier):
+    """slots that a test makes late in late.json, as [carrier, entry, slot count], by entry"""
+    path = os.path.join(folder, "late.json")
+    late = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for owner, entry, count in json.load(handle):
+                if owner == carrier:
+                    late.setdefault(entry, set()).add(count)
+    return late
+
+
 def command_track(args):
     truth, streams = load_run(args.run)
     info, captures = carrier_captures(truth, streams, args.carrier)
     rng = np.random.default_rng(args.seed)
     pps_captures = scenario_pps(args.run, args.carrier)
+    late = scenario_late(args.run, args.carrier)
     output = []
     snapshots = []
     for entry, cell_truth in enumerate(info["cells"]):
@@ -85,7 +98,8 @@ def command_track(args):
                                tdd_config=cell_truth["tdd_config"], subframe_mask=args.mask,
                                carrier=args.carrier, entry=entry, params=params)
         slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples) - 1)
-        for result in track.track(cell, captures, slots, pps_captures=pps_captures):
+        for result in track.track(cell, captures, slots, pps_captures=pps_captures,
+                                  late_slots=late.get(entry, ())):
             output.append({"entry": entry, "slot_count": result["slot_count"], "fields": result["fields"],
                            "record": result["record"].hex(), "lock": result["lock"]})
             if args.snapshots:

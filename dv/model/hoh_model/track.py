@@ -33,9 +33,13 @@ class CellState:
         self.pairs = loops.FllPairs()
         self.lock = loops.LockDetector(self.params.loop)
         self.sequence = 0
+        # window timing of the set a late slot is still made on
+        self.held_timing = None
 
     def window_timing(self):
         """frame start as the loop command carries it, rounded to 1/256 sample"""
+        if self.held_timing is not None:
+            return self.held_timing
         return np.round(self.timing.value * 256) / 256
 
     def window(self, captures, slot_count, symbol):
@@ -67,8 +71,14 @@ def pps_fields(frame_index, pps_captures):
             "pps_offset": ingress.signed_difference(frame_index, chosen["index"])}, True
 
 
-def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None):
+def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None, next_late=False):
+    """one slot of a seeded cell
+
+    With next_late the slot's loop command reaches the scheduler after the next slot has begun, so
+    the next slot is made on this slot's set and the command acts from the slot after it.
+    """
     num = cell.num
+    late = cell.held_timing is not None
     slot = (first_slot + slot_count) % lte.SLOTS_PER_FRAME
     subframe = slot // 2
     references = num.reference_symbols()
@@ -109,7 +119,18 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None):
     freq_code = record.saturate(np.round((freq_error or 0.0) * 65536), 16, True)
     sinr_code = record.saturate(meas["sinr_db"], 16, True) if meas else 0
 
+    # a slot made on the set before the loop's latest: errors referred to the latest set
+    earlier_set = late and measured
+    if earlier_set:
+        timing_code = loops.correct_code(timing_code, cell.timing.step, 256)
+        timing_error -= loops.step_code(cell.timing.step, 256) / 256
+        if freq_error is not None:
+            freq_code = loops.correct_code(freq_code, cell.freq.step, 65536)
+            freq_error -= loops.step_code(cell.freq.step, 65536) / 65536
+    cell.held_timing = None
+
     timing_before = cell.timing.value + slot_count * num.slot_samples
+    window_timing = cell.window_timing()
     mode = cell.lock.mode()
     if measured:
         cell.timing.update(timing_error, mode)
@@ -122,8 +143,11 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None):
         cell.freq.coast()
     state = cell.lock.update(measured, timing_code, freq_code, sinr_code, freq_error is not None)
 
-    # loop command for the next slot
+    # loop command for the next slot, or from the first slot the scheduler has not begun
     effective = int(np.floor(cell.timing.value + (slot_count + 1) * num.slot_samples))
+    if next_late:
+        effective = int(np.floor(window_timing)) + (slot_count + 2) * num.slot_samples
+        cell.held_timing = window_timing
     word = rotator.freq_word(cell.freq.value - cell.ifo, num.n_fft)
     cell.rotator.update(word, effective)
 
@@ -132,7 +156,7 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None):
     pps, pps_valid = pps_fields(frame_start, pps_captures)
     flags = ((invalid << record.FLAG_INVALID) | ((not measured) << record.FLAG_NO_MEAS)
              | (measured << record.FLAG_TIMING_VALID) | ((freq_error is not None) << record.FLAG_FREQ_VALID)
-             | (pps_valid << record.FLAG_PPS_VALID))
+             | (pps_valid << record.FLAG_PPS_VALID) | (earlier_set << record.FLAG_EARLIER_SET))
     fields = {
         "seq_number": cell.sequence & 0xFFFF, "cell_id": cell.cell_id, "carrier": cell.carrier,
         "entry": cell.entry, "slot": slot, "lock": state, "extended_cp": int(num.extended_cp),
@@ -157,5 +181,7 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None):
             "lock": loops.LOCK_NAMES[state], "meas": meas}
 
 
-def track(cell, captures, slots, first_slot=0, pps_captures=None):
-    return [track_slot(cell, captures, count, first_slot, pps_captures) for count in range(slots)]
+def track(cell, captures, slots, first_slot=0, pps_captures=None, late_slots=()):
+    """late_slots: slot counts made on the set before the loop's latest"""
+    return [track_slot(cell, captures, count, first_slot, pps_captures, count + 1 in late_slots)
+            for count in range(slots)]

@@ -73,9 +73,10 @@ module hoh_window_reader
   assign issue_last = issue && beats_left_q == SPAN_W'(1);
   assign load = next_valid_q && next_wait_q == '0;
 
-  // The set that rotates the job is the new one when the window starts at or after m. The start
-  // and m are compared in two halves, the high half and the choice a cycle after the start, while
-  // the job still waits for its first read.
+  // The set that rotates the job is the new one when the window starts at or after m, by the sign
+  // of the start less m modulo 2^48 as in the rotator, so a slot across the index wrap keeps one
+  // set. The high half and the choice come a cycle after the start, while the job still waits for
+  // its first read.
   localparam int unsigned HALF_W = INDEX_W / 2;
 
   logic set_check_q;

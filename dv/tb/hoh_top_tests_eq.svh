@@ -224,11 +224,13 @@ class hoh_scn_rx extends hoh_scenario;
   bit rx_tdd = 1'b0;
   int unsigned rx_frames = 1;
   int unsigned rx_cells = 1;
+  bit rx_wrap = 1'b0;
 
   function new();
     int value;
     carriers = 1;
     max_cells = 4;
+    if ($value$plusargs("eq_wrap=%d", value)) rx_wrap = value != 0;
     if ($value$plusargs("eq_bw=%d", value)) rx_bw = hoh_bw_e'(value);
     if ($value$plusargs("eq_snr=%d", value)) rx_snr = value;
     if ($value$plusargs("eq_layers=%d", value)) rx_layers = value;
@@ -256,6 +258,15 @@ class hoh_scn_rx extends hoh_scenario;
       cells[0][n].timing_q8 = slot_q8 / 2 + cells[0][n].timing_q8 % (slot_q8 / 2);
       cells[0][n].paths = PATHS_SINGLE;
       cells[0][n].power_db = 0;
+    end
+    // The index wraps 200 samples after the serving cell's first symbol-4 window, so the first
+    // measured record lies before the wrap and the windows that take its SINR after it.
+    if (rx_wrap) begin
+      int unsigned points;
+      int unsigned symbol4_end;
+      points = bw_fft_points(rx_bw);
+      symbol4_end = (160 + 4 * 144) * points / 2048 + 5 * points;
+      preload[0] = ((64'd1 << INDEX_W) - cells[0][0].timing_q8 / 256 - symbol4_end - 200) & INDEX_MASK;
     end
   endfunction
 endclass

@@ -446,6 +446,9 @@ The estimator hands the loops one ``hoh_meas_t`` per tracked cell and slot.
        N/128 samples (1/128 of the useful symbol).
    * - ``rs_power``, ``noise``, ``sinr``, ``delay_spread``
      - The record fields of the slot.
+   * - ``param_set``
+     - Number of the parameter set the slot's windows were placed and
+       rotated with.
 
 A slot is measured when ``timing_valid`` is set and ``invalid`` and
 ``dropped`` are clear. Every other slot has no measurement, and both loops
@@ -461,7 +464,11 @@ after the measured one. The scheduler accepts it only when no queued or running
 window of the cell still uses the old set, and otherwise the loop keeps it. The
 scheduler applies it at that index, or at the first slot none of whose windows
 has been made if that slot has already begun, so a slot never mixes two
-parameter sets.
+parameter sets. Each set carries a number, which the scheduler puts on every
+window it rotates and the estimator passes on with the slot. A slot measured on
+the set before the loop's latest has its errors referred to the latest set by
+that set's step, and a slot on an older set is not used (tracking-loop manual,
+Parameter sets).
 
 Equalizer
 ---------
@@ -521,14 +528,19 @@ reciprocal returns a mantissa and an exponent. sigma^2 comes from the pilot
 power in dB less the SINR, turned back to a mantissa and exponent by a
 256-entry table of 2^(i/256). The equalizer keeps the last two measured records
 of the serving cell, and each pilot buffer takes its SINR from them when its
-power is converted, comparing the low 24 bits of the window's last sample with
-the record's ``last_index`` plus L\ :sub:`bw`. The newest record is marked
-settled once it has counted for a window, and a settled record is not compared
-again. Only a record released since the last estimated reference symbol is
-therefore compared, which in TRACK lies far inside the reach of a 24-bit
-compare. The estimator's least-squares values are
-sqrt(2) times the channel, and the output stage multiplies by sqrt(2) to
-restore the unit scale. The tables are in ``hoh_eq_tables_pkg``, which
+power is converted, comparing the window's last sample with the record's
+``last_index`` plus L\ :sub:`bw` on the whole 48-bit index. The lag is taken
+off the window side, so that the record keeps its ``last_index`` as released:
+when the window's first pilots arrive, X = start + N - L\ :sub:`bw` is formed
+in two 24-bit halves, and the newest record is late for the window when
+(``last_index`` - X) modulo 2^48 is below 2^16. That takes a 24-bit subtraction
+of the low halves, a compare of the high halves with X or X + 2^24 by its
+borrow, and a zero test of bits 23:16. A window's pilots arrive far less than
+2^16 samples after its end, so no record due later than that can have been
+released by then. The newest record is marked settled once it has counted for
+a window, and a settled record is not compared again. The estimator's
+least-squares values are sqrt(2) times the channel, and the output stage
+multiplies by sqrt(2) to restore the unit scale. The tables are in ``hoh_eq_tables_pkg``, which
 ``rtl/eq/gen_eq_tables.py`` writes.
 
 Record release

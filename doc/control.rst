@@ -240,8 +240,12 @@ filled as follows.
    * - ``INVALID``, ``DEADLINE``
      - Measurement flag, a drop of the slot from the scheduler.
    * - ``NO_MEAS``
-     - No measurement, an invalid or dropped window, a deadline drop, or a
-       measurement without a first path (``meas_i.timing_valid`` low).
+     - No measurement, an invalid or dropped window, a deadline drop, a
+       measurement without a first path (``meas_i.timing_valid`` low), or a
+       loop result with ``EARLIER_SET`` whose measurement the loops did not
+       use (its ``TIMING_VALID`` low).
+   * - ``EARLIER_SET``
+     - The loop result's flag.
    * - frame start, fraction, frequency, word, lock, errors
      - The loop result of the slot. Without it the frame of the schedule,
        the entry's fraction and frequency, the coasting word and the entry's

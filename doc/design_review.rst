@@ -7,8 +7,9 @@ state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
 come from the first review, rows SR1 to SR5 from the second, rows SD1 to
 SD4 from the review of the joint PSS channel estimate of SSS detection, rows
 ER1 to ER7 from the review of the changed estimator and loop methods, rows
-RR1 to RR4 from a read of the landed RTL, and row CF1 from a failing
-three-sector run. Each fix is part of the architecture
+RR1 to RR4 from a read of the landed RTL, row CF1 from a failing
+three-sector run, and rows PS1 and PS2 from the review of the numbered
+parameter sets and the equalizer's record match on the whole index. Each fix is part of the architecture
 and interface manuals. A covering test marked "planned" is named as in the
 test plan and does not exist yet.
 
@@ -352,3 +353,33 @@ test plan and does not exist yet.
        confirmation not ended by the fourth frame wrap of its carrier is
        rejected, which frees its CP context and the detector.
      - ``cp_invalid``, ``ctrl_confirm_expiry``, ``top_sectors_1m4``
+   * - PS1
+     - A command in time names m = 2^48 - 100 at 20 MHz, so every window of
+       the next slot starts after the index wrap (symbol 0 at index 60). The
+       rotator turns them with the new set, because they follow m modulo
+       2^48, but a magnitude compare of the start with m tags them with the
+       old set. The loop then subtracts a step from an error already measured
+       on the latest set. With m = 2^48 - 5,000 the slot straddles the wrap
+       and its windows would carry two sets.
+     - medium
+     - The reader takes the set from the sign of the start less m modulo
+       2^48, a 24-bit subtraction of the low halves and a borrowed
+       subtraction of the high halves, which is the order the rotator uses.
+     - ``sched_loop_cmd_wrap_near`` (m = 2^48 - 100),
+       ``sched_loop_cmd_wrap_across`` (m = 2^48 - 5,000), and the one-set
+       assertion of ``hoh_chan_slot_chk``
+   * - PS2
+     - A locked cell's command is held for more than a slot, so its next
+       slot is two sets behind and the loops drop the measurement. Reported
+       with power and SINR but without ``NO_MEAS`` or ``TIMING_VALID`` and
+       with ``HOLDOVER``, the record breaks the interface rules that every
+       record with a power has a timing measurement and that ``HOLDOVER``
+       marks a slot without a valid measurement.
+     - low
+     - Such a slot is reported as unmeasured: ``NO_MEAS`` with
+       ``EARLIER_SET``, powers coded ``0x8000``. ``EARLIER_SET`` always comes
+       with exactly one of ``TIMING_VALID`` and ``NO_MEAS``, which the
+       scoreboard checks on every record.
+     - ``loop_late`` (slots two sets behind at the loop), the scoreboard's
+       record flag check; no top-level run holds a command for more than a
+       slot

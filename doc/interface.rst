@@ -392,9 +392,10 @@ used otherwise). SINR is the ``sinr`` of the last record of cell 0 without
 ``NO_MEAS`` that was released by the end of the window of that same reference
 symbol. A record counts when its ``last_index`` plus L\ :sub:`bw` is at most
 the last sample index of that window, where L\ :sub:`bw` is D\ :sub:`bw` in
-samples rounded down. A record released after the window never applies to the
-elements that take P from it, however late they are equalized, so the element
-SINR depends only on the input samples. Before the first such record, and after
+samples rounded down. The indices are compared whole, modulo 2^48, so a record
+counts however long ago it was released. A record released after the window
+never applies to the elements that take P from it, however late they are
+equalized, so the element SINR depends only on the input samples. Before the first such record, and after
 the entry's generation changes or its carrier is soft reset, 30 dB is used.
 
 .. list-table:: Record lag in samples
@@ -1482,7 +1483,8 @@ words, word 0 at the lowest address, each little endian (``hoh_record_t``).
      - [15:0]
      - ``timing_error``
      - First path minus the cell's timing before the update, signed, 1/256
-       sample, saturated.
+       sample, saturated. For a slot with ``EARLIER_SET`` the first path is
+       measured on the earlier set and referred to the latest one.
    * - 6
      - [31:16]
      - ``freq_error``
@@ -1540,7 +1542,8 @@ at 5 to 20 MHz. The second difference bounds the noise by 3 N\ :sub:`RB` /
    * - 2
      - ``NO_MEAS``
      - The slot has no measurement (masked subframe, invalid or dropped
-       window, or no first path found). The loops coast.
+       window, no first path found, or windows made on a set two or more
+       behind the loops' latest). The loops coast.
    * - 3
      - ``TIMING_VALID``
      - ``timing_error`` holds a measurement and the delay loop updated.
@@ -1551,7 +1554,13 @@ at 5 to 20 MHz. The second difference bounds the noise by 3 N\ :sub:`RB` /
      - ``PPS_VALID``
      - A capture at or before ``frame_start`` exists. Otherwise the three
        PPS fields are zero.
-   * - 7:6
+   * - 6
+     - ``EARLIER_SET``
+     - The slot's windows were placed and rotated with a parameter set older
+       than the loops' latest one, because a loop command reached the
+       scheduler after the slot had begun. Set only for a slot the estimator
+       measured.
+   * - 7
      - reserved
      - Zero.
 
@@ -1564,6 +1573,15 @@ in which the channel estimator finds no tap above its first-path threshold is
 also unmeasured. Its power, noise and SINR are not reported either, so that
 every record that holds a power also holds a timing measurement. A locked cell
 reports such a slot as ``HOLDOVER``.
+
+A slot with ``EARLIER_SET`` made on the set just before the latest one has its
+``timing_error`` and ``freq_error`` referred to the latest set, by the steps of
+the tracking-loop manual (Parameter sets), and the loops update from them as
+from any slot. The record's timing and frequency fields are then the values
+after that update, as for every slot. A slot made on an older set is not used
+by the loops, and its record has ``EARLIER_SET`` with ``NO_MEAS`` and is
+otherwise reported as an unmeasured slot. ``EARLIER_SET`` therefore always
+comes with exactly one of ``TIMING_VALID`` and ``NO_MEAS``.
 
 The capture used is the later of ``PPS0`` and ``PPS1`` whose index is at or before ``frame_start``, comparing modulo 2^48 by the sign
 of the 48-bit difference.

@@ -345,7 +345,8 @@ Loop commands
 -------------
 
 ``hoh_loop_params`` keeps per cell the set (fw\ :sub:`old`,
-offset\ :sub:`old`, fw\ :sub:`new`, offset\ :sub:`new`, m). A later command
+offset\ :sub:`old`, fw\ :sub:`new`, offset\ :sub:`new`, m) with the numbers
+of the old and the new set (``param_set`` of the command). A later command
 replaces the old set with the new one, so it must wait until no window that
 needs the old set can still be rotated. A command for a cell is therefore
 taken only when both of these hold:
@@ -392,11 +393,12 @@ after m therefore never holds a command back.
    * - Command
      - Effect
    * - First ``set_freq`` of an entry generation
-     - Both sets = (``freq_word``, ``phase_offset``), m = ``effective_index``
+     - Both sets = (``freq_word``, ``phase_offset``, ``param_set``), m =
+       ``effective_index``
    * - Later ``set_freq``
      - old = previous new, new = (``freq_word``, offset\ :sub:`new,prev` +
-       (fw\ :sub:`new,prev` - ``freq_word``) m mod 2^32), with m as chosen
-       above
+       (fw\ :sub:`new,prev` - ``freq_word``) m mod 2^32, ``param_set``), with
+       m as chosen above
    * - ``set_timing``
      - Frame start, fraction and m to the generator when the set is written:
        the first load of an entry generation starts the cursor at once, a
@@ -433,6 +435,16 @@ Both lanes of a beat fall in different banks in every order. The first FFT
 beat leaves the reader exactly 16 cycles after the start pulse and the rest
 follow without a gap. A CP pair goes to the correlator when its second sample
 has been rotated, with ``first`` on pair 0 and ``last`` on the last pair.
+
+The reader tags every job with the number of the set that rotates it, the new
+set's when the window starts at or after m modulo 2^48 and the old set's
+otherwise (``param_set`` of ``hoh_job_t`` and ``hoh_tag_t``). It decides this
+from the sets that come with the start pulse, by the sign of the start less m,
+which is the order the rotator uses. The low halves are subtracted in the cycle
+of the pulse and the high halves with the borrow in the next, well before the
+job is loaded. The slot rule above puts all windows of a slot on one side
+of m, so the estimator reports one set per slot, also for a slot that
+straddles the index wrap.
 
 The tag's ``invalid`` flag on a beat is the OR of the invalid flags of every
 sample read for the job up to and including that beat, so it is final on the

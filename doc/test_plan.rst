@@ -326,6 +326,19 @@ symbol (``top_rx_tdd``).
        symbols, element SINR of a symbol at most 0.083 dB from the model's
        (2,000,000 cycles, 173 s). An equalizer that takes the SINR when its
        job starts puts six symbols 0.23 to 9.9 dB off and fails.
+   * - ``top_rx_evm_sinr_wrap_20m``
+     - As ``top_rx_evm_sinr_15m`` at 20 MHz, with the index preloaded so that
+       it wraps 200 samples after the serving cell's first symbol-4 window.
+       The first measured record lies before the wrap and the windows that
+       take its SINR after it (``make measure``).
+     - passes: EVM -19.96 dB against the model's -19.95 dB over 19 symbols,
+       element SINR of a symbol at most 0.066 dB from the model's
+       (2,000,000 cycles, 226 CPU seconds).
+   * - ``top_rx_evm_sinr_wrap``
+     - The same wrap at 15 MHz (``make measure``).
+     - fails, also on the design before the numbered sets: the slot after
+       the wrap has ``freq_error`` -2,921 against the model's -3, and EVM is
+       -8.95 dB against -18.73 dB (known issues).
    * - ``top_rx_seeded``
      - The serving cell and three neighbours seeded, the neighbours' first
        frames starting in the first two slots so that all four are measured,
@@ -776,10 +789,22 @@ start and with ``NO_MEAS``.
      - 864
      - passes. No slot is missing on carrier 0, no job is dropped, and
        carrier 1 writes 11 measured records after it is enabled again.
+   * - ``top_late_command``
+     - As ``top_load_spread``, four slots. The loop command of carrier 1
+       entry 3 for its slot 1 is held from the scheduler until the
+       generator has made that slot's first window, and the model makes the
+       slot on the earlier set (``late.json``). The slot's record must have
+       ``EARLIER_SET`` and ``TIMING_VALID`` and agree with the model, and
+       every other record of the run must match the model's flags.
+     - 889,603
+     - 516
+     - passes. The command was held from cycle 464,277 to 528,186, and all
+       38 records against the model agree, the late one included. The run
+       took 309 CPU seconds.
 
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
-processes on its 8 cores. The nine tests add about 14 million simulated
+processes on its 8 cores. The ten tests add about 15 million simulated
 cycles to ``make test``. ``top_wrap_pps`` ends four slots after its records
 stop.
 
@@ -876,11 +901,15 @@ and give its measured results.
        ``sched_serving_extended``, ``sched_timing_cmd``,
        ``sched_timing_frame_wrap``, ``sched_catch_up``,
        ``sched_lost_windows``, ``sched_rotator_phase_exact``,
-       ``sched_rotator_sfdr``
+       ``sched_rotator_sfdr``, ``sched_loop_cmd_wrap_near``,
+       ``sched_loop_cmd_wrap_across``
      - EDF order and drops against a reference, aligned 16-cell burst,
        queue places, reservations and their release, invalid flag, stale
        jobs, loop and timing commands at m, passed slots skipped after a
-       load, windows of a LOST entry, exact rotator phase, spurs
+       load, windows of a LOST entry, exact rotator phase, spurs, and the set
+       number on every window of a cell with a set history (a command held
+       past its slot's first window in ``sched_loop_cmd_late``, commands
+       100 and 5,000 samples before the index wrap in the two wrap cases)
    * - Post-FFT
      - ``post_shift``, ``post_half``, ``post_pilots``, ``post_inverse``,
        ``post_mixed``
@@ -905,13 +934,14 @@ and give its measured results.
        only from consecutive valid reference symbols
    * - Tracking loops
      - ``loop_step``, ``loop_ramp``, ``loop_lock``, ``loop_holdover``,
-       ``loop_hold``, ``loop_reset``
+       ``loop_hold``, ``loop_reset``, ``loop_wrap``, ``loop_late``
      - Loop steps and ramps against the model, lock and loss, slots without
-       a measurement, refused commands, stale measurements and soft reset
+       a measurement, refused commands, stale measurements and soft reset,
+       slots measured one or two sets behind the latest
    * - Equalizer
      - ``eq_mmse``, ``eq_mrc``, ``eq_extended``, ``eq_held``,
        ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``,
-       ``eq_scale``, ``eq_gain``, ``eq_half``
+       ``eq_scale``, ``eq_gain``, ``eq_half``, ``eq_reach``
      - Every element and its SINR against a NumPy implementation of the
        interface manual's equalization and held-symbol rules: MMSE and MRC,
        both prefixes, 1.4 to 20 MHz, TDD mask with an invalid, a dropped and
@@ -922,8 +952,10 @@ and give its measured results.
        stronger so that the block exponents are positive as at the top
        level, and a flat channel whose power sits in the middle of a step of
        the reciprocal table, where the least-squares gain of the stream
-       against the model must be within 1e-5, and a reference and a data
-       symbol whose antenna-0 window never came, left out as if dropped
+       against the model must be within 1e-5, a reference and a data
+       symbol whose antenna-0 window never came, left out as if dropped, and
+       windows at index 0x12_3456_7000 whose only record is 2^24 - 2^12
+       samples older, which must count
    * - Control
      - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
        ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
@@ -936,7 +968,8 @@ and give its measured results.
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry,
-       record release and fields, ring, snapshot, reset during a burst,
+       record release and fields (with a slot one set behind and one on a
+       set the loops no longer keep), ring, snapshot, reset during a burst,
        frame of the initial load
    * - Model and framework
      - ``model_selfcheck``, ``tb_framework_selftest``,

@@ -42,8 +42,10 @@ the architecture manual, which gives e in 1/65,536 subcarrier saturated to 16
 bits. The divide runs on ``hoh_divider``. A span of zero leaves the slot
 without a frequency measurement.
 
-A slot is measured by the rule of the architecture manual. The frequency loop
-updates only in a measured slot with ``freq_valid``, and otherwise coasts.
+A slot is measured by the rule of the architecture manual, and its errors are
+referred to the loop's latest parameter set as given under Parameter sets. The
+frequency loop updates only in a measured slot with ``freq_valid``, and
+otherwise coasts.
 The settled sums of the lock test (below) are updated in the step after the
 frequency loop, and the lock state in the step after that.
 
@@ -71,6 +73,10 @@ Formats
      - 8 bits each, saturating
    * - Settled sums
      - 20 bits signed each, eight times the error code units, saturated
+   * - Set number
+     - 4 bits, modulo 16
+   * - Timing step, frequency step
+     - 16 bits signed each, 1/256 sample and 1/65,536 subcarrier, saturated
 
 KP e and KI e are exact in these units, so the state follows the model's
 loop to within the rounding of the outputs.
@@ -89,6 +95,59 @@ Each slot's outputs are formed from the updated state:
 The timing moves on by one radio frame (150 N samples) when a slot number is
 at or below the previous one of the cell, so the loop must be stepped for
 every slot of a tracked cell in order, with or without a measurement.
+
+Parameter sets
+--------------
+
+Every update issues a new parameter set (timing and rotator word), and each
+set of a cell is numbered. A load gives its initial command set 0, and every
+update, measured or not, gives the next number modulo 16 (``param_set`` of
+``hoh_loop_cmd_t``). The scheduler tags every window with the number of the
+set that rotates it, and the estimator reports the set of the slot's windows
+in ``param_set`` of ``hoh_meas_t`` (scheduler manual, Loop commands).
+
+A slot is normally measured on the latest set. When a command reaches the
+scheduler after the first window of the slot it names, it acts from a later
+slot, and the slot in between is measured on the set before it. The state
+therefore keeps, beside the latest set number, the change that the latest
+update made:
+
+- the timing step, the timing change without the frame advance (KP e + rate,
+  or the rate alone), rounded half up to 1/256 sample;
+- the frequency step, the change of the total offset, rounded half up to
+  1/65,536 subcarrier.
+
+A load clears both steps. A measured slot is handled by how far its set lies
+behind the latest one, b = (state set - ``param_set``) modulo 16:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - b
+     - Handling
+   * - 0
+     - The errors are used as measured.
+   * - 1
+     - ``timing_error`` less the timing step and the divided frequency error
+       less the frequency step, each saturated to 16 bits, are used. These
+       are the errors against the latest set, because the latest set is the
+       one the slot used moved on by its step. The corrected errors drive both
+       loops and the settled sums and go into the record. The record has
+       ``EARLIER_SET``.
+   * - 2 to 15
+     - The measurement is not used. Both loops coast, the slot fails the lock
+       test as an unmeasured one, and the result has ``EARLIER_SET`` without
+       ``TIMING_VALID`` and ``FREQ_VALID``, which the record assembler reports
+       with ``NO_MEAS``.
+
+Correcting rather than dropping is needed because every update issues a set,
+so a cell whose commands are all one slot late would otherwise never update
+again. Two sets behind needs a command still queued when the next slot's
+measurement arrives, which only a long hold in the scheduler can cause. The
+step is the rounded difference of the exact state, while the scheduler places
+windows on the state rounded to 1/256 sample, so a corrected timing error can
+differ by one code from the error against the latest set's placement.
 
 Lock
 ----
@@ -138,7 +197,7 @@ Loop commands
 -------------
 
 Every update queues one ``hoh_loop_cmd_t`` with ``set_timing`` and
-``set_freq`` set, the new frame start, the new word and m. Its
+``set_freq`` set, the new frame start, the new word, m and the set number. Its
 ``phase_offset`` is the offset of the set in force before it. The loop keeps
 that offset chain as the reference model's rotator sets do,
 offset_new = offset_old + (word_old - word_new) m modulo 2^32, although the
@@ -280,6 +339,9 @@ Ports
    * - ``track_timing_error_o``, ``track_freq_error_o``
      - out
      - Record ``timing_error`` and ``freq_error``, zero without their flags.
+   * - ``track_earlier_set_o``
+     - out
+     - Record flag ``EARLIER_SET``.
    * - ``track_stale_count_o``
      - out
      - Dropped measurements, saturating.
@@ -289,7 +351,9 @@ Latency
 
 An update takes 102 cycles from the sequencer taking the measurement to the
 result when the frequency error is divided, and 70 cycles when it is not
-(``test-loop_step`` and ``test-loop_holdover``). Each divide takes 42
+(``test-loop_step`` and ``test-loop_holdover``). A slot measured on an earlier
+set takes one more cycle for each corrected error that is not hidden behind the
+divide, at most 103 cycles (``test-loop_late``). Each divide takes 42
 cycles. At 16 cells per slot the sequencer is busy for at most 1,632 of the
 168,960 cycles of a slot.
 
@@ -332,6 +396,12 @@ chain of the commands seen before.
    * - ``test-loop_hold``
      - The scheduler refuses commands for up to 400 cycles at random. 656
        commands, each held unchanged until accepted.
+   * - ``test-loop_late``
+     - Ramps on every cell. Entries 0 and 1 are measured one set behind in
+       every slot from 10 to 39, the others one set behind in about a third
+       of their slots and two sets behind in a few, each error formed against
+       the set that was behind. Results, errors, flags and set numbers of the
+       commands against the model with the correction above.
    * - ``test-loop_reset``
      - A stale measurement, a reset with measurements queued and one in
        progress, then a soft reset of carrier 1 with eight measurements that

@@ -56,7 +56,9 @@ sums of the tracking-loop manual. What works at the top level:
 - a loop command that comes after its slot has begun acts from the first slot the scheduler
   has not begun and never before the end of the last window made, and the checker holds that
   no window made before a set reads a sample at or after its index (`sched_loop_cmd_late`,
-  `sched_loop_cmd_behind`);
+  `sched_loop_cmd_behind`); every window carries the number of the set that rotated it, and a
+  slot measured on the set before the loops' latest has its errors referred to the latest set
+  and is recorded with `EARLIER_SET` (`loop_late`, and under full load `top_late_command`);
 - seeded tracking, reset in mid-traffic and random AXI4 backpressure on the records
   (`top_seeded_track`, `top_reset_traffic`, `top_backpressure`);
 - one cell at every bandwidth from 1.4 to 20 MHz, 15 MHz through the 1536-point transform and

@@ -94,6 +94,16 @@ module tb_scanner;
     .wdata (axi.wdata)
   );
 
+  initial begin
+    hoh_env env;
+    env = new(1'b0, pins, axil, axi);
+    env.sample_vif[0] = rx0;
+    env.sample_vif[1] = rx1;
+    env.sample_vif[2] = rx2;
+    env.sample_vif[3] = rx3;
+    hoh_run_top(env);
+  end
+
   // A command that a test plans to hold is kept from the scheduler from the negative edge it is
   // first seen at, before any rising edge could take it, and let go once the generator has made
   // the first window of the slot it names and moved that cell's open slot on.
@@ -117,15 +127,5 @@ module tb_scanner;
       release dut.u_core.u_windows.u_sched.loop_cmd_valid_i;
       hoh_late_plan::released_cycle = pins.cycle;
     end
-  end
-
-  initial begin
-    hoh_env env;
-    env = new(1'b0, pins, axil, axi);
-    env.sample_vif[0] = rx0;
-    env.sample_vif[1] = rx1;
-    env.sample_vif[2] = rx2;
-    env.sample_vif[3] = rx3;
-    hoh_run_top(env);
   end
 endmodule

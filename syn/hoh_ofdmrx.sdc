@@ -1,5 +1,9 @@
 # one clock, times in ps as in the ASAP7 libraries
-set clock_period 2959
+# A run may set clock_period beforehand to time the design against a tighter clock, with the
+# port delays scaled alike.
+if {![info exists clock_period]} {
+  set clock_period 2959
+}
 set io_delay_max [expr {0.25 * $clock_period}]
 set io_delay_min 20
 

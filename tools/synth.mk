@@ -7,6 +7,16 @@ SYNTH_MACRO_LIBS = $(foreach model,$(shell cat rtl/macros/files.f),$(ASAP7_LIB_D
 SYNTH_SDC = syn/hoh_ofdmrx.sdc
 SYNTH_THREADS ?= 4
 SYNTH_EFFORT ?= high
+# periods in ps: - keeps the period of the constraints, and no second timing
+SYNTH_PERIOD ?= -
+SYNTH_CHECK_PERIOD ?= -
+# the run over every unit synthesizes each for a clock a tenth short of the real one
+SYNTH_UNIT_PERIOD ?= 2659
+SYNTH_REAL_PERIOD ?= 2959
+SYNTH_UNITS ?= hoh_capture_ram hoh_cell_ctrl hoh_chan_est hoh_cp_corr hoh_equalizer hoh_fft \
+  hoh_fft_in_mux hoh_ingress hoh_post_fft hoh_pss_gen hoh_pss_search hoh_regs hoh_report_dma \
+  hoh_reset_sync hoh_search_decim hoh_sss_detect hoh_sync_2ff hoh_timebase hoh_track_loop \
+  hoh_window_reader hoh_window_sched
 # instances whose own cells are not a unit in the figures by unit
 SYNTH_WRAPPERS = u_core,u_carrier,u_control,u_windows,u_measure
 
@@ -28,7 +38,7 @@ define synth_run
 	@printf '%s\n' $(2) > $(3)/sources.f
 	@echo "gatesyn tools/synth.tcl $(1), log in $(3)/synth.log"
 	@status=0; gatesyn tools/synth.tcl $(1) $(3)/sources.f $(SYNTH_SDC) $(3) $(SYNTH_THREADS) \
-	  $(SYNTH_EFFORT) $(SYNTH_WRAPPERS) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(3)/synth.log 2>&1 || status=$$?; \
+	  $(SYNTH_EFFORT) $(SYNTH_WRAPPERS) $(SYNTH_PERIOD) $(SYNTH_CHECK_PERIOD) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(3)/synth.log 2>&1 || status=$$?; \
 	  grep -E '^(worst slack|tns|area) ' $(3)/synth.log; \
 	  awk '/^unit /{table=1} table&&(/^$$/||/^timing:/){table=0} table' $(3)/synth.log; \
 	  grep '^timing:' $(3)/synth.log; \
@@ -42,7 +52,23 @@ synth: $(addprefix synth-build-,$(SHIPPED_BUILDS))
 synth-build-%: rtl/hoh_%.f
 	$(call synth_run,hoh_$*_top,'-f $<',$(BUILD)/synth/hoh_$*_top)
 
+# one unit with UNIT=<module>, else every unit one after another, one line each
+ifneq ($(UNIT),)
 synth-unit:
-	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	@test -n "$(SYNTH_UNIT_LIST)" || { echo "no files.f lists $(UNIT).sv"; exit 1; }
 	$(call synth_run,$(UNIT),$(SYNTH_SOURCES),$(BUILD)/synth/$(UNIT))
+else
+synth-unit:
+	@mkdir -p $(BUILD)/synth
+	@printf '%-20s %10s %10s %10s %12s\n' unit 'slack at' 'slack at' cells 'area (um2)'
+	@printf '%-20s %10s %10s\n' '' '$(SYNTH_UNIT_PERIOD) ps' '$(SYNTH_REAL_PERIOD) ps'
+	@failed=0; for unit in $(SYNTH_UNITS); do \
+	  rm -f $(BUILD)/synth/$$unit/synth.log; \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYNTH_PERIOD=$(SYNTH_UNIT_PERIOD) \
+	    SYNTH_CHECK_PERIOD=$(SYNTH_REAL_PERIOD) > $(BUILD)/synth/$$unit.out 2>&1 || failed=1; \
+	  line=$$(sed -n 's/^unit line: //p' $(BUILD)/synth/$$unit/synth.log 2>/dev/null); \
+	  if [ -n "$$line" ]; then echo "$$line"; else echo "$$unit: no result, see $(BUILD)/synth/$$unit.out"; \
+	    failed=1; fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "synth-unit: a unit misses $(SYNTH_UNIT_PERIOD) ps or did not run"; exit 1; fi
+endif

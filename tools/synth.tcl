@@ -1,8 +1,10 @@
 # words: top, file list, constraints, output folder, threads, effort, the wrapper instances
-# whose own cells are not split into units (comma separated, or -), then the Liberty files with
-# the cell libraries ahead of the macros, because the first file sets the units
-lassign $argv top file_list sdc_file out_dir threads effort wrappers
-set liberty_files [lrange $argv 7 end]
+# whose own cells are not split into units (comma separated, or -), the clock period to
+# synthesize for and a second period to time the netlist against (ps, or - for the period of
+# the constraints and for none), then the Liberty files with the cell libraries ahead of the
+# macros, because the first file sets the units
+lassign $argv top file_list sdc_file out_dir threads effort wrappers synth_period check_period
+set liberty_files [lrange $argv 9 end]
 set wrappers [expr {$wrappers eq "-" ? {} : [split $wrappers ,]}]
 
 proc list_sources {list_file} {
@@ -116,6 +118,9 @@ set_design_rules -same_polarity
 set_keep_hierarchy -all -across
 read_rtl -top $top {*}[list_sources $file_list]
 link_design $top
+if {$synth_period ne "-"} {
+  set clock_period $synth_period
+}
 read_sdc $sdc_file
 synthesize -effort $effort -goal speed
 
@@ -134,6 +139,24 @@ puts "\nfailing endpoints"
 report_checks -path_count 4000 -slack_max 0 -format end
 
 set worst [worst_slack -max]
+
+# one line for the run over every unit: slack at both periods, cells and area
+if {$check_period ne "-"} {
+  set cell_count 0
+  set total_area 0.0
+  foreach cell [get_cells *] {
+    incr cell_count
+    set total_area [expr {$total_area + [get_property $cell area]}]
+  }
+  set clock_period $check_period
+  read_sdc $sdc_file
+  set check_worst [worst_slack -max]
+  puts "\nendpoints under [expr {$check_period - $synth_period}] ps of slack at $check_period ps"
+  report_checks -path_count 4000 -slack_max [expr {$check_period - $synth_period}] -format end
+  puts [format "unit line: %-20s %10.1f %10.1f %10d %12.1f" $top $worst $check_worst $cell_count \
+    $total_area]
+}
+
 if {$worst < 0} {
   puts "timing: missed by [format %.1f [expr {-$worst}]] ps"
   exit 1

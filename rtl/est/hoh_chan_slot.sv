@@ -110,6 +110,7 @@ module hoh_chan_slot
   event_t event_pick;
   logic   stale_release;
   logic   output_free;
+  logic   event_blocked;
 
   // The chosen head is registered before it is applied, so the queue read mux and the context
   // sums fall in separate cycles.
@@ -122,7 +123,7 @@ module hoh_chan_slot
       event_pick = event_head[1];
     end
     // a stale symbol-4 result hands its pdp buffer back, and waits for the output to do so
-    event_take = event_valid_q && (!stale_release || output_free);
+    event_take = event_valid_q && !event_blocked && (!stale_release || output_free);
     event_load = (|event_valid) && (!event_valid_q || (event_take && !event_same_context));
     if (event_load) begin
       if (event_valid[2]) event_pop[2] = 1'b1;
@@ -202,15 +203,6 @@ module hoh_chan_slot
     return result;
   endfunction
 
-  // aligned sum of two values with exponents
-  function automatic logic [ACC_W+XEXP_W-1:0] aligned_add(logic [ACC_W-1:0] a, hoh_xexp_t a_exp,
-                                                          logic [ACC_W-1:0] b, hoh_xexp_t b_exp,
-                                                          logic is_signed);
-    aligned_t aligned;
-    aligned = align(a, a_exp, b, b_exp, is_signed);
-    return {aligned.exponent, aligned.larger + aligned.shifted};
-  endfunction
-
   // event applied to its ctx
   logic [CONTEXT_W-1:0] event_context;
   logic [CONTEXT_W-1:0] pick_context;
@@ -241,17 +233,17 @@ module hoh_chan_slot
   // The sums of the event's context are read and aligned when the event is chosen, a cycle
   // ahead of the add. An event of the context that is being written waits a cycle for the new
   // sums.
-  logic [    ACC_W-1:0] fll_re_next;
-  logic [    ACC_W-1:0] fll_im_next;
-  hoh_xexp_t            fll_exponent_next;
-  logic [    ACC_W-1:0] power_next;
-  hoh_xexp_t            power_exponent_next;
-  logic [    ACC_W-1:0] difference_next;
-  hoh_xexp_t            difference_exponent_next;
-  aligned_t             aligned_fll_re_q;
-  aligned_t             aligned_fll_im_q;
-  aligned_t             aligned_power_q;
-  aligned_t             aligned_difference_q;
+  logic      [ACC_W-1:0] fll_re_next;
+  logic      [ACC_W-1:0] fll_im_next;
+  hoh_xexp_t             fll_exponent_next;
+  logic      [ACC_W-1:0] power_next;
+  hoh_xexp_t             power_exponent_next;
+  logic      [ACC_W-1:0] difference_next;
+  hoh_xexp_t             difference_exponent_next;
+  aligned_t              aligned_fll_re_q;
+  aligned_t              aligned_fll_im_q;
+  aligned_t              aligned_power_q;
+  aligned_t              aligned_difference_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,16 +255,35 @@ module hoh_chan_slot
       hoh_chan_summary_t summary;
       logic symbol;
       summary = event_pick.summary;
-      symbol = summary.job.second;
-      aligned_fll_re_q <= align(fll_re_q[pick_context][symbol], fll_exponent_q[pick_context][symbol],
-                                summary.fll_re, summary.fll_exponent, 1'b1);
-      aligned_fll_im_q <= align(fll_im_q[pick_context][symbol], fll_exponent_q[pick_context][symbol],
-                                summary.fll_im, summary.fll_exponent, 1'b1);
-      aligned_power_q <= align(power_q[pick_context], power_exponent_q[pick_context], summary.power,
-                               summary.power_exponent, 1'b0);
-      aligned_difference_q <= align(difference_q[pick_context],
-                                    difference_exponent_q[pick_context], summary.difference,
-                                    summary.difference_exponent, 1'b0);
+      symbol  = summary.job.second;
+      aligned_fll_re_q <= align(
+          fll_re_q[pick_context][symbol],
+          fll_exponent_q[pick_context][symbol],
+          summary.fll_re,
+          summary.fll_exponent,
+          1'b1
+      );
+      aligned_fll_im_q <= align(
+          fll_im_q[pick_context][symbol],
+          fll_exponent_q[pick_context][symbol],
+          summary.fll_im,
+          summary.fll_exponent,
+          1'b1
+      );
+      aligned_power_q <= align(
+          power_q[pick_context],
+          power_exponent_q[pick_context],
+          summary.power,
+          summary.power_exponent,
+          1'b0
+      );
+      aligned_difference_q <= align(
+          difference_q[pick_context],
+          difference_exponent_q[pick_context],
+          summary.difference,
+          summary.difference_exponent,
+          1'b0
+      );
     end
   end
 
@@ -340,18 +351,24 @@ module hoh_chan_slot
   assign slot_overflow_o = |(event_push & ~event_ready);
 
   // hand-over choice
+  // A context that the current event writes is left out of the choice for that cycle, so the
+  // context read of the next cycle never sees a half-applied event.
   logic [NUM_CONTEXTS-1:0] complete;
   logic [NUM_CONTEXTS-1:0] stale;
+  logic [NUM_CONTEXTS-1:0] written;
   logic                    handover;
   logic [   CONTEXT_W-1:0] handover_context;
   logic                    handover_discard;
 
   always_comb begin
+    written = '0;
+    if (event_take) written[event_context] = 1'b1;
     for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
       int unsigned cell_index;
       cell_index = ctx / 2;
-      stale[ctx] = active_q[ctx] && !sent_q[ctx] && gen_q[ctx] != cell_cfg_i[cell_index].gen;
-      complete[ctx] = active_q[ctx] && !sent_q[ctx] && seen_q[ctx][2] &&
+      stale[ctx] = active_q[ctx] && !sent_q[ctx] && !written[ctx] &&
+          gen_q[ctx] != cell_cfg_i[cell_index].gen;
+      complete[ctx] = active_q[ctx] && !sent_q[ctx] && !written[ctx] && seen_q[ctx][2] &&
           seen_q[ctx][3] &&
           cirs_q[ctx] == 3'(2 * (32'(built_q[ctx][0]) + 32'(built_q[ctx][1])));
     end
@@ -367,10 +384,111 @@ module hoh_chan_slot
     end
   end
 
-  logic handover_go;
+  // hand-over pipeline: choice, context read, output
+  logic                           choice_valid_q;
+  logic           [CONTEXT_W-1:0] choice_context_q;
+  logic                           choice_discard_q;
+  logic                           read_valid_q;
+  hoh_chan_slot_t                 read_slot_q;
+  logic                           read_both_q;
+  aligned_t                       read_fll_re_q;
+  aligned_t                       read_fll_im_q;
+  logic                           output_open;
+  logic                           read_move;
+  logic                           read_load;
+  logic                           choice_load;
 
-  assign output_free = !handover && (!slot_valid_o || slot_ready_i);
-  assign handover_go = handover && (!slot_valid_o || slot_ready_i);
+  assign output_open = !slot_valid_o || slot_ready_i;
+  assign read_move = read_valid_q && output_open;
+  assign read_load = choice_valid_q && (!read_valid_q || read_move);
+  assign choice_load = handover && (!choice_valid_q || read_load);
+  assign output_free = !choice_valid_q && !read_valid_q && output_open;
+  assign event_blocked = choice_valid_q && event_context == choice_context_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice_valid_q <= 1'b0;
+      choice_context_q <= '0;
+      choice_discard_q <= 1'b0;
+      read_valid_q <= 1'b0;
+    end else begin
+      if (choice_load) begin
+        choice_valid_q   <= 1'b1;
+        choice_context_q <= handover_context;
+        choice_discard_q <= handover_discard;
+      end else if (read_load) begin
+        choice_valid_q <= 1'b0;
+      end
+      if (read_load) read_valid_q <= 1'b1;
+      else if (read_move) read_valid_q <= 1'b0;
+    end
+  end
+
+  // context read, with the two symbols' frequency sums aligned for the output add
+  always_ff @(posedge clk) begin
+    if (read_load) begin
+      logic [CONTEXT_W-1:0] ctx;
+      logic [1:0] use_symbol;
+      logic measured;
+      ctx = choice_context_q;
+      use_symbol[0] = fll_count_q[ctx][0] == 2'd2;
+      use_symbol[1] = fll_count_q[ctx][1] == 2'd2;
+      measured = seen_q[ctx] == 4'hf && !invalid_q[ctx] && !dropped_q[ctx] &&
+          built_q[ctx] == 2'b11 && !cir_bad_q[ctx] && pdp_valid_q[ctx];
+      read_both_q <= use_symbol == 2'b11;
+      read_fll_re_q <= align(
+          $signed(
+              fll_re_q[ctx][0]
+          ) >>> 1,
+          fll_exponent_q[ctx][0],
+          $signed(
+              fll_re_q[ctx][1]
+          ) >>> 1,
+          fll_exponent_q[ctx][1],
+          1'b1
+      );
+      read_fll_im_q <= align(
+          $signed(
+              fll_im_q[ctx][0]
+          ) >>> 1,
+          fll_exponent_q[ctx][0],
+          $signed(
+              fll_im_q[ctx][1]
+          ) >>> 1,
+          fll_exponent_q[ctx][1],
+          1'b1
+      );
+      read_slot_q.carrier <= CARRIER_W'(32'(ctx) / (2 * NUM_ENTRIES));
+      read_slot_q.entry <= ENTRY_W'((32'(ctx) / 2) % NUM_ENTRIES);
+      read_slot_q.gen <= gen_q[ctx];
+      read_slot_q.slot <= slot_q[ctx];
+      read_slot_q.discard <= choice_discard_q;
+      read_slot_q.measured <= measured;
+      read_slot_q.invalid <= invalid_q[ctx] || seen_q[ctx] != 4'hf;
+      read_slot_q.dropped <= dropped_q[ctx] || cir_bad_q[ctx];
+      read_slot_q.pdp_valid <= pdp_valid_q[ctx];
+      read_slot_q.pdp <= pdp_q[ctx];
+      read_slot_q.freq_valid <= measured && (|use_symbol);
+      if (use_symbol == 2'b11) begin
+        read_slot_q.fll_re <= fll_re_q[ctx][0];
+        read_slot_q.fll_im <= fll_im_q[ctx][0];
+        read_slot_q.span <= SPAN_UNITS_W'(((SPAN_UNITS_W + 1)'(span_q[ctx][0]) +
+                                           (SPAN_UNITS_W + 1)'(span_q[ctx][1])) >> 1);
+      end else if (use_symbol[1]) begin
+        read_slot_q.fll_re <= fll_re_q[ctx][1];
+        read_slot_q.fll_im <= fll_im_q[ctx][1];
+        read_slot_q.span   <= span_q[ctx][1];
+      end else begin
+        read_slot_q.fll_re <= fll_re_q[ctx][0];
+        read_slot_q.fll_im <= fll_im_q[ctx][0];
+        read_slot_q.span   <= span_q[ctx][0];
+      end
+      read_slot_q.power <= power_q[ctx];
+      read_slot_q.power_exponent <= power_exponent_q[ctx];
+      read_slot_q.difference <= difference_q[ctx];
+      read_slot_q.difference_exponent <= difference_exponent_q[ctx];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,7 +583,7 @@ module hoh_chan_slot
         endcase
       end
 
-      if (handover_go) sent_q[handover_context] <= 1'b1;
+      if (choice_load) sent_q[handover_context] <= 1'b1;
 
       for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
         if (cell_stale[ctx/2]) active_q[ctx] <= 1'b0;
@@ -473,75 +591,19 @@ module hoh_chan_slot
     end
   end
 
-  // hand-over: the symbols' frequency sums are combined here
+  // slot output, the hand-over or a stale release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_o <= 1'b0;
       slot_o <= '0;
     end else begin
-      if (handover_go) begin
-        logic [CONTEXT_W-1:0] ctx;
-        logic [1:0] use_symbol;
-        logic [ACC_W+XEXP_W-1:0] sum_re;
-        logic [ACC_W+XEXP_W-1:0] sum_im;
-        logic measured;
-        ctx = handover_context;
-        use_symbol[0] = fll_count_q[ctx][0] == 2'd2;
-        use_symbol[1] = fll_count_q[ctx][1] == 2'd2;
-        measured = seen_q[ctx] == 4'hf && !invalid_q[ctx] && !dropped_q[ctx] &&
-            built_q[ctx] == 2'b11 && !cir_bad_q[ctx] && pdp_valid_q[ctx];
-        sum_re = aligned_add(
-          $signed(
-              fll_re_q[ctx][0]
-          ) >>> 1,
-          fll_exponent_q[ctx][0],
-          $signed(
-              fll_re_q[ctx][1]
-          ) >>> 1,
-          fll_exponent_q[ctx][1],
-          1'b1
-        );
-        sum_im = aligned_add(
-          $signed(
-              fll_im_q[ctx][0]
-          ) >>> 1,
-          fll_exponent_q[ctx][0],
-          $signed(
-              fll_im_q[ctx][1]
-          ) >>> 1,
-          fll_exponent_q[ctx][1],
-          1'b1
-        );
+      if (read_move) begin
         slot_valid_o <= 1'b1;
-        slot_o.carrier <= CARRIER_W'(32'(ctx) / (2 * NUM_ENTRIES));
-        slot_o.entry <= ENTRY_W'((32'(ctx) / 2) % NUM_ENTRIES);
-        slot_o.gen <= gen_q[ctx];
-        slot_o.slot <= slot_q[ctx];
-        slot_o.discard <= handover_discard;
-        slot_o.measured <= measured;
-        slot_o.invalid <= invalid_q[ctx] || seen_q[ctx] != 4'hf;
-        slot_o.dropped <= dropped_q[ctx] || cir_bad_q[ctx];
-        slot_o.pdp_valid <= pdp_valid_q[ctx];
-        slot_o.pdp <= pdp_q[ctx];
-        slot_o.freq_valid <= measured && (|use_symbol);
-        if (use_symbol == 2'b11) begin
-          slot_o.fll_re <= sum_re[ACC_W-1:0];
-          slot_o.fll_im <= sum_im[ACC_W-1:0];
-          slot_o.span <= SPAN_UNITS_W'(((SPAN_UNITS_W + 1)'(span_q[ctx][0]) +
-                                        (SPAN_UNITS_W + 1)'(span_q[ctx][1])) >> 1);
-        end else if (use_symbol[1]) begin
-          slot_o.fll_re <= fll_re_q[ctx][1];
-          slot_o.fll_im <= fll_im_q[ctx][1];
-          slot_o.span   <= span_q[ctx][1];
-        end else begin
-          slot_o.fll_re <= fll_re_q[ctx][0];
-          slot_o.fll_im <= fll_im_q[ctx][0];
-          slot_o.span   <= span_q[ctx][0];
+        slot_o <= read_slot_q;
+        if (read_both_q) begin
+          slot_o.fll_re <= read_fll_re_q.larger + read_fll_re_q.shifted;
+          slot_o.fll_im <= read_fll_im_q.larger + read_fll_im_q.shifted;
         end
-        slot_o.power <= power_q[ctx];
-        slot_o.power_exponent <= power_exponent_q[ctx];
-        slot_o.difference <= difference_q[ctx];
-        slot_o.difference_exponent <= difference_exponent_q[ctx];
       end else if (event_take && stale_release) begin
         slot_valid_o <= 1'b1;
         slot_o <= '0;

@@ -100,16 +100,31 @@ module hoh_chan_grid
   end
 
   // staging reader state
-  logic                             pending_q;
-  hoh_job_t                         pending_job_q;
-  logic      [            4:0]      pending_count_q;
-  logic                             active_q;
-  hoh_job_t                         active_job_q;
-  logic      [BANK_ADDR_W-1:0]      active_beat_q;
-  logic      [BANK_ADDR_W-1:0]      active_last_q;
+  logic                       pending_q;
+  hoh_job_t                   pending_job_q;
+  logic     [            4:0] pending_count_q;
+  logic                       active_q;
+  hoh_job_t                   active_job_q;
+  logic     [BANK_ADDR_W-1:0] active_beat_q;
+  logic     [BANK_ADDR_W-1:0] active_last_q;
+  logic     [        TAP_W:0] active_half_q;
+  logic     [        TAP_W:0] active_keep_low_q;
+  logic     [        TAP_W:0] active_keep_high_q;
+
+  // the band edge as a tap distance, the half band over the tap step rounded down
+  function automatic logic [TAP_W:0] keep_distance(hoh_bw_e bw);
+    case (bw)
+      BW_1M4:  return (TAP_W + 1)'(32'(chan_half_band(BW_1M4)) / bw_cir_step(BW_1M4));
+      BW_3M:   return (TAP_W + 1)'(32'(chan_half_band(BW_3M)) / bw_cir_step(BW_3M));
+      BW_5M:   return (TAP_W + 1)'(32'(chan_half_band(BW_5M)) / bw_cir_step(BW_5M));
+      BW_10M:  return (TAP_W + 1)'(32'(chan_half_band(BW_10M)) / bw_cir_step(BW_10M));
+      BW_15M:  return (TAP_W + 1)'(32'(chan_half_band(BW_15M)) / bw_cir_step(BW_15M));
+      default: return (TAP_W + 1)'(32'(chan_half_band(BW_20M)) / bw_cir_step(BW_20M));
+    endcase
+  endfunction
 
   // staging grids, even and odd points in separate banks
-  hoh_cplx_t [  NUM_GRIDS-1:0][1:0] bank_data;
+  hoh_cplx_t [NUM_GRIDS-1:0][1:0] bank_data;
 
   for (genvar grid = 0; grid < NUM_GRIDS; grid++) begin : g_grid
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -352,6 +367,9 @@ module hoh_chan_grid
       active_job_q <= '0;
       active_beat_q <= '0;
       active_last_q <= '0;
+      active_half_q <= '0;
+      active_keep_low_q <= '0;
+      active_keep_high_q <= '0;
     end else begin
       if (sched_chest_start_i) begin
         pending_q <= 1'b1;
@@ -366,6 +384,15 @@ module hoh_chan_grid
         active_job_q <= pending_job_q;
         active_beat_q <= '0;
         active_last_q <= BANK_ADDR_W'(fft_size_points(pending_job_q.size) / 2 - 1);
+        begin
+          logic [TAP_W:0] points;
+          logic [TAP_W:0] distance;
+          points   = (TAP_W + 1)'(fft_size_points(pending_job_q.size));
+          distance = keep_distance(carrier_bw_i[pending_job_q.carrier]);
+          active_half_q <= points >> 1;
+          active_keep_low_q <= distance;
+          active_keep_high_q <= distance >= points ? '0 : points - distance;
+        end
       end else if (active_q) begin
         active_beat_q <= active_beat_q + 1'b1;
         if (active_beat_q == active_last_q) active_q <= 1'b0;
@@ -390,21 +417,14 @@ module hoh_chan_grid
     end else begin
       read_valid_q <= active_q;
       if (active_q) begin
-        logic [TAP_W:0] points;
-        logic [2:0] step;
-        logic [SUBC_W-1:0] half;
-        points = (TAP_W + 1)'(fft_size_points(active_job_q.size));
-        step   = 3'(bw_cir_step(carrier_bw_i[active_job_q.carrier]));
-        half   = chan_half_band(carrier_bw_i[active_job_q.carrier]);
         read_first_q <= active_beat_q == '0;
         read_last_q  <= active_beat_q == active_last_q;
         read_job_q   <= active_job_q;
         for (int lane = 0; lane < 2; lane++) begin
           logic [TAP_W:0] index;
-          logic [TAP_W:0] distance;
           index = {1'b0, active_beat_q, lane[0]};
-          distance = index < (points >> 1) ? index : points - index;
-          read_keep_q[lane] <= (SUBC_W + 3)'(distance) * (SUBC_W + 3)'(step) <= (SUBC_W + 3)'(half);
+          read_keep_q[lane] <= index < active_half_q ? index <= active_keep_low_q :
+              index >= active_keep_high_q;
         end
       end
     end

@@ -108,7 +108,7 @@ module hoh_sss_products
   logic [Z_PIPE-1:0] z_valid_q;
   logic [Z_PIPE-1:0][5:0] z_pipe_n_q;
   logic [Z_PIPE-1:0] z_pipe_set_q;
-  logic [Z_PIPE-1:0][1:0] z_pipe_position_q;
+  logic [Z_PIPE-2:0][1:0] z_pipe_position_q;
   logic [1:0] z_parity_q;
   logic [1:0] z_held_q;
   hoh_cplx_t [1:0] z_y_q;
@@ -119,6 +119,7 @@ module hoh_sss_products
   logic signed [24:0] z_low_q[2][4];
   logic signed [PRODUCT_W-1:0] z_product_re_q[2];
   logic signed [PRODUCT_W-1:0] z_product_im_q[2];
+  logic [1:0][5:0] z_total_shift_q;
   hoh_sss_z_t [1:0][SSS_LEN-1:0] z_q;
 
   assign busy_o = issue_i || z_valid_q != '0;
@@ -134,7 +135,7 @@ module hoh_sss_products
       z_valid_q <= abort_i ? '0 : {z_valid_q[Z_PIPE-2:0], issue_i};
       z_pipe_n_q <= {z_pipe_n_q[Z_PIPE-2:0], n_i};
       z_pipe_set_q <= {z_pipe_set_q[Z_PIPE-2:0], set_i};
-      z_pipe_position_q <= {z_pipe_position_q[Z_PIPE-2:0], position_i};
+      z_pipe_position_q <= {z_pipe_position_q[Z_PIPE-3:0], position_i};
     end
   end
 
@@ -193,11 +194,12 @@ module hoh_sss_products
           data = k == 0 || k == 3 ? z_y_q[a].re : z_y_q[a].im;
           channel = k == 0 || k == 2 ? z_h_q[a].re : z_h_q[a].im;
           z_high_q[a][k] <= 24'(data * $signed(channel[15:8]));
-          z_low_q[a][k] <= 25'(data * $signed({1'b0, channel[7:0]}));
+          z_low_q[a][k]  <= 25'(data * $signed({1'b0, channel[7:0]}));
         end
       end
     end
     if (z_valid_q[2]) begin
+      z_total_shift_q <= total_shift_q[z_pipe_position_q[2]];
       for (int a = 0; a < 2; a++) begin
         z_product_re_q[a] <= (PRODUCT_W'(z_high_q[a][0]) <<< 8) + PRODUCT_W'(z_low_q[a][0]) +
             (PRODUCT_W'(z_high_q[a][1]) <<< 8) + PRODUCT_W'(z_low_q[a][1]);
@@ -206,19 +208,17 @@ module hoh_sss_products
       end
     end
     if (z_valid_q[3]) begin
-      logic [1:0] p;
-      p = z_pipe_position_q[3];
       z_q[z_pipe_set_q[3]][z_pipe_n_q[3]].re <= saturate_z(
           18'(scale_term(
-              z_product_re_q[0], total_shift_q[p][0]
+              z_product_re_q[0], z_total_shift_q[0]
           )) + 18'(scale_term(
-              z_product_re_q[1], total_shift_q[p][1]))
+              z_product_re_q[1], z_total_shift_q[1]))
       );
       z_q[z_pipe_set_q[3]][z_pipe_n_q[3]].im <= saturate_z(
           18'(scale_term(
-              z_product_im_q[0], total_shift_q[p][0]
+              z_product_im_q[0], z_total_shift_q[0]
           )) + 18'(scale_term(
-              z_product_im_q[1], total_shift_q[p][1]))
+              z_product_im_q[1], z_total_shift_q[1]))
       );
     end
   end

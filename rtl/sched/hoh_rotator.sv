@@ -28,6 +28,7 @@ module hoh_rotator
 );
 
   localparam int unsigned HALF = PHASE_W / 2;
+  localparam int unsigned BYTE = HALF / 2;
   localparam int unsigned REL_W = SPAN_W;
 
   typedef struct packed {
@@ -65,11 +66,14 @@ module hoh_rotator
     end
   end
 
-  // r1: partial products of fw * n, low half only
+  // r1: partial products of fw * n over the bytes of n, low half only
   logic r1_valid_q;
-  logic [1:0][PHASE_W-1:0] r1_low_q;
-  logic [1:0][HALF-1:0] r1_cross_a_q;
-  logic [1:0][HALF-1:0] r1_cross_b_q;
+  logic [1:0][HALF+BYTE-1:0] r1_low_lo_q;
+  logic [1:0][HALF+BYTE-1:0] r1_low_hi_q;
+  logic [1:0][HALF-1:0] r1_cross_a_lo_q;
+  logic [1:0][BYTE-1:0] r1_cross_a_hi_q;
+  logic [1:0][HALF-1:0] r1_cross_b_lo_q;
+  logic [1:0][BYTE-1:0] r1_cross_b_hi_q;
   logic [1:0][PHASE_W-1:0] r1_freq_q;
   logic [1:0][PHASE_W-1:0] r1_freq_stride_q;
   logic [1:0][PHASE_W-1:0] r1_offset_q;
@@ -78,9 +82,12 @@ module hoh_rotator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
-      r1_low_q <= '0;
-      r1_cross_a_q <= '0;
-      r1_cross_b_q <= '0;
+      r1_low_lo_q <= '0;
+      r1_low_hi_q <= '0;
+      r1_cross_a_lo_q <= '0;
+      r1_cross_a_hi_q <= '0;
+      r1_cross_b_lo_q <= '0;
+      r1_cross_b_hi_q <= '0;
       r1_freq_q <= '0;
       r1_freq_stride_q <= '0;
       r1_offset_q <= '0;
@@ -91,9 +98,12 @@ module hoh_rotator
       freq[1] = r0_params_q.freq_new;
       r1_valid_q <= r0_valid_q;
       for (int set = 0; set < 2; set++) begin
-        r1_low_q[set] <= freq[set][HALF-1:0] * r0_index_q[HALF-1:0];
-        r1_cross_a_q[set] <= freq[set][HALF-1:0] * r0_index_q[PHASE_W-1:HALF];
-        r1_cross_b_q[set] <= freq[set][PHASE_W-1:HALF] * r0_index_q[HALF-1:0];
+        r1_low_lo_q[set] <= freq[set][HALF-1:0] * r0_index_q[BYTE-1:0];
+        r1_low_hi_q[set] <= freq[set][HALF-1:0] * r0_index_q[HALF-1:BYTE];
+        r1_cross_a_lo_q[set] <= freq[set][HALF-1:0] * r0_index_q[HALF+:BYTE];
+        r1_cross_a_hi_q[set] <= freq[set][BYTE-1:0] * r0_index_q[PHASE_W-1-:BYTE];
+        r1_cross_b_lo_q[set] <= freq[set][PHASE_W-1:HALF] * r0_index_q[BYTE-1:0];
+        r1_cross_b_hi_q[set] <= freq[set][HALF+:BYTE] * r0_index_q[HALF-1:BYTE];
         r1_freq_q[set] <= freq[set];
         r1_freq_stride_q[set] <= freq[set] * STRIDE;
       end
@@ -125,7 +135,9 @@ module hoh_rotator
     end else begin
       r2_valid_q <= r1_valid_q;
       for (int set = 0; set < 2; set++) begin
-        r2_product_q[set] <= r1_low_q[set] + {r1_cross_a_q[set] + r1_cross_b_q[set], HALF'(0)};
+        r2_product_q[set] <= PHASE_W'(r1_low_lo_q[set]) + {r1_low_hi_q[set], BYTE'(0)} +
+            {r1_cross_a_lo_q[set] + r1_cross_b_lo_q[set] +
+                 {r1_cross_a_hi_q[set] + r1_cross_b_hi_q[set], BYTE'(0)}, HALF'(0)};
         r2_freq_q[set] <= r1_freq_q[set];
         r2_freq_stride_q[set] <= r1_freq_stride_q[set];
         case (r0_points_q)

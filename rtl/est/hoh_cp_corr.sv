@@ -333,14 +333,21 @@ module hoh_cp_corr
   logic signed [ACC_W-1:0] result_metric_q;
   logic signed [15:0] result_angle_q;
   logic [RESULT_LOW_W+1:0] result_low_q;
-  logic [ACC_W-1:0] result_bias_hi_q;
-  logic [ACC_W-1:0] result_bias_lo_q;
+  // the bias product is registered as partials of the code's high and low byte
+  logic [1:0][ACC_W/2+7:0] result_bias_hi_q;
+  logic [1:0][ACC_W/2+7:0] result_bias_lo_q;
   logic signed [ACC_W:0] result_gap_q;
   logic signed [ACC_W:0] result_margin_q;
   logic result_stale;
   logic [ACC_W-1:0] result_bias;
 
-  assign result_bias  = result_bias_hi_q + (result_bias_lo_q >> 16);
+  always_comb begin
+    logic [ACC_W-1:0] high;
+    logic [ACC_W-1:0] low;
+    high = ACC_W'(result_bias_hi_q[0]) + {result_bias_hi_q[1], 8'd0};
+    low = ACC_W'(result_bias_lo_q[0]) + {result_bias_lo_q[1], 8'd0};
+    result_bias = high + (low >> 16);
+  end
 
   assign result_stale = result_gen_q != entry_gen_i[entry_index(result_carrier_q, result_entry_q)];
 
@@ -393,8 +400,10 @@ module hoh_cp_corr
           if ((result_done_q | prefix_done) == 2'b11) result_state_q <= RESULT_WEIGH;
         end
         RESULT_WEIGH: begin
-          result_bias_hi_q <= result_bias_code_q * prefix_energy[1][ACC_W-1:16];
-          result_bias_lo_q <= result_bias_code_q * prefix_energy[1][15:0];
+          for (int part = 0; part < 2; part++) begin
+            result_bias_hi_q[part] <= result_bias_code_q[8*part+:8] * prefix_energy[1][ACC_W-1:16];
+            result_bias_lo_q[part] <= result_bias_code_q[8*part+:8] * prefix_energy[1][15:0];
+          end
           result_gap_q <= (ACC_W + 1)'(signed'(prefix_metric[1])) -
               (ACC_W + 1)'(signed'(prefix_metric[0]));
           result_state_q <= RESULT_COMPARE;

@@ -84,11 +84,35 @@ module hoh_eq_pilots
   assign sinr_settle_o = power_valid_o && sinr_hist_i.newest_valid && !newest_late;
 
   // pilot writes, exponents, offsets and power sums
+  // A pilot's power is registered before it is accumulated, so the squares do not follow the
+  // pilot's match against the reference symbol in one cycle. The sum of both antennas waits a
+  // cycle for the last pilot.
   logic [31:0] pilot_re_square;
   logic [31:0] pilot_im_square;
+  logic square_valid_q;
+  logic square_first_q;
+  logic square_antenna_q;
+  logic [32:0] square_sum_q;
+  logic complete_q;
 
   assign pilot_re_square = 32'($signed(ls_i.pilot.value.re) * $signed(ls_i.pilot.value.re));
   assign pilot_im_square = 32'($signed(ls_i.pilot.value.im) * $signed(ls_i.pilot.value.im));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_valid_q <= 1'b0;
+    end else begin
+      square_valid_q <= ls_hit_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ls_hit_i) begin
+      square_first_q <= ls_i.first;
+      square_antenna_q <= ls_i.job.antenna;
+      square_sum_q <= ls_i.pilot_valid ? 33'(pilot_re_square) + 33'(pilot_im_square) : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,9 +133,11 @@ module hoh_eq_pilots
   always_ff @(posedge clk) begin
     if (ls_hit_i) begin
       if (ls_i.first) pbuf_o[pbuf_i].exponent[ls_i.job.antenna] <= ls_i.job.exponent;
-      power_q[ls_i.job.antenna] <= (ls_i.first ? '0 : power_q[ls_i.job.antenna]) +
-          (ls_i.pilot_valid ? POWER_W'(pilot_re_square) + POWER_W'(pilot_im_square) : '0);
       if (ls_i.pilot_valid) pbuf_o[pbuf_i].offset[ls_i.pilot.port] <= ls_i.pilot.offset;
+    end
+    if (square_valid_q) begin
+      power_q[square_antenna_q] <= (square_first_q ? '0 : power_q[square_antenna_q]) +
+          POWER_W'(square_sum_q);
     end
     if (power_valid_o) begin
       pbuf_o[pbuf_i].power_db <= power_db - $signed(eq_count_db(bw_i));
@@ -121,10 +147,12 @@ module hoh_eq_pilots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      complete_q <= 1'b0;
       power_start_q <= 1'b0;
       power_sum_valid_q <= 1'b0;
     end else begin
-      power_start_q <= ls_hit_i && complete_i;
+      complete_q <= ls_hit_i && complete_i;
+      power_start_q <= complete_q;
       power_sum_valid_q <= power_start_q;
     end
   end

@@ -68,8 +68,10 @@ module hoh_eq_recip
     num_q2 <= num_q1;
   end
 
-  // denominator to [2^15, 2^16), numerator parts below 2^17, and the exponent between them
+  // denominator to [2^15, 2^16) with the seed of its upper bits, numerator parts below 2^17, and
+  // the exponent between them
   logic [15:0] mantissa_q3;
+  logic [17:0] seed_q3;
   mantissa_t num_q3[2];
   exp_t exp_q3;
   logic zero_q3;
@@ -77,10 +79,13 @@ module hoh_eq_recip
   // the shifted numerator is below 2^17 by construction, so its upper bits go unread
   // verilator lint_off UNUSEDSIGNAL
   always_ff @(posedge clk) begin
+    logic [15:0] mantissa;
     num_t shifted;
     zero_q3 <= zero_q2;
-    if (den_lead_q2 >= POS_W'(15)) mantissa_q3 <= 16'(den_q2 >> (den_lead_q2 - POS_W'(15)));
-    else mantissa_q3 <= 16'(den_q2 << (POS_W'(15) - den_lead_q2));
+    if (den_lead_q2 >= POS_W'(15)) mantissa = 16'(den_q2 >> (den_lead_q2 - POS_W'(15)));
+    else mantissa = 16'(den_q2 << (POS_W'(15) - den_lead_q2));
+    mantissa_q3 <= mantissa;
+    seed_q3 <= eq_recip_seed(mantissa[14:8]);
     for (int part = 0; part < 2; part++) begin
       if (num_lead_q2 >= POS_W'(16)) shifted = num_q2[part] >>> (num_lead_q2 - POS_W'(16));
       else shifted = num_q2[part] <<< (POS_W'(16) - num_lead_q2);
@@ -90,84 +95,84 @@ module hoh_eq_recip
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  // seed
-  logic [15:0] mantissa_q4;
+  // newton step, r1 = r0 (2 - x r0), rounded at each shift
+  logic [33:0] error_q4;
   logic [17:0] seed_q4;
   mantissa_t num_q4[2];
   exp_t exp_q4;
   logic zero_q4;
 
   always_ff @(posedge clk) begin
-    mantissa_q4 <= mantissa_q3;
-    seed_q4 <= eq_recip_seed(mantissa_q3[14:8]);
+    error_q4 <= 34'(mantissa_q3) * 34'(seed_q3);
+    seed_q4 <= seed_q3;
     num_q4 <= num_q3;
     exp_q4 <= exp_q3;
     zero_q4 <= zero_q3;
   end
 
-  // newton step, r1 = r0 (2 - x r0), rounded at each shift
-  logic [33:0] error_q5;
+  logic [18:0] correction_q5;
   logic [17:0] seed_q5;
   mantissa_t num_q5[2];
   exp_t exp_q5;
   logic zero_q5;
 
   always_ff @(posedge clk) begin
-    error_q5 <= 34'(mantissa_q4) * 34'(seed_q4);
+    logic [34:0] remainder;
+    remainder = 35'h2_0000_0000 - 35'(error_q4) + 35'h4000;
+    correction_q5 <= 19'(remainder >> 15);
     seed_q5 <= seed_q4;
     num_q5 <= num_q4;
     exp_q5 <= exp_q4;
     zero_q5 <= zero_q4;
   end
 
-  logic [18:0] correction_q6;
-  logic [17:0] seed_q6;
+  // the seed times the upper and the lower ten bits of the correction, then their sum
+  logic [27:0] upper_q6;
+  logic [27:0] lower_q6;
   mantissa_t num_q6[2];
   exp_t exp_q6;
   logic zero_q6;
 
   always_ff @(posedge clk) begin
-    logic [34:0] remainder;
-    remainder = 35'h2_0000_0000 - 35'(error_q5) + 35'h4000;
-    correction_q6 <= 19'(remainder >> 15);
-    seed_q6 <= seed_q5;
+    upper_q6 <= 28'(seed_q5) * 28'(correction_q5[18:10]);
+    lower_q6 <= 28'(seed_q5) * 28'(correction_q5[9:0]);
     num_q6 <= num_q5;
     exp_q6 <= exp_q5;
     zero_q6 <= zero_q5;
   end
 
-  // the seed times the upper and the lower ten bits of the correction, then their sum
-  logic [27:0] upper_q7;
-  logic [27:0] lower_q7;
+  logic [17:0] recip_q7;
   mantissa_t num_q7[2];
   exp_t exp_q7;
   logic zero_q7;
 
   always_ff @(posedge clk) begin
-    upper_q7 <= 28'(seed_q6) * 28'(correction_q6[18:10]);
-    lower_q7 <= 28'(seed_q6) * 28'(correction_q6[9:0]);
+    recip_q7 <= 18'(((37'(upper_q6) << 10) + 37'(lower_q6) + 37'h1_0000) >> 17);
     num_q7 <= num_q6;
     exp_q7 <= exp_q6;
     zero_q7 <= zero_q6;
   end
 
-  logic [17:0] recip_q8;
-  mantissa_t num_q8[2];
+  // quotient = out_quot 2^out_exp; num/den = num_m r1 2^(exp - 32), with the product registered
+  // as the partials of the reciprocal's upper and lower nine bits
+  logic signed [27:0] upper_q8[2];
+  logic signed [27:0] lower_q8[2];
   exp_t exp_q8;
   logic zero_q8;
 
   always_ff @(posedge clk) begin
-    recip_q8 <= 18'(((37'(upper_q7) << 10) + 37'(lower_q7) + 37'h1_0000) >> 17);
-    num_q8 <= num_q7;
-    exp_q8 <= exp_q7;
+    for (int part = 0; part < 2; part++) begin
+      upper_q8[part] <= 28'(num_q7[part]) * $signed({1'b0, recip_q7[17:9]});
+      lower_q8[part] <= 28'(num_q7[part]) * $signed({1'b0, recip_q7[8:0]});
+    end
+    exp_q8  <= exp_q7;
     zero_q8 <= zero_q7;
   end
 
-  // quotient = out_quot 2^out_exp; num/den = num_m r1 2^(exp - 32)
   always_ff @(posedge clk) begin
     logic signed [36:0] product;
     for (int part = 0; part < 2; part++) begin
-      product = 37'(num_q8[part]) * $signed({1'b0, recip_q8});
+      product = (37'(upper_q8[part]) <<< 9) + 37'(lower_q8[part]);
       out_quot_o[part] <= zero_q8 ? '0 : 20'((product + 37'sh8000) >>> 16);
     end
     out_exp_o <= exp_q8 - exp_t'(16);

@@ -215,28 +215,34 @@ module hoh_cordic
   end
 
   // micro-rotations
+  // Both directions are added side by side and the direction only selects a sum, so the sign
+  // that decides it does not wait in front of the adders.
   for (genvar i = 0; i < ITER; i++) begin : g_iter
     localparam logic [ZW-1:0] ATAN = atan_step(i);
 
     logic                 counter_clockwise;
     logic signed [XW-1:0] x_shift;
     logic signed [XW-1:0] y_shift;
+    logic signed [XW-1:0] x_turn   [2];
+    logic signed [XW-1:0] y_turn   [2];
+    logic        [ZW-1:0] z_turn   [2];
 
     assign counter_clockwise = vector_q[PRE_STAGES+i-1] ? y_iter_q[i][XW-1] : !z_iter_q[i][ZW-1];
     assign x_shift = x_iter_q[i] >>> i;
     assign y_shift = y_iter_q[i] >>> i;
 
+    assign x_turn[1] = x_iter_q[i] - y_shift;
+    assign y_turn[1] = y_iter_q[i] + x_shift;
+    assign z_turn[1] = z_iter_q[i] - ATAN;
+    assign x_turn[0] = x_iter_q[i] + y_shift;
+    assign y_turn[0] = y_iter_q[i] - x_shift;
+    assign z_turn[0] = z_iter_q[i] + ATAN;
+
     always_ff @(posedge clk) begin
       if (valid_q[PRE_STAGES+i-1]) begin
-        if (counter_clockwise) begin
-          x_iter_q[i+1] <= x_iter_q[i] - y_shift;
-          y_iter_q[i+1] <= y_iter_q[i] + x_shift;
-          z_iter_q[i+1] <= z_iter_q[i] - ATAN;
-        end else begin
-          x_iter_q[i+1] <= x_iter_q[i] + y_shift;
-          y_iter_q[i+1] <= y_iter_q[i] - x_shift;
-          z_iter_q[i+1] <= z_iter_q[i] + ATAN;
-        end
+        x_iter_q[i+1] <= x_turn[counter_clockwise];
+        y_iter_q[i+1] <= y_turn[counter_clockwise];
+        z_iter_q[i+1] <= z_turn[counter_clockwise];
       end
     end
   end

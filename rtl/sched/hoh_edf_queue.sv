@@ -11,7 +11,7 @@ module hoh_edf_queue
     input logic [NUM_CARRIERS-1:0] soft_reset_i,
     input logic [     CYCLE_W-1:0] now_i,
 
-    // enqueue, room checked by the caller
+    // enqueue, room checked by the caller, old if the job is or its cell is marked in this cycle
     input logic     enq_valid_i,
     input hoh_job_t enq_job_i,
     input logic     enq_old_i,
@@ -432,8 +432,7 @@ module hoh_edf_queue
     end else begin
       for (int index = 0; index < DEPTH; index++) begin
         if (slot_enter[index]) begin
-          slot_old_q[index] <= enq_old_i ||
-              mark_old_i[cell_of(enq_job_i.carrier, enq_job_i.entry)];
+          slot_old_q[index] <= enq_old_i;
         end else if (mark_old_i[cell_of(
                 slot_small_q[index].carrier, slot_small_q[index].entry
             )]) begin

@@ -121,6 +121,7 @@ module hoh_window_sched
   logic [QUEUE_SLOT_W:0] grid_jobs;
   logic [QUEUE_SLOT_W:0] confirm_jobs;
   logic enq_old;
+  logic enq_place_old;
   logic [NUM_CELLS-1:0] mark_old;
   logic [NUM_CELLS-1:0] old_jobs;
   logic [NUM_CELLS-1:0] cell_hold;
@@ -175,7 +176,7 @@ module hoh_window_sched
       .now_i          (now_q),
       .enq_valid_i    (enq_valid),
       .enq_job_i      (enq_job),
-      .enq_old_i      (enq_old),
+      .enq_old_i      (enq_place_old),
       .mark_old_i     (mark_old),
       .old_jobs_o     (old_jobs),
       .fft_free_i     (fft_count_q == '0),
@@ -381,6 +382,13 @@ module hoh_window_sched
 
     // a cell-control window counts as old, a generator window while its cursor is short of m
     enq_old = hold_accept || (gen_accept && !cell_passed[cell_of(gen_job.carrier, gen_job.entry)]);
+
+    // the place that the enqueue fills is old if the job is, or if its cell is marked this cycle
+    enq_place_old = enq_old || (chest_accept ?
+        mark_old[cell_of(chest_job_i.carrier, chest_job_i.entry)] : gen_accept ?
+        mark_old[cell_of(gen_job.carrier, gen_job.entry)] : pssgen_accept ?
+        mark_old[cell_of(pssgen_job_i.carrier, pssgen_job_i.entry)] :
+        mark_old[cell_of(hold_out.carrier, hold_out.entry)]);
   end
 
   assign chest_job_ready_o  = rst_n && chest_accept;
@@ -452,14 +460,15 @@ module hoh_window_sched
 
   // Loop commands wait while a window of their cell that reads samples before its switch index is
   // queued, waiting, in the generator, entering the queue, being started or read. The place flags
-  // lag one cycle, so the enqueue of the last cycle is added here.
+  // lag one cycle, so the enqueue of the last cycle is added here. An old window that enters in
+  // this cycle comes from the generator's pipeline or the hold register, which are counted
+  // already, so the enqueue itself is left out and the enqueue choice does not reach the command.
   logic [NUM_CELLS-1:0] cell_old;
   hoh_rot_params_t [NUM_CELLS-1:0] params;
 
   always_comb begin
     cell_old = old_jobs | gen_inflight;
     if (enq_old_q) cell_old[enq_cell_q] = 1'b1;
-    if (enq_valid && enq_old) cell_old[cell_of(enq_job.carrier, enq_job.entry)] = 1'b1;
     if (start_valid && is_capture_job(start_job.job_type)) begin
       cell_old[cell_of(start_job.carrier, start_job.entry)] = 1'b1;
     end

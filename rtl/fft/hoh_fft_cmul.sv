@@ -8,13 +8,14 @@ module hoh_fft_cmul
     output fft_cplx_t    out_data_o
 );
 
-  // The data word is split into a signed high and two unsigned 7-bit slices, so each partial
-  // product stays near 8 x 18 and the three are added in the next stage. Products are kept in
-  // units of 2^-PRODUCT_SHIFT of the twiddle scale.
+  // The data word is split into a signed high and two unsigned 7-bit slices, and the twiddle
+  // into a signed high and an unsigned low half, so each partial product stays near 8 x 9 and the
+  // six are added in the next stage. Products are kept in units of 2^-PRODUCT_SHIFT of the
+  // twiddle scale.
   localparam int unsigned SLICE_W = 7;
   localparam int unsigned HIGH_W = DATA_W - 2 * SLICE_W;
-  localparam int unsigned HIGH_PARTIAL_W = HIGH_W + TWIDDLE_W;
-  localparam int unsigned SLICE_PARTIAL_W = SLICE_W + 1 + TWIDDLE_W;
+  localparam int unsigned FACTOR_LOW_W = TWIDDLE_W / 2;
+  localparam int unsigned FACTOR_HIGH_W = TWIDDLE_W - FACTOR_LOW_W;
   localparam int unsigned FULL_W = DATA_W + TWIDDLE_W;
   localparam int unsigned PRODUCT_SHIFT = 10;
   localparam int unsigned PRODUCT_W = FULL_W - PRODUCT_SHIFT + 1;
@@ -23,9 +24,12 @@ module hoh_fft_cmul
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(2 ** (DROP - 1));
 
   typedef struct packed {
-    logic signed [HIGH_PARTIAL_W-1:0]  high;
-    logic signed [SLICE_PARTIAL_W-1:0] middle;
-    logic signed [SLICE_PARTIAL_W-1:0] low;
+    logic signed [HIGH_W+FACTOR_HIGH_W-1:0]    high_high;
+    logic signed [HIGH_W+FACTOR_LOW_W:0]       high_low;
+    logic signed [SLICE_W+FACTOR_HIGH_W:0]     middle_high;
+    logic signed [SLICE_W+FACTOR_LOW_W+1:0]    middle_low;
+    logic signed [SLICE_W+FACTOR_HIGH_W:0]     low_high;
+    logic signed [SLICE_W+FACTOR_LOW_W+1:0]    low_low;
   } partial_t;
 
   function automatic partial_t partial(logic signed [DATA_W-1:0] data,
@@ -34,19 +38,29 @@ module hoh_fft_cmul
     logic signed [HIGH_W-1:0] high;
     logic signed [SLICE_W:0] middle;
     logic signed [SLICE_W:0] low;
+    logic signed [FACTOR_HIGH_W-1:0] factor_high;
+    logic signed [FACTOR_LOW_W:0] factor_low;
     high = data[DATA_W-1:2*SLICE_W];
     middle = {1'b0, data[2*SLICE_W-1:SLICE_W]};
     low = {1'b0, data[SLICE_W-1:0]};
-    result.high = HIGH_PARTIAL_W'(high * factor);
-    result.middle = SLICE_PARTIAL_W'(middle * factor);
-    result.low = SLICE_PARTIAL_W'(low * factor);
+    factor_high = factor[TWIDDLE_W-1:FACTOR_LOW_W];
+    factor_low = {1'b0, factor[FACTOR_LOW_W-1:0]};
+    result.high_high = ($bits(result.high_high))'(high * factor_high);
+    result.high_low = ($bits(result.high_low))'(high * factor_low);
+    result.middle_high = ($bits(result.middle_high))'(middle * factor_high);
+    result.middle_low = ($bits(result.middle_low))'(middle * factor_low);
+    result.low_high = ($bits(result.low_high))'(low * factor_high);
+    result.low_low = ($bits(result.low_low))'(low * factor_low);
     return result;
   endfunction
 
   function automatic logic signed [PRODUCT_W-1:0] combine(partial_t value);
     logic signed [FULL_W-1:0] full;
-    full = (FULL_W'(value.high) <<< (2 * SLICE_W)) + (FULL_W'(value.middle) <<< SLICE_W) +
-        FULL_W'(value.low);
+    full = (FULL_W'(value.high_high) <<< (2 * SLICE_W + FACTOR_LOW_W)) +
+        (FULL_W'(value.high_low) <<< (2 * SLICE_W)) +
+        (FULL_W'(value.middle_high) <<< (SLICE_W + FACTOR_LOW_W)) +
+        (FULL_W'(value.middle_low) <<< SLICE_W) + (FULL_W'(value.low_high) <<< FACTOR_LOW_W) +
+        FULL_W'(value.low_low);
     return PRODUCT_W'(full >>> PRODUCT_SHIFT);
   endfunction
 

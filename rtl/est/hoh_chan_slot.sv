@@ -104,7 +104,10 @@ module hoh_chan_slot
 
   logic   event_take;
   logic   event_load;
-  logic   event_same_context;
+  logic   event_conflict;
+  logic   middle_valid_q;
+  logic   middle_move;
+  event_t event_middle;
   logic   event_valid_q;
   event_t event_now;
   event_t event_pick;
@@ -112,8 +115,9 @@ module hoh_chan_slot
   logic   output_free;
   logic   event_blocked;
 
-  // The chosen head is registered before it is applied, so the queue read mux and the context
-  // sums fall in separate cycles.
+  // An event is read, aligned and applied in three cycles: the chosen head with its context's
+  // sums, the sums aligned to the larger exponent, and the add. Only one event of a context is
+  // in flight, so each reads the sums that the one before it wrote.
   always_comb begin
     event_pop  = '0;
     event_pick = event_head[0];
@@ -123,8 +127,9 @@ module hoh_chan_slot
       event_pick = event_head[1];
     end
     // a stale symbol-4 result hands its pdp buffer back, and waits for the output to do so
-    event_take = event_valid_q && !event_blocked && (!stale_release || output_free);
-    event_load = (|event_valid) && (!event_valid_q || (event_take && !event_same_context));
+    event_take  = event_valid_q && !event_blocked && (!stale_release || output_free);
+    middle_move = middle_valid_q && (!event_valid_q || event_take);
+    event_load  = (|event_valid) && (!middle_valid_q || middle_move) && !event_conflict;
     if (event_load) begin
       if (event_valid[2]) event_pop[2] = 1'b1;
       else if (event_valid[1]) event_pop[1] = 1'b1;
@@ -134,16 +139,19 @@ module hoh_chan_slot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q <= 1'b0;
-      event_now <= '0;
+      middle_valid_q <= 1'b0;
+      event_valid_q  <= 1'b0;
     end else begin
-      if (event_load) begin
-        event_valid_q <= 1'b1;
-        event_now <= event_pick;
-      end else if (event_take) begin
-        event_valid_q <= 1'b0;
-      end
+      if (event_load) middle_valid_q <= 1'b1;
+      else if (middle_move) middle_valid_q <= 1'b0;
+      if (middle_move) event_valid_q <= 1'b1;
+      else if (event_take) event_valid_q <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_load) event_middle <= event_pick;
+    if (middle_move) event_now <= event_middle;
   end
 
   // contexts, one per cell_index and slot parity
@@ -223,16 +231,26 @@ module hoh_chan_slot
     end
   end
 
+  logic [CONTEXT_W-1:0] middle_context;
+
   always_comb begin
     hoh_chan_job_t job;
     job = event_pick.summary.job;
     pick_context = context_of(job.carrier, job.entry, job.slot);
-    event_same_context = event_valid_q && pick_context == event_context;
+    job = event_middle.summary.job;
+    middle_context = context_of(job.carrier, job.entry, job.slot);
+    event_conflict = (middle_valid_q && pick_context == middle_context) ||
+        (event_valid_q && pick_context == event_context);
   end
 
-  // The sums of the event's context are read and aligned when the event is chosen, a cycle
-  // ahead of the add. An event of the context that is being written waits a cycle for the new
-  // sums.
+  // context sums read with the chosen event, then aligned
+  logic      [ACC_W-1:0] middle_fll_re_q;
+  logic      [ACC_W-1:0] middle_fll_im_q;
+  hoh_xexp_t             middle_fll_exponent_q;
+  logic      [ACC_W-1:0] middle_power_q;
+  hoh_xexp_t             middle_power_exponent_q;
+  logic      [ACC_W-1:0] middle_difference_q;
+  hoh_xexp_t             middle_difference_exponent_q;
   logic      [ACC_W-1:0] fll_re_next;
   logic      [ACC_W-1:0] fll_im_next;
   hoh_xexp_t             fll_exponent_next;
@@ -245,41 +263,36 @@ module hoh_chan_slot
   aligned_t              aligned_power_q;
   aligned_t              aligned_difference_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aligned_fll_re_q <= '0;
-      aligned_fll_im_q <= '0;
-      aligned_power_q <= '0;
-      aligned_difference_q <= '0;
-    end else if (event_load) begin
-      hoh_chan_summary_t summary;
+  always_ff @(posedge clk) begin
+    if (event_load) begin
       logic symbol;
-      summary = event_pick.summary;
-      symbol  = summary.job.second;
+      symbol = event_pick.summary.job.second;
+      middle_fll_re_q <= fll_re_q[pick_context][symbol];
+      middle_fll_im_q <= fll_im_q[pick_context][symbol];
+      middle_fll_exponent_q <= fll_exponent_q[pick_context][symbol];
+      middle_power_q <= power_q[pick_context];
+      middle_power_exponent_q <= power_exponent_q[pick_context];
+      middle_difference_q <= difference_q[pick_context];
+      middle_difference_exponent_q <= difference_exponent_q[pick_context];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (middle_move) begin
+      hoh_chan_summary_t summary;
+      summary = event_middle.summary;
       aligned_fll_re_q <= align(
-          fll_re_q[pick_context][symbol],
-          fll_exponent_q[pick_context][symbol],
-          summary.fll_re,
-          summary.fll_exponent,
-          1'b1
+          middle_fll_re_q, middle_fll_exponent_q, summary.fll_re, summary.fll_exponent, 1'b1
       );
       aligned_fll_im_q <= align(
-          fll_im_q[pick_context][symbol],
-          fll_exponent_q[pick_context][symbol],
-          summary.fll_im,
-          summary.fll_exponent,
-          1'b1
+          middle_fll_im_q, middle_fll_exponent_q, summary.fll_im, summary.fll_exponent, 1'b1
       );
       aligned_power_q <= align(
-          power_q[pick_context],
-          power_exponent_q[pick_context],
-          summary.power,
-          summary.power_exponent,
-          1'b0
+          middle_power_q, middle_power_exponent_q, summary.power, summary.power_exponent, 1'b0
       );
       aligned_difference_q <= align(
-          difference_q[pick_context],
-          difference_exponent_q[pick_context],
+          middle_difference_q,
+          middle_difference_exponent_q,
           summary.difference,
           summary.difference_exponent,
           1'b0

@@ -35,10 +35,12 @@ module hoh_chan_angle
     angle_y = 24'(im_i >>> shift);
   end
 
+  // micro-rotations over two stages, because a 33-bit add missed the clock in the whole design
   hoh_cordic #(
       .IN_W   (24),
       .ANGLE_W(16),
-      .TAG_W  (1)
+      .TAG_W  (1),
+      .SPLIT  (1'b1)
   ) u_cordic (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -3,7 +3,8 @@ module hoh_cordic
 #(
     parameter int unsigned IN_W    = 24,
     parameter int unsigned ANGLE_W = 16,
-    parameter int unsigned TAG_W   = 1
+    parameter int unsigned TAG_W   = 1,
+    parameter bit          SPLIT   = 1'b0
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -90,9 +91,13 @@ module hoh_cordic
   localparam int unsigned GAIN_TERMS = csd_terms();
   localparam int unsigned GAIN_STAGES = (GAIN_TERMS + 1) / 2;
 
+  // SPLIT gives each micro-rotation two stages, the lower and the upper half of its adds
+  localparam int unsigned STEP = SPLIT ? 2 : 1;
+  localparam int unsigned LOW_W = XW / 2;
+  localparam int unsigned Z_LOW_W = ZW / 2;
   localparam int unsigned PRE_STAGES = 3;
-  localparam int unsigned FIRST_GAIN = PRE_STAGES + ITER;
-  localparam int unsigned LATENCY = PRE_STAGES + ITER + GAIN_STAGES + 1;
+  localparam int unsigned FIRST_GAIN = PRE_STAGES + STEP * ITER;
+  localparam int unsigned LATENCY = PRE_STAGES + STEP * ITER + GAIN_STAGES + 1;
 
   function automatic logic [ZW-1:0] atan_step(logic [5:0] i);
     logic [CORDIC_ATAN_FRAC-1:0] full = CORDIC_ATAN_TURN[i];
@@ -215,34 +220,80 @@ module hoh_cordic
   end
 
   // micro-rotations
-  // Both directions are added side by side and the direction only selects a sum, so the sign
-  // that decides it does not wait in front of the adders.
   for (genvar i = 0; i < ITER; i++) begin : g_iter
     localparam logic [ZW-1:0] ATAN = atan_step(i);
+    localparam int unsigned STAGE = PRE_STAGES + STEP * i - 1;
 
     logic                 counter_clockwise;
     logic signed [XW-1:0] x_shift;
     logic signed [XW-1:0] y_shift;
-    logic signed [XW-1:0] x_turn   [2];
-    logic signed [XW-1:0] y_turn   [2];
-    logic        [ZW-1:0] z_turn   [2];
 
-    assign counter_clockwise = vector_q[PRE_STAGES+i-1] ? y_iter_q[i][XW-1] : !z_iter_q[i][ZW-1];
+    assign counter_clockwise = vector_q[STAGE] ? y_iter_q[i][XW-1] : !z_iter_q[i][ZW-1];
     assign x_shift = x_iter_q[i] >>> i;
     assign y_shift = y_iter_q[i] >>> i;
 
-    assign x_turn[1] = x_iter_q[i] - y_shift;
-    assign y_turn[1] = y_iter_q[i] + x_shift;
-    assign z_turn[1] = z_iter_q[i] - ATAN;
-    assign x_turn[0] = x_iter_q[i] + y_shift;
-    assign y_turn[0] = y_iter_q[i] - x_shift;
-    assign z_turn[0] = z_iter_q[i] + ATAN;
+    if (SPLIT) begin : g_split
+      // a subtract adds the complement with a carry in
+      logic [        XW-1:0] x_operand;
+      logic [        XW-1:0] y_operand;
+      logic [        ZW-1:0] z_operand;
+      logic [       LOW_W:0] x_low_q;
+      logic [       LOW_W:0] y_low_q;
+      logic [     Z_LOW_W:0] z_low_q;
+      logic [  XW-LOW_W-1:0] x_high_q;
+      logic [  XW-LOW_W-1:0] y_high_q;
+      logic [ZW-Z_LOW_W-1:0] z_high_q;
+      logic [  XW-LOW_W-1:0] x_operand_high_q;
+      logic [  XW-LOW_W-1:0] y_operand_high_q;
+      logic [ZW-Z_LOW_W-1:0] z_operand_high_q;
 
-    always_ff @(posedge clk) begin
-      if (valid_q[PRE_STAGES+i-1]) begin
-        x_iter_q[i+1] <= x_turn[counter_clockwise];
-        y_iter_q[i+1] <= y_turn[counter_clockwise];
-        z_iter_q[i+1] <= z_turn[counter_clockwise];
+      assign x_operand = counter_clockwise ? ~y_shift : y_shift;
+      assign y_operand = counter_clockwise ? x_shift : ~x_shift;
+      assign z_operand = counter_clockwise ? ~ATAN : ATAN;
+
+      always_ff @(posedge clk) begin
+        if (valid_q[STAGE]) begin
+          x_low_q <= {1'b0, x_iter_q[i][LOW_W-1:0]} + {1'b0, x_operand[LOW_W-1:0]} +
+              (LOW_W + 1)'(counter_clockwise);
+          y_low_q <= {1'b0, y_iter_q[i][LOW_W-1:0]} + {1'b0, y_operand[LOW_W-1:0]} +
+              (LOW_W + 1)'(!counter_clockwise);
+          z_low_q <= {1'b0, z_iter_q[i][Z_LOW_W-1:0]} + {1'b0, z_operand[Z_LOW_W-1:0]} +
+              (Z_LOW_W + 1)'(counter_clockwise);
+          x_high_q <= x_iter_q[i][XW-1:LOW_W];
+          y_high_q <= y_iter_q[i][XW-1:LOW_W];
+          z_high_q <= z_iter_q[i][ZW-1:Z_LOW_W];
+          x_operand_high_q <= x_operand[XW-1:LOW_W];
+          y_operand_high_q <= y_operand[XW-1:LOW_W];
+          z_operand_high_q <= z_operand[ZW-1:Z_LOW_W];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[STAGE+1]) begin
+          x_iter_q[i+1] <= {
+            x_high_q + x_operand_high_q + (XW - LOW_W)'(x_low_q[LOW_W]), x_low_q[LOW_W-1:0]
+          };
+          y_iter_q[i+1] <= {
+            y_high_q + y_operand_high_q + (XW - LOW_W)'(y_low_q[LOW_W]), y_low_q[LOW_W-1:0]
+          };
+          z_iter_q[i+1] <= {
+            z_high_q + z_operand_high_q + (ZW - Z_LOW_W)'(z_low_q[Z_LOW_W]), z_low_q[Z_LOW_W-1:0]
+          };
+        end
+      end
+    end else begin : g_whole
+      always_ff @(posedge clk) begin
+        if (valid_q[STAGE]) begin
+          if (counter_clockwise) begin
+            x_iter_q[i+1] <= x_iter_q[i] - y_shift;
+            y_iter_q[i+1] <= y_iter_q[i] + x_shift;
+            z_iter_q[i+1] <= z_iter_q[i] - ATAN;
+          end else begin
+            x_iter_q[i+1] <= x_iter_q[i] + y_shift;
+            y_iter_q[i+1] <= y_iter_q[i] - x_shift;
+            z_iter_q[i+1] <= z_iter_q[i] + ATAN;
+          end
+        end
       end
     end
   end

@@ -1,6 +1,6 @@
 module tb_lib_cordic;
 
-  localparam int unsigned BENCHES = 3;
+  localparam int unsigned BENCHES = 4;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
 
   logic clk = 1'b0;
@@ -10,7 +10,7 @@ module tb_lib_cordic;
 
   always #5 clk = !clk;
 
-  // the default, the rotator's 32-bit angle, and a narrow one
+  // the default, the rotator's 32-bit angle, a narrow one, and the default with split adds
   tb_lib_cordic_bench #(
       .IN_W(24),
       .ANGLE_W(16)
@@ -37,6 +37,17 @@ module tb_lib_cordic;
       .rst_n(rst_n),
       .done(done[2]),
       .errors(errors[2])
+  );
+
+  tb_lib_cordic_bench #(
+      .IN_W(24),
+      .ANGLE_W(16),
+      .SPLIT(1'b1)
+  ) u_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done[3]),
+      .errors(errors[3])
   );
 
   initial begin

@@ -1,6 +1,7 @@
 module tb_lib_cordic_bench #(
     parameter int unsigned IN_W    = 24,
     parameter int unsigned ANGLE_W = 16,
+    parameter bit          SPLIT   = 1'b0,
     parameter int unsigned SAMPLES = 20000
 ) (
     input  logic clk,
@@ -38,7 +39,8 @@ module tb_lib_cordic_bench #(
   hoh_cordic #(
       .IN_W   (IN_W),
       .ANGLE_W(ANGLE_W),
-      .TAG_W  (TAG_W)
+      .TAG_W  (TAG_W),
+      .SPLIT  (SPLIT)
   ) dut (
       .clk        (clk),
       .rst_n      (rst_n),

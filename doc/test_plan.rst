@@ -796,11 +796,11 @@ start and with ``NO_MEAS``.
        slot on the earlier set (``late.json``). The slot's record must have
        ``EARLIER_SET`` and ``TIMING_VALID`` and agree with the model, and
        every other record of the run must match the model's flags.
-     - 889,603
-     - 516
-     - passes. The command was held from cycle 464,277 to 528,186, and all
-       38 records against the model agree, the late one included. The run
-       took 309 CPU seconds.
+     - 889,613
+     - 643
+     - passes. The command was held from cycle 420,530 to 484,426, and all
+       42 records against the model agree, the late one included. The run
+       took 373 CPU seconds, model and compile included.
 
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other

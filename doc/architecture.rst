@@ -341,7 +341,10 @@ of the job's beats, and is the same on every output beat.
 
 ``hoh_post_fft`` relabels bin b as k = b - IFO wrapped to [-N/2, N/2), applies
 the common phase exp(-j 2 pi IFO n0 / N) for the window start n0 and the ramp
-of ``tag.ramp_step``, and emits ``hoh_elem_beat_t``. The ramp is the phase step
+of ``tag.ramp_step``, and emits ``hoh_elem_beat_t``. The start n0 is counted
+without the wrap of the 48-bit index, from ``tag.start_index`` and the index
+wraps modulo 3 in ``tag.start_wraps``, which the scheduler sets when it starts
+the window, because 2^48 is not a multiple of 1,536. The ramp is the phase step
 per subcarrier in 2^-32 turn that the scheduler sets from the backoff and the
 frame fraction, and it moves CIR tap 0 onto the cell's timing. Inverse jobs
 pass through as ``ELEM_TAP`` elements with k = tap index. Every consumer of the

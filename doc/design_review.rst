@@ -8,8 +8,9 @@ come from the first review, rows SR1 to SR5 from the second, rows SD1 to
 SD4 from the review of the joint PSS channel estimate of SSS detection, rows
 ER1 to ER7 from the review of the changed estimator and loop methods, rows
 RR1 to RR4 from a read of the landed RTL, row CF1 from a failing
-three-sector run, and rows PS1 and PS2 from the review of the numbered
-parameter sets and the equalizer's record match on the whole index. Each fix is part of the architecture
+three-sector run, rows PS1 and PS2 from the review of the numbered
+parameter sets and the equalizer's record match on the whole index, and row
+WR1 from a failing receiver run across the index wrap. Each fix is part of the architecture
 and interface manuals. A covering test marked "planned" is named as in the
 test plan and does not exist yet.
 
@@ -383,3 +384,18 @@ test plan and does not exist yet.
      - ``loop_late`` (slots two sets behind at the loop), the scoreboard's
        record flag check; no top-level run holds a command for more than a
        slot
+   * - WR1
+     - At 15 MHz the post-FFT common phase takes the window start modulo
+       1,536 from the 48-bit index, and 2^48 is 1,024 modulo 1,536. Every
+       window after the wrap turns by 2 pi IFO 2/3 against the windows
+       before it, so with IFO not a multiple of 3 the slot after the wrap
+       gives a frequency error of -2,921 against -3 and the equalized
+       elements lose 10 dB of EVM.
+     - high
+     - The carrier counts index wraps modulo 3 beside the index the
+       scheduler reads. Every started capture job carries the count of its
+       window start (one less when the start has bit 47 set and the index
+       has not), and the post-FFT unit adds twice the count to (n0 >> 9)
+       mod 3. Not reviewed apart from the run.
+     - ``post_wrap``, ``sched_loop_cmd_wrap_window``,
+       ``top_rx_evm_sinr_wrap``

@@ -548,10 +548,12 @@ first beat of antenna 0 are discarded and counted in ``STREAM_DISCARDS``. An
 antenna 1 beat accepted in cycle t0 itself is kept and receives index
 ``CAR_PRELOAD``.
 
-Indices count modulo 2^48. The 10 ms frame counter of the carrier starts at the
-period of index ``CAR_PRELOAD`` and wraps after every frame of samples (table
-above), so the first wrap is at the tick of ``CAR_PRELOAD`` + frame. Shadowed
-registers apply at this wrap.
+Indices count modulo 2^48. Every phase the hardware applies follows the
+index counted on from ``CAR_PRELOAD`` without the wrap, so the wrap leaves no
+trace in the measurements or the element stream. The 10 ms frame counter of
+the carrier starts at the period of index ``CAR_PRELOAD`` and wraps after
+every frame of samples (table above), so the first wrap is at the tick of
+``CAR_PRELOAD`` + frame. Shadowed registers apply at this wrap.
 
 Written values
 ~~~~~~~~~~~~~~

@@ -20,13 +20,25 @@ is multiplied by
 
     exp(j 2 pi (C + k S) / 2^32)
 
-with the common phase C = -IFO (n0 mod N) 2^32 / N for the window start
-n0 = ``tag.start_index`` and the ramp step S = ``tag.ramp_step`` in 2^-32 turn
-per subcarrier. The ramp moves CIR tap 0 from the window start onto the cell's
-timing, so for a window backed off by B samples plus a fraction F the
-scheduler sets S = (B + F) 2^32 / N. The total phase is formed modulo 2^32
-exactly for every power-of-2 size. At 1536 points C is rounded to the nearest
-2^-32 turn, an error below 2^-29 turn.
+with the common phase C = -IFO (n0 mod N) 2^32 / N and the ramp step
+S = ``tag.ramp_step`` in 2^-32 turn per subcarrier. The window start n0 is
+counted in continuous time, without the wrap of the 48-bit index:
+
+    n0 = ``tag.start_index`` + 2^48 ``tag.start_wraps``
+
+where ``tag.start_wraps`` is the number of index wraps before the window
+start, modulo 3. Every power-of-2 N divides 2^48, so only the 1536-point
+transform reads it. There 2^48 is 1,024 modulo 1,536, and a window start taken
+modulo 2^48 alone would turn every window after a wrap by 2 pi IFO 2/3 against
+the windows before it. The unit forms n0 mod 1536 as 512 ((n0 >> 9) mod 3)
+plus n0 mod 512, with (n0 >> 9) mod 3 the digit sum of ``start_index`` bits 47
+to 9 plus 2 ``start_wraps``, because 2^39 is 2 modulo 3.
+
+The ramp moves CIR tap 0 from the window start onto the cell's timing, so for
+a window backed off by B samples plus a fraction F the scheduler sets
+S = (B + F) 2^32 / N. The total phase is formed modulo 2^32 exactly for every
+power-of-2 size. At 1536 points C is rounded to the nearest 2^-32 turn, an
+error below 2^-29 turn.
 
 Elements leave in the order the bins came, so k runs from -IFO up to
 N/2 - 1 and then from -N/2 up to -IFO - 1, with the wrap to k = -N/2 inside
@@ -210,6 +222,11 @@ job type.
      - 40 random jobs of mixed sizes and directions, IFO -32 to 31, reset in
        mid-job
      - 78.83 dB, worst 1.50 LSB
+   * - ``make test-post_wrap``
+     - 1536-point jobs starting before the first index wrap, just after it
+       and after the second, third and fourth, IFO -5 to 31 with most not a
+       multiple of 3, and 128 and 2048 points after the wrap
+     - 78.96 dB, worst 1.36 LSB
 
 The element SNR is measured against the unquantized product of the input
 bins and the ideal phase, with bins of about 7,000 rms per component. It is

@@ -55,6 +55,9 @@ Ports of ``hoh_window_sched``
    * - ``carrier_index_i[carrier]``
      - in
      - Index of the newest sample written to both antennas' stores
+   * - ``carrier_wraps_i[carrier]``
+     - in
+     - Wraps of that index since the carrier started, modulo 3
    * - ``ctrl_job_*``, ``chest_job_*``, ``pssgen_job_*``
      - in/out
      - Job sources, valid, ready and ``hoh_job_t``
@@ -446,6 +449,14 @@ job is loaded. The slot rule above puts all windows of a slot on one side
 of m, so the estimator reports one set per slot, also for a slot that
 straddles the index wrap.
 
+The scheduler sets ``start_wraps`` of every capture job in the cycle it
+starts it. The value is ``carrier_wraps_i`` of the job's carrier, less one
+modulo 3 when the window start has bit 47 set and the carrier index has it
+clear. A started window lies in the store, less than 2^47 samples behind the
+index, so these two bits show exactly whether the index has wrapped since the
+window start. The post-FFT correction reads the value at 1536 points (post-FFT
+manual, Operation).
+
 The tag's ``invalid`` flag on a beat is the OR of the invalid flags of every
 sample read for the job up to and including that beat, so it is final on the
 ``last`` beat (or pair). The FFT ORs the flag over every beat of a job, so
@@ -608,6 +619,11 @@ in the testbench and every sample with a floating-point rotation.
      - A timing step 40 samples back leaves the serving cell's last window
        of slot 0 past the new start of slot 1, and a command for an index
        inside that window acts from the first sample after it
+   * - ``sched_loop_cmd_wrap_near``, ``sched_loop_cmd_wrap_across``,
+       ``sched_loop_cmd_wrap_window``
+     - Commands 100, 5,000 and 1,000 samples before the index wrap, set
+       numbers across the wrap, and the index wraps of every started
+       window, with a symbol-0 window across the wrap in the last
    * - ``sched_serving_extended``
      - Serving cell data jobs, extended prefix reference symbols, window
        starts and capture limits

@@ -335,10 +335,13 @@ symbol (``top_rx_tdd``).
        element SINR of a symbol at most 0.066 dB from the model's
        (2,000,000 cycles, 226 CPU seconds).
    * - ``top_rx_evm_sinr_wrap``
-     - The same wrap at 15 MHz (``make measure``).
-     - fails, also on the design before the numbered sets: the slot after
-       the wrap has ``freq_error`` -2,921 against the model's -3, and EVM is
-       -8.95 dB against -18.73 dB (known issues).
+     - The same wrap at 15 MHz, where 2^48 is not a multiple of the
+       1536-point transform (``make measure``).
+     - passes: EVM -18.74 dB against the model's -18.73 dB over 19 symbols,
+       element SINR of a symbol at most 0.084 dB from the model's
+       (2,000,000 cycles, 176 s). Before the post-FFT correction counted the
+       index wraps, the slot after the wrap had ``freq_error`` -2,921
+       against the model's -3 and EVM was -8.95 dB.
    * - ``top_rx_seeded``
      - The serving cell and three neighbours seeded, the neighbours' first
        frames starting in the first two slots so that all four are measured,
@@ -902,19 +905,22 @@ and give its measured results.
        ``sched_timing_frame_wrap``, ``sched_catch_up``,
        ``sched_lost_windows``, ``sched_rotator_phase_exact``,
        ``sched_rotator_sfdr``, ``sched_loop_cmd_wrap_near``,
-       ``sched_loop_cmd_wrap_across``
+       ``sched_loop_cmd_wrap_across``, ``sched_loop_cmd_wrap_window``
      - EDF order and drops against a reference, aligned 16-cell burst,
        queue places, reservations and their release, invalid flag, stale
        jobs, loop and timing commands at m, passed slots skipped after a
        load, windows of a LOST entry, exact rotator phase, spurs, and the set
        number on every window of a cell with a set history (a command held
        past its slot's first window in ``sched_loop_cmd_late``, commands
-       100 and 5,000 samples before the index wrap in the two wrap cases)
+       100, 5,000 and 1,000 samples before the index wrap in the three wrap
+       cases), and the index wraps modulo 3 of every started window's start,
+       with a symbol-0 window across the wrap in ``sched_loop_cmd_wrap_window``
    * - Post-FFT
      - ``post_shift``, ``post_half``, ``post_pilots``, ``post_inverse``,
-       ``post_mixed``
+       ``post_mixed``, ``post_wrap``
      - Relabelling, common phase and ramp, both splits of a half
-       subcarrier, pilot extraction, inverse pass-through, mixed jobs
+       subcarrier, pilot extraction, inverse pass-through, mixed jobs,
+       common phase of 1536-point windows on both sides of the index wraps
    * - CP correlator
      - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``, ``cp_prefix_1m4``,
        ``cp_metric``

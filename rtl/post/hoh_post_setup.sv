@@ -53,6 +53,8 @@ module hoh_post_setup
   logic [CELL_IDX_W-1:0] cell_index;
   logic [CELL_ID_W-1:0] cell_id;
   logic [SYMBOL_W-1:0] second_reference;
+  logic [WRAPS_W-1:0] wrap_digit;
+  logic [INDEX_W-1:0] start_blocks;
   logic [POINTS_W-1:0] points_s1_q;
   logic [HALF_BAND_W-1:0] half_band_s1_q;
   logic [3:0] log2_s1_q;
@@ -68,6 +70,11 @@ module hoh_post_setup
   assign cell_index = CELL_IDX_W'(32'({in_tag_i.carrier, in_tag_i.entry}));
   assign cell_id = cell_cfg_i[cell_index].cell_id;
   assign second_reference = in_tag_i.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4);
+
+  // 2^48 is 2^39 blocks of 512 and 2^39 is 2 modulo 3, so every index wrap adds 2 to
+  // (n0 >> 9) mod 3. The wrap count with its bits swapped is 2 w mod 3, summed as one more digit.
+  assign wrap_digit = {in_tag_i.start_wraps[0], in_tag_i.start_wraps[1]};
+  assign start_blocks = {6'd0, wrap_digit, 1'b0, in_tag_i.start_index[INDEX_W-1:9]};
 
   always_ff @(posedge clk) begin
     if (in_valid_i) begin
@@ -86,7 +93,7 @@ module hoh_post_setup
       log2_s1_q <= post_log2(in_tag_i.size);
       is_1536_s1_q <= in_tag_i.size == FFT_1536;
       start_low_s1_q <= in_tag_i.start_index[BIN_W-1:0];
-      start_digits_s1_q <= digit_sum_48({9'd0, in_tag_i.start_index[INDEX_W-1:9]});
+      start_digits_s1_q <= digit_sum_48(start_blocks);
       cell_digits_s1_q <= digit_sum_12(12'(cell_id));
       cell_parity_s1_q <= cell_id[0];
       lane_k_raw_s1_q[0] <= KW'({1'b0, in_bin_i}) - KW'(in_tag_i.ifo);

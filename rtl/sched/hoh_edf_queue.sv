@@ -124,6 +124,7 @@ module hoh_edf_queue
     job.symbol      = fields.symbol;
     job.position    = rest.position;
     job.start_index = rest.start_index;
+    job.start_wraps = '0;
     job.size        = fields.size;
     job.inverse     = rest.inverse;
     job.extended_cp = fields.extended_cp;

@@ -17,6 +17,7 @@ module hoh_window_sched
     input hoh_bw_e       [NUM_CARRIERS-1:0]              carrier_bw_i,
     input logic          [NUM_CARRIERS-1:0][ SPAN_W-1:0] carrier_backoff_i,
     input logic          [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_i,
+    input logic          [NUM_CARRIERS-1:0][WRAPS_W-1:0] carrier_wraps_i,
 
     // job sources
     input  logic                        ctrl_job_valid_i,
@@ -507,8 +508,20 @@ module hoh_window_sched
 
   // start pulses
   hoh_job_t started;
+  logic [WRAPS_W-1:0] start_carrier_wraps;
+  logic start_before_wrap;
+
+  // A started capture window is in the store, well within 2^47 samples of the index, so the top
+  // bits alone show an index wrap between its start and the index.
+  assign start_carrier_wraps = carrier_wraps_i[start_job.carrier];
+  assign start_before_wrap = start_job.start_index[INDEX_W-1] &&
+      !carrier_index_i[start_job.carrier][INDEX_W-1];
+
   always_comb begin
     started = start_job;
+    if (!start_before_wrap) started.start_wraps = start_carrier_wraps;
+    else if (start_carrier_wraps == '0) started.start_wraps = WRAPS_W'(2);
+    else started.start_wraps = start_carrier_wraps - WRAPS_W'(1);
     if (take_valid) begin
       started.grid_valid = 1'b1;
       started.grid = {pair_free, 1'b0};

@@ -18,6 +18,7 @@ module hoh_core_windows
     input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg,
     input hoh_bw_e [NUM_CARRIERS-1:0] timebase_bw,
     input logic [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_q,
+    input logic [NUM_CARRIERS-1:0][WRAPS_W-1:0] carrier_wraps_q,
 
     // job sources
     input logic ctrl_job_valid,
@@ -127,6 +128,7 @@ module hoh_core_windows
       .carrier_bw_i              (timebase_bw),
       .carrier_backoff_i         (carrier_backoff),
       .carrier_index_i           (carrier_index_q),
+      .carrier_wraps_i           (carrier_wraps_q),
       .ctrl_job_valid_i          (ctrl_job_valid),
       .ctrl_job_ready_o          (ctrl_job_ready),
       .ctrl_job_i                (ctrl_job),

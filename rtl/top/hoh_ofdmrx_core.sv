@@ -186,6 +186,7 @@ module hoh_ofdmrx_core
 
   // last published index per carrier, the scheduler's view of the capture store
   logic [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_q;
+  logic [NUM_CARRIERS-1:0][WRAPS_W-1:0] carrier_wraps_q;
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
     localparam int unsigned FIRST = NUM_ANTENNAS * carrier;
@@ -247,6 +248,17 @@ module hoh_ofdmrx_core
       else if (carrier_stop[carrier]) carrier_index_q[carrier] <= '0;
       else if (ingress_sample_valid[FIRST]) carrier_index_q[carrier] <= ingress_sample_index[FIRST];
     end
+
+    // index wraps modulo 3, counted beside the index so that both change together
+    always_ff @(posedge clk or negedge core_rst_n) begin
+      if (!core_rst_n) carrier_wraps_q[carrier] <= '0;
+      else if (carrier_stop[carrier]) carrier_wraps_q[carrier] <= '0;
+      else if (ingress_sample_valid[FIRST] && carrier_index_q[carrier][INDEX_W-1] &&
+               !ingress_sample_index[FIRST][INDEX_W-1]) begin
+        carrier_wraps_q[carrier] <= (carrier_wraps_q[carrier] == WRAPS_W'(2)) ? '0 :
+            carrier_wraps_q[carrier] + WRAPS_W'(1);
+      end
+    end
   end
 
   // scheduler, capture reads, fft, post-fft correction and replicas
@@ -293,6 +305,7 @@ module hoh_ofdmrx_core
       .cell_cfg(cell_cfg),
       .timebase_bw(timebase_bw),
       .carrier_index_q(carrier_index_q),
+      .carrier_wraps_q(carrier_wraps_q),
       .ctrl_job_valid(ctrl_job_valid),
       .ctrl_job_ready(ctrl_job_ready),
       .ctrl_job(ctrl_job),

@@ -14,6 +14,7 @@ KIND = {"pss": 0, "sss": 1, "pilot": 2, "data": 3, "tap": 4}
 SIZES = {128: 0, 256: 1, 512: 2, 1024: 3, 2048: 4, 1536: 5}
 RESOURCE_BLOCKS = {128: 6, 256: 15, 512: 25, 1024: 50, 1536: 75, 2048: 100}
 TURN = 2 ** 32
+INDEX_SPAN = 2 ** 48
 NUM_CELLS = 16
 
 
@@ -97,7 +98,7 @@ def make_job(rng, cells, n, kind, ifo=0, start=None, ramp=None, symbol=None, ext
         "size": n,
         "inverse": inverse,
         "ifo": ifo,
-        "start": int(rng.integers(0, 2 ** 48)) if start is None else start,
+        "start": int(rng.integers(0, INDEX_SPAN)) if start is None else start,
         "ramp": int(rng.integers(0, TURN)) if ramp is None else ramp,
         "symbol": int(rng.integers(0, 7)) if symbol is None else symbol,
         "extended": bool(rng.integers(0, 2)) if extended is None else extended,
@@ -200,8 +201,23 @@ def case_mixed(rng, cells):
     return jobs
 
 
+def case_wrap(rng, cells):
+    """window starts on both sides of the 2^48 index wrap and after later wraps, given in continuous
+    time; the stimulus carries the start modulo 2^48 and the wraps modulo 3"""
+    jobs = []
+    for wraps, offset in ((1, -1536 - 700), (1, 0), (1, 200), (1, 1535), (2, 333), (3, 1024), (4, 77)):
+        start = wraps * INDEX_SPAN + offset
+        for ifo in (1, -1, 2, -2, 4, -5, 31, 3):
+            kind = str(rng.choice(["pss", "sss", "data"]))
+            jobs.append((make_job(rng, cells, 1536, kind, ifo=ifo, start=start, gap=int(rng.integers(0, 3))),
+                         None))
+    for n in (128, 2048):
+        jobs.append((make_job(rng, cells, n, "data", ifo=1, start=INDEX_SPAN + 200), None))
+    return jobs
+
+
 CASES = {"shift": case_shift, "half": case_half, "pilots": case_pilots, "inverse": case_inverse,
-         "mixed": case_mixed}
+         "mixed": case_mixed, "wrap": case_wrap}
 
 
 def main():
@@ -223,9 +239,10 @@ def main():
             if mantissa is None:
                 mantissa = random_bins(rng, n)
             kind_code = JOB[job["type"]]
-            stimulus.write(f"1 {kind_code} {SIZES[n]} {int(job['inverse'])} {job['ifo']} {job['start']} "
-                           f"{job['ramp']} {job['symbol']} {int(job['extended'])} {job['entry'] // 8} "
-                           f"{job['entry'] % 8} {job['exponent']} {job['gap']} {job['reset']}\n")
+            stimulus.write(f"1 {kind_code} {SIZES[n]} {int(job['inverse'])} {job['ifo']} "
+                           f"{job['start'] % INDEX_SPAN} {job['ramp']} {job['symbol']} {int(job['extended'])} "
+                           f"{job['entry'] // 8} {job['entry'] % 8} {job['exponent']} {job['gap']} "
+                           f"{job['reset']} {(job['start'] // INDEX_SPAN) % 3}\n")
             for j in range(n // 2):
                 b0, b1 = mantissa[2 * j], mantissa[2 * j + 1]
                 stimulus.write(f"2 {int(b0.real)} {int(b0.imag)} {int(b1.real)} {int(b1.imag)}\n")

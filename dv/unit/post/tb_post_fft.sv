@@ -99,13 +99,14 @@ module tb_post_fft;
             entry,
             exponent,
             gap,
-            reset_beat;
+            reset_beat,
+            wraps;
         longint start, ramp;
         hoh_tag_t tag;
         int beats;
         items = $fscanf(
             stimulus_fd,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             job_type,
             size,
             inverse,
@@ -118,15 +119,17 @@ module tb_post_fft;
             entry,
             exponent,
             gap,
-            reset_beat
+            reset_beat,
+            wraps
         );
-        if (items != 13) $fatal(1, "TEST FAILED: unreadable job line");
+        if (items != 14) $fatal(1, "TEST FAILED: unreadable job line");
         tag = '0;
         tag.job_type = hoh_job_type_e'(job_type);
         tag.size = hoh_fft_size_e'(size);
         tag.inverse = inverse[0];
         tag.ifo = IFO_W'(ifo);
         tag.start_index = INDEX_W'(start);
+        tag.start_wraps = WRAPS_W'(wraps);
         tag.ramp_step = PHASE_W'(ramp);
         tag.symbol = SYMBOL_W'(symbol);
         tag.extended_cp = extended[0];

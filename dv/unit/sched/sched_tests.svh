@@ -901,6 +901,7 @@ task automatic run_test(string name);
     "sched_loop_cmd_behind": test_loop_cmd_behind();
     "sched_loop_cmd_wrap_near": test_loop_cmd_wrap(100);
     "sched_loop_cmd_wrap_across": test_loop_cmd_wrap(5000);
+    "sched_loop_cmd_wrap_window": test_loop_cmd_wrap(1000);
     default: begin
       $error("unknown test %s", name);
       errors++;

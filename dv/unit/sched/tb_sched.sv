@@ -32,6 +32,7 @@ module tb_sched;
   hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw;
   logic [NUM_CARRIERS-1:0][SPAN_W-1:0] carrier_backoff;
   logic [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index;
+  logic [NUM_CARRIERS-1:0][WRAPS_W-1:0] carrier_wraps;
   logic ctrl_valid;
   logic ctrl_ready;
   hoh_job_t ctrl_job;
@@ -100,6 +101,7 @@ module tb_sched;
       .carrier_bw_i              (carrier_bw),
       .carrier_backoff_i         (carrier_backoff),
       .carrier_index_i           (carrier_index),
+      .carrier_wraps_i           (carrier_wraps),
       .ctrl_job_valid_i          (ctrl_valid),
       .ctrl_job_ready_o          (ctrl_ready),
       .ctrl_job_i                (ctrl_job),
@@ -220,6 +222,13 @@ module tb_sched;
     return value;
   endfunction
 
+  // index wraps before a sample count, modulo 3
+  function automatic logic [WRAPS_W-1:0] wraps_of(longint count);
+    longint wraps;
+    wraps = count >>> INDEX_W;
+    return WRAPS_W'(((wraps % 3) + 3) % 3);
+  endfunction
+
   function automatic hoh_cplx_t sample_value(int stream, longint index);
     hoh_cplx_t value;
     longint mix;
@@ -262,6 +271,7 @@ module tb_sched;
     if (!ingress_on) begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
         carrier_index[carrier] <= INDEX_W'(next_index[carrier] - 1);
+        carrier_wraps[carrier] <= wraps_of(next_index[carrier] - 1);
       end
     end else begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
@@ -273,6 +283,7 @@ module tb_sched;
                 capture_word(2 * carrier + antenna, next_index[carrier]);
           end
           carrier_index[carrier] <= INDEX_W'(next_index[carrier]);
+          carrier_wraps[carrier] <= wraps_of(next_index[carrier]);
           if (first_write_cycle[carrier] < 0) begin
             first_write_cycle[carrier] = now;
             first_write_index[carrier] = next_index[carrier];
@@ -280,6 +291,16 @@ module tb_sched;
           next_index[carrier]++;
         end
       end
+    end
+  end
+
+  // wraps of every started window
+  always @(posedge clk) begin
+    logic [WRAPS_W-1:0] wraps;
+    wraps = wraps_of(unwrap(reader_job.carrier, reader_job.start_index));
+    if (rst_n && reader_start && reader_job.start_wraps != wraps) begin
+      $error("window at %0d carries %0d index wraps, expected %0d", reader_job.start_index,
+             reader_job.start_wraps, wraps);
     end
   end
 

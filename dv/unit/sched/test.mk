@@ -83,11 +83,15 @@ TESTS += sched_loop_cmd_behind
 test-sched_loop_cmd_behind:
 	$(call sim_run,sched_loop_cmd_behind,tb_sched,dv/unit/sched/tb.f,31,+test=sched_loop_cmd_behind)
 
-# a command in time a few samples before the index wrap, the preload 30,000 samples before it
-TESTS += sched_loop_cmd_wrap_near sched_loop_cmd_wrap_across
+# a command in time a few samples before the index wrap, the preload 30,000 samples before it, and
+# one that leaves the symbol-0 window of its slot across the wrap
+TESTS += sched_loop_cmd_wrap_near sched_loop_cmd_wrap_across sched_loop_cmd_wrap_window
 
 test-sched_loop_cmd_wrap_near:
 	$(call sim_run,sched_loop_cmd_wrap_near,tb_sched,dv/unit/sched/tb.f,31,+test=sched_loop_cmd_wrap_near +index_preload=281474976680656)
 
 test-sched_loop_cmd_wrap_across:
 	$(call sim_run,sched_loop_cmd_wrap_across,tb_sched,dv/unit/sched/tb.f,32,+test=sched_loop_cmd_wrap_across +index_preload=281474976680656)
+
+test-sched_loop_cmd_wrap_window:
+	$(call sim_run,sched_loop_cmd_wrap_window,tb_sched,dv/unit/sched/tb.f,33,+test=sched_loop_cmd_wrap_window +index_preload=281474976680656)

@@ -622,21 +622,6 @@ in the testbench and every sample with a floating-point rotation.
 Each test runs with ``make test-<name>``. The same testbenches also build and
 pass under Verilator 5.052 (``--binary --timing --assert``).
 
-Two proofs sit in ``dv/formal/sched`` and run with SymbiYosys from that
-folder.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 48 30
-
-   * - Proof
-     - Statement
-     - Kind
-   * - ``sched_owner.sby``
-     - One owner per PDP buffer and per grid pair, a grid is freed only by
-       its owner or its carrier's soft reset (``hoh_reservations``)
-     - k-induction, complete
-   * - ``rot_phase.sby``
-     - The first three beats of a linear job carry fw n + offset of the set
-       in force at n on both lanes, with fw and n limited to 4 bits and m to 5
-     - bounded, 18 cycles
+The proofs of the rotator phase, the loop parameters, the reservations and
+the EDF queue sit in ``dv/formal/sched`` and run under ``make formal``. The
+test plan gives each statement, kind, depth and result (Formal).

@@ -1351,33 +1351,130 @@ points are:
 Formal
 ------
 
-SymbiYosys proves these properties at small sizes (queue of 4 places, 2 grids,
-1 PDP buffer, 2 entries). Each is also a concurrent assertion in the unit's
-checker module and runs in every simulation. A bounded proof states its depth
-in the result.
+SymbiYosys proves each property below on one unit, read through Yosys's
+SystemVerilog front end, and ``make formal`` runs every proof of
+``dv/formal``. A proof passes only when every engine returns PASS, so an
+undecided or failed proof fails the target. Each proved property is also a
+concurrent assertion in the unit's checker module (named in the table) and
+runs in every simulation.
+
+The bounded proofs start from reset, except ``rot_phase``, which starts from
+any register state so that whatever windows the rotator served before, in
+whatever order, count as its history. Wide operands are limited to a few free
+bits placed around the points where the design splits its sums (the 16-bit
+product halves, the 14-bit window span and the 32-bit index halves), because
+the solvers do not finish with full-width products. Words are free in bits 0,
+1 and 16, indices in bits 0 to 3, 13, 16, 31, 32 and 46, and offsets in bits
+0, 1, 16 and 31.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 14 46 16 24
 
-   * - Property
+   * - Proof
      - Statement
+     - Kind
+     - Checker assertions
    * - ``rot_phase``
-     - The rotator phase of sample n is fw n + offset modulo 2^32 for the set
-       in force at n.
-   * - ``sched_deadline``
-     - No job starts after its deadline. No two jobs' FFT beats overlap.
+     - A job of any read order (linear, the 1536-point stride order, CP
+       pairs) and size, started from any rotator state, with its switch index
+       m anywhere within 2^46 samples of the window: every lane of the first
+       five beats carries fw n + offset modulo 2^32 of the set in force at
+       sample n (old set before m, new set from m on).
+     - bounded, depth 11
+     - ``hoh_rotator_chk``: ``lane0_phase_a``, ``lane1_phase_a``,
+       ``first_after_setup_a``
+   * - ``loop_word``
+     - A loop command's word takes effect at its named index, or, while its
+       cell is being visited, at the latest of that index, the open slot's
+       start and the end of the last window made. The new set's phase at that
+       index equals the old set's, and the first command of a cell loads its
+       own word and offset. Two commands, two cells, one carrier.
+     - bounded, depth 20
+     - ``hoh_loop_params_chk``: ``named_index_a``, ``word_at_index_a``,
+       ``first_set_a``, ``phase_continues_a``
    * - ``sched_owner``
-     - A grid or PDP buffer has at most one owner, and only its owner
-       releases it.
-   * - ``sched_progress``
-     - A job with its reservations free starts or is dropped within a bound.
-   * - ``ring_integrity``
-     - ``RING_WR`` advances only after OKAY, never onto ``RING_RD``, and no
-       burst targets an unread slot.
+     - A grid pair and a PDP buffer have one owner each, and a grid is freed
+       only by its owner or its carrier's soft reset (``hoh_reservations``).
+     - k-induction, depth 6
+     - ``hoh_reservations_chk``
+   * - ``sched_deadline``
+     - On the EDF queue at its 64 places: no job starts on or after its
+       deadline, an FFT job starts only when the last job's input beats have
+       all been given and a capture job only when the reader is free, and
+       while a job that could start waits (current generation, more than 12
+       cycles to its deadline, executor and reservations free, cell not held)
+       some job starts within 6 cycles.
+     - bounded, depth 14
+     - ``hoh_edf_queue_chk``: ``start_before_deadline_a``, ``progress_a``;
+       ``hoh_window_sched_chk``: ``fft_input_apart_a``
+   * - ``ring``
+     - On the report DMA with ring sizes of 2 to 5 records and a firmware
+       model that frees written records in order: the unread count equals
+       ``RING_WR`` - ``RING_RD`` modulo the size and stays below it, so
+       ``RING_WR`` never reaches ``RING_RD``. A record burst goes to
+       ``RING_BASE`` + 64 ``RING_WR`` and never into a full ring.
+       ``RING_WR`` moves only on an OKAY to a record burst, by one slot. Once
+       the master is idle with nothing waiting, every released record has
+       been written or counted in one drop counter.
+     - bounded, depth 18
+     - ``hoh_report_dma_chk``: ``record_slot_a``, ``never_past_rd_a``,
+       ``pointer_moves_on_okay_a``, ``pointer_advance_a``,
+       ``release_order_a``, ``release_order_seq_a``, ``taken_once_a``,
+       ``written_record_a``
 
-``rot_phase`` and ``sched_owner`` exist in ``dv/formal/sched``, and the
-scheduler manual gives their kind and depth. The other three are planned.
+The proofs assume what the units' neighbours guarantee. The rotator gets one
+job start at a time and the first beat of a job only after its start phase
+is set (five cycles). The loop parameters see the visited cell's open slot
+and last window end held while a command is placed. The EDF queue gets a job
+only where a place is free, and its executors, reservations and cell states
+hold still over the run, because the progress bound is stated for a job
+whose executor and reservations stay free. The executors may still hold a
+job from before the run.
+
+The depth of each bounded proof is the longest run the solver finished within
+a few minutes, and it limits what the proof reaches. In ``rot_phase`` a
+1536-point job does not reach its second stride sequence. In
+``sched_deadline`` the queue holds at most 13 jobs, and every job is taken to
+enter at least 16 cycles before its deadline, because a job that wins the tree
+with four cycles or fewer left is not started and holds the tree until it is
+removed (known issues, ``edf_doomed_winner``). In ``ring`` one record is
+written and answered and the next one taken, so records leaving in release
+order and each written once are shown by the checker's assertions in
+simulation only (the ring and DMA unit tests and every top-level test), not by
+the proof. The 32-record queue does not fill, so its drop is not reached.
+
+Results of the last run (``make formal``), each proof alone on a loaded
+machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 20 36
+
+   * - Proof
+     - Result
+     - Wall time
+     - Make target
+   * - ``rot_phase``
+     - proved
+     - 75 s
+     - ``make formal-rot_phase``
+   * - ``loop_word``
+     - proved
+     - 24 s
+     - ``make formal-loop_word``
+   * - ``sched_owner``
+     - proved
+     - 
+     - ``make formal-sched_owner``
+   * - ``sched_deadline``
+     - proved
+     - 251 s
+     - ``make formal-sched_deadline``
+   * - ``ring``
+     - proved
+     - 72 s
+     - ``make formal-ring``
 
 Mutants
 -------

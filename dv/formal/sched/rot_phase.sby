@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 18
+depth 11
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang hoh_pkg.sv hoh_sched_pkg.sv hoh_rotator_table_pkg.sv hoh_rotator.sv rot_phase_formal.sv --top rot_phase_formal
+read_slang hoh_pkg.sv hoh_sched_pkg.sv formal_operand_pkg.sv hoh_rotator_table_pkg.sv hoh_rotator.sv rot_phase_formal.sv --top rot_phase_formal
 prep -top rot_phase_formal
 async2sync
 
@@ -15,4 +15,5 @@ async2sync
 ../../../rtl/sched/hoh_sched_pkg.sv
 ../../../rtl/sched/hoh_rotator_table_pkg.sv
 ../../../rtl/sched/hoh_rotator.sv
+formal_operand_pkg.sv
 rot_phase_formal.sv

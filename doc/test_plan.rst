@@ -1334,19 +1334,61 @@ Reset tests
 Coverage
 --------
 
-Line and branch coverage is measured in Verilator on the same tests, with a
-goal of 90 %. Every exclusion is listed with its reason. The functional cover
-points are:
+Line and branch coverage of the RTL is measured in Verilator by ``make
+coverage``, which runs every unit test with line and branch counting and
+merges the counts with ``verilator_coverage`` and ``lcov`` (Debian's
+``lcov`` package). The files matched by ``dv/coverage/exclusions.txt`` are
+left out, each for the reason given there: the bound checkers and the
+simulation models of the SRAM macros. Every other file of the two shipped
+builds must have counts, and lines and branches must each reach 90 %, or the
+target fails.
 
-- bandwidth, prefix and duplex of every carrier, crossed
-- every cell state transition and every command in every state
-- every row of the meeting tables of the interface manual
-- queue occupancy reaching the 32 shared places and all 64 places
-- all eight grids and all four PDP buffers in use
-- each interrupt source, ring full, DMA error and snapshot cancel
-- equalizer drop, MMSE and MRC
-- each period length of the 15 MHz pattern at a beat and at a PPS edge
-- index wrap inside a window
+The top-level testbench does not yet build in Verilator, so the core
+(``hoh_ofdmrx_core`` and its four partitions) and both tops have no counts,
+and ``make coverage`` fails on them until the top-level tests run there too.
+The figure over the files that have counts is in the README, with the run it
+comes from.
+
+The functional cover points are counted by ``hoh_cover_points``
+(``dv/tb/hoh_cover_points.sv``), which both top-level testbenches instantiate
+beside the design. It holds them as covergroups and also keeps its own count
+of every bin, because the simulators' coverage totals read zero, and prints
+every bin as a ``COVER`` line at the end of a run. ``make coverage-points``
+sums those lines over the top-level runs that ``make test`` left in the build
+folder, so nothing is simulated again, and lists every bin by name as hit or
+not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Bins
+   * - Carrier configuration
+     - Carrier, bandwidth, prefix and duplex of every cell that enters TRACK,
+       crossed (``config_c<carrier>_<bandwidth>_<prefix>_<duplex>``).
+   * - Cell table
+     - Every transition between the cell states of the interface manual
+       (``cell_<from>_to_<to>``, ten bins) and every firmware command in
+       every state (``command_<command>_in_<state>``, fifteen bins). A
+       transition outside the ten is counted as a bin of its own.
+   * - Interrupts and ring
+     - Every interrupt source of the build (``irq_<source>``), a record
+       dropped on a full ring, a DMA error response and a snapshot cancel.
+   * - Queue and reservations
+     - EDF queue occupancy of 32 places or more and of all 64 places, all
+       eight grids busy, all four PDP buffers busy.
+   * - Equalizer (receiver)
+     - Elements sent in MMSE and in MRC mode, a dropped symbol.
+   * - Index wrap
+     - A capture window whose samples cross the 48-bit index wrap.
+
+Two further cover points are not counted yet: the rows of the
+meeting tables of the interface manual, whose cases need a probe of each
+table's two requests in the same cycle, and the period lengths of the 15 MHz
+sample pattern at a beat and at a PPS edge. Each bin's result comes from the
+runs of ``make test``, and no full run of the top-level tests has been made
+with the cover points in place.
 
 Formal
 ------
@@ -1399,15 +1441,21 @@ the solvers do not finish with full-width products. Words are free in bits 0,
      - k-induction, depth 6
      - ``hoh_reservations_chk``
    * - ``sched_deadline``
-     - On the EDF queue at its 64 places: no job starts on or after its
+     - On the EDF queue at its 64 places, with jobs admitted any number of
+       cycles before their deadlines: no job starts on or after its
        deadline, an FFT job starts only when the last job's input beats have
-       all been given and a capture job only when the reader is free, and
-       while a job that could start waits (current generation, more than 12
-       cycles to its deadline, executor and reservations free, cell not held)
-       some job starts within 6 cycles.
+       all been given, and a capture job only when the reader is free.
      - bounded, depth 14
-     - ``hoh_edf_queue_chk``: ``start_before_deadline_a``, ``progress_a``;
+     - ``hoh_edf_queue_chk``: ``start_before_deadline_a``;
        ``hoh_window_sched_chk``: ``fft_input_apart_a``
+   * - ``sched_progress``
+     - The same queue and statements, with every job admitted at least 16
+       cycles before its deadline, and also: while a job that could start
+       waits (current generation, more than 12 cycles to its deadline,
+       executor and reservations free, cell not held), some job starts
+       within 6 cycles.
+     - bounded, depth 14
+     - ``hoh_edf_queue_chk``: ``progress_a`` (bound 16)
    * - ``ring``
      - On the report DMA with ring sizes of 2 to 5 records and a firmware
        model that frees written records in order: the unread count equals
@@ -1417,7 +1465,7 @@ the solvers do not finish with full-width products. Words are free in bits 0,
        ``RING_WR`` moves only on an OKAY to a record burst, by one slot. Once
        the master is idle with nothing waiting, every released record has
        been written or counted in one drop counter.
-     - bounded, depth 18
+     - bounded, depth 20
      - ``hoh_report_dma_chk``: ``record_slot_a``, ``never_past_rd_a``,
        ``pointer_moves_on_okay_a``, ``pointer_advance_a``,
        ``release_order_a``, ``release_order_seq_a``, ``taken_once_a``,
@@ -1434,18 +1482,24 @@ job from before the run.
 
 The depth of each bounded proof is the longest run the solver finished within
 a few minutes, and it limits what the proof reaches. In ``rot_phase`` a
-1536-point job does not reach its second stride sequence. In
-``sched_deadline`` the queue holds at most 13 jobs, and every job is taken to
-enter at least 16 cycles before its deadline, because a job that wins the tree
-with four cycles or fewer left is not started and holds the tree until it is
+1536-point job does not reach its second stride sequence. In the queue proofs
+the queue holds at most 13 jobs. ``sched_progress`` takes every job to enter
+at least 16 cycles before its deadline, because a job that wins the tree with
+four cycles or fewer left is not started and holds the tree until it is
 removed (known issues, ``edf_doomed_winner``). In ``ring`` one record is
-written and answered and the next one taken, so records leaving in release
-order and each written once are shown by the checker's assertions in
-simulation only (the ring and DMA unit tests and every top-level test), not by
-the proof. The 32-record queue does not fill, so its drop is not reached.
+written and answered and the next one's burst is issued, so records leaving
+in release order and each written once are shown by the checker's assertions
+in simulation only (the ring and DMA unit tests and every top-level test), not
+by the proof. The 32-record queue does not fill, so its drop is not reached.
 
-Results of the last run (``make formal``), each proof alone on a loaded
-machine:
+Each proof except ``sched_owner`` was also run once against a deliberate
+fault in a copy of its unit, and each fault failed the proof: the CP pair
+phase of the rotator, the loop parameters' offset sum and placement choice, the
+queue's check of the winner's time left, and a ring that never reads full.
+The depth of ``ring`` is the least at which the last of these fails.
+
+Results of the last runs, each proof by its own make target on a machine
+loaded about four times over:
 
 .. list-table::
    :header-rows: 1
@@ -1461,19 +1515,23 @@ machine:
      - ``make formal-rot_phase``
    * - ``loop_word``
      - proved
-     - 24 s
+     - 56 s
      - ``make formal-loop_word``
    * - ``sched_owner``
      - proved
-     - 
+     - 4 s
      - ``make formal-sched_owner``
    * - ``sched_deadline``
      - proved
-     - 251 s
+     - 159 s
      - ``make formal-sched_deadline``
+   * - ``sched_progress``
+     - proved
+     - 226 s
+     - ``make formal-sched_progress``
    * - ``ring``
      - proved
-     - 72 s
+     - 197 s
      - ``make formal-ring``
 
 Mutants
@@ -1485,7 +1543,34 @@ of operators. The table of old text, new text and catching test is committed
 before any run. These are deliberate test bugs. Each is applied to a copy of
 the RTL and run against its test, and a survivor gets a new test or is shown
 equivalent, with at most two waived for a stated reason. ``make mutants`` runs
-them.
+them, and ``make test`` runs the same script as its test ``mutants``.
+
+``dv/mutants/mutants.tsv`` holds 35 rows drawn over the twelve unit groups of
+``dv/mutants/enabled.txt`` (M012 and M034 left it because their files do not
+build). The script first runs every named test on an unmutated copy, because a
+failure there would pass for a kill, and then each mutant on its own copy. A
+row whose line is gone, whose test does not pass unmutated, which times out
+or whose proof fails makes the run fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Outcome
+     - Rows
+   * - killed
+     - 30 (M001 to M005, M007 to M011, M014 to M020, M022 to M030, M032,
+       M033, M036, M037)
+   * - proved equivalent
+     - 3: M006, M013 and M035, each by its proof in ``dv/mutants/eqy``
+   * - waived
+     - 2: M021 (a product register overwritten before any read, whose
+       equivalence proof left one partition undecided) and M031 (a parameter
+       default that every instance overrides)
+
+The last ``make mutants`` run (one simulation at a time, with the 26
+unmutated baseline runs first) took 22 minutes of wall time and 1,023
+CPU-seconds.
 
 Simulator speed
 ---------------

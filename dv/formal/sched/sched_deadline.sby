@@ -6,7 +6,7 @@ depth 14
 abc bmc3
 
 [script]
-read_slang hoh_pkg.sv hoh_sched_pkg.sv hoh_ram_pkg.sv hoh_ram_1r1w.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeram7_256x256.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv hoh_edf_queue.sv sched_deadline_formal.sv --top sched_deadline_formal
+read_slang -G PROGRESS=0 -G ADMIT_AHEAD=1 hoh_pkg.sv hoh_sched_pkg.sv hoh_ram_pkg.sv hoh_ram_1r1w.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeram7_256x256.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x28.sv hoh_edf_queue.sv sched_deadline_formal.sv --top sched_deadline_formal
 prep -top sched_deadline_formal
 async2sync
 

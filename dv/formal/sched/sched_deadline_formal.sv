@@ -1,7 +1,11 @@
 module sched_deadline_formal
   import hoh_pkg::*;
   import hoh_sched_pkg::*;
-(
+#(
+    // the progress bound holds for jobs admitted at least ADMIT_AHEAD cycles ahead
+    parameter bit PROGRESS = 1'b1,
+    parameter int unsigned ADMIT_AHEAD = 16
+) (
     input logic                clk,
     input logic                enq_valid,
     input hoh_job_type_e       enq_type,
@@ -120,12 +124,11 @@ module sched_deadline_formal
     end
   end
 
-  // The admission rule: a job enters only where a place is free. The proof also takes every job
-  // to enter at least ADMIT_AHEAD cycles before its deadline, because a job that wins the tree
-  // with four cycles or fewer left is not started and holds the tree until it is removed. Every
-  // other input of the queue holds still over the run, because the progress bound is stated for a
-  // job whose executor and reservations stay free.
-  localparam int unsigned ADMIT_AHEAD = 16;
+  // The admission rule: a job enters only where a place is free, and ahead of its deadline. The
+  // progress proof takes every job to enter at least ADMIT_AHEAD cycles before its deadline,
+  // because a job that wins the tree with four cycles or fewer left is not started and holds the
+  // tree until it is removed. Every other input of the queue holds still over the run, because the
+  // progress bound is stated for a job whose executor and reservations stay free.
 
   logic [CYCLE_W-1:0] enq_left;
   assign enq_left = enq_deadline - now_q;
@@ -229,7 +232,7 @@ module sched_deadline_formal
       if (start_valid && is_capture_job(start_job.job_type)) assert (reader_count_q == '0);
 
       // a startable job, or one ahead of it, starts within the bound
-      assert (idle_q < 4'(BOUND));
+      if (PROGRESS) assert (idle_q < 4'(BOUND));
     end
   end
 

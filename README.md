@@ -112,10 +112,13 @@ Outside CI, `make measure` runs the long top-level runs and seed sets listed in 
 EVM sweep, the target sets, and the basic top-level tests over their whole waveform as
 `test-top_smoke_1m4_full` and four more) and prints each figure beside its requirement. `make synth` synthesizes every
 shipped build at the slow ASAP7 corner and prints figures by unit, and
-`make synth-unit UNIT=<module>` synthesizes one unit. `make formal` runs the scheduler proofs.
-`make coverage` runs the unit tests in Verilator and gives the RTL's line and branch coverage
-without the bound checkers (it needs Debian's `lcov`). The tools and the steps they run are
-listed in `tools/README.rst`.
+`make synth-unit UNIT=<module>` synthesizes one unit. `make formal` runs the proofs of the
+rotator, the loop parameters, the scheduler and the record ring. `make coverage` runs the unit
+tests in Verilator and gives the RTL's line and branch coverage without the files listed in
+`dv/coverage/exclusions.txt` (it needs Debian's `lcov`), and `make coverage-points` lists the
+test plan's functional cover bins, hit or not, from the top-level runs of `make test`. The test
+plan gives each proof, the coverage rules and the mutation results. The tools and the steps
+they run are listed in `tools/README.rst`.
 
 | folder | contents |
 |---|---|
@@ -124,7 +127,8 @@ listed in `tools/README.rst`.
 | `dv/tb/` | the class-based top-level testbench |
 | `dv/unit/` | unit testbenches and the make fragments of every test |
 | `dv/mutants/` | the mutation table, its scripts and equivalence proofs |
-| `dv/formal/` | scheduler proofs (`make formal`, outside CI) |
+| `dv/formal/` | proofs of the rotator, scheduler and record ring (`make formal`) |
+| `dv/coverage/` | the files left out of the line and branch figure, each with its reason |
 | `doc/` | reference manuals (reStructuredText) |
 | `syn/` | synthesis constraints |
 | `sw/` | the register header |
@@ -165,7 +169,8 @@ ran on where the design changed after them.
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack -304.8 ps, total -88,255 ps (channel estimator slot hand-over and sums, window reader rotator start phase, SSS products, scheduler enqueue), 1,055,111 cells, 567 macros holding 5,639,488 bits; best run so far -181.1 ps | met | `make -k synth SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack -229.4 ps, total -21,191 ps (channel estimator slot sums, equalizer pilot power sum and reciprocal output product), 901,132 cells, 519 macros holding 4,719,872 bits; best run so far -88.9 ps | met | `make -k synth SYNTH_EFFORT=medium` |
 | units alone, slow corner, 2,959 ps | channel estimator +222.9 ps, replica generator +223.9 ps, cell control +810.5 ps, equalizer +832.8 ps, tracking loop +1,236.8 ps, window scheduler +876.3 ps, SSS detector +979.4 ps | met | `make synth-unit UNIT=<module> SYNTH_EFFORT=medium` |
-| scheduler proofs | one owner per PDP buffer and grid pair proved by k-induction, rotator phase exactness bounded at 18 cycles with 4-bit words | | `make formal` |
+| proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 12 minutes one proof at a time on a loaded machine | proved | `make formal` |
+| mutants | 35 rows over twelve unit groups: 30 killed, 3 proved equivalent, 2 waived, 1,023 CPU-seconds | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3
 dv/model/probes.py`, outside CI) give 0.0022 to 0.0043 sample timing RMS for a single path

@@ -1388,7 +1388,9 @@ meeting tables of the interface manual, whose cases need a probe of each
 table's two requests in the same cycle, and the period lengths of the 15 MHz
 sample pattern at a beat and at a PPS edge. Each bin's result comes from the
 runs of ``make test``, and no full run of the top-level tests has been made
-with the cover points in place.
+with the cover points in place. Over the three runs made with them
+(``top_rx_evm_qpsk_mrc_1m4``, ``top_ring_full`` and ``top_dma_error``), 13 of
+the 97 bins were hit, which says nothing yet about the other tests.
 
 Formal
 ------
@@ -1498,8 +1500,9 @@ phase of the rotator, the loop parameters' offset sum and placement choice, the
 queue's check of the winner's time left, and a ring that never reads full.
 The depth of ``ring`` is the least at which the last of these fails.
 
-Results of the last runs, each proof by its own make target on a machine
-loaded about four times over:
+Results of the last ``make -j2 formal``, two proofs at a time on a machine
+loaded about four times over, 7 minutes of wall time and 398 CPU-seconds in
+all:
 
 .. list-table::
    :header-rows: 1
@@ -1511,27 +1514,27 @@ loaded about four times over:
      - Make target
    * - ``rot_phase``
      - proved
-     - 75 s
+     - 169 s
      - ``make formal-rot_phase``
    * - ``loop_word``
      - proved
-     - 56 s
+     - 42 s
      - ``make formal-loop_word``
    * - ``sched_owner``
      - proved
-     - 4 s
+     - 5 s
      - ``make formal-sched_owner``
    * - ``sched_deadline``
      - proved
-     - 159 s
+     - 151 s
      - ``make formal-sched_deadline``
    * - ``sched_progress``
      - proved
-     - 226 s
+     - 208 s
      - ``make formal-sched_progress``
    * - ``ring``
      - proved
-     - 197 s
+     - 211 s
      - ``make formal-ring``
 
 Mutants

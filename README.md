@@ -169,7 +169,7 @@ ran on where the design changed after them.
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack -304.8 ps, total -88,255 ps (channel estimator slot hand-over and sums, window reader rotator start phase, SSS products, scheduler enqueue), 1,055,111 cells, 567 macros holding 5,639,488 bits; best run so far -181.1 ps | met | `make -k synth SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack -229.4 ps, total -21,191 ps (channel estimator slot sums, equalizer pilot power sum and reciprocal output product), 901,132 cells, 519 macros holding 4,719,872 bits; best run so far -88.9 ps | met | `make -k synth SYNTH_EFFORT=medium` |
 | units alone, slow corner, 2,959 ps | channel estimator +222.9 ps, replica generator +223.9 ps, cell control +810.5 ps, equalizer +832.8 ps, tracking loop +1,236.8 ps, window scheduler +876.3 ps, SSS detector +979.4 ps | met | `make synth-unit UNIT=<module> SYNTH_EFFORT=medium` |
-| proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 12 minutes one proof at a time on a loaded machine | proved | `make formal` |
+| proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
 | mutants | 35 rows over twelve unit groups: 30 killed, 3 proved equivalent, 2 waived, 1,023 CPU-seconds | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3
@@ -207,7 +207,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job; two averages run at once and a third waits |
 | Equalizer index compare | the equalizer compares record and window indices on their low 24 bits (`eq_sinr_index_reach`), which would misjudge a record that no estimated reference symbol follows for 0.55 s at 20 MHz |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the mixed-carrier test raises it by 4 dB |
-| Coverage and formal | not in CI. `make coverage` gave 97.4 % of lines and 92.7 % of branches of the 97 RTL files that the unit tests build (checkers left out, 116 of 119 tests built in Verilator), but that run spanned several changes to the tree and has not been repeated on one tree; the core and both tops are in no unit test and not in the figure; the test plan's cover points are not counted. Verilator does not build the top-level testbench package (a `%+` format in the target tests). `make formal` passes outside CI |
+| Coverage and formal | `make formal` proves every property of the test plan at the depths given there; the ring proof reaches one record and the next one's burst, so release order and each record written once rest on the checker's assertions in simulation. `make coverage` fails while the core and both tops have no counts, because the top-level testbench does not build in Verilator, and it has not been run to the end on the current tree (the last figure, 97.4 % of lines and 92.7 % of branches over the unit tests with the checkers left out, spanned several changes to the tree). The cover points are counted in every framework run at the top level, but `make coverage-points` has been run only over `top_rx_evm_qpsk_mrc_1m4`, `top_ring_full` and `top_dma_error`, and the meeting-table rows and the 15 MHz pattern periods are not counted |
 | CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, but the cold-search, target and three-sector runs still take 25 to 45 minutes each beside the others |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |

@@ -1388,9 +1388,10 @@ meeting tables of the interface manual, whose cases need a probe of each
 table's two requests in the same cycle, and the period lengths of the 15 MHz
 sample pattern at a beat and at a PPS edge. Each bin's result comes from the
 runs of ``make test``, and no full run of the top-level tests has been made
-with the cover points in place. Over the three runs made with them
-(``top_rx_evm_qpsk_mrc_1m4``, ``top_ring_full`` and ``top_dma_error``), 13 of
-the 97 bins were hit, which says nothing yet about the other tests.
+with the cover points in place. Over the five runs made with them
+(``top_rx_evm_qpsk_mrc_1m4``, ``top_ring_full``, ``top_dma_error``,
+``top_bw_15m_20m`` and ``top_load_spread``), 17 of the 97 bins were hit, which
+says nothing yet about the other tests.
 
 Formal
 ------

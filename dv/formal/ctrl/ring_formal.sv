@@ -151,7 +151,7 @@ module ring_formal
   logic [RING_PTR_W-1:0] size_pick;
   logic [AXI_ADDR_W-7:0] base_pick;
   assign size_pick = RING_PTR_W'(fw_size) + RING_PTR_W'(2);
-  assign base_pick = {18'd0, fw_base[3], fw_base[2], 13'h1fff, fw_base[1], fw_base[0]};
+  assign base_pick = {17'd0, fw_base[3], fw_base[2], 13'h1fff, fw_base[1], fw_base[0]};
 
   // firmware model
   always_ff @(posedge clk) begin
@@ -194,7 +194,7 @@ module ring_formal
       if (awvalid && awready) begin
         aw_open_q <= 1'b1;
         w_done_q <= 1'b0;
-          record_burst_q <= dut.state_q inside {4'd1, 4'd2};
+        record_burst_q <= dut.state_q inside {4'd1, 4'd2};
       end
       if (wvalid && wready && wlast) w_done_q <= 1'b1;
       if (bvalid && bready) aw_open_q <= 1'b0;

@@ -29,8 +29,8 @@ module rot_phase_formal
     start_params.effective_index = spread_index(effective_bits);
   end
 
-  // The rotator starts from any state, so that whatever windows it served before, in whatever
-  // order, one job is started in step 0 and read from its first beat in step 5 or later.
+  // The rotator starts from any state, which stands for whatever windows it served before and in
+  // whatever order. One job is started in step 0 and read from its first beat in step 5 on.
   logic rst_n;
   assign rst_n = 1'b1;
 

@@ -207,7 +207,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job; two averages run at once and a third waits |
 | Equalizer index compare | the equalizer compares record and window indices on their low 24 bits (`eq_sinr_index_reach`), which would misjudge a record that no estimated reference symbol follows for 0.55 s at 20 MHz |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the mixed-carrier test raises it by 4 dB |
-| Coverage and formal | `make formal` proves every property of the test plan at the depths given there; the ring proof reaches one record and the next one's burst, so release order and each record written once rest on the checker's assertions in simulation. `make coverage` fails while the core and both tops have no counts, because the top-level testbench does not build in Verilator, and it has not been run to the end on the current tree (the last figure, 97.4 % of lines and 92.7 % of branches over the unit tests with the checkers left out, spanned several changes to the tree). The cover points are counted in every framework run at the top level, but `make coverage-points` has been run only over `top_rx_evm_qpsk_mrc_1m4`, `top_ring_full` and `top_dma_error`, and the meeting-table rows and the 15 MHz pattern periods are not counted |
+| Coverage and formal | `make formal` proves every property of the test plan at the depths given there; the ring proof reaches one record and the next one's burst, so release order and each record written once rest on the checker's assertions in simulation. `make coverage` fails while the core and both tops have no counts, because the top-level testbench does not build in Verilator, and it has not been run to the end on the current tree (the last figure, 97.4 % of lines and 92.7 % of branches over the unit tests with the checkers left out, spanned several changes to the tree). The cover points are counted in every framework run at the top level, but `make coverage-points` has been run only over five of them (17 of 97 bins hit, test plan, Coverage), and the meeting-table rows and the 15 MHz pattern periods are not counted |
 | CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, but the cold-search, target and three-sector runs still take 25 to 45 minutes each beside the others |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |

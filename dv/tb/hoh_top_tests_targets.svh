@@ -276,7 +276,7 @@ class hoh_test_target_freq extends hoh_test_target_tracking;
     void'(hoh_tb_log::check(frequency.size() >= after_lock && value <= TARGET_FREQ_RMS, "target_freq",
                             $sformatf("%s: frequency RMS %.5f subcarrier over %0d records after lock", cell_name(planted),
                                       value, frequency.size())));
-    hoh_target_figure($sformatf("residual offset RMS, planted %+.3f subcarrier, %s", planted.freq_offset,
+    hoh_target_figure($sformatf("residual offset RMS, planted %s%.3f subcarrier, %s", planted.freq_offset < 0 ? "" : "+", planted.freq_offset,
                                 cell_name(planted)),
                       $sformatf("%.5f subcarrier over %0d records after lock", value, frequency.size()),
                       $sformatf("at most %.2f subcarrier", TARGET_FREQ_RMS));

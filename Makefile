@@ -2,6 +2,14 @@ PYTHON ?= python3
 BUILD ?= build
 JOBS ?= $(shell nproc)
 SIM_DIR = $(BUILD)/$(if $(filter verilator,$(SIMULATOR)),vsim,sim)
+
+# The top-level benches run in Verilator, which simulates them faster than the main simulator, and
+# the unit tests in the main simulator, which compiles them faster. SIMULATOR=verilator runs every
+# test in Verilator, and TOP_SIMULATOR=main runs the top-level benches in the main simulator.
+SIMULATOR ?=
+TOP_SIMULATOR ?= verilator
+TOP_BENCHES := tb_scanner tb_receiver
+sim_tool = $(or $(SIMULATOR),$(if $(filter $(TOP_BENCHES),$(1)),$(TOP_SIMULATOR),main))
 SIM_TIMEOUT ?= 3600
 SIM_RANDOM_START ?=
 
@@ -61,26 +69,32 @@ TEST_ORDER = $(shell for test in $(TESTS); do \
 
 test:
 	@mkdir -p $(SIM_DIR)
-	@rm -f $(SIM_DIR)/*/verdict $(SIM_DIR)/summary.txt
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TEST_ORDER))
-	@failed=0; passed=0; unlisted=0; total=0; longest=0; longest_test=none; \
+	@rm -f $(SIM_DIR)/*/verdict $(SIM_DIR)/summary.txt $(SIM_DIR)/test_cpu
+	@date +%s > $(SIM_DIR)/test_started
+	-@/usr/bin/time -o $(SIM_DIR)/test_cpu -f '%U %S' \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TEST_ORDER))
+	@failed=0; passed=0; unlisted=0; total=0; cpu_total=0; longest=0; longest_test=none; \
 	for test in $(TESTS); do \
 	  reason=$$(sed -n "s/^$$test: *//p" dv/known_issues.txt); \
-	  dir=$(SIM_DIR)/$$test; wall=""; \
+	  dir=$(SIM_DIR)/$$test; times=""; \
+	  cpu=$$(cat $$dir/cpu $${dir}_scenario/cpu 2>/dev/null | $(CPU_SUM)); \
+	  cpu_total=$$((cpu_total + cpu)); \
 	  if [ -f $$dir/verdict ] && [ -f $$dir/sim_started ]; then \
-	    seconds=$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/sim_started) )); wall=" [$$seconds s]"; \
+	    seconds=$$(( $$(stat -c %Y $$dir/verdict) - $$(cat $$dir/sim_started) )); times=" [$$seconds s, $$cpu CPU s]"; \
 	    total=$$((total + seconds)); \
 	    if [ $$seconds -gt $$longest ]; then longest=$$seconds; longest_test=$$test; fi; fi; \
 	  if [ "$$(cat $$dir/verdict 2>/dev/null)" = pass ]; then \
 	    passed=$$((passed + 1)); \
-	    echo "PASS   $$test$$wall$${reason:+   (listed as a known issue, but passes)}"; \
+	    echo "PASS   $$test$$times$${reason:+   (listed as a known issue, but passes)}"; \
 	  elif [ -n "$$reason" ]; then \
-	    failed=$$((failed + 1)); echo "KNOWN  $$test$$wall   $$reason"; \
+	    failed=$$((failed + 1)); echo "KNOWN  $$test$$times   $$reason"; \
 	  else \
-	    failed=$$((failed + 1)); unlisted=$$((unlisted + 1)); echo "FAIL   $$test$$wall"; \
+	    failed=$$((failed + 1)); unlisted=$$((unlisted + 1)); echo "FAIL   $$test$$times"; \
 	  fi; \
 	done; \
-	echo "simulation time $$total s in all, the longest $$longest_test at $$longest s"; \
+	echo "runs: $$total s wall and $$cpu_total CPU s ($$((cpu_total / 60)) CPU-minutes) summed, the longest $$longest_test at $$longest s"; \
+	elapsed=$$(( $$(date +%s) - $$(cat $(SIM_DIR)/test_started) )); all_cpu=$$($(CPU_SUM) < $(SIM_DIR)/test_cpu); \
+	echo "make test: $$elapsed s wall and $$all_cpu CPU s ($$((all_cpu / 60)) CPU-minutes) on $$(nproc) cores, models and compiles included"; \
 	echo "$$passed passed, $$failed failed"; \
 	echo "$$passed passed, $$failed failed" > $(SIM_DIR)/summary.txt; \
 	test $$unlisted -eq 0
@@ -117,8 +131,9 @@ mutants:
 test-mutants:
 	@mkdir -p $(SIM_DIR)/mutants
 	@rm -f $(SIM_DIR)/mutants/verdict
+	@rm -f $(SIM_DIR)/mutants/cpu
 	@date +%s > $(SIM_DIR)/mutants/sim_started
-	@if $(MUTANT_RUN) > $(SIM_DIR)/mutants/sim.log 2>&1; then echo pass > $(SIM_DIR)/mutants/verdict; \
+	@if $(call sim_cpu,mutants) $(MUTANT_RUN) > $(SIM_DIR)/mutants/sim.log 2>&1; then echo pass > $(SIM_DIR)/mutants/verdict; \
 	else echo "mutants: failed, see $(SIM_DIR)/mutants/sim.log"; exit 1; fi
 
 # Line and branch coverage of the RTL over the unit tests in Verilator, outside CI. Bound checkers
@@ -153,8 +168,16 @@ log=$(SIM_DIR)/$(1)/sim.log; \
 	if [ $$verdict != pass ]; then echo "$(1): $$verdict, $$why" | tee -a $$log; exit 1; fi
 endef
 
-# the same testbench in Verilator, for coverage
+# CPU seconds of one step of a run, added to the run's own file
+sim_cpu = /usr/bin/time -a -o $(SIM_DIR)/$(1)/cpu -f '%U %S'
+
+# whole CPU seconds of the user and system lines of such files
+CPU_SUM = awk '/^[0-9.]+ [0-9.]+$$/ { total += $$1 + $$2 } END { printf "%d", total + 0.5 }'
+
+# the testbenches in Verilator
 VERILATOR_SIM_FLAGS ?=
+VERILATOR_BUILD_FLAGS ?=
+VERILATOR_JOBS ?= $(JOBS)
 
 # Tests of one top and file list share one build, which the lock lets one run make at a time
 # while the others wait and then find it current.
@@ -162,16 +185,16 @@ verilator_obj = $(SIM_DIR)/obj/$(1)_$(subst /,_,$(basename $(2)))
 
 define sim_run_verilator
 	@mkdir -p $(SIM_DIR)/$(1)
-	@rm -f $(SIM_DIR)/$(1)/verdict
+	@rm -f $(SIM_DIR)/$(1)/verdict $(SIM_DIR)/$(1)/cpu
 	@echo "sim $(1) (verilator)"
 	@date +%s > $(SIM_DIR)/$(1)/sim_started
 	@mkdir -p $(call verilator_obj,$(2),$(3))
-	@flock $(call verilator_obj,$(2),$(3)).lock \
-	  verilator --binary --timing --assert -Wno-fatal -j $(JOBS) $(VERILATOR_SIM_FLAGS) \
+	@$(call sim_cpu,$(1)) flock $(call verilator_obj,$(2),$(3)).lock \
+	  verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) $(VERILATOR_BUILD_FLAGS) $(VERILATOR_SIM_FLAGS) \
 	  $(if $(SIM_RANDOM_START),--x-assign unique --x-initial unique) \
 	  -f $(3) --top-module $(2) -Mdir $(call verilator_obj,$(2),$(3)) -o sim > $(SIM_DIR)/$(1)/sim.log 2>&1 \
 	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error"; exit 1; }
-	@status=0; timeout $(SIM_TIMEOUT) $(call verilator_obj,$(2),$(3))/sim +verilator+seed+$(4) \
+	@status=0; $(call sim_cpu,$(1)) timeout $(SIM_TIMEOUT) $(call verilator_obj,$(2),$(3))/sim +verilator+seed+$(4) \
 	  $(if $(SIM_RANDOM_START),+verilator+rand+reset+2) $(5) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(SIM_DIR)/$(1)/coverage.dat) \
 	  >> $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \

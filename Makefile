@@ -5,13 +5,21 @@ SIM_DIR = $(BUILD)/$(if $(filter verilator,$(SIMULATOR)),vsim,sim)
 
 # The top-level benches run in Verilator, which simulates them faster than the main simulator, and
 # the unit tests in the main simulator, which compiles them faster. SIMULATOR=verilator runs every
-# test in Verilator, and TOP_SIMULATOR=main runs the top-level benches in the main simulator.
+# test in Verilator, TOP_SIMULATOR=main runs the top-level benches in the main simulator, and
+# SIMULATOR_<test> sets one test's simulator, its scenario pass included. Arguments: run, bench.
 SIMULATOR ?=
 TOP_SIMULATOR ?= verilator
 TOP_BENCHES := tb_scanner tb_receiver
-sim_tool = $(or $(SIMULATOR),$(if $(filter $(TOP_BENCHES),$(1)),$(TOP_SIMULATOR),main))
+sim_tool = $(or $(SIMULATOR),$(SIMULATOR_$(patsubst %_scenario,%,$(1))),$(if $(filter $(TOP_BENCHES),$(2)),$(TOP_SIMULATOR),main))
+
+# top_load_spread on the scenario that Verilator draws stops at a register read that gets no
+# response in 1,000 cycles (dv/known_issues.txt), so it stays in the main simulator
+SIMULATOR_top_load_spread ?= main
 SIM_TIMEOUT ?= 3600
 SIM_RANDOM_START ?=
+
+# plusargs put ahead of a run's own, so that they win (+max_cycles=300000 cuts a run short)
+SIM_PLUSARGS ?=
 
 # shipped builds, each a top hoh_<build>_top listed in rtl/hoh_<build>.f
 SHIPPED_BUILDS ?= scanner receiver
@@ -195,7 +203,7 @@ define sim_run_verilator
 	  -f $(3) --top-module $(2) -Mdir $(call verilator_obj,$(2),$(3)) -o sim > $(SIM_DIR)/$(1)/sim.log 2>&1 \
 	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error"; exit 1; }
 	@status=0; $(call sim_cpu,$(1)) timeout $(SIM_TIMEOUT) $(call verilator_obj,$(2),$(3))/sim +verilator+seed+$(4) \
-	  $(if $(SIM_RANDOM_START),+verilator+rand+reset+2) $(5) \
+	  $(if $(SIM_RANDOM_START),+verilator+rand+reset+2) $(SIM_PLUSARGS) $(5) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(SIM_DIR)/$(1)/coverage.dat) \
 	  >> $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
 	  $(call sim_verdict,$(1),$$status,(^|\] )%(Error|Fatal))

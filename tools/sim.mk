@@ -8,14 +8,14 @@ SIM_THREADS ?= 1
 # failing test.
 define sim_run_poppy
 	@mkdir -p $(SIM_DIR)/$(1)
-	@rm -f $(SIM_DIR)/$(1)/verdict
+	@rm -f $(SIM_DIR)/$(1)/verdict $(SIM_DIR)/$(1)/cpu
 	@echo "sim $(1)"
 	@date +%s > $(SIM_DIR)/$(1)/sim_started
-	@poppy sim --lint-only -f $(3) --top $(2) $(SIM_START_OPTIONS) > $(SIM_DIR)/$(1)/sim.log 2>&1 \
+	@$(call sim_cpu,$(1)) poppy sim --lint-only -f $(3) --top $(2) $(SIM_START_OPTIONS) > $(SIM_DIR)/$(1)/sim.log 2>&1 \
 	  || { echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error, see $(SIM_DIR)/$(1)/sim.log"; exit 1; }
-	@status=0; timeout $(SIM_TIMEOUT) poppy sim --threads $(SIM_THREADS) -f $(3) --top $(2) --seed $(4) $(SIM_START_OPTIONS) $(5) \
+	@status=0; $(call sim_cpu,$(1)) timeout $(SIM_TIMEOUT) poppy sim --threads $(SIM_THREADS) -f $(3) --top $(2) --seed $(4) $(SIM_START_OPTIONS) $(SIM_PLUSARGS) $(5) \
 	  >> $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
 	  $(call sim_verdict,$(1),$$status,^(ERROR|FATAL):|^poppy: error)
 endef
 
-sim_run = $(if $(filter verilator,$(SIMULATOR)),$(call sim_run_verilator,$(1),$(2),$(3),$(4),$(5)),$(call sim_run_poppy,$(1),$(2),$(3),$(4),$(5)))
+sim_run = $(if $(filter verilator,$(call sim_tool,$(1),$(2))),$(call sim_run_verilator,$(1),$(2),$(3),$(4),$(5)),$(call sim_run_poppy,$(1),$(2),$(3),$(4),$(5)))

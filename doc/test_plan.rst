@@ -1393,11 +1393,83 @@ them.
 Simulator speed
 ---------------
 
-The figures below are simulated cycles per second, measured by the make
-targets named, with the vectors already written. The FFT figures include the
-simulator's compile and the reading of the vector files, and the FFT manual
-gives each run. The framework figures are for the testbench alone, without
-the design, so they bound the top-level tests from above.
+The top-level benches (``tb_scanner``, ``tb_receiver``) run in Verilator and
+the unit tests in the main simulator. Verilator simulates the top-level
+benches 1.3 to 1.4 times as fast per CPU second. Its build of a bench takes
+about nine CPU-minutes and is made once for every run of that bench in one
+``make test``, so Verilator saves CPU time once the top-level runs hold
+more than about an hour of simulation in the main simulator. A unit
+testbench compiles in a few seconds in the main simulator, so the unit tests
+stay there. ``TOP_SIMULATOR=main`` runs the top-level benches in the main
+simulator again, ``SIMULATOR_<test>`` sets one test's simulator, and
+``SIMULATOR=verilator`` runs every test in Verilator. The two simulators
+draw different scenarios from one seed, so a top-level test's scenario and
+model files are made by the simulator that runs it. ``top_load_spread``
+stays in the main simulator, because it stops on the scenario that
+Verilator draws (``dv/known_issues.txt``).
+
+The table gives user and system CPU seconds of the first 300,000 cycles of
+one scanner and one receiver test at seed 1, and the rate after the build,
+on a machine loaded with 25 to 30 other jobs on 8 cores. The runs of each
+pair in the two simulators ran at the same time. ``SIM_PLUSARGS`` puts the
+watchdog limit ahead of the test's own, so the watchdog ends each run, and
+``BUILD=build/main`` keeps the main simulator's scenario files apart. The
+main simulator's compiled mode is not run by make and was measured by hand,
+as ``tools/README.rst`` describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 12 14 36
+
+   * - Test
+     - Simulator
+     - CPU seconds
+     - Cycles per CPU second
+     - Make target
+   * - ``top_seeded_track``
+     - main simulator
+     - 66
+     - 4,700
+     - ``test-top_seeded_track TOP_SIMULATOR=main BUILD=build/main
+       SIM_PLUSARGS=+max_cycles=300000``
+   * - ``top_seeded_track``
+     - main simulator, compiled mode
+     - 154
+     - 1,950
+     - none
+   * - ``top_seeded_track``
+     - Verilator
+     - 50
+     - 6,050
+     - ``test-top_seeded_track SIM_PLUSARGS=+max_cycles=300000``
+   * - ``top_rx_smoke``
+     - main simulator
+     - 77
+     - 4,000
+     - ``test-top_rx_smoke TOP_SIMULATOR=main BUILD=build/main
+       SIM_PLUSARGS=+max_cycles=300000``
+   * - ``top_rx_smoke``
+     - main simulator, compiled mode
+     - 145
+     - 2,070
+     - none
+   * - ``top_rx_smoke``
+     - Verilator
+     - 53
+     - 5,670
+     - ``test-top_rx_smoke SIM_PLUSARGS=+max_cycles=300000``
+
+Verilator evaluates the bound checkers' assertions at every clock in both
+builds, and no single block of the design or the testbench dominates its
+profile. It simulates in two states, so the checkers' ``$isunknown``
+assertions and the unknown read data of the RAM macro models are exercised
+by the unit tests only.
+
+The unit-level figures below are simulated cycles per second of wall time,
+measured by the make targets named, with the vectors already written. The
+FFT figures include the simulator's compile and the reading of the vector
+files, and the FFT manual gives each run. The framework figures are for the
+testbench alone, without the design.
 
 .. list-table::
    :header-rows: 1
@@ -1423,25 +1495,10 @@ the design, so they bound the top-level tests from above.
      - Verilator
      - 15,000 to 16,400
      - ``test-tb_framework_speed`` with ``SIMULATOR=verilator``
-   * - Scanner top
-     - main simulator
-     - 13,000 to 47,000
-     - ``test-top_seeded_track`` and the other scanner tests
-   * - Receiver top
-     - both
-     - not yet measured
-     - none yet
 
-The scanner figure is simulated cycles over the wall time of the make
-target. ``test-top_seeded_track`` alone on an idle machine ran at 47,000
-cycles per second, and the five scanner targets at once, beside another run
-of the same five, at 13,000 to 26,000.
-
-The plan is sized from the FFT testbench, the largest design measured so far.
-A 1.4 MHz acquisition trial of 25 ms is 8.4 million cycles, about 8 to 10
-minutes in the main simulator at that speed, and the tops hold far more logic
-than the FFT.
-One seed per target therefore stays in ``make test``, and the full seeded sets
+A 1.4 MHz acquisition trial of 25 ms is 8.4 million cycles, about 23
+CPU-minutes in Verilator at 6,000 cycles per CPU second and 30 in the main
+simulator. One seed per target therefore stays in ``make test``, and the full seeded sets
 (eight acquisition trials, eight noise runs, 60 records after lock for the
 timing and frequency targets, two frames of full load) run in parallel under
 ``make measure``, outside the per-landing test.

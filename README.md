@@ -101,11 +101,14 @@ These are the test commands that CI runs (`.ci/run`, which first installs what i
 SciPy among it). Lint and the design check run side by side. `make test` runs every unit and
 top-level test on a fixed seed with assertions on and prints one line per test and a closing
 `N passed, N failed` line. A failing test listed in `dv/known_issues.txt` is reported as
-KNOWN and does not fail the run. `make test-<name>` runs one test, and `SIMULATOR=verilator`
-runs the same testbench in Verilator. `make mutants` runs the mutation table of
-`dv/mutants/` for the units listed in `dv/mutants/enabled.txt` (also part of `make test`).
-The summary gives each run's time, their sum and the longest run. Runs start longest first,
-ranked by their times in the last run of the build folder.
+KNOWN and does not fail the run. The unit tests run in the main simulator and the top-level
+tests in Verilator, which runs them faster (`doc/test_plan.rst`, Simulator speed).
+`make test-<name>` runs one test, `SIMULATOR=verilator` runs every test in Verilator, and
+`TOP_SIMULATOR=main` runs the top-level tests in the main simulator. `make mutants` runs the
+mutation table of `dv/mutants/` for the units listed in `dv/mutants/enabled.txt` (also part of
+`make test`). The summary gives each run's wall and CPU seconds, their sums, the longest run,
+and the wall and CPU time of the whole target beside the machine's core count. Runs start
+longest first, ranked by their times in the last run of the build folder.
 
 Outside CI, `make measure` runs the long top-level runs and seed sets listed in `MEASURES`
 (two frames of tracking at every bandwidth, full load, cells found by search, the receiver's
@@ -202,7 +205,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job; two averages run at once and a third waits |
 | Equalizer index compare | the equalizer compares record and window indices on their low 24 bits (`eq_sinr_index_reach`), which would misjudge a record that no estimated reference symbol follows for 0.55 s at 20 MHz |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the mixed-carrier test raises it by 4 dB |
-| Coverage and formal | not in CI. `make coverage` gave 97.4 % of lines and 92.7 % of branches of the 97 RTL files that the unit tests build (checkers left out, 116 of 119 tests built in Verilator), but that run spanned several changes to the tree and has not been repeated on one tree; the core and both tops are in no unit test and not in the figure; the test plan's cover points are not counted. Verilator does not build the top-level testbench package (a `%+` format in the target tests). `make formal` passes outside CI |
+| Coverage and formal | not in CI. `make coverage` gave 97.4 % of lines and 92.7 % of branches of the 97 RTL files that the unit tests build (checkers left out, 116 of 119 tests built in Verilator), but that run spanned several changes to the tree and has not been repeated on one tree; the core and both tops are in no unit test and not in the figure; the test plan's cover points are not counted. The top-level benches build and run in Verilator, but no coverage run has taken them in yet. `make formal` passes outside CI |
 | CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, but the cold-search, target and three-sector runs still take 25 to 45 minutes each beside the others |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |

@@ -3,18 +3,20 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 SIM_DIR = $(BUILD)/$(if $(filter verilator,$(SIMULATOR)),vsim,sim)
 
-# The top-level benches run in Verilator, which simulates them faster than the main simulator, and
-# the unit tests in the main simulator, which compiles them faster. SIMULATOR=verilator runs every
-# test in Verilator, TOP_SIMULATOR=main runs the top-level benches in the main simulator, and
-# SIMULATOR_<test> sets one test's simulator, its scenario pass included. Arguments: run, bench.
+# Every test runs in the main simulator by default. TOP_SIMULATOR=verilator runs the top-level
+# benches in Verilator, which is 5 to 40 % faster a cycle there but adds a build of about nine
+# CPU-minutes a bench (doc/test_plan.rst, Simulator speed). SIMULATOR=verilator runs every test in
+# Verilator, and SIMULATOR_<test> sets one test's simulator, its scenario pass included.
+# Arguments: run, bench.
 SIMULATOR ?=
-TOP_SIMULATOR ?= verilator
+TOP_SIMULATOR ?= main
 TOP_BENCHES := tb_scanner tb_receiver
 sim_tool = $(or $(SIMULATOR),$(SIMULATOR_$(patsubst %_scenario,%,$(1))),$(if $(filter $(TOP_BENCHES),$(2)),$(TOP_SIMULATOR),main))
 
-# top_load_spread on the scenario that Verilator draws stops at a register read that gets no
-# response in 1,000 cycles (dv/known_issues.txt), so it stays in the main simulator
+# two full-load tests fail on the scenario that Verilator draws (dv/known_issues.txt), so they stay
+# in the main simulator under TOP_SIMULATOR=verilator
 SIMULATOR_top_load_spread ?= main
+SIMULATOR_top_soft_reset_load ?= main
 SIM_TIMEOUT ?= 3600
 SIM_RANDOM_START ?=
 

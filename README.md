@@ -101,10 +101,9 @@ These are the test commands that CI runs (`.ci/run`, which first installs what i
 SciPy among it). Lint and the design check run side by side. `make test` runs every unit and
 top-level test on a fixed seed with assertions on and prints one line per test and a closing
 `N passed, N failed` line. A failing test listed in `dv/known_issues.txt` is reported as
-KNOWN and does not fail the run. The unit tests run in the main simulator and the top-level
-tests in Verilator, which runs them faster (`doc/test_plan.rst`, Simulator speed).
-`make test-<name>` runs one test, `SIMULATOR=verilator` runs every test in Verilator, and
-`TOP_SIMULATOR=main` runs the top-level tests in the main simulator. `make mutants` runs the
+KNOWN and does not fail the run. `make test-<name>` runs one test, `SIMULATOR=verilator` runs
+every test in Verilator, and `TOP_SIMULATOR=verilator` runs only the top-level tests there
+(`doc/test_plan.rst`, Simulator speed). `make mutants` runs the
 mutation table of `dv/mutants/` for the units listed in `dv/mutants/enabled.txt` (also part of
 `make test`). The summary gives each run's wall and CPU seconds, their sums, the longest run,
 and the wall and CPU time of the whole target beside the machine's core count. Runs start

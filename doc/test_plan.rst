@@ -1393,27 +1393,29 @@ them.
 Simulator speed
 ---------------
 
-The top-level benches (``tb_scanner``, ``tb_receiver``) run in Verilator and
-the unit tests in the main simulator. Verilator simulates the top-level
-benches 1.3 to 1.4 times as fast per CPU second. Its build of a bench takes
-about nine CPU-minutes and is made once for every run of that bench in one
-``make test``, so Verilator saves CPU time once the top-level runs hold
-more than about an hour of simulation in the main simulator. A unit
-testbench compiles in a few seconds in the main simulator, so the unit tests
-stay there. ``TOP_SIMULATOR=main`` runs the top-level benches in the main
-simulator again, ``SIMULATOR_<test>`` sets one test's simulator, and
-``SIMULATOR=verilator`` runs every test in Verilator. The two simulators
-draw different scenarios from one seed, so a top-level test's scenario and
-model files are made by the simulator that runs it. ``top_load_spread``
-stays in the main simulator, because it stops on the scenario that
-Verilator draws (``dv/known_issues.txt``).
+Every test runs in the main simulator by default. Verilator runs the same
+top-level benches (``tb_scanner``, ``tb_receiver``) with their concurrent
+assertions, 1.3 to 1.4 times as fast per CPU second over the first 300,000
+cycles of a test, but only 5 to 10 % faster over the whole tests in the
+second table. Its build of a bench takes about nine CPU-minutes and
+serves every run of that bench in one ``make test``, which the top-level
+runs at their present lengths do not win back. A unit testbench compiles in
+a few seconds in the main simulator. ``TOP_SIMULATOR=verilator`` runs the
+top-level benches in Verilator, ``SIMULATOR_<test>`` sets one test's
+simulator, and ``SIMULATOR=verilator`` runs every test in Verilator. The two
+simulators draw different scenarios from one seed, so a top-level test's
+scenario and model files are made by the simulator that runs it, and the
+build folder's scenario files must be removed when the simulator changes.
+``top_load_spread`` and ``top_soft_reset_load`` fail on the scenario that
+Verilator draws (``dv/known_issues.txt``), so they stay in the main
+simulator under ``TOP_SIMULATOR=verilator``.
 
 The table gives user and system CPU seconds of the first 300,000 cycles of
 one scanner and one receiver test at seed 1, and the rate after the build,
 on a machine loaded with 25 to 30 other jobs on 8 cores. The runs of each
 pair in the two simulators ran at the same time. ``SIM_PLUSARGS`` puts the
 watchdog limit ahead of the test's own, so the watchdog ends each run, and
-``BUILD=build/main`` keeps the main simulator's scenario files apart. The
+``BUILD=build/main`` keeps the two simulators' scenario files apart. The
 main simulator's compiled mode is not run by make and was measured by hand,
 as ``tools/README.rst`` describes.
 
@@ -1430,7 +1432,7 @@ as ``tools/README.rst`` describes.
      - main simulator
      - 66
      - 4,700
-     - ``test-top_seeded_track TOP_SIMULATOR=main BUILD=build/main
+     - ``test-top_seeded_track BUILD=build/main
        SIM_PLUSARGS=+max_cycles=300000``
    * - ``top_seeded_track``
      - main simulator, compiled mode
@@ -1441,12 +1443,13 @@ as ``tools/README.rst`` describes.
      - Verilator
      - 50
      - 6,050
-     - ``test-top_seeded_track SIM_PLUSARGS=+max_cycles=300000``
+     - ``test-top_seeded_track TOP_SIMULATOR=verilator
+       SIM_PLUSARGS=+max_cycles=300000``
    * - ``top_rx_smoke``
      - main simulator
      - 77
      - 4,000
-     - ``test-top_rx_smoke TOP_SIMULATOR=main BUILD=build/main
+     - ``test-top_rx_smoke BUILD=build/main
        SIM_PLUSARGS=+max_cycles=300000``
    * - ``top_rx_smoke``
      - main simulator, compiled mode
@@ -1457,13 +1460,48 @@ as ``tools/README.rst`` describes.
      - Verilator
      - 53
      - 5,670
-     - ``test-top_rx_smoke SIM_PLUSARGS=+max_cycles=300000``
+     - ``test-top_rx_smoke TOP_SIMULATOR=verilator
+       SIM_PLUSARGS=+max_cycles=300000``
+
+The second table gives CPU seconds of whole tests at their ``make test``
+length, scenario pass included and build left out. The runs of a test in
+the two simulators did not run at the same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Test
+     - Main simulator
+     - Verilator
+     - Make target
+   * - ``top_rx_evm_qpsk_mrc_1m4``
+     - 129
+     - 122
+     - ``test-top_rx_evm_qpsk_mrc_1m4``, with ``BUILD=build/main``
+       or ``TOP_SIMULATOR=verilator``
+   * - ``top_rx_backpressure``
+     - 169
+     - 155
+     - ``test-top_rx_backpressure``, as above
+   * - ``top_disable_load``
+     - 263
+     - 240
+     - ``test-top_disable_load``, as above
+
+Fourteen top-level tests have passed in Verilator on its own scenarios, at
+120 to 380 CPU seconds each: ``top_rx_backpressure``,
+``top_rx_evm_64qam_mmse_20m``, ``top_rx_evm_qpsk_mrc_1m4``,
+``top_rx_evm_sinr_15m``, ``top_rx_irq``, ``top_rx_tdd``, ``top_rx_reset``,
+``top_rx_lost``, ``top_disable_load``, ``top_bw_1m4_3m``, ``top_bw_5m_10m``,
+``top_bw_15m_20m``, ``top_offset_half`` and ``top_gap_window``. The other
+scanner and receiver tests have not been run there.
 
 Verilator evaluates the bound checkers' assertions at every clock in both
 builds, and no single block of the design or the testbench dominates its
-profile. It simulates in two states, so the checkers' ``$isunknown``
-assertions and the unknown read data of the RAM macro models are exercised
-by the unit tests only.
+profile. It simulates in two states, so when the top-level benches run
+there, the checkers' ``$isunknown`` assertions and the unknown read data of
+the RAM macro models are exercised by the unit tests only.
 
 The unit-level figures below are simulated cycles per second of wall time,
 measured by the make targets named, with the vectors already written. The

@@ -13,10 +13,11 @@ TOP_SIMULATOR ?= main
 TOP_BENCHES := tb_scanner tb_receiver
 sim_tool = $(or $(SIMULATOR),$(SIMULATOR_$(patsubst %_scenario,%,$(1))),$(if $(filter $(TOP_BENCHES),$(2)),$(TOP_SIMULATOR),main))
 
-# two full-load tests fail on the scenario that Verilator draws (dv/known_issues.txt), so they stay
-# in the main simulator under TOP_SIMULATOR=verilator
+# three tests fail on the scenario that Verilator draws (dv/known_issues.txt), so they stay in the
+# main simulator under TOP_SIMULATOR=verilator
 SIMULATOR_top_load_spread ?= main
 SIMULATOR_top_soft_reset_load ?= main
+SIMULATOR_top_rx_seeded ?= main
 SIM_TIMEOUT ?= 3600
 SIM_RANDOM_START ?=
 

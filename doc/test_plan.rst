@@ -1406,9 +1406,9 @@ simulator, and ``SIMULATOR=verilator`` runs every test in Verilator. The two
 simulators draw different scenarios from one seed, so a top-level test's
 scenario and model files are made by the simulator that runs it, and the
 build folder's scenario files must be removed when the simulator changes.
-``top_load_spread`` and ``top_soft_reset_load`` fail on the scenario that
-Verilator draws (``dv/known_issues.txt``), so they stay in the main
-simulator under ``TOP_SIMULATOR=verilator``.
+``top_load_spread``, ``top_soft_reset_load`` and ``top_rx_seeded`` fail on
+the scenario that Verilator draws (``dv/known_issues.txt``), so they stay in
+the main simulator under ``TOP_SIMULATOR=verilator``.
 
 The table gives user and system CPU seconds of the first 300,000 cycles of
 one scanner and one receiver test at seed 1, and the rate after the build,
@@ -1489,13 +1489,14 @@ the two simulators did not run at the same time.
      - 240
      - ``test-top_disable_load``, as above
 
-Fourteen top-level tests have passed in Verilator on its own scenarios, at
+Fifteen top-level tests have passed in Verilator on its own scenarios, at
 120 to 380 CPU seconds each: ``top_rx_backpressure``,
 ``top_rx_evm_64qam_mmse_20m``, ``top_rx_evm_qpsk_mrc_1m4``,
 ``top_rx_evm_sinr_15m``, ``top_rx_irq``, ``top_rx_tdd``, ``top_rx_reset``,
 ``top_rx_lost``, ``top_disable_load``, ``top_bw_1m4_3m``, ``top_bw_5m_10m``,
-``top_bw_15m_20m``, ``top_offset_half`` and ``top_gap_window``. The other
-scanner and receiver tests have not been run there.
+``top_bw_15m_20m``, ``top_offset_half``, ``top_gap_window`` and
+``top_dma_error``. The other scanner and receiver tests have not been run
+there.
 
 Verilator evaluates the bound checkers' assertions at every clock in both
 builds, and no single block of the design or the testbench dominates its

@@ -1618,11 +1618,122 @@ CPU-seconds.
 Simulator speed
 ---------------
 
-The figures below are simulated cycles per second, measured by the make
-targets named, with the vectors already written. The FFT figures include the
-simulator's compile and the reading of the vector files, and the FFT manual
-gives each run. The framework figures are for the testbench alone, without
-the design, so they bound the top-level tests from above.
+Every test runs in the main simulator by default. Verilator runs the same
+top-level benches (``tb_scanner``, ``tb_receiver``) with their concurrent
+assertions, 1.3 to 1.4 times as fast per CPU second over the first 300,000
+cycles of a test, but only 5 to 10 % faster over the whole tests in the
+second table. Its build of a bench takes about nine CPU-minutes and
+serves every run of that bench in one ``make test``, which the top-level
+runs at their present lengths do not win back. A unit testbench compiles in
+a few seconds in the main simulator. ``TOP_SIMULATOR=verilator`` runs the
+top-level benches in Verilator, ``SIMULATOR_<test>`` sets one test's
+simulator, and ``SIMULATOR=verilator`` runs every test in Verilator. The two
+simulators draw different scenarios from one seed, so a top-level test's
+scenario and model files are made by the simulator that runs it, and the
+build folder's scenario files must be removed when the simulator changes.
+``top_load_spread``, ``top_soft_reset_load`` and ``top_rx_seeded`` fail on
+the scenario that Verilator draws (``dv/known_issues.txt``), so they stay in
+the main simulator under ``TOP_SIMULATOR=verilator``.
+
+The table gives user and system CPU seconds of the first 300,000 cycles of
+one scanner and one receiver test at seed 1, and the rate after the build,
+on a machine loaded with 25 to 30 other jobs on 8 cores. The runs of each
+pair in the two simulators ran at the same time. ``SIM_PLUSARGS`` puts the
+watchdog limit ahead of the test's own, so the watchdog ends each run, and
+``BUILD=build/main`` keeps the two simulators' scenario files apart. The
+main simulator's compiled mode is not run by make and was measured by hand,
+as ``tools/README.rst`` describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 12 14 36
+
+   * - Test
+     - Simulator
+     - CPU seconds
+     - Cycles per CPU second
+     - Make target
+   * - ``top_seeded_track``
+     - main simulator
+     - 66
+     - 4,700
+     - ``test-top_seeded_track BUILD=build/main
+       SIM_PLUSARGS=+max_cycles=300000``
+   * - ``top_seeded_track``
+     - main simulator, compiled mode
+     - 154
+     - 1,950
+     - none
+   * - ``top_seeded_track``
+     - Verilator
+     - 50
+     - 6,050
+     - ``test-top_seeded_track TOP_SIMULATOR=verilator
+       SIM_PLUSARGS=+max_cycles=300000``
+   * - ``top_rx_smoke``
+     - main simulator
+     - 77
+     - 4,000
+     - ``test-top_rx_smoke BUILD=build/main
+       SIM_PLUSARGS=+max_cycles=300000``
+   * - ``top_rx_smoke``
+     - main simulator, compiled mode
+     - 145
+     - 2,070
+     - none
+   * - ``top_rx_smoke``
+     - Verilator
+     - 53
+     - 5,670
+     - ``test-top_rx_smoke TOP_SIMULATOR=verilator
+       SIM_PLUSARGS=+max_cycles=300000``
+
+The second table gives CPU seconds of whole tests at their ``make test``
+length, scenario pass included and build left out. The runs of a test in
+the two simulators did not run at the same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Test
+     - Main simulator
+     - Verilator
+     - Make target
+   * - ``top_rx_evm_qpsk_mrc_1m4``
+     - 129
+     - 122
+     - ``test-top_rx_evm_qpsk_mrc_1m4``, with ``BUILD=build/main``
+       or ``TOP_SIMULATOR=verilator``
+   * - ``top_rx_backpressure``
+     - 169
+     - 155
+     - ``test-top_rx_backpressure``, as above
+   * - ``top_disable_load``
+     - 263
+     - 240
+     - ``test-top_disable_load``, as above
+
+Fifteen top-level tests have passed in Verilator on its own scenarios, at
+120 to 380 CPU seconds each: ``top_rx_backpressure``,
+``top_rx_evm_64qam_mmse_20m``, ``top_rx_evm_qpsk_mrc_1m4``,
+``top_rx_evm_sinr_15m``, ``top_rx_irq``, ``top_rx_tdd``, ``top_rx_reset``,
+``top_rx_lost``, ``top_disable_load``, ``top_bw_1m4_3m``, ``top_bw_5m_10m``,
+``top_bw_15m_20m``, ``top_offset_half``, ``top_gap_window`` and
+``top_dma_error``. The other scanner and receiver tests have not been run
+there.
+
+Verilator evaluates the bound checkers' assertions at every clock in both
+builds, and no single block of the design or the testbench dominates its
+profile. It simulates in two states, so when the top-level benches run
+there, the checkers' ``$isunknown`` assertions and the unknown read data of
+the RAM macro models are exercised by the unit tests only.
+
+The unit-level figures below are simulated cycles per second of wall time,
+measured by the make targets named, with the vectors already written. The
+FFT figures include the simulator's compile and the reading of the vector
+files, and the FFT manual gives each run. The framework figures are for the
+testbench alone, without the design.
 
 .. list-table::
    :header-rows: 1
@@ -1648,25 +1759,10 @@ the design, so they bound the top-level tests from above.
      - Verilator
      - 15,000 to 16,400
      - ``test-tb_framework_speed`` with ``SIMULATOR=verilator``
-   * - Scanner top
-     - main simulator
-     - 13,000 to 47,000
-     - ``test-top_seeded_track`` and the other scanner tests
-   * - Receiver top
-     - both
-     - not yet measured
-     - none yet
 
-The scanner figure is simulated cycles over the wall time of the make
-target. ``test-top_seeded_track`` alone on an idle machine ran at 47,000
-cycles per second, and the five scanner targets at once, beside another run
-of the same five, at 13,000 to 26,000.
-
-The plan is sized from the FFT testbench, the largest design measured so far.
-A 1.4 MHz acquisition trial of 25 ms is 8.4 million cycles, about 8 to 10
-minutes in the main simulator at that speed, and the tops hold far more logic
-than the FFT.
-One seed per target therefore stays in ``make test``, and the full seeded sets
+A 1.4 MHz acquisition trial of 25 ms is 8.4 million cycles, about 23
+CPU-minutes in Verilator at 6,000 cycles per CPU second and 30 in the main
+simulator. One seed per target therefore stays in ``make test``, and the full seeded sets
 (eight acquisition trials, eight noise runs, 60 records after lock for the
 timing and frequency targets, two frames of full load) run in parallel under
 ``make measure``, outside the per-landing test.

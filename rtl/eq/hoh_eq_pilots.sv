@@ -145,29 +145,49 @@ module hoh_eq_pilots
     end
   end
 
+  // sum of both antennas: order and shift from the exponents, then the alignment, then the add
+  logic power_add_q;
+  logic power_order_q;
+  logic [5:0] power_shift_q;
+  logic [POWER_W:0] power_larger_q;
+  logic [POWER_W:0] power_smaller_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       complete_q <= 1'b0;
       power_start_q <= 1'b0;
+      power_add_q <= 1'b0;
       power_sum_valid_q <= 1'b0;
     end else begin
       complete_q <= ls_hit_i && complete_i;
       power_start_q <= complete_q;
-      power_sum_valid_q <= power_start_q;
+      power_add_q <= power_start_q;
+      power_sum_valid_q <= power_add_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete_q) begin
+      hoh_eq_exp_t exp0;
+      hoh_eq_exp_t exp1;
+      logic [HEXP_W:0] difference;
+      exp0 = pbuf_o[pbuf_i].exponent[0];
+      exp1 = pbuf_o[pbuf_i].exponent[1];
+      power_order_q <= exp0 >= exp1;
+      difference = exp0 >= exp1 ? (HEXP_W + 1)'(exp0 - exp1) : (HEXP_W + 1)'(exp1 - exp0);
+      power_shift_q <= difference > (HEXP_W + 1)'(31) ? 6'd63 : {difference[4:0], 1'b0};
+    end
+    if (power_start_q) begin
+      power_larger_q <= (POWER_W + 1)'(power_order_q ? power_q[0] : power_q[1]);
+      power_smaller_q <= (POWER_W + 1)'(power_order_q ? power_q[1] : power_q[0]) >> power_shift_q;
     end
   end
 
   // verilator lint_off UNUSEDSIGNAL
   always_ff @(posedge clk) begin
-    hoh_eq_exp_t exp0;
-    hoh_eq_exp_t exp1;
     logic [POWER_W:0] sum;
-    exp0 = pbuf_o[pbuf_i].exponent[0];
-    exp1 = pbuf_o[pbuf_i].exponent[1];
-    if (power_start_q) begin
-      if (exp0 >= exp1)
-        sum = (POWER_W + 1)'(power_q[0]) + ((POWER_W + 1)'(power_q[1]) >> (2 * (exp0 - exp1)));
-      else sum = (POWER_W + 1)'(power_q[1]) + ((POWER_W + 1)'(power_q[0]) >> (2 * (exp1 - exp0)));
+    if (power_add_q) begin
+      sum = power_larger_q + power_smaller_q;
       power_sum_q <= sum[POWER_W-:40];
     end
   end

@@ -46,45 +46,87 @@ module hoh_eq_mimo
     in_elem_q <= elem_i;
   end
 
-  // products of the channel with itself and with the received values
-  logic p_valid_q;
-  hoh_eq_meta_t p_meta_q;
-  product_t [1:0][1:0][1:0] p_power_q;
-  product_t [1:0][3:0] p_cross_q;
-  product_t [1:0][1:0][3:0] p_match_q;
+  // products of the channel with itself and with the received values, registered first as the
+  // partials of the second operand's high and low byte and joined in the next stage
+  typedef struct packed {
+    logic signed [23:0] high;
+    logic signed [24:0] low;
+  } element_partial_t;
 
-  function automatic product_t multiply(logic signed [15:0] a, logic signed [15:0] b);
-    return product_t'(a) * product_t'(b);
+  logic e_valid_q;
+  hoh_eq_meta_t e_meta_q;
+  element_partial_t [1:0][1:0][1:0] e_power_q;
+  element_partial_t [1:0][3:0] e_cross_q;
+  element_partial_t [1:0][1:0][3:0] e_match_q;
+
+  function automatic element_partial_t element_multiply(logic signed [15:0] a,
+                                                        logic signed [15:0] b);
+    element_partial_t result;
+    result.high = 24'(a * $signed(b[15:8]));
+    result.low  = 25'(a * $signed({1'b0, b[7:0]}));
+    return result;
+  endfunction
+
+  function automatic product_t element_join(element_partial_t value);
+    return (product_t'(value.high) <<< 8) + product_t'(value.low);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) p_valid_q <= 1'b0;
-    else p_valid_q <= in_valid_q;
+    if (!rst_n) e_valid_q <= 1'b0;
+    else e_valid_q <= in_valid_q;
   end
 
   always_ff @(posedge clk) begin
     hoh_cplx_t h0;
     hoh_cplx_t h1;
     hoh_cplx_t y;
-    p_meta_q <= in_elem_q.meta;
+    e_meta_q <= in_elem_q.meta;
     for (int antenna = 0; antenna < 2; antenna++) begin
       h0 = in_elem_q.h[antenna][0];
       h1 = in_elem_q.h[antenna][1];
-      y = in_elem_q.y[antenna];
-      p_power_q[antenna][0][0] <= multiply(h0.re, h0.re);
-      p_power_q[antenna][0][1] <= multiply(h0.im, h0.im);
-      p_power_q[antenna][1][0] <= multiply(h1.re, h1.re);
-      p_power_q[antenna][1][1] <= multiply(h1.im, h1.im);
-      p_cross_q[antenna][0] <= multiply(h0.re, h1.re);
-      p_cross_q[antenna][1] <= multiply(h0.im, h1.im);
-      p_cross_q[antenna][2] <= multiply(h0.re, h1.im);
-      p_cross_q[antenna][3] <= multiply(h0.im, h1.re);
+      y  = in_elem_q.y[antenna];
+      e_power_q[antenna][0][0] <= element_multiply(h0.re, h0.re);
+      e_power_q[antenna][0][1] <= element_multiply(h0.im, h0.im);
+      e_power_q[antenna][1][0] <= element_multiply(h1.re, h1.re);
+      e_power_q[antenna][1][1] <= element_multiply(h1.im, h1.im);
+      e_cross_q[antenna][0] <= element_multiply(h0.re, h1.re);
+      e_cross_q[antenna][1] <= element_multiply(h0.im, h1.im);
+      e_cross_q[antenna][2] <= element_multiply(h0.re, h1.im);
+      e_cross_q[antenna][3] <= element_multiply(h0.im, h1.re);
       for (int port = 0; port < 2; port++) begin
         h0 = in_elem_q.h[antenna][port];
-        p_match_q[antenna][port][0] <= multiply(h0.re, y.re);
-        p_match_q[antenna][port][1] <= multiply(h0.im, y.im);
-        p_match_q[antenna][port][2] <= multiply(h0.re, y.im);
-        p_match_q[antenna][port][3] <= multiply(h0.im, y.re);
+        e_match_q[antenna][port][0] <= element_multiply(h0.re, y.re);
+        e_match_q[antenna][port][1] <= element_multiply(h0.im, y.im);
+        e_match_q[antenna][port][2] <= element_multiply(h0.re, y.im);
+        e_match_q[antenna][port][3] <= element_multiply(h0.im, y.re);
+      end
+    end
+  end
+
+  logic p_valid_q;
+  hoh_eq_meta_t p_meta_q;
+  product_t [1:0][1:0][1:0] p_power_q;
+  product_t [1:0][3:0] p_cross_q;
+  product_t [1:0][1:0][3:0] p_match_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) p_valid_q <= 1'b0;
+    else p_valid_q <= e_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    p_meta_q <= e_meta_q;
+    for (int antenna = 0; antenna < 2; antenna++) begin
+      for (int port = 0; port < 2; port++) begin
+        for (int part = 0; part < 2; part++) begin
+          p_power_q[antenna][port][part] <= element_join(e_power_q[antenna][port][part]);
+        end
+        for (int term = 0; term < 4; term++) begin
+          p_match_q[antenna][port][term] <= element_join(e_match_q[antenna][port][term]);
+        end
+      end
+      for (int term = 0; term < 4; term++) begin
+        p_cross_q[antenna][term] <= element_join(e_cross_q[antenna][term]);
       end
     end
   end
@@ -443,17 +485,49 @@ module hoh_eq_mimo
     end
   end
 
-  // code = scaled 2^(exp - 2), 8,192 = 1.0 after the sqrt(2) in Q15
-  function automatic logic signed [15:0] estimate_code(scaled_t scaled, scale_exp_t exponent);
-    scaled_t value;
-    scale_exp_t right;
-    right = scale_exp_t'(2) - exponent;
-    if (right <= 0) begin
-      if (scaled == '0) return '0;
-      return scaled > 0 ? 16'sd32767 : -16'sd32768;
+  // code = scaled 2^(exp - 2), 8,192 = 1.0 after the sqrt(2) in Q15, in two stages: the shift
+  // by the exponent less one, then the rounding and the limit
+  // A right shift by r with rounding is taken as a shift by r - 1, an increment and a halving, so
+  // no add precedes the shifter.
+  logic r_valid_q;
+  hoh_eq_meta_t r_meta_q;
+  sinr_t [1:0] r_sinr_q;
+  scaled_t [1:0][1:0] r_shifted_q;
+  logic [1:0] r_saturate_q;
+  logic [1:0] r_vanish_q;
+  logic [1:0][1:0] r_zero_q;
+  logic [1:0][1:0] r_positive_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_valid_q <= 1'b0;
+    else r_valid_q <= o_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    r_meta_q <= o_meta_q;
+    r_sinr_q <= o_sinr_q;
+    for (int layer = 0; layer < 2; layer++) begin
+      scale_exp_t right;
+      right = scale_exp_t'(2) - o_exp_q[layer];
+      r_saturate_q[layer] <= right <= 0;
+      r_vanish_q[layer]   <= right > scale_exp_t'(QUOT_W + 16);
+      for (int part = 0; part < 2; part++) begin
+        r_shifted_q[layer][part] <= o_scaled_q[layer][part] >>> (right - scale_exp_t'(1));
+        r_zero_q[layer][part] <= o_scaled_q[layer][part] == '0;
+        r_positive_q[layer][part] <= o_scaled_q[layer][part] > 0;
+      end
     end
-    if (right > scale_exp_t'(QUOT_W + 16)) value = '0;
-    else value = (scaled + (scaled_t'(1) <<< (right - 1))) >>> right;
+  end
+
+  function automatic logic signed [15:0] estimate_code(scaled_t shifted, logic saturate,
+                                                       logic vanish, logic zero, logic positive);
+    scaled_t value;
+    if (saturate) begin
+      if (zero) return '0;
+      return positive ? 16'sd32767 : -16'sd32768;
+    end
+    if (vanish) value = '0;
+    else value = (shifted + scaled_t'(1)) >>> 1;
     if (value > 32767) return 16'sd32767;
     if (value < -32768) return -16'sd32768;
     return 16'(value);
@@ -461,18 +535,30 @@ module hoh_eq_mimo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) result_valid_o <= 1'b0;
-    else result_valid_o <= o_valid_q;
+    else result_valid_o <= r_valid_q;
   end
 
   always_ff @(posedge clk) begin
-    result_o.meta <= o_meta_q;
+    result_o.meta <= r_meta_q;
     for (int layer = 0; layer < 2; layer++) begin
-      result_o.x[layer].re <= estimate_code(o_scaled_q[layer][0], o_exp_q[layer]);
-      result_o.x[layer].im <= estimate_code(o_scaled_q[layer][1], o_exp_q[layer]);
+      result_o.x[layer].re <= estimate_code(
+          r_shifted_q[layer][0],
+          r_saturate_q[layer],
+          r_vanish_q[layer],
+          r_zero_q[layer][0],
+          r_positive_q[layer][0]
+      );
+      result_o.x[layer].im <= estimate_code(
+          r_shifted_q[layer][1],
+          r_saturate_q[layer],
+          r_vanish_q[layer],
+          r_zero_q[layer][1],
+          r_positive_q[layer][1]
+      );
     end
-    result_o.sinr0 <= o_sinr_q[0];
-    result_o.sinr1 <= o_meta_q.mrc ? '0 : o_sinr_q[1];
-    if (o_meta_q.mrc) result_o.x[1] <= '0;
+    result_o.sinr0 <= r_sinr_q[0];
+    result_o.sinr1 <= r_meta_q.mrc ? '0 : r_sinr_q[1];
+    if (r_meta_q.mrc) result_o.x[1] <= '0;
   end
 
 endmodule

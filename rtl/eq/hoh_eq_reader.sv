@@ -42,6 +42,7 @@ module hoh_eq_reader
   typedef logic signed [15:0] value_t;
   typedef logic signed [16:0] difference_t;
   typedef logic signed [33:0] product_t;
+  typedef logic signed [25:0] weighted_t;
 
   typedef enum logic [2:0] {
     READ_IDLE,
@@ -451,10 +452,13 @@ module hoh_eq_reader
     end
   end
 
+  // the weighted difference, registered as the partials of the weight's two bytes, then joined
+  // and rounded a stage ahead of the interpolated sum
   logic f_valid_q;
   hoh_eq_meta_t f_meta_q;
   hoh_cplx_t [1:0][1:0] f_before_q;
-  product_t [1:0][1:0][1:0] f_product_q;
+  weighted_t [1:0][1:0][1:0] f_high_q;
+  weighted_t [1:0][1:0][1:0] f_low_q;
   hoh_cplx_t [1:0] f_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -468,25 +472,51 @@ module hoh_eq_reader
     f_y_q <= e_y_q;
     for (int antenna = 0; antenna < 2; antenna++)
       for (int port = 0; port < 2; port++)
-        for (int part = 0; part < 2; part++)
-          f_product_q[antenna][port][part] <= 34'(e_diff_q[antenna][port][part]) *
-              $signed({1'b0, weight_q});
+        for (int part = 0; part < 2; part++) begin
+          f_high_q[antenna][port][part] <= 26'(e_diff_q[antenna][port][part]) *
+              $signed({1'b0, weight_q[15:8]});
+          f_low_q[antenna][port][part] <= 26'(e_diff_q[antenna][port][part]) *
+              $signed({1'b0, weight_q[7:0]});
+        end
+  end
+
+  logic g_valid_q;
+  hoh_eq_meta_t g_meta_q;
+  hoh_cplx_t [1:0][1:0] g_before_q;
+  logic [1:0][1:0][1:0][15:0] g_delta_q;
+  hoh_cplx_t [1:0] g_y_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) g_valid_q <= 1'b0;
+    else g_valid_q <= f_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    g_meta_q <= f_meta_q;
+    g_before_q <= f_before_q;
+    g_y_q <= f_y_q;
+    for (int antenna = 0; antenna < 2; antenna++)
+      for (int port = 0; port < 2; port++)
+        for (int part = 0; part < 2; part++) begin
+          product_t product;
+          product = (product_t'(f_high_q[antenna][port][part]) <<< 8) +
+              product_t'(f_low_q[antenna][port][part]);
+          g_delta_q[antenna][port][part] <= 16'((product + HALF_Q16) >>> 16);
+        end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) elem_valid_o <= 1'b0;
-    else elem_valid_o <= f_valid_q;
+    else elem_valid_o <= g_valid_q;
   end
 
   always_ff @(posedge clk) begin
-    elem_o.meta <= f_meta_q;
-    elem_o.y <= f_y_q;
+    elem_o.meta <= g_meta_q;
+    elem_o.y <= g_y_q;
     for (int antenna = 0; antenna < 2; antenna++) begin
       for (int port = 0; port < 2; port++) begin
-        elem_o.h[antenna][port].re <= f_before_q[antenna][port].re +
-            16'((f_product_q[antenna][port][0] + HALF_Q16) >>> 16);
-        elem_o.h[antenna][port].im <= f_before_q[antenna][port].im +
-            16'((f_product_q[antenna][port][1] + HALF_Q16) >>> 16);
+        elem_o.h[antenna][port].re <= g_before_q[antenna][port].re + g_delta_q[antenna][port][0];
+        elem_o.h[antenna][port].im <= g_before_q[antenna][port].im + g_delta_q[antenna][port][1];
       end
     end
   end

@@ -128,6 +128,19 @@ module hoh_chan_first
         logic [PDP_WORD_W-1:0] centre;
         logic [PDP_WORD_W-1:0] right;
         logic [PDP_WORD_W-1:0] previous;
+        logic [1:0] above_limit;
+        logic [1:0] above_centre;
+        logic second_above_first;
+        logic centre_is_first;
+        // every compare of the two lanes is made side by side from the registers, and the
+        // lanes only pick their results, because the second lane's compare with the centre
+        // would otherwise wait for the first lane's choice
+        for (int lane = 0; lane < 2; lane++) begin
+          above_limit[lane]  = data_i[lane] > path_limit_i;
+          above_centre[lane] = data_i[lane] > centre_q;
+        end
+        second_above_first = data_i[1] > data_i[0];
+        centre_is_first = 1'b0;
         state = first_state_q;
         candidate = first_tap_q;
         left = left_q;
@@ -145,18 +158,20 @@ module hoh_chan_first
           in_window = tap >= window_low && tap <= window_high;
           case (state)
             FIRST_SEARCH: begin
-              if (in_window && tap <= strongest_q && power > path_limit_i) begin
+              if (in_window && tap <= strongest_q && above_limit[lane]) begin
                 state = FIRST_CLIMB;
                 candidate = tap;
                 left = previous;
                 centre = power;
+                centre_is_first = lane == 0;
               end
             end
             FIRST_CLIMB: begin
-              if (power > centre) begin
+              if (centre_is_first ? second_above_first : above_centre[lane]) begin
                 candidate = tap;
                 left = centre;
                 centre = power;
+                centre_is_first = lane == 0;
               end else begin
                 right = power;
                 state = FIRST_DONE;

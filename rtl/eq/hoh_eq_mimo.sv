@@ -251,24 +251,85 @@ module hoh_eq_mimo
     n_sigma_q <= sigma == '0 ? (NORM_W + 1)'(1) : (NORM_W + 1)'(sigma);
   end
 
-  // products of the closed-form solve, each split over two stages: the partial products of
-  // the upper and the lower half of the second operand, then their sum
+  // products of the closed-form solve, each split over three stages: the quarter products of
+  // the halves of both operands, the partial products of the upper and the lower half of the
+  // second operand, then their sum
   typedef logic signed [NUM_W-1:0] wide_t;
   typedef logic signed [31:0] partial_t;
   typedef partial_t [1:0] partials_t;
+  typedef logic signed [Z_W+1:0] quarter_t;
+  typedef quarter_t [1:0][1:0] quarters_t;
 
   localparam int unsigned HALF_W = Z_W / 2;
 
-  function automatic partials_t split_multiply(logic signed [Z_W-1:0] a, logic signed [Z_W-1:0] b);
+  function automatic quarters_t split_multiply(logic signed [Z_W-1:0] a,
+                                               logic signed [Z_W-1:0] b);
+    quarters_t quarters;
+    logic signed [HALF_W:0] a_part[2];
+    logic signed [HALF_W:0] b_part[2];
+    a_part[1] = (HALF_W + 1)'($signed(a[Z_W-1:HALF_W]));
+    a_part[0] = $signed({1'b0, a[HALF_W-1:0]});
+    b_part[1] = (HALF_W + 1)'($signed(b[Z_W-1:HALF_W]));
+    b_part[0] = $signed({1'b0, b[HALF_W-1:0]});
+    for (int b_half = 0; b_half < 2; b_half++)
+      for (int a_half = 0; a_half < 2; a_half++)
+        quarters[b_half][a_half] = quarter_t'(a_part[a_half]) * quarter_t'(b_part[b_half]);
+    return quarters;
+  endfunction
+
+  function automatic partials_t join_quarters(quarters_t quarters);
     partials_t partials;
-    partials[1] = partial_t'(a) * partial_t'($signed(b[Z_W-1:HALF_W]));
-    partials[0] = partial_t'(a) * partial_t'($signed({1'b0, b[HALF_W-1:0]}));
+    for (int b_half = 0; b_half < 2; b_half++)
+      partials[b_half] = (partial_t'(quarters[b_half][1]) <<< HALF_W) +
+          partial_t'(quarters[b_half][0]);
     return partials;
   endfunction
 
   function automatic wide_t join_product(partials_t partials);
     return (wide_t'(partials[1]) <<< HALF_W) + wide_t'(partials[0]);
   endfunction
+
+  logic k_valid_q;
+  hoh_eq_meta_t k_meta_q;
+  quarters_t [1:0] k_det_q;
+  quarters_t [1:0] k_cross_power_q;
+  quarters_t [1:0][1:0] k_direct_q;
+  quarters_t [1:0][3:0] k_coupled_q;
+  quarters_t [1:0] k_noise_q;
+  logic signed [NORM_W:0] k_power0_q;
+  logic signed [NORM_W:0] k_sigma_q;
+  match_t [1:0] k_match0_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) k_valid_q <= 1'b0;
+    else k_valid_q <= n_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    k_meta_q <= n_meta_q;
+    k_power0_q <= n_power_q[0];
+    k_sigma_q <= n_sigma_q;
+    k_match0_q <= n_match_q[0];
+    k_det_q[0] <= split_multiply(Z_W'(n_diag_q[1]), Z_W'(n_power_q[0]));
+    k_det_q[1] <= split_multiply(Z_W'(n_diag_q[0]), Z_W'(n_power_q[1]));
+    k_cross_power_q[0] <= split_multiply(Z_W'(n_cross_q[0]), Z_W'(n_cross_q[0]));
+    k_cross_power_q[1] <= split_multiply(Z_W'(n_cross_q[1]), Z_W'(n_cross_q[1]));
+    for (int part = 0; part < 2; part++) begin
+      k_direct_q[0][part] <= split_multiply(Z_W'(n_diag_q[1]), n_match_q[0][part]);
+      k_direct_q[1][part] <= split_multiply(Z_W'(n_diag_q[0]), n_match_q[1][part]);
+    end
+    // g z1 for layer 0, conj(g) z0 for layer 1
+    k_coupled_q[0][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][0]);
+    k_coupled_q[0][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][1]);
+    k_coupled_q[0][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][1]);
+    k_coupled_q[0][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][0]);
+    k_coupled_q[1][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][0]);
+    k_coupled_q[1][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][1]);
+    k_coupled_q[1][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][1]);
+    k_coupled_q[1][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][0]);
+    k_noise_q[0] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[1]));
+    k_noise_q[1] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[0]));
+  end
 
   logic m_valid_q;
   hoh_eq_meta_t m_meta_q;
@@ -283,33 +344,25 @@ module hoh_eq_mimo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) m_valid_q <= 1'b0;
-    else m_valid_q <= n_valid_q;
+    else m_valid_q <= k_valid_q;
   end
 
   always_ff @(posedge clk) begin
-    m_meta_q <= n_meta_q;
-    m_power0_q <= n_power_q[0];
-    m_sigma_q <= n_sigma_q;
-    m_match0_q <= n_match_q[0];
-    m_det_q[0] <= split_multiply(Z_W'(n_diag_q[1]), Z_W'(n_power_q[0]));
-    m_det_q[1] <= split_multiply(Z_W'(n_diag_q[0]), Z_W'(n_power_q[1]));
-    m_cross_power_q[0] <= split_multiply(Z_W'(n_cross_q[0]), Z_W'(n_cross_q[0]));
-    m_cross_power_q[1] <= split_multiply(Z_W'(n_cross_q[1]), Z_W'(n_cross_q[1]));
-    for (int part = 0; part < 2; part++) begin
-      m_direct_q[0][part] <= split_multiply(Z_W'(n_diag_q[1]), n_match_q[0][part]);
-      m_direct_q[1][part] <= split_multiply(Z_W'(n_diag_q[0]), n_match_q[1][part]);
+    m_meta_q <= k_meta_q;
+    m_power0_q <= k_power0_q;
+    m_sigma_q <= k_sigma_q;
+    m_match0_q <= k_match0_q;
+    for (int layer = 0; layer < 2; layer++) begin
+      m_det_q[layer] <= join_quarters(k_det_q[layer]);
+      m_cross_power_q[layer] <= join_quarters(k_cross_power_q[layer]);
+      m_noise_q[layer] <= join_quarters(k_noise_q[layer]);
+      for (int part = 0; part < 2; part++) begin
+        m_direct_q[layer][part] <= join_quarters(k_direct_q[layer][part]);
+      end
+      for (int term = 0; term < 4; term++) begin
+        m_coupled_q[layer][term] <= join_quarters(k_coupled_q[layer][term]);
+      end
     end
-    // g z1 for layer 0, conj(g) z0 for layer 1
-    m_coupled_q[0][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][0]);
-    m_coupled_q[0][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][1]);
-    m_coupled_q[0][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][1]);
-    m_coupled_q[0][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][0]);
-    m_coupled_q[1][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][0]);
-    m_coupled_q[1][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][1]);
-    m_coupled_q[1][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][1]);
-    m_coupled_q[1][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][0]);
-    m_noise_q[0] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[1]));
-    m_noise_q[1] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[0]));
   end
 
   // Terms of one sum are added as upper and lower partial sums, then joined in the next stage.

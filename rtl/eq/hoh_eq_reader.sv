@@ -49,6 +49,7 @@ module hoh_eq_reader
     READ_SETUP0,
     READ_SETUP1,
     READ_SETUP2,
+    READ_SETUP3,
     READ_RUN
   } read_state_e;
 
@@ -91,6 +92,8 @@ module hoh_eq_reader
   logic signed [31:0] sigma_log_q;
   logic [1:0][4:0] y_shift_q;
   logic [1:0][1:0][4:0] h_shift_q;
+  logic signed [HEXP_W+1:0] sigma_shift_q;
+  logic [SIGMA_W+16:0] sigma_mantissa_q;
   logic [SIGMA_W-1:0] sigma_q;
   logic mode_q;
   logic [1:0][1:0][2:0] offset_q;
@@ -105,8 +108,6 @@ module hoh_eq_reader
 
   always_ff @(posedge clk) begin
     logic signed [DB_W:0] difference;
-    logic signed [HEXP_W+1:0] sigma_shift;
-    logic [SIGMA_W+16:0] mantissa;
     case (state_q)
       READ_SETUP0: begin
         y_exp_q <= data_exp_i[job_q.buffer];
@@ -133,14 +134,16 @@ module hoh_eq_reader
         // sigma^2 = 2^15 2^(f/256) 2^(i - 15) in the units of the later pilots, taken to the
         // units of the aligned channel, with fraction bits so that a weak channel still gets a
         // fine noise term
-        sigma_shift = (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) +
+        sigma_shift_q <= (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) +
             ((HEXP_W + 2)'(power_exp_q) <<< 1) - ((HEXP_W + 2)'(h_max_q) <<< 1) +
             (HEXP_W + 2)'(GRAM_FRAC);
-        mantissa = (SIGMA_W + 17)'(eq_exp2(sigma_log_q[23:16]));
-        if (sigma_shift >= SIGMA_SHIFT_MAX) sigma_q <= '1;
-        else if (sigma_shift >= 0) sigma_q <= SIGMA_W'(mantissa << sigma_shift);
-        else if (sigma_shift > -SIGMA_SHIFT_MIN)
-          sigma_q <= SIGMA_W'(mantissa >> (-sigma_shift)) | SIGMA_W'(1);
+        sigma_mantissa_q <= (SIGMA_W + 17)'(eq_exp2(sigma_log_q[23:16]));
+      end
+      READ_SETUP3: begin
+        if (sigma_shift_q >= SIGMA_SHIFT_MAX) sigma_q <= '1;
+        else if (sigma_shift_q >= 0) sigma_q <= SIGMA_W'(sigma_mantissa_q << sigma_shift_q);
+        else if (sigma_shift_q > -SIGMA_SHIFT_MIN)
+          sigma_q <= SIGMA_W'(sigma_mantissa_q >> (-sigma_shift_q)) | SIGMA_W'(1);
         else sigma_q <= SIGMA_W'(1);
       end
       default: ;
@@ -201,7 +204,8 @@ module hoh_eq_reader
         end
         READ_SETUP0: state_q <= READ_SETUP1;
         READ_SETUP1: state_q <= READ_SETUP2;
-        READ_SETUP2: begin
+        READ_SETUP2: state_q <= READ_SETUP3;
+        READ_SETUP3: begin
           state_q <= READ_RUN;
           phase_q <= 1'b0;
           count_q <= '0;

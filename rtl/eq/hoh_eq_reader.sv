@@ -50,6 +50,7 @@ module hoh_eq_reader
     READ_SETUP1,
     READ_SETUP2,
     READ_SETUP3,
+    READ_SETUP4,
     READ_RUN
   } read_state_e;
 
@@ -93,6 +94,8 @@ module hoh_eq_reader
   logic [1:0][4:0] y_shift_q;
   logic [1:0][1:0][4:0] h_shift_q;
   logic signed [HEXP_W+1:0] sigma_shift_q;
+  logic [7:0][15:0] sigma_row_q;
+  logic [2:0] sigma_pick_q;
   logic [SIGMA_W+16:0] sigma_mantissa_q;
   logic [SIGMA_W-1:0] sigma_q;
   logic mode_q;
@@ -137,9 +140,17 @@ module hoh_eq_reader
         sigma_shift_q <= (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) +
             ((HEXP_W + 2)'(power_exp_q) <<< 1) - ((HEXP_W + 2)'(h_max_q) <<< 1) +
             (HEXP_W + 2)'(GRAM_FRAC);
-        sigma_mantissa_q <= (SIGMA_W + 17)'(eq_exp2(sigma_log_q[23:16]));
+        // the exp2 table is read as a row of eight neighbouring entries and the entry picked
+        // from the registered row, because the whole table took more than a cycle
+        for (int column = 0; column < 8; column++) begin
+          sigma_row_q[column] <= eq_exp2({sigma_log_q[23:19], 3'(column)});
+        end
+        sigma_pick_q <= sigma_log_q[18:16];
       end
       READ_SETUP3: begin
+        sigma_mantissa_q <= (SIGMA_W + 17)'(sigma_row_q[sigma_pick_q]);
+      end
+      READ_SETUP4: begin
         if (sigma_shift_q >= SIGMA_SHIFT_MAX) sigma_q <= '1;
         else if (sigma_shift_q >= 0) sigma_q <= SIGMA_W'(sigma_mantissa_q << sigma_shift_q);
         else if (sigma_shift_q > -SIGMA_SHIFT_MIN)
@@ -205,7 +216,8 @@ module hoh_eq_reader
         READ_SETUP0: state_q <= READ_SETUP1;
         READ_SETUP1: state_q <= READ_SETUP2;
         READ_SETUP2: state_q <= READ_SETUP3;
-        READ_SETUP3: begin
+        READ_SETUP3: state_q <= READ_SETUP4;
+        READ_SETUP4: begin
           state_q <= READ_RUN;
           phase_q <= 1'b0;
           count_q <= '0;

@@ -6,12 +6,19 @@ corner (RVT cells, slow NLDM libraries, RAM macros from their own Liberty
 files) against the 2,959 ps clock of 337.92 MHz. ``make synth`` runs every
 shipped build from its file list (``rtl/hoh_scanner.f`` for
 ``hoh_scanner_top``, ``rtl/hoh_receiver.f`` for ``hoh_receiver_top``) and
-fails if the worst setup slack is negative. Because make stops at the first
-build that fails, ``make -k synth`` is needed to get both results while a
-build misses the clock. ``make synth-unit UNIT=<module>``
-runs one unit alone with the same constraints. The hierarchy is kept for the
-figures by unit, but logic is optimized across unit borders before the cells
-are grouped, so the figures by unit add up to the whole.
+fails if the worst setup slack is negative. ``make -k synth`` gets both
+results while a build misses the clock. The hierarchy is kept for the figures
+by unit, but logic is optimized across unit borders before the cells are
+grouped, so the figures by unit add up to the whole.
+
+Every unit is also synthesized alone, with the same constraints, for a clock a
+tenth shorter than the real one (2,659 ps). ``make synth-unit`` runs all units
+one after another and prints one line a unit, and ``make synth-unit
+UNIT=<module>`` runs one unit at the real clock. A unit alone has a small die
+and short estimated wires, so it meets the clock far more easily than inside
+a whole build. The shorter clock leaves room for the longer wires of a whole
+build, and a path with less than 300 ps of slack at 2,959 ps alone is split
+in the RTL.
 
 Constraints
 -----------
@@ -26,23 +33,25 @@ every unit alone.
    * - Constraint
      - Value
    * - Clock ``clk``
-     - 2,959 ps
+     - 2,959 ps (2,659 ps for the units alone)
    * - Input delay, every input but ``clk`` (``rst_n`` included)
-     - 739.75 ps maximum (a quarter period), 20 ps minimum
+     - a quarter period maximum (739.75 ps), 20 ps minimum
    * - Output delay, every output
-     - 739.75 ps maximum, 20 ps minimum
+     - a quarter period maximum, 20 ps minimum
    * - Slew limit on the design
      - 320 ps, the library's own limit
    * - Exception
      - recovery at the asynchronous reset pins is not timed
 
-A path from a port to a port has half the period left. The recovery checks
-at the asynchronous reset pins are cut because the reset net is not buffered
-before placement, so its timing means nothing until the reset tree is built.
-The reset synchronizer's data pins and every other data pin stay timed. The
-slew limit makes synthesis buffer wide nets itself instead of leaving them to
-layout, so most nets are timed as they will be driven. Nets to many macro
-pins are still left to layout.
+A path from a port to a port has half the period left. A run can set the Tcl
+variable ``clock_period`` before the constraints are read, and the port delays
+scale with it. The recovery checks at the asynchronous reset pins are cut
+because the reset net is not buffered before placement, so its timing means
+nothing until the reset tree is built. The reset synchronizer's data pins and
+every other data pin stay timed. The slew limit makes synthesis buffer wide
+nets itself instead of leaving them to layout, so most nets are timed as they
+will be driven. Nets to many register data pins or macro pins are still left
+to layout, and their delay in the static report is that of an unbuffered net.
 
 Slack is read from the static timing report of the synthesized netlist, with
 ideal clocks and wire loads estimated from fan-out and die area. Synthesis
@@ -52,21 +61,16 @@ and the buffers that layout will add. Both are quoted below.
 Results
 -------
 
-The figures below come from ``make -k synth SYNTH_EFFORT=medium`` (run as
-``make synth-build-scanner`` and ``make synth-build-receiver`` side by side,
-one thread each, 25 to 45 minutes on a loaded machine). The default effort
-``high`` builds at medium effort as well and keeps the better netlist, in
-several times the run time, and was not run on a whole build. The run includes
-every change described under "Paths mended in the RTL" below.
+All figures come from medium effort (``SYNTH_EFFORT=medium``) with four
+threads. The default effort ``high`` builds at medium effort as well and keeps
+the better netlist, in several times the run time, and was not run. A whole
+build takes about 20 minutes, and the run over every unit about as long.
+Synthesis gives the same netlist for the same inputs and options, so two runs
+differ only where the RTL differs. A change in one unit still moves paths in
+other units by up to a few hundred picoseconds, because it changes the die
+area from which every wire is estimated.
 
-Paths that end within about 100 ps of the clock move by that much from one run
-to the next, even in units that did not change, because the wire loads are
-estimated from fan-out and die area and the optimizer's choices elsewhere
-change the die. The CP correlator's pair product, for example, met the clock
-by 22.7 ps in one whole-scanner run and missed by 93.9 ps in the next, with no
-change to the correlator.
-
-The table gives each unit's worst setup slack at its own endpoints (register
+The tables give each unit's worst setup slack at its own endpoints (register
 and macro inputs, and the output ports for the top), its cells and area, its
 RAM macros and the bits they hold. A unit with several copies is counted once
 with all its copies. Cells and area include the macros. Register arrays that
@@ -74,15 +78,143 @@ synthesis builds from flip-flops count as cells, not as memory bits. The own
 logic of the core, its wrappers and the carrier wrapper ends at other units,
 so it has no endpoints of its own.
 
+Units alone
+~~~~~~~~~~~
+
+The table comes from the run over every unit at the start of this round of
+changes. Three units missed 2,659 ps alone: the channel estimator by 77.1 ps
+(the band mask of its CIR staging reader), the CP correlator by 48.4 ps (the
+prefix bias product) and the FFT by 24.9 ps (a partial product of the radix-3
+multiplier). Each of these paths was split in the RTL (below). No other unit
+had less than 300 ps of slack at 2,959 ps alone. The figures of the SSS
+detector, the window reader and the window scheduler include their changes
+below. The channel estimator, the CP correlator, the FFT and the equalizer
+were changed after their run and were not synthesized alone again, so their
+figures after the changes are not known.
+
+.. list-table:: Units alone, ``make synth-unit SYNTH_EFFORT=medium``
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Slack at 2,659 ps (ps)
+     - Slack at 2,959 ps (ps)
+     - Cells
+     - Area (um2)
+   * - ``hoh_capture_ram``
+     - +1,667.1
+     - +1,892.1
+     - 1,679
+     - 13,640
+   * - ``hoh_cell_ctrl``
+     - +660.5
+     - +810.5
+     - 90,783
+     - 15,094
+   * - ``hoh_chan_est``
+     - -77.1
+     - +222.9
+     - 177,646
+     - 97,210
+   * - ``hoh_cp_corr``
+     - -48.4
+     - +251.6
+     - 74,873
+     - 31,736
+   * - ``hoh_equalizer``
+     - +582.8
+     - +882.8
+     - 123,359
+     - 64,545
+   * - ``hoh_fft``
+     - -24.9
+     - +275.1
+     - 119,458
+     - 37,358
+   * - ``hoh_fft_in_mux``
+     - +1,787.1
+     - +2,012.1
+     - 573
+     - 111
+   * - ``hoh_ingress``
+     - +1,257.9
+     - +1,407.9
+     - 1,394
+     - 204
+   * - ``hoh_post_fft``
+     - +1,566.2
+     - +1,791.2
+     - 46,093
+     - 6,248
+   * - ``hoh_pss_gen``
+     - +299.8
+     - +599.8
+     - 62,086
+     - 9,024
+   * - ``hoh_pss_search``
+     - +1,215.5
+     - +1,440.5
+     - 96,988
+     - 39,879
+   * - ``hoh_regs``
+     - +1,145.6
+     - +1,295.6
+     - 25,048
+     - 3,910
+   * - ``hoh_report_dma``
+     - +1,118.4
+     - +1,268.4
+     - 12,369
+     - 2,951
+   * - ``hoh_reset_sync``
+     - +1,902.1
+     - +2,127.1
+     - 5
+     - 1
+   * - ``hoh_search_decim``
+     - +1,264.0
+     - +1,489.0
+     - 24,775
+     - 3,789
+   * - ``hoh_sss_detect``
+     - +947.0
+     - +1,172.0
+     - 223,553
+     - 32,218
+   * - ``hoh_sync_2ff``
+     - +1,902.1
+     - +2,127.1
+     - 5
+     - 1
+   * - ``hoh_timebase``
+     - +1,291.2
+     - +1,441.2
+     - 1,570
+     - 243
+   * - ``hoh_track_loop``
+     - +1,132.0
+     - +1,282.0
+     - 20,149
+     - 3,533
+   * - ``hoh_window_reader``
+     - +1,510.4
+     - +1,735.4
+     - 31,680
+     - 4,578
+   * - ``hoh_window_sched``
+     - +728.5
+     - +878.5
+     - 100,538
+     - 16,119
+
 Scanner
 ~~~~~~~
 
 The whole scanner misses the clock. Its worst setup slack in the static timing
-report is -304.8 ps and its total negative slack -88,255 ps, in four units.
-Synthesis' own estimate of the placed design meets the clock with 23 ps to
-spare. The design has 1,055,111 cells, 241,653 of them registers, on an area
-of 385,200 um2. Of that, 567 RAM macros holding 5,639,488 bits take 219,377
-um2.
+report is -99.9 ps and its total negative slack -392 ps, at 8 endpoints.
+Synthesis' own estimate of the placed design meets the clock with 248 ps to
+spare. The design has 1,070,284 cells, 247,369 of them registers, on an area
+of 387,937 um2, with 567 RAM macros holding 5,639,488 bits.
 
 .. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -95,105 +227,105 @@ um2.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 4
-     - +1,896.9
-     - 5,294
-     - 54,431
+     - +1,813.5
+     - 5,286
+     - 54,432
      - 16
      - 1,277,952
    * - ``hoh_cell_ctrl``
-     - +5.1
-     - 80,613
-     - 14,187
+     - -99.9
+     - 80,554
+     - 14,201
      - 0
      - 0
    * - ``hoh_chan_est``
-     - -304.8
-     - 158,532
-     - 95,301
+     - +98.8
+     - 165,738
+     - 96,731
      - 240
      - 1,966,080
    * - ``hoh_core_carrier`` (its own logic) x 2
      - not timed
-     - 4,930
-     - 305
+     - 4,920
+     - 304
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 2,089
-     - 196
+     - 2,201
+     - 201
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 48
+     - 51
      - 3
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 179
-     - 8
+     - 202
+     - 10
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +58.7
-     - 75,511
-     - 31,757
+     - +84.9
+     - 75,763
+     - 31,789
      - 60
      - 491,520
    * - ``hoh_fft``
-     - +237.0
-     - 106,547
-     - 35,866
+     - +165.1
+     - 109,862
+     - 36,523
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,570.6
-     - 574
+     - +2,600.7
+     - 573
      - 112
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +542.4
-     - 3,450
-     - 616
+     - +618.8
+     - 3,442
+     - 615
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 5,115
-     - 532
+     - 5,099
+     - 541
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +352.6
-     - 31,878
-     - 5,260
+     - +445.8
+     - 31,993
+     - 5,250
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,333.8
-     - 25,702
-     - 3,818
+     - +1,300.5
+     - 25,606
+     - 3,815
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - +287.8
-     - 141,454
-     - 74,011
+     - +356.8
+     - 141,430
+     - 74,014
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +218.5
-     - 19,881
-     - 3,351
+     - +202.3
+     - 20,213
+     - 3,358
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +468.2
-     - 11,035
-     - 2,756
+     - +823.7
+     - 11,058
+     - 2,768
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -203,21 +335,21 @@ um2.
      - 0
      - 0
    * - ``hoh_scanner_top`` (ports and top level)
-     - +1,146.1
-     - 702
+     - +1,271.7
+     - 693
      - 84
      - 0
      - 0
    * - ``hoh_search_decim`` x 4
-     - +195.4
-     - 62,188
-     - 11,906
+     - +194.8
+     - 62,222
+     - 11,907
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - -62.8
-     - 192,317
-     - 29,314
+     - +63.8
+     - 191,544
+     - 29,208
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -227,27 +359,27 @@ um2.
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,666.0
-     - 2,332
+     - +1,680.5
+     - 2,318
      - 424
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +201.6
-     - 16,334
-     - 3,126
+     - +148.9
+     - 16,193
+     - 3,131
      - 7
      - 10,304
    * - ``hoh_window_reader``
-     - -261.3
-     - 22,010
-     - 3,596
+     - +281.4
+     - 22,597
+     - 3,655
      - 0
      - 0
    * - ``hoh_window_sched``
-     - -41.0
-     - 86,390
-     - 14,238
+     - +56.9
+     - 90,720
+     - 14,860
      - 2
      - 8,192
 
@@ -255,11 +387,10 @@ Receiver
 ~~~~~~~~
 
 The whole receiver misses the clock. Its worst setup slack in the static
-timing report is -229.4 ps and its total negative slack -21,191 ps, in two
-units. Synthesis' own estimate of the placed design meets the clock with 38 ps
-to spare. The design has 901,132 cells, 200,437 of them registers, on an area
-of 313,515 um2. Of that, 519 RAM macros holding 4,719,872 bits take 174,426
-um2.
+timing report is -86.2 ps and its total negative slack -86 ps, at one endpoint.
+Synthesis' own estimate of the placed design meets the clock with 71 ps to
+spare. The design has 924,132 cells, 209,876 of them registers, on an area of
+318,000 um2, with 519 RAM macros holding 4,719,872 bits.
 
 .. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -272,117 +403,117 @@ um2.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 2
-     - +2,127.1
-     - 2,614
+     - +2,121.1
+     - 2,612
      - 27,215
      - 8
      - 638,976
    * - ``hoh_cell_ctrl``
-     - +236.2
-     - 32,498
-     - 5,991
+     - +246.7
+     - 32,457
+     - 5,998
      - 0
      - 0
    * - ``hoh_chan_est``
-     - -229.4
-     - 115,841
-     - 48,856
+     - +107.6
+     - 123,503
+     - 50,153
      - 108
      - 884,736
    * - ``hoh_core_carrier`` (its own logic)
      - not timed
-     - 161
-     - 9
+     - 208
+     - 14
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 857
-     - 84
+     - 967
+     - 99
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 81
-     - 5
+     - 98
+     - 6
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 308
-     - 14
+     - 339
+     - 15
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +141.1
-     - 73,862
-     - 31,712
+     - +115.4
+     - 70,569
+     - 31,664
      - 60
      - 491,520
    * - ``hoh_equalizer``
-     - -112.6
-     - 91,052
-     - 61,228
+     - -86.2
+     - 104,100
+     - 63,350
      - 174
      - 1,425,408
    * - ``hoh_fft``
-     - +73.6
-     - 106,408
-     - 35,847
+     - +351.4
+     - 111,025
+     - 36,634
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,472.7
+     - +2,554.9
      - 572
-     - 112
+     - 113
      - 0
      - 0
    * - ``hoh_ingress`` x 2
-     - +1,072.3
-     - 1,925
-     - 326
+     - +1,244.6
+     - 1,993
+     - 329
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 4,598
-     - 422
+     - 4,383
+     - 414
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +408.2
-     - 31,957
-     - 5,237
+     - +377.6
+     - 32,164
+     - 5,293
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,166.3
-     - 22,868
+     - +1,244.0
+     - 22,816
      - 3,420
      - 0
      - 0
    * - ``hoh_pss_search``
-     - +335.7
-     - 71,744
-     - 37,075
+     - +316.9
+     - 71,566
+     - 37,096
      - 75
      - 614,400
    * - ``hoh_receiver_top`` (ports and top level)
-     - +1,248.9
-     - 704
-     - 72
+     - +1,281.0
+     - 717
+     - 71
      - 0
      - 0
    * - ``hoh_regs``
-     - +284.9
-     - 9,677
-     - 1,636
+     - +403.1
+     - 9,657
+     - 1,640
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +679.7
-     - 11,186
-     - 2,746
+     - +553.6
+     - 10,900
+     - 2,764
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -392,15 +523,15 @@ um2.
      - 0
      - 0
    * - ``hoh_search_decim`` x 2
-     - +210.0
-     - 31,566
-     - 5,957
+     - +40.8
+     - 31,873
+     - 5,965
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +111.8
-     - 191,731
-     - 29,290
+     - +129.0
+     - 191,850
+     - 29,232
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -410,33 +541,46 @@ um2.
      - 0
      - 0
    * - ``hoh_timebase``
-     - +1,283.2
-     - 1,149
-     - 210
+     - +1,396.1
+     - 1,206
+     - 216
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +387.1
-     - 15,034
-     - 2,426
+     - +340.3
+     - 14,775
+     - 2,428
      - 0
      - 0
    * - ``hoh_window_reader``
-     - +134.1
-     - 21,860
-     - 3,558
+     - +254.2
+     - 22,024
+     - 3,594
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +9.5
-     - 60,873
-     - 10,066
+     - +47.9
+     - 61,752
+     - 10,274
      - 2
      - 8,192
 
+Unit outputs
+------------
+
+A unit's outputs to another unit are to leave a register, or a small
+multiplexer of registers, so that a path that meets in the unit alone is not
+lengthened by logic in the unit that reads it. The run over every unit lists
+each output that arrives 300 ps or more after the clock edge in the unit
+alone. Such an output is registered, or given here as an exception with its
+reason.
+
+The listing was added to the run over every unit after the run in the table
+above, and the run has not been repeated since, so the unit outputs have not
+been checked against this rule and no exception is listed yet.
+
 Paths mended in the RTL
 -----------------------
-
 The CP correlator took the magnitude and angle of its 32-bit correlation from
 ``hoh_cordic`` with ``IN_W`` of 32. That CORDIC works on 42-bit words, so each
 micro-rotation held a 42-bit add behind a select, and the unit missed the
@@ -559,15 +703,6 @@ is registered a step after its integral product and written to the loop
 state in the following step, before it is read, so an update takes the same
 number of cycles as before.
 
-The slot bookkeeping of the channel estimator read the sums of an event's
-context through a select over every context and added them, aligned to the
-larger exponent, in one cycle. It now reads the sums when the event is
-chosen, a cycle ahead of the add. An event whose context is being written in
-that cycle waits one cycle, so it reads the new sums. This still missed in
-the run above (below), so the operands are now also aligned to the larger
-exponent in the choice stage, and the apply stage holds the add alone. That
-last change came after the run and is not in its figures.
-
 The cell load and the confirmation sequencer form the 15 MHz rotator word
 from the constant product 43,691 FFO. Both now register the products of the
 upper and lower 16 bits of the fraction and add them, shifted, in the word
@@ -581,92 +716,107 @@ shifter. The replicas are unchanged for every shift below 32 bits and are
 ready one cycle later.
 
 The 2x2 solver of the equalizer registers its element input, which fans out
-to 24 multipliers. Every product of the solve is registered as the partial
-products of the upper and lower ten bits of its second operand. The terms of
-each determinant and numerator are added as upper and lower partial sums, and
-the two are joined in the next stage. The Newton step of the reciprocal
-multiplies the seed by the upper and lower bits of the correction in one
-stage and adds them in the next, and the dB conversions are held a cycle to
-stay in step with it. The solver takes three cycles more, which nothing
-downstream depends on, and its results are bit-exact.
+to 24 multipliers, and registers each element product as the partials of its
+second operand's two bytes, joined in the next stage. Every product of the
+solve is registered as the four products of the halves of both operands,
+joined into the partials of the second operand's upper and lower half in the
+next stage. The terms of each determinant and numerator are added as upper
+and lower partial sums, and the two are joined in the stage after. The Newton
+step of the reciprocal multiplies the seed by the upper and lower bits of the
+correction in one stage and adds them in the next, and the dB conversions
+are held a cycle to stay in step with it. The output code takes the shift by
+the exponent less one in one stage and the increment, halving and limit in
+the next. The solver's results are bit-exact, and nothing downstream depends
+on its latency.
 
-With all of these changes each touched unit meets the clock alone
-(``make synth-unit UNIT=<module> SYNTH_EFFORT=medium``): the channel
-estimator by 222.9 ps, the replica generator by 223.9 ps, the cell control by
-810.5 ps, the equalizer by 832.8 ps and the tracking loop by 1,282.0 ps.
+The slot hand-over of the channel estimator chose the completed or stale
+context from the cell table's generations, read that context through a select
+over all 64 contexts and added its two symbols' aligned frequency sums, all in
+the cycle that wrote the slot output. The choice now has a register of its
+own, the context is read and its sums aligned in the next cycle, and the add
+is made as the slot is written, two cycles later than before. A context that
+an event writes is left out of that cycle's choice, and an event for the
+chosen context waits until the context has been read.
 
-Paths still failing
--------------------
+The slot bookkeeping reads an event's context sums when the event is chosen,
+aligns them to the larger exponent in the next stage and adds them in the
+third. Only one event of a context is in flight, so each event reads the sums
+that the one before it wrote.
 
-The paths below miss the clock in the run above. Each is a single stage that
-holds more logic than a cycle at the whole-design wire loads, and each needs
-a register stage or a split in the RTL. The estimate of the placed design
-meets the clock in both builds, so layout's buffering would close some of
-them, but none is waived.
+The frequency angle of the channel estimator uses a CORDIC whose
+micro-rotations have two stages each, the lower half of the 33-bit adds with
+its carry and then the upper half. Synthesis builds these adds as
+ripple-carry chains behind the direction select, which missed the clock by
+127.0 ps in the whole scanner even with both directions formed side by side,
+because synthesis merged the two adds again. The angle takes 26 cycles
+longer. The other CORDICs keep one stage a micro-rotation.
 
-.. list-table:: Failing paths, ``make -k synth SYNTH_EFFORT=medium``
-   :header-rows: 1
-   :widths: 16 10 10 64
+The first-path search makes every compare of its two lanes side by side from
+the registers, and each lane only picks its result, so the second lane's
+compare with the centre no longer waits for the first lane's choice. The
+staging reader of the CIR jobs takes its band mask from limits registered at
+the job start, so a beat's mask is two compares behind the read-address
+register, which fans out to every staging bank.
 
-   * - Unit
-     - Scanner (ps)
-     - Receiver (ps)
-     - Path
-   * - ``hoh_chan_est``
-     - -304.8
-     - -7.6
-     - Slot hand-over, from the cell table's generation through the choice
-       of the completed or stale context to the slot output
-   * - ``hoh_chan_est``
-     - -278.7
-     - -229.4
-     - Slot bookkeeping, from the registered event through the exponent
-       difference and the alignment shift to the 32-bit add of the frequency
-       statistic (the power and difference sums follow at -197.8 and
-       -140.8 ps in the scanner and -14.2 ps in the receiver)
-   * - ``hoh_window_reader``
-     - -261.3
-     -
-     - Rotator start phase, from the index register of the first partial
-       product to the low half of the next
-   * - ``hoh_equalizer``
-     -
-     - -112.6
-     - Pilot power sum of the capture, from the registered reference value
-       to the power accumulator
-   * - ``hoh_equalizer``
-     -
-     - -88.7
-     - Output product of the reciprocal, from the reciprocal register to the
-       quotient
-   * - ``hoh_sss_detect``
-     - -62.8
-     -
-     - A product of the SSS products stage, from the position pipeline
-   * - ``hoh_window_sched``
-     - -41.0
-     -
-     - From the channel estimator's CIR job queue through the enqueue choice
-       to the old-window mark of the place that the enqueue fills
-   * - ``hoh_chan_est``
-     -
-     - -8.2
-     - A micro-rotation of the frequency angle's CORDIC
+The window reader's rotator registers the start-phase products as partials of
+the two bytes of the window's first index, and the next stage adds the six
+partials. The SSS products stage selects each position's total shift a stage
+ahead of the scaling. The CP correlator registers its prefix bias product as
+the partials of the bias code's two bytes. The FFT multiplier splits the
+twiddle into halves as well as the data, so each of the six partials of a
+product is near 8 x 9 bits.
 
-In the run above the slot bookkeeping read its operands a cycle ahead of the
-add, but the alignment shift and the add, which this flow builds as a
-ripple-carry chain, still took more than a cycle. The aligned operands are
-now registered in the choice stage, which no whole-design run has timed yet.
-The choice of the hand-over context still needs a register ahead of the slot
-output.
+The equalizer's reciprocal looks up its seed in the normalization stage,
+which frees a stage for the output product, now registered as the partials of
+the reciprocal's upper and lower nine bits. A pilot's power is registered
+before it is accumulated. The sum of both antennas' pilot power takes its
+order and shift from the pilot buffer's exponents in one stage, aligns the
+powers in the next and adds them in the third, so the power of a reference
+symbol is ready two cycles later. The reader's time interpolation registers
+the products of the weight's two bytes, joins and rounds them in the next
+stage and adds them to the earlier channel value in the third. The reader
+forms the noise term of a symbol in five set-up states instead of three: the
+shift and the row of eight neighbouring entries of the exp2 table are
+registered in one state, the entry is picked from the row in the next and the
+mantissa shifted in the last, so each symbol's walk starts two cycles later.
 
-Other paths move by up to a few hundred picoseconds between whole-design
-runs. The window reader's rotator met the clock by 217.9 ps in a run earlier
-in this round and missed by 261.3 ps in the run above, with no change to the
-rotator, and the reciprocal's output product met the clock before the Newton
-step was split. The tracking loop, the cell load, the confirmation sequencer,
-the replica generator, the first-path tables and the 2x2 solve, which missed
-in the earlier runs, meet the clock in both builds.
+The scheduler no longer adds a window that enters the queue to the cells that
+a loop command waits for, because an old window comes from the generator's
+pipeline or the hold register, whose cells are counted already. The enqueue
+choice therefore no longer reaches the command's mark of old places. The old
+flag of the entering job is chosen from marks looked up for each source side
+by side.
+
+Margins
+-------
+
+The last scanner run misses the clock by 99.9 ps, in the cell control, a
+unit that no change of this round touched: the cell table's operation
+register (-99.9 ps, four endpoints) and the confirmation sequencer's phase
+(-13.4 ps, four endpoints). The run before it met the clock with +18.1 ps
+(the channel estimator's moments product), and the only change to the
+scanner between the two was the first-path search's side-by-side compares.
+In that run the cell control met the clock by +170.4 ps. Both runs are
+``make synth-build-scanner SYNTH_EFFORT=medium``. A path that meets by less
+than about 100 ps in one run can fail in the next after a change elsewhere,
+so the cell table's operation register and the confirmation sequencer's
+phase need a register stage or a split, as do the other paths of the last
+run that met by less than 150 ps: the window scheduler's old marks (+56.9
+ps), the SSS detector's PSS check (+63.8 ps), the CP correlator's prefix
+margin (+84.9 ps), the channel estimator's statistics (+98.8 ps) and the
+tracking loop (+148.9 ps).
+
+In the last receiver run the only failing endpoint is the equalizer reader's
+noise term (-86.2 ps), where synthesis built the 256-entry exp2 table as a
+chain of more than fifty gates. The table has since been read as a row of
+eight neighbouring entries, with the entry picked in the next set-up state,
+and that change has not been timed in a whole-design run. The best receiver
+run (-62.9 ps) came before the noise term's shift had a state of its own, and
+failed only at that shift. Both runs are ``make synth-build-receiver
+SYNTH_EFFORT=medium``. The next smallest slacks of the last run are in the
+search decimator (+40.8 ps, a halfband product), the window scheduler (+47.9
+ps, the job generator's ramp), the channel estimator (+107.6 ps), the CP
+correlator (+115.4 ps) and the SSS detector (+129.0 ps).
 
 What was not run
 ----------------

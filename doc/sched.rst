@@ -55,6 +55,9 @@ Ports of ``hoh_window_sched``
    * - ``carrier_index_i[carrier]``
      - in
      - Index of the newest sample written to both antennas' stores
+   * - ``carrier_wraps_i[carrier]``
+     - in
+     - Wraps of that index since the carrier started, modulo 3
    * - ``ctrl_job_*``, ``chest_job_*``, ``pssgen_job_*``
      - in/out
      - Job sources, valid, ready and ``hoh_job_t``
@@ -345,7 +348,8 @@ Loop commands
 -------------
 
 ``hoh_loop_params`` keeps per cell the set (fw\ :sub:`old`,
-offset\ :sub:`old`, fw\ :sub:`new`, offset\ :sub:`new`, m). A later command
+offset\ :sub:`old`, fw\ :sub:`new`, offset\ :sub:`new`, m) with the numbers
+of the old and the new set (``param_set`` of the command). A later command
 replaces the old set with the new one, so it must wait until no window that
 needs the old set can still be rotated. A command for a cell is therefore
 taken only when both of these hold:
@@ -392,11 +396,12 @@ after m therefore never holds a command back.
    * - Command
      - Effect
    * - First ``set_freq`` of an entry generation
-     - Both sets = (``freq_word``, ``phase_offset``), m = ``effective_index``
+     - Both sets = (``freq_word``, ``phase_offset``, ``param_set``), m =
+       ``effective_index``
    * - Later ``set_freq``
      - old = previous new, new = (``freq_word``, offset\ :sub:`new,prev` +
-       (fw\ :sub:`new,prev` - ``freq_word``) m mod 2^32), with m as chosen
-       above
+       (fw\ :sub:`new,prev` - ``freq_word``) m mod 2^32, ``param_set``), with
+       m as chosen above
    * - ``set_timing``
      - Frame start, fraction and m to the generator when the set is written:
        the first load of an entry generation starts the cursor at once, a
@@ -433,6 +438,24 @@ Both lanes of a beat fall in different banks in every order. The first FFT
 beat leaves the reader exactly 16 cycles after the start pulse and the rest
 follow without a gap. A CP pair goes to the correlator when its second sample
 has been rotated, with ``first`` on pair 0 and ``last`` on the last pair.
+
+The reader tags every job with the number of the set that rotates it, the new
+set's when the window starts at or after m modulo 2^48 and the old set's
+otherwise (``param_set`` of ``hoh_job_t`` and ``hoh_tag_t``). It decides this
+from the sets that come with the start pulse, by the sign of the start less m,
+which is the order the rotator uses. The low halves are subtracted in the cycle
+of the pulse and the high halves with the borrow in the next, well before the
+job is loaded. The slot rule above puts all windows of a slot on one side
+of m, so the estimator reports one set per slot, also for a slot that
+straddles the index wrap.
+
+The scheduler sets ``start_wraps`` of every capture job in the cycle it
+starts it. The value is ``carrier_wraps_i`` of the job's carrier, less one
+modulo 3 when the window start has bit 47 set and the carrier index has it
+clear. A started window lies in the store, less than 2^47 samples behind the
+index, so these two bits show exactly whether the index has wrapped since the
+window start. The post-FFT correction reads the value at 1536 points (post-FFT
+manual, Operation).
 
 The tag's ``invalid`` flag on a beat is the OR of the invalid flags of every
 sample read for the job up to and including that beat, so it is final on the
@@ -596,6 +619,11 @@ in the testbench and every sample with a floating-point rotation.
      - A timing step 40 samples back leaves the serving cell's last window
        of slot 0 past the new start of slot 1, and a command for an index
        inside that window acts from the first sample after it
+   * - ``sched_loop_cmd_wrap_near``, ``sched_loop_cmd_wrap_across``,
+       ``sched_loop_cmd_wrap_window``
+     - Commands 100, 5,000 and 1,000 samples before the index wrap, set
+       numbers across the wrap, and the index wraps of every started
+       window, with a symbol-0 window across the wrap in the last
    * - ``sched_serving_extended``
      - Serving cell data jobs, extended prefix reference symbols, window
        starts and capture limits

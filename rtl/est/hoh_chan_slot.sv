@@ -167,6 +167,7 @@ module hoh_chan_slot
   logic      [NUM_CONTEXTS-1:0][ PDP_W-1:0]                   pdp_q;
   logic      [NUM_CONTEXTS-1:0][       2:0]                   cirs_q;
   logic      [NUM_CONTEXTS-1:0]                               cir_bad_q;
+  logic      [NUM_CONTEXTS-1:0][PARAM_SET_W-1:0]              param_set_q;
   logic      [NUM_CONTEXTS-1:0][       1:0][       ACC_W-1:0] fll_re_q;
   logic      [NUM_CONTEXTS-1:0][       1:0][       ACC_W-1:0] fll_im_q;
   hoh_xexp_t [NUM_CONTEXTS-1:0][       1:0]                   fll_exponent_q;
@@ -477,6 +478,7 @@ module hoh_chan_slot
       read_slot_q.slot <= slot_q[ctx];
       read_slot_q.discard <= choice_discard_q;
       read_slot_q.measured <= measured;
+      read_slot_q.param_set <= param_set_q[ctx];
       read_slot_q.invalid <= invalid_q[ctx] || seen_q[ctx] != 4'hf;
       read_slot_q.dropped <= dropped_q[ctx] || cir_bad_q[ctx];
       read_slot_q.pdp_valid <= pdp_valid_q[ctx];
@@ -517,6 +519,7 @@ module hoh_chan_slot
       pdp_q <= '0;
       cirs_q <= '0;
       cir_bad_q <= '0;
+      param_set_q <= '0;
       fll_re_q <= '0;
       fll_im_q <= '0;
       fll_exponent_q <= '0;
@@ -555,6 +558,7 @@ module hoh_chan_slot
         end
         case (event_now.kind)
           EVENT_SUMMARY: begin
+            param_set_q[ctx] <= summary.job.param_set;
             seen_q[ctx][index] <= 1'b1;
             if (event_fresh) seen_q[ctx] <= 4'(1) << index;
             if (summary.job.invalid) invalid_q[ctx] <= 1'b1;

@@ -124,6 +124,7 @@ module hoh_edf_queue
     job.symbol      = fields.symbol;
     job.position    = rest.position;
     job.start_index = rest.start_index;
+    job.start_wraps = '0;
     job.size        = fields.size;
     job.inverse     = rest.inverse;
     job.extended_cp = fields.extended_cp;
@@ -133,6 +134,7 @@ module hoh_edf_queue
     job.grid        = fields.grid;
     job.pdp_valid   = fields.pdp_valid;
     job.pdp         = fields.pdp;
+    job.param_set   = '0;
     job.ready_time  = rest.ready_time;
     job.deadline    = fields.deadline;
     return job;

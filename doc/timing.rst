@@ -88,11 +88,11 @@ prefix bias product) and the FFT by 24.9 ps (a partial product of the radix-3
 multiplier). No other unit had less than 300 ps of slack at 2,959 ps alone.
 The figures of the SSS detector, the window reader and the window scheduler
 include their changes below. After the changes below, the same run over these
-three units gives the channel estimator +773.0 ps at 2,659 ps and +998.0 ps at
+three units and the equalizer gives the channel estimator +773.0 ps at 2,659 ps and +998.0 ps at
 2,959 ps, and the FFT +67.8 ps and +367.8 ps. The CP correlator misses
 2,659 ps by 138.8 ps (+161.2 ps at 2,959 ps), because the join of the bias
 partials now falls in the compare state ahead of the margin add. The
-equalizer was changed after its run and was not synthesized alone again.
+equalizer gives +570.6 ps and +870.6 ps after its changes.
 
 .. list-table:: Units alone, ``make synth-unit SYNTH_EFFORT=medium``
    :header-rows: 1

@@ -42,12 +42,15 @@ module hoh_eq_reader
   typedef logic signed [15:0] value_t;
   typedef logic signed [16:0] difference_t;
   typedef logic signed [33:0] product_t;
+  typedef logic signed [25:0] weighted_t;
 
   typedef enum logic [2:0] {
     READ_IDLE,
     READ_SETUP0,
     READ_SETUP1,
     READ_SETUP2,
+    READ_SETUP3,
+    READ_SETUP4,
     READ_RUN
   } read_state_e;
 
@@ -90,6 +93,10 @@ module hoh_eq_reader
   logic signed [31:0] sigma_log_q;
   logic [1:0][4:0] y_shift_q;
   logic [1:0][1:0][4:0] h_shift_q;
+  logic signed [HEXP_W+1:0] sigma_shift_q;
+  logic [7:0][15:0] sigma_row_q;
+  logic [2:0] sigma_pick_q;
+  logic [SIGMA_W+16:0] sigma_mantissa_q;
   logic [SIGMA_W-1:0] sigma_q;
   logic mode_q;
   logic [1:0][1:0][2:0] offset_q;
@@ -104,8 +111,6 @@ module hoh_eq_reader
 
   always_ff @(posedge clk) begin
     logic signed [DB_W:0] difference;
-    logic signed [HEXP_W+1:0] sigma_shift;
-    logic [SIGMA_W+16:0] mantissa;
     case (state_q)
       READ_SETUP0: begin
         y_exp_q <= data_exp_i[job_q.buffer];
@@ -132,14 +137,24 @@ module hoh_eq_reader
         // sigma^2 = 2^15 2^(f/256) 2^(i - 15) in the units of the later pilots, taken to the
         // units of the aligned channel, with fraction bits so that a weak channel still gets a
         // fine noise term
-        sigma_shift = (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) +
+        sigma_shift_q <= (HEXP_W + 2)'(sigma_log_q >>> 24) - (HEXP_W + 2)'(15) +
             ((HEXP_W + 2)'(power_exp_q) <<< 1) - ((HEXP_W + 2)'(h_max_q) <<< 1) +
             (HEXP_W + 2)'(GRAM_FRAC);
-        mantissa = (SIGMA_W + 17)'(eq_exp2(sigma_log_q[23:16]));
-        if (sigma_shift >= SIGMA_SHIFT_MAX) sigma_q <= '1;
-        else if (sigma_shift >= 0) sigma_q <= SIGMA_W'(mantissa << sigma_shift);
-        else if (sigma_shift > -SIGMA_SHIFT_MIN)
-          sigma_q <= SIGMA_W'(mantissa >> (-sigma_shift)) | SIGMA_W'(1);
+        // the exp2 table is read as a row of eight neighbouring entries and the entry picked
+        // from the registered row, because the whole table took more than a cycle
+        for (int column = 0; column < 8; column++) begin
+          sigma_row_q[column] <= eq_exp2({sigma_log_q[23:19], 3'(column)});
+        end
+        sigma_pick_q <= sigma_log_q[18:16];
+      end
+      READ_SETUP3: begin
+        sigma_mantissa_q <= (SIGMA_W + 17)'(sigma_row_q[sigma_pick_q]);
+      end
+      READ_SETUP4: begin
+        if (sigma_shift_q >= SIGMA_SHIFT_MAX) sigma_q <= '1;
+        else if (sigma_shift_q >= 0) sigma_q <= SIGMA_W'(sigma_mantissa_q << sigma_shift_q);
+        else if (sigma_shift_q > -SIGMA_SHIFT_MIN)
+          sigma_q <= SIGMA_W'(sigma_mantissa_q >> (-sigma_shift_q)) | SIGMA_W'(1);
         else sigma_q <= SIGMA_W'(1);
       end
       default: ;
@@ -200,7 +215,9 @@ module hoh_eq_reader
         end
         READ_SETUP0: state_q <= READ_SETUP1;
         READ_SETUP1: state_q <= READ_SETUP2;
-        READ_SETUP2: begin
+        READ_SETUP2: state_q <= READ_SETUP3;
+        READ_SETUP3: state_q <= READ_SETUP4;
+        READ_SETUP4: begin
           state_q <= READ_RUN;
           phase_q <= 1'b0;
           count_q <= '0;
@@ -451,10 +468,13 @@ module hoh_eq_reader
     end
   end
 
+  // the weighted difference, registered as the partials of the weight's two bytes, then joined
+  // and rounded a stage ahead of the interpolated sum
   logic f_valid_q;
   hoh_eq_meta_t f_meta_q;
   hoh_cplx_t [1:0][1:0] f_before_q;
-  product_t [1:0][1:0][1:0] f_product_q;
+  weighted_t [1:0][1:0][1:0] f_high_q;
+  weighted_t [1:0][1:0][1:0] f_low_q;
   hoh_cplx_t [1:0] f_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -468,25 +488,51 @@ module hoh_eq_reader
     f_y_q <= e_y_q;
     for (int antenna = 0; antenna < 2; antenna++)
       for (int port = 0; port < 2; port++)
-        for (int part = 0; part < 2; part++)
-          f_product_q[antenna][port][part] <= 34'(e_diff_q[antenna][port][part]) *
-              $signed({1'b0, weight_q});
+        for (int part = 0; part < 2; part++) begin
+          f_high_q[antenna][port][part] <= 26'(e_diff_q[antenna][port][part]) *
+              $signed({1'b0, weight_q[15:8]});
+          f_low_q[antenna][port][part] <= 26'(e_diff_q[antenna][port][part]) *
+              $signed({1'b0, weight_q[7:0]});
+        end
+  end
+
+  logic g_valid_q;
+  hoh_eq_meta_t g_meta_q;
+  hoh_cplx_t [1:0][1:0] g_before_q;
+  logic [1:0][1:0][1:0][15:0] g_delta_q;
+  hoh_cplx_t [1:0] g_y_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) g_valid_q <= 1'b0;
+    else g_valid_q <= f_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    g_meta_q <= f_meta_q;
+    g_before_q <= f_before_q;
+    g_y_q <= f_y_q;
+    for (int antenna = 0; antenna < 2; antenna++)
+      for (int port = 0; port < 2; port++)
+        for (int part = 0; part < 2; part++) begin
+          product_t product;
+          product = (product_t'(f_high_q[antenna][port][part]) <<< 8) +
+              product_t'(f_low_q[antenna][port][part]);
+          g_delta_q[antenna][port][part] <= 16'((product + HALF_Q16) >>> 16);
+        end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) elem_valid_o <= 1'b0;
-    else elem_valid_o <= f_valid_q;
+    else elem_valid_o <= g_valid_q;
   end
 
   always_ff @(posedge clk) begin
-    elem_o.meta <= f_meta_q;
-    elem_o.y <= f_y_q;
+    elem_o.meta <= g_meta_q;
+    elem_o.y <= g_y_q;
     for (int antenna = 0; antenna < 2; antenna++) begin
       for (int port = 0; port < 2; port++) begin
-        elem_o.h[antenna][port].re <= f_before_q[antenna][port].re +
-            16'((f_product_q[antenna][port][0] + HALF_Q16) >>> 16);
-        elem_o.h[antenna][port].im <= f_before_q[antenna][port].im +
-            16'((f_product_q[antenna][port][1] + HALF_Q16) >>> 16);
+        elem_o.h[antenna][port].re <= g_before_q[antenna][port].re + g_delta_q[antenna][port][0];
+        elem_o.h[antenna][port].im <= g_before_q[antenna][port].im + g_delta_q[antenna][port][1];
       end
     end
   end

@@ -162,14 +162,15 @@ takes the entries that want it in turn, starting after the last one served.
      - Loop command with the word that removes FFO, effective from
        q - 15N/4.
    * - FD jobs
-     - With room for all 2P + 2 jobs of P allowed positions, a detection
-       request to the SSS detector (root, IFO, position mask). After it is
-       taken, ``JOB_SSS`` windows earliest first, both antennas, then
-       ``JOB_PSS`` at q, all with the IFO, each offered while the room covers
-       every job not yet offered. When the request can be made only after
-       q - 15N/4 has fallen more than 4,096 - 64 samples behind the index,
-       the plan is made again from q + 5 ms, so that no window is queued
-       whose samples the capture store is about to overwrite.
+     - With room for all 2P + 2 jobs of P allowed positions and once the
+       earliest allowed SSS window is captured, a detection request to the
+       SSS detector (root, IFO, position mask). After it is taken,
+       ``JOB_SSS`` windows earliest first, both antennas, then ``JOB_PSS`` at
+       q, all with the IFO, each offered while the room covers every job not
+       yet offered. When the request can be made only after that window's
+       start has fallen more than 4,096 - 64 samples behind the index, the
+       plan is made again from q + 5 ms, so that no window is queued whose
+       samples the capture store is about to overwrite.
    * - report
      - PENDING request with identity 3 N1 + root, prefix, duplex, the
        carrier's ``DL_MASK`` for TDD (``0x3FF`` for FDD), frame start
@@ -187,6 +188,12 @@ its carrier after it entered CONFIRM is reported as a rejection. A job dropped
 by the scheduler, a CP average that lost its context or a detection that
 never received its windows therefore ends within 40 ms, and the rejection
 frees the CP context and the detector through the generation.
+
+The detector runs one detection at a time and is held from the request to its
+result. The request is therefore made only when the entry's windows are
+captured, so that a detection holds the detector for the span of its own
+windows and the sweep, and never while another entry's windows pass. Requests
+are served in the order in which the engine reaches the entries.
 
 A job is offered only once the carrier index has reached its window start plus
 its span (N, or 5N/2 for ``JOB_CP``), and until then the engine turns to other
@@ -540,6 +547,12 @@ test also runs in Verilator with assertions.
      - Two confirmations of one list with a detector that takes one request
        at a time: the FD windows of the entry being detected are all offered,
        the other entry follows after the result, and both reach PENDING.
+   * - ``test-ctrl_confirm_carriers``
+     - Both carriers confirming at 1.4 MHz, each with a cell and a rejected
+       peak 10 samples earlier, carrier 1's PSS 685 samples ahead of carrier
+       0's, with a CP correlator and a one-request detector answering after
+       fixed delays: both cells reach PENDING and each is detected on the first
+       PSS occurrence whose windows lie ahead of its CP result.
    * - ``test-ctrl_confirm_expiry``
      - Two confirmations on each carrier with no results: two CP averages at
        a time, a CP result with ``valid`` = 0 rejects its entry and lets a

@@ -366,9 +366,9 @@ module hoh_confirm_seq
               job_count_q <= issued_q[cell_q];
               fd_slot_q   <= next_position_q[cell_q];
               job_base_q  <= anchor_q[cell_q];
-              if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >= 32'(fd_jobs[carrier_q])) begin
-                if (requested_q[cell_q]) engine_q <= ENG_JOB_OFFSET;
-                else if (sss_req_ready_i) engine_q <= ENG_ADD_LO;
+              if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >= 32'(fd_jobs[carrier_q]) &&
+                  (requested_q[cell_q] || sss_req_ready_i)) begin
+                engine_q <= ENG_JOB_OFFSET;
               end
             end
             PH_REPORT: begin
@@ -381,12 +381,7 @@ module hoh_confirm_seq
             end
             default: ;
           endcase
-          // before the request, the earliest sss window must be less than half the store old
-          if (phase_q[cell_q] == PH_CP_JOBS) offset_q <= '0;
-          if (phase_q[cell_q] == PH_FD_JOBS) begin
-            offset_q <= requested_q[cell_q] ? '0 :
-                OFFSET_W'(CAPTURE_DEPTH / 2) - sss_before(bw_q, 2'd0);
-          end
+          if (phase_q[cell_q] inside {PH_CP_JOBS, PH_FD_JOBS}) offset_q <= '0;
         end
 
         // anchor plus offset over two cycles
@@ -464,8 +459,9 @@ module hoh_confirm_seq
           end
         end
 
-        // The detector takes one request at a time, and the entry it serves may still have jobs
-        // to offer, so a refused request lets the engine go instead of waiting for it.
+        // The detector takes one request at a time and is held until its result, so the request
+        // is made only once the entry's earliest sss window is captured. A refused request lets
+        // the engine go instead of waiting for it.
         ENG_SSS_REQ: begin
           if (sss_req_ready_i) begin
             requested_q[cell_q] <= 1'b1;
@@ -531,6 +527,12 @@ module hoh_confirm_seq
                   job_q.job_type, job_q.size
               )))) begin
             engine_q <= ENG_JOB_PUSH;
+            // before the request, the first window must be less than half the store old
+            if (phase_q[cell_q] == PH_FD_JOBS && !requested_q[cell_q]) begin
+              acc_q <= job_q.start_index;
+              offset_q <= OFFSET_W'(CAPTURE_DEPTH / 2);
+              engine_q <= ENG_ADD_LO;
+            end
           end else begin
             engine_q <= ENG_IDLE;
           end

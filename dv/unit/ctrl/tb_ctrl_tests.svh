@@ -824,6 +824,7 @@ logic signed [IFO_W-1:0] sss_ifo;
 logic signed [15:0] cp_residual;
 
 typedef struct packed {
+  logic [CARRIER_W-1:0] carrier;
   logic [ENTRY_W-1:0] entry;
   logic [GEN_W-1:0] gen;
   logic [1:0] root;
@@ -834,8 +835,8 @@ sss_req_t sss_requests[$];
 
 always @(posedge clk) begin
   if (rst_n && sss_req_valid && tb_sss_req_ready) begin
-    sss_requests.push_back('{sss_req_entry, sss_req_gen, sss_req_root, sss_req_ifo,
-                           sss_req_positions});
+    sss_requests.push_back('{sss_req_carrier, sss_req_entry, sss_req_gen, sss_req_root,
+                           sss_req_ifo, sss_req_positions});
   end
   if (rst_n && job_valid && tb_job_ready) begin
     job_log_t entry;
@@ -846,6 +847,153 @@ always @(posedge clk) begin
   end
   if (rst_n && loop_valid && tb_loop_ready) loops_seen.push_back(loop_cmd);
 end
+
+// Automatic answers for the tests of several confirmations at once. The cp correlator answers
+// a fixed delay after an average's last job with the planted timing of the cell's carrier, and the
+// detector takes one request at a time and answers a fixed delay after that entry's pss windows.
+bit auto_answer;
+int auto_cp_delay;
+int auto_sss_delay;
+longint auto_pss[NUM_CARRIERS];
+bit auto_pass[NUM_CELLS];
+typedef struct {
+  longint due;
+  hoh_cp_result_t result;
+} cp_due_t;
+cp_due_t auto_cp_queue[$];
+longint auto_cp_index[NUM_CELLS];
+int auto_sss_cell;
+longint auto_sss_due;
+
+// the planted pss occurrence nearest to the one a cp average was placed for
+function automatic longint auto_occurrence(input int carrier, input longint placed);
+  longint half;
+  longint distance;
+  half = model_half_frame(tb_bw[carrier]);
+  distance = signed48(placed - auto_pss[carrier]);
+  distance = distance - ((distance % half) + half) % half;
+  if (signed48(placed - auto_pss[carrier] - distance) > half / 2) distance += half;
+  return wrap48(auto_pss[carrier] + distance);
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && auto_answer && job_valid && tb_job_ready && job.job_type == JOB_CP &&
+      32'(job.symbol) + 1 >= 32'(regs_shadow[job.carrier][SHADOW_CONFIRM_CFG][7:4])) begin
+    cp_due_t answer;
+    longint points;
+    points = bw_fft_points(tb_bw[job.carrier]);
+    answer.due = now + auto_cp_delay;
+    answer.result = '0;
+    answer.result.carrier = job.carrier;
+    answer.result.entry = job.entry;
+    answer.result.gen = job.gen;
+    answer.result.valid = 1'b1;
+    answer.result.timing = wrap48(auto_occurrence(
+        job.carrier, job.start_index + 5 * model_symbol(tb_bw[job.carrier]) + 5 * points / 16
+    ) - 5 * model_symbol(tb_bw[job.carrier]));
+    answer.result.residual = 16'sd1200;
+    auto_cp_queue.push_back(answer);
+  end
+  if (rst_n && auto_answer && sss_req_valid && tb_sss_req_ready) begin
+    tb_sss_req_ready <= 1'b0;
+    auto_sss_cell <= 8 * sss_req_carrier + sss_req_entry;
+    auto_sss_due <= -1;
+  end
+  if (rst_n && auto_answer && job_valid && tb_job_ready && job.job_type == JOB_PSS && job.antenna &&
+      8 * job.carrier + job.entry == auto_sss_cell) begin
+    auto_sss_due <= now + auto_sss_delay;
+  end
+end
+
+always @(negedge clk) begin
+  if (auto_answer) begin
+    tb_cp_valid = 1'b0;
+    tb_sss_valid = 1'b0;
+    if (auto_cp_queue.size() > 0 && auto_cp_queue[0].due <= now) begin
+      cp_due_t answer;
+      answer = auto_cp_queue.pop_front();
+      tb_cp_valid = 1'b1;
+      tb_cp = answer.result;
+      auto_cp_index[8*answer.result.carrier+answer.result.entry] = tb_index[answer.result.carrier];
+    end
+    if (auto_sss_due >= 0 && auto_sss_due <= now) begin
+      tb_sss_valid = 1'b1;
+      tb_sss = '0;
+      tb_sss.carrier = auto_sss_cell / 8;
+      tb_sss.entry = auto_sss_cell % 8;
+      tb_sss.gen = gen_of(auto_sss_cell / 8, auto_sss_cell % 8);
+      tb_sss.valid = 1'b1;
+      tb_sss.group = 20 + auto_sss_cell;
+      tb_sss.confidence = auto_pass[auto_sss_cell] ?
+          regs_shadow[auto_sss_cell/8][SHADOW_SSS_THRESHOLD][15:0] : '0;
+      auto_sss_due = -1;
+      tb_sss_req_ready = 1'b1;
+    end
+  end
+end
+
+// test: both carriers confirm at once at 1.4 MHz, each with a cell and a peak 10 samples earlier
+// at another frequency hypothesis that the detector rejects, carrier 1's pss 685 samples ahead of
+// carrier 0's. The detector serves one entry from its earliest captured window to its result, so
+// every cell is detected on the first pss occurrence after its cp result.
+task automatic test_confirm_carriers();
+  int first;
+  longint list_index[NUM_CARRIERS];
+  longint limit;
+  enable_carriers(2'b11);
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    tb_bw[carrier] = BW_1M4;
+    tb_run[carrier] = 1'b1;
+    tb_auto_wrap[carrier] = 1'b1;
+  end
+  index_load[0] = 48'h48_BB2E_48C8;
+  index_load[1] = 48'hAE_DB20_B6FD;
+  auto_answer = 1'b1;
+  auto_cp_delay = 650;
+  auto_sss_delay = 3800;
+  auto_sss_due = -1;
+  auto_sss_cell = -1;
+  auto_pass = '{default: 1'b0};
+  auto_pass[0] = 1'b1;
+  auto_pass[8] = 1'b1;
+  cycles(4);
+  first = jobs_seen.size();
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    list_index[carrier] = tb_index[carrier];
+    auto_pss[carrier] = wrap48(tb_index[carrier] + 8 * model_symbol(BW_1M4) + 5 * 128 / 16 + 2000 -
+                               685 * carrier);
+    send_peaks(carrier, '{make_peak(1, auto_pss[carrier], -2 - carrier),
+                          make_peak(1, wrap48(auto_pss[carrier] - 10), 2)});
+  end
+
+  limit = now + 4 * 1_689_600;
+  while (!(state_of(0, 0) == CELL_PENDING && state_of(1, 0) == CELL_PENDING) && now < limit) begin
+    @(negedge clk);
+  end
+  cycles(20);
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    longint pss_job;
+    check(state_of(carrier, 0) == CELL_PENDING,
+          $sformatf("carrier %0d: the cell's entry pending", carrier));
+    check(state_of(carrier, 1) == CELL_FREE,
+          $sformatf("carrier %0d: the rejected peak's entry free", carrier));
+
+    // the detection is made on the first occurrence whose windows lie ahead of the cp result
+    pss_job = -1;
+    for (int index = first; index < jobs_seen.size(); index++) begin
+      if (jobs_seen[index].job.carrier == carrier && jobs_seen[index].job.entry == 0 &&
+          jobs_seen[index].job.job_type == JOB_PSS) begin
+        pss_job = jobs_seen[index].job.start_index;
+      end
+    end
+    check(pss_job >= 0, $sformatf("carrier %0d: pss window of the cell", carrier));
+    check(signed48(pss_job - model_sss_before(BW_1M4, 0) - auto_cp_index[8*carrier]) > 64 &&
+          signed48(pss_job - model_sss_before(BW_1M4, 0) - auto_cp_index[8*carrier]) <=
+          64 + model_half_frame(BW_1M4),
+          $sformatf("carrier %0d: sss windows on the first occurrence after the cp result", carrier));
+  end
+  auto_answer = 1'b0;
+endtask
 
 // peaks of one search cycle on a carrier
 task automatic send_peaks(input int carrier, input hoh_peak_t peaks[$]);
@@ -2230,6 +2378,7 @@ initial begin
     "ctrl_load_frame": test_load_frame();
     "ctrl_confirm_pair": test_confirm_pair();
     "ctrl_confirm_expiry": test_confirm_expiry();
+    "ctrl_confirm_carriers": test_confirm_carriers();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

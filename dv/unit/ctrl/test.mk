@@ -2,7 +2,7 @@ CTRL_CASES := regs shadow irq cmd_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame confirm_pair \
-  confirm_expiry
+  confirm_expiry confirm_carriers
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -69,3 +69,6 @@ test-ctrl_confirm_pair:
 
 test-ctrl_confirm_expiry:
 	$(call sim_run,ctrl_confirm_expiry,tb_ctrl,dv/unit/ctrl/tb.f,20,+test=ctrl_confirm_expiry +watchdog=6000000)
+
+test-ctrl_confirm_carriers:
+	$(call sim_run,ctrl_confirm_carriers,tb_ctrl,dv/unit/ctrl/tb.f,21,+test=ctrl_confirm_carriers +watchdog=9000000)

@@ -164,16 +164,16 @@ frequency-domain window on a later occurrence, in this order:
    are in the capture store. They use symbols that end before the earliest SSS
    position of the occurrence chosen for confirmation, and the next occurrence
    is chosen when too little time remains. The rotator runs at the hypothesis
-   frequency. For both prefix lengths the CP correlator averages the
-   correlation and energy terms over the symbols at each candidate position and
-   returns the integer timing and the residual offset from a CORDIC angle.
-   The windows are placed one normal-prefix symbol (N + 9N/128 samples)
-   apart. Where they cross a slot start, the longer prefix of symbol 0 puts
-   the later windows N/128 samples later in their symbols than the earlier
-   ones, so the averaged peak spreads over N/128 + 1 positions and the timing
-   can come out up to N/128 samples early, still inside the prefix. For an
-   extended-prefix cell the windows drift against the symbols, which is a
-   limit of the specification (see the control manual).
+   frequency. The CP correlator averages the correlation and energy terms over
+   the symbols at each candidate position, for the extended prefix and for
+   the normal prefix twice, aligned to the slot starts of a TDD and of an FDD
+   cell, and returns the integer timing of all three and the residual offset
+   from a CORDIC angle. The windows are placed one normal-prefix symbol
+   (N + 9N/128 samples) apart, and the kept positions of each job follow its
+   symbol under each of the three hypotheses (CP correlator manual). The
+   windows of steps 3 and 4 are placed by the prefix that the correlator's
+   rule prefers, and the frame start is taken after step 5 from the average
+   of the prefix and duplex that the SSS detector finds.
 2. The total offset e (hypothesis plus residual, in subcarriers) is split into
    IFO = round(e) and FFO = e - IFO. The rotator takes FFO and the post-FFT
    shift takes IFO. At e exactly on a half subcarrier either split is valid,

@@ -138,21 +138,24 @@ takes the entries that want it in turn, starting after the last one served.
      - Action
    * - plan CP
      - s = p - (4 + K) S - 5N/16, where p is the peak index, K is
-       ``CP_SYMBOLS`` and S = N + N 9/128, moved on by 5 ms until s lies more
-       than 64 samples ahead of the index. The plan waits while two entries
-       of either carrier are between this phase and the CP result, because
-       the CP correlator has two averaging contexts.
+       ``CP_SYMBOLS`` at the plan (kept for the whole average) and
+       S = N + N 9/128, moved on by 5 ms until s lies more than 64 samples
+       ahead of the index. The plan waits for one of the CP correlator's two
+       averaging contexts (see Grants between the carriers).
    * - rotator
      - Loop command for the entry with the word that removes the hypothesis
        frequency (h / 2 subcarrier), effective from s.
    * - CP jobs
-     - K ``JOB_CP`` windows at s + i S, i = 0 to K - 1, on antenna 0, each
-       offered while ``ctrl_confirm_room_i`` covers every job of the phase not
-       yet offered.
+     - K ``JOB_CP`` windows at s + j S, j = 0 to K - 1, on antenna 0, with j in
+       ``symbol`` and K in ``slot``, each offered while
+       ``ctrl_confirm_room_i`` covers every job of the phase not yet offered.
    * - CP result
      - epsilon = h 32,768 + residual, IFO = floor((epsilon + 32,768) / 65,536),
-       FFO = epsilon - 65,536 IFO. The PSS estimate is T + 5 (N + L), with T
-       the CP timing and L the prefix the correlator chose. A result with
+       FFO = epsilon - 65,536 IFO. The windows are placed by the PSS estimate
+       T + 5 (N + L), with T the timing of the prefix the correlator chose
+       (``timing[CP_NORMAL_TDD]`` or ``timing[CP_EXTENDED]``) and L that
+       prefix. The shift of every average's own PSS estimate (see Frame
+       start) from this one is kept for the report. A result with
        ``valid`` = 0 goes to the report as a rejection.
    * - plan FD
      - q = PSS estimate + 5 ms, moved on by 5 ms until q - 15N/4 lies more
@@ -174,9 +177,45 @@ takes the entries that want it in turn, starting after the last one served.
    * - report
      - PENDING request with identity 3 N1 + root, prefix, duplex, the
        carrier's ``DL_MASK`` for TDD (``0x3FF`` for FDD), frame start
-       q - (PSS offset in the frame) - (half-frame ? 5 ms : 0) and frequency
-       65,536 IFO(SSS) + FFO, when the SSS result is valid and its confidence
-       reaches ``SSS_THRESHOLD``. Otherwise a FREE request.
+       q + shift - (PSS offset in the frame) - (half-frame ? 5 ms : 0), with
+       the shift of the average that matches the detected prefix and duplex,
+       and frequency 65,536 IFO(SSS) + FFO, when the SSS result is valid and
+       its confidence reaches ``SSS_THRESHOLD``. Otherwise a FREE request.
+
+Frame start
+~~~~~~~~~~~
+
+The prefix rule of the CP correlator can take a normal-prefix cell for
+extended, and the normal-prefix timing depends on where the slot starts fall,
+which differs between FDD and TDD. The frame start is therefore taken from the
+average that the detected prefix and duplex name, with the PSS estimate
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Detected
+     - Average
+     - PSS estimate
+   * - FDD, normal prefix
+     - ``CP_NORMAL_FDD``
+     - T + 5 (N + 9N/128)
+   * - TDD, normal prefix
+     - ``CP_NORMAL_TDD``
+     - T + 5 (N + 9N/128) + N/128
+   * - extended prefix
+     - ``CP_EXTENDED``
+     - T + 5 (N + N/4)
+
+The extra step for TDD is the longer prefix of symbol 0 of slot 2, which lies
+between the last CP symbol and the PSS. Each shift is formed on the low 12 bits
+at the CP result. Every estimate lies in the correlator's kept range, so a
+shift is below N/4 + N/128 in magnitude and 12 signed bits hold it exactly.
+The windows stay where the rule's prefix placed them, so the PSS and SSS
+windows share one timing error, which the element-wise channel estimate
+removes. The joint estimate (``SSS_CFG.SMOOTH``) takes the channel as constant
+over 10 or 11 elements and keeps part of that error's phase ramp (known
+issues).
 
 The SSS windows start 15N/4, 412N/128, 5N/4 and 137N/128 before q for TDD
 extended, TDD normal, FDD extended and FDD normal prefix. ``DUPLEX_HINT`` and
@@ -189,11 +228,34 @@ by the scheduler, a CP average that lost its context or a detection that
 never received its windows therefore ends within 40 ms, and the rejection
 frees the CP context and the detector through the generation.
 
+Grants between the carriers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CP correlator's two averaging contexts and the SSS detector serve both
+carriers. While another carrier is active, a carrier holds at most one CP
+context, so neither carrier waits for the other's averages. A carrier alone
+may hold both. A plan that finds no context waits, and its carrier then waits
+at most until one of its own averages ends, which is placed on the first PSS
+occurrence after its plan.
+
 The detector runs one detection at a time and is held from the request to its
-result. The request is therefore made only when the entry's windows are
-captured, so that a detection holds the detector for the span of its own
-windows and the sweep, and never while another entry's windows pass. Requests
-are served in the order in which the engine reaches the entries.
+result. The request is therefore made only when the entry's earliest allowed
+SSS window is captured, so that a detection holds the detector for the span of
+its own windows (at most 15N/4 samples) and the sweep, and never while another
+entry's windows pass. Requests are served in the order in which the engine
+reaches the entries. An entry whose windows move to the next occurrence while
+the detector's last grant went to the other carrier is owed the next grant.
+From six symbols before the owed entry's earliest possible window (15N/4
+before its q) until it is served or leaves the FD phases, the other carrier
+makes no request. A detection started earlier ends before those windows, so
+the owed entry finds the detector free, and a carrier loses at most one PSS
+occurrence to the other.
+
+The checker ``hoh_confirm_seq_chk`` asserts the CP grant rule at every plan, a
+wait of at most 7 ms for a CP context by a carrier that holds none, and a wait
+of at most 11 ms (two occurrences and a window span) from the time a carrier
+has an entry in the FD phases that has not been granted the detector to the
+next grant to that carrier.
 
 A job is offered only once the carrier index has reached its window start plus
 its span (N, or 5N/2 for ``JOB_CP``), and until then the engine turns to other
@@ -474,6 +536,10 @@ Checkers
    * - ``hoh_cell_table_chk``
      - At most one entry changed per cycle, firmware held while hardware is
        offered, generation moving only to FREE.
+   * - ``hoh_confirm_seq_chk``
+     - CP contexts granted by the rule of Grants between the carriers, the
+       waits of each carrier for a CP context and for the detector within
+       their bounds.
    * - ``hoh_record_slots_chk``
      - Exact slot end found two cycles after its tick.
    * - ``hoh_record_asm_chk``
@@ -515,7 +581,9 @@ test also runs in Verilator with assertions.
    * - ``test-ctrl_confirm_flow``
      - Every confirmation window, offered only once captured, rotator words
        against the reference model's formula, IFO split and outcome at 20, 15
-       and 10 MHz, pass and rejection, a negative fractional offset.
+       and 10 MHz, pass and rejection, a negative fractional offset, and the
+       frame start from the average of the detected prefix and duplex with
+       the rule choosing either prefix (TDD and FDD normal, FDD extended).
    * - ``test-ctrl_dr6_pending_match``
      - Peaks of the next search cycle against a confirmed PENDING entry, a
        seeded PENDING and a TRACK entry.
@@ -551,8 +619,14 @@ test also runs in Verilator with assertions.
      - Both carriers confirming at 1.4 MHz, each with a cell and a rejected
        peak 10 samples earlier, carrier 1's PSS 685 samples ahead of carrier
        0's, with a CP correlator and a one-request detector answering after
-       fixed delays: both cells reach PENDING and each is detected on the first
-       PSS occurrence whose windows lie ahead of its CP result.
+       fixed delays: each carrier's cell takes a CP context on the list's first
+       occurrence, both cells reach PENDING with the expected frame start,
+       each is detected on the first PSS occurrence whose windows lie ahead
+       of its CP result, and both rejected peaks end in FREE.
+   * - ``test-ctrl_cp_symbols``
+     - ``CP_SYMBOLS`` changed from 4 to 8 at a frame wrap inside an average:
+       the average keeps four jobs with K = 4, the next plan places eight with
+       K = 8.
    * - ``test-ctrl_confirm_expiry``
      - Two confirmations on each carrier with no results: two CP averages at
        a time, a CP result with ``valid`` = 0 rejects its entry and lets a

@@ -7,7 +7,10 @@ maximum-likelihood metric of the thesis "Long Term Evolution - Orthogonal
 Frequency Division Multiplexing Time and Frequency Synchronization
 Techniques", section 4.4.1. It evaluates the normal and the extended prefix at
 the candidate positions that the PSS position leaves open, averages over 1 to
-14 symbols and returns one result per average.
+14 symbols and returns one result per average. The result gives the timing
+of three averages (normal prefix aligned for a TDD cell, normal prefix aligned
+for an FDD cell, extended prefix), so that the cell control can take the frame
+start from the one that SSS detection confirms.
 
 Operation
 ---------
@@ -26,23 +29,29 @@ with L = 9N/128 for the normal prefix (the length of symbols 1 to 6) and
 L = N/4 for the extended one. Both sums slide: each pair adds its own terms
 and removes those of the pair L earlier, which two cascaded delay RAMs supply.
 
-Only N/4 positions of each prefix are kept (see Candidate range). Their sums
-are added into an accumulator RAM, one word per position, prefix and averaging
-context. The job numbered K - 1 (``tag.symbol``), the last one the cell
+Only N/4 positions of each average are kept (see Candidate range). Their sums
+are added into an accumulator RAM, one word per position, average and
+averaging context. The normal sums feed two averages, which keep different
+positions of a job (see Slot starts). Every job carries its average's symbol
+count K in ``tag.slot`` and its job number j in ``tag.symbol``, both set by the
+cell control at the plan. The job numbered K - 1, the last one the cell
 control places, ends the average with the valid symbols the context holds at
 that point, and also computes for every kept position::
 
     metric_L(d) = |gamma_L(d)| - rho phi_L(d)
 
 with ``|gamma|`` from a CORDIC in vectoring mode, and keeps the first position of
-the largest metric for each prefix. The result gives:
+the largest metric for each average. The result gives:
 
-- the better prefix, chosen as described below
-- the timing, the sample index of the FFT start of the last job's own symbol,
-  with s of the job that completed the average (see Candidate range)
+- the better prefix, chosen as described below, by which the cell control
+  places its SSS windows
+- ``timing[h]`` for each average h of ``hoh_cp_hyp_e`` (``CP_NORMAL_TDD``,
+  ``CP_NORMAL_FDD``, ``CP_EXTENDED``), the sample index of the FFT start of the
+  last job's own symbol at that average's best position, with s of the job that
+  completed the average (see Candidate range)
 - the residual offset -angle(gamma_L(d)) / 2 pi in subcarriers, from the
-  CORDIC angle at the chosen position, as a signed 16-bit value in 2^-16
-  subcarrier
+  CORDIC angle at the chosen prefix's position, as a signed 16-bit value in
+  2^-16 subcarrier
 
 Candidate range
 ~~~~~~~~~~~~~~~
@@ -89,9 +98,32 @@ the PSS follows T by five symbols of the chosen prefix. A job whose symbol
 lies more than 4 + K symbols back is taken as i = 0, and one with K above 14
 as i = 19 at most.
 
-For symbol 0 of a normal-prefix slot, whose prefix is N/128 longer, the
-expected FFT start is one step late, so an average over symbols on both sides
-of a slot boundary is spread over two neighbouring steps.
+Slot starts
+~~~~~~~~~~~
+
+Symbol 0 of a normal-prefix slot has a prefix one step longer, so a symbol
+that lies beyond a slot start, seen from the last job, starts one step earlier
+in its window than the job grid assumes. Without a correction an average over
+symbols on both sides of a slot start is spread over a plateau of one step (16
+samples at 20 MHz), and its maximum wanders across it. The slot starts depend
+on the duplex mode, because the PSS is symbol 6 of slot 0 for FDD and symbol 2
+of slot 2 for TDD. The two normal averages therefore move the kept positions
+of job i back by
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Average
+     - Steps moved back
+   * - ``CP_NORMAL_TDD``
+     - (i >= 10) + (i >= 17)
+   * - ``CP_NORMAL_FDD``
+     - (i >= 7) + (i >= 14)
+
+which is zero for the last job (i = 5). For K <= 5 the TDD-aligned average is
+the plain normal average. Extended-prefix slots hold six equal symbols and need
+no correction.
 
 Residual range
 ~~~~~~~~~~~~~~
@@ -107,6 +139,10 @@ the reference modulo one subcarrier.
 Prefix choice
 ~~~~~~~~~~~~~
 
+The rule places the SSS windows only. The frame start is taken after SSS
+detection from the average of the prefix and duplex found (control manual), so
+a wrong choice costs some ISI in the SSS windows but not the frame timing.
+
 The two maxima cannot be compared directly, because the log-likelihood holds a
 term L log(1 / (1 - rho^2)) that favours the longer prefix. Scaled to the
 metric, the design picks the extended prefix when
@@ -116,18 +152,18 @@ metric, the design picks the extended prefix when
 where phi_ext is the energy at the extended maximum and
 b = (23/32) k(rho), k(rho) = -(1 - rho^2) ln(1 - rho^2) / (2 rho). The factor
 23/32 is (L_ext - L_normal) / L_ext at every bandwidth. Firmware writes b with
-rho. For samples that are uncorrelated outside the prefix, a normal-prefix
-cell then loses at least (rho - k) phi_ext, about half its extended
-correlation energy. At 1.4 MHz with rho below the actual SNR this margin does
-not hold. With the reset rho of 0.5, a 30 dB normal-prefix cell of the
-reference model's waveform is taken for extended on one PSS occurrence in
-eight, and the extended timing then puts the PSS estimate about five samples
-late (``make test-cp_prefix_1m4``, a listed known issue).
+rho. The rule compares the TDD-aligned normal average with the extended one.
+For samples that are uncorrelated outside the prefix, a normal-prefix cell then
+loses at least (rho - k) phi_ext, about half its extended correlation energy.
+At 1.4 MHz with rho below the actual SNR this margin does not hold. With the
+reset rho of 0.5, a 30 dB normal-prefix cell of the reference model's waveform
+is taken for extended on one PSS occurrence in eight (``make
+test-cp_prefix_1m4``), whose windows are then placed about five samples late.
 
 Averaging contexts
 ~~~~~~~~~~~~~~~~~~
 
-Two contexts average two entries at once. A job's first pair looks up the
+Two contexts average two entries at once, each with its three averages. A job's first pair looks up the
 context of its carrier, entry and generation, or takes a free one. A context is
 free when it holds no entry or its generation differs from ``entry_gen_i``. A
 job that finds no context is dropped and counted in ``cp_drop_count_o``, and
@@ -165,9 +201,6 @@ Configuration
    * - ``cfg_bw_i[c]``
      - ``hoh_bw_e``
      - Bandwidth of carrier c, sets N, the prefixes and the term shift
-   * - ``cfg_symbols_i[c]``
-     - 4 bits
-     - Valid symbols to average for carrier c, 1 to 14 (0 is taken as 1)
    * - ``cfg_rho_i``
      - U1.15
      - rho = SNR / (SNR + 1), 32,768 = 1.0
@@ -178,8 +211,10 @@ Configuration
      - ``GEN_W``
      - Current generation of every entry
 
-The bandwidth, symbol count, rho and b are taken at a job's first pair, so a
-change applies from the next job. Rho travels with every pair to the metric,
+The bandwidth, rho and b are taken at a job's first pair, so a change applies
+from the next job. The symbol count K comes with every job (``tag.slot``, 1 to
+14, 0 taken as 1), so a change of ``CP_SYMBOLS`` never moves the end or the
+position maps of an average already placed. Rho travels with every pair to the metric,
 because the last positions of a job are still in the vectoring pipeline when
 the next job's first pair arrives. Rho and b come from ``CP_CFG`` (interface
 manual), whose reset value matches rho to 0 dB and b to that rho by the
@@ -228,8 +263,8 @@ Fixed point
    * - Extended delay (``hoh_ram_1r1w``)
      - 512 x 75
      - the normal delay's output, L_ext - L_normal pairs further back
-   * - Accumulator banks (``hoh_ram_sp``), 2 per prefix
-     - 4 x 1,024 x 96
+   * - Accumulator banks (``hoh_ram_sp``), 2 per average
+     - 6 x 1,024 x 96
      - gamma and phi of 512 positions for 2 contexts
 
 Ports
@@ -267,7 +302,7 @@ Ports
      - out
      - ``hoh_cp_result_t``
      - Carrier, entry, generation, ``valid`` (0 when the last job was
-       invalid), prefix, timing, residual, metric
+       invalid), prefix, timing of the three averages, residual, metric
    * - ``cp_invalid_count_o``, ``cp_drop_count_o``, ``cp_stale_count_o``
      - out
      - 16 bits each
@@ -283,16 +318,21 @@ The testbench ``dv/unit/cp/tb_cp_corr.sv`` drives pairs from vector files
 written by ``dv/unit/cp/gen_vectors.py``. The generator builds OFDM symbols
 with random QPSK on the occupied subcarriers, a frequency offset and white
 noise, quantizes them to 16 bits, and computes the expected results with a
-floating-point NumPy version of the metric, the candidate range, the prefix
-choice and the context rules above. Each window is placed at the offset from
-its own symbol that the placement rule gives for its job number, shifted by a
-PSS position error of up to two search samples, so the slot-boundary spread
-does not enter the unit test. A result must name the reference's prefix (unless the reference's
-margin is within 0.2 % of phi_ext) and a timing among the positions whose
-reference metric is within 2 x 10^-4 phi of the maximum, with the residual at
-that position within 128 x 2^-20 subcarrier. At 10 dB and above the timing must
-also be within 2 samples of the planted FFT start and the residual within 0.05
-subcarrier of the planted offset. The bound checker ``hoh_cp_corr_chk`` asserts
+floating-point NumPy version of the metric, the candidate range, the slot-start
+alignment, the prefix choice and the context rules above. In these synthetic
+streams each window is placed at the offset from its own symbol that the
+placement rule gives for its job number in a TDD cell, shifted by a PSS position
+error of up to two search samples. The LTE cases take one antenna of the
+reference model's waveform and place the windows as the cell control does from
+a PSS index up to two search samples off. A result must name the reference's
+prefix (unless the reference's margin is within 0.2 % of phi_ext), a timing of
+each average among the positions whose reference metric is within 2 x 10^-4
+phi of the maximum, and the residual at the chosen prefix's position within 128
+x 2^-20 subcarrier. At 10 dB and above, in the synthetic streams the planted
+average's timing must also be within 2 samples of the planted FFT start and the
+residual within 0.05 subcarrier of the planted offset. In the LTE cases the
+frame start formed from the planted prefix and duplex by the control manual's
+rule must lie within one sample of the planted frame start. The bound checker ``hoh_cp_corr_chk`` asserts
 pair framing and count, a constant tag within a job, one result per completed
 average within 256 cycles, and that no accumulator bank is read and written in
 one cycle.
@@ -314,7 +354,8 @@ one cycle.
      - residual within 0.016 of 0.5 modulo 1, both signs seen
    * - ``make test-cp_average``
      - 1, 4 and 14 symbols at 5 dB, two entries at different bandwidths
-       (1.4, 5, 15 and 20 MHz), jobs interleaved
+       (1.4, 5, 15 and 20 MHz), jobs interleaved, and two averages of one
+       carrier with K of 2 and 5
      - timing error 0, residual error at most 0.023
    * - ``make test-cp_invalid``
      - invalid jobs inside an average and as its last job, a generation
@@ -326,14 +367,26 @@ one cycle.
      - the FDD cell of the 1.4 MHz top-level smoke test at 30 dB, windows
        placed by the cell control on three PSS occurrences of the reference
        model's waveform, reset rho and bias
-     - normal prefix and timing error -1 on occurrences 1 and 3, extended
-       prefix and timing error -110 on occurrence 2, as the reference
-       gives it (fails, known issue)
+     - normal prefix on occurrences 1 and 3, extended prefix on occurrence 2,
+       as the reference gives it, and the FDD-aligned frame start 0.129
+       sample early on all three
+   * - ``make test-cp_frame_start``
+     - every PSS occurrence of two-frame waveforms of the reference model, FDD
+       and TDD, normal and extended prefix, 1.4 and 20 MHz, 10 and 30 dB,
+       reset rho, bias and ``CP_SYMBOLS`` (K = 4), 64 averages
+     - every timing as the reference gives it, 63 frame starts within 0.71
+       sample, one (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late
+       (fails, known issue)
+   * - ``make test-cp_frame_start_k8``
+     - the same with K = 8
+     - every timing as the reference gives it, all 64 frame starts within one
+       sample
    * - ``make test-cp_metric``
      - 14 symbols at 20 MHz and 30 dB, both prefixes, against a rho of 10 dB
      - result metrics 3,891 and 1,067, as the reference gives them, timing
        error 0
 
-With the candidate range, ``make synth-unit UNIT=hoh_cp_corr`` gives a worst
-setup slack of +1,465.7 ps at the slow corner with 93,297 cells and an area of
-33,584 square micrometres.
+With the candidate range and two averages, ``make synth-unit UNIT=hoh_cp_corr``
+gave a worst setup slack of +1,465.7 ps at the slow corner with 93,297 cells
+and an area of 33,584 square micrometres. The third average has not been
+synthesized.

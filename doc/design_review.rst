@@ -7,8 +7,9 @@ state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
 come from the first review, rows SR1 to SR5 from the second, rows SD1 to
 SD4 from the review of the joint PSS channel estimate of SSS detection, rows
 ER1 to ER7 from the review of the changed estimator and loop methods, rows
-RR1 to RR4 from a read of the landed RTL, and row CF1 from a failing
-three-sector run. Each fix is part of the architecture
+RR1 to RR4 from a read of the landed RTL, row CF1 from a failing
+three-sector run, and rows CR1 to CR3 from the review of the frame start taken
+after SSS detection and the grants between the carriers. Each fix is part of the architecture
 and interface manuals. A covering test marked "planned" is named as in the
 test plan and does not exist yet.
 
@@ -352,3 +353,42 @@ test plan and does not exist yet.
        confirmation not ended by the fourth frame wrap of its carrier is
        rejected, which frees its CP context and the detector.
      - ``cp_invalid``, ``ctrl_confirm_expiry``, ``top_sectors_1m4``
+   * - CR1
+     - ``CP_SYMBOLS`` written from 8 to 4 (or 4 to 8) and made active by a
+       frame wrap inside an average. The correlator read K again at each
+       job's first pair, so a job numbered 3 ended an 8-symbol average 4
+       symbols off, later jobs opened a context that never ended, and the
+       cell control, which counted the average closed, granted that context
+       to another entry.
+     - medium
+     - The cell control keeps K from the plan and puts it in every job's
+       ``slot`` field. The correlator takes K, the symbols before the PSS and
+       the end of the average from the job only.
+     - ``ctrl_cp_symbols`` (K changed at a wrap inside an average),
+       ``cp_average`` (two averages of one carrier with K of 2 and 5)
+   * - CR2
+     - A 1.4 MHz normal-prefix cell that the prefix rule takes for extended.
+       The SSS and PSS windows are placed 5 samples late (up to N/8 at the
+       edge of the kept range). The joint PSS channel estimate, the reset
+       ``SSS_CFG.SMOOTH``, takes the channel as constant over 11 elements and
+       keeps the phase ramp within a group, which costs 2.8 dB of SSS metric
+       at 5 samples and 13 dB at N/8.
+     - low
+     - None in this change. The frame start no longer depends on the rule,
+       and the windows stay placed by it. Removing each position's ramp in the
+       detector, from the shifts passed with the request, is listed as a
+       known issue.
+     - none (a wrong-prefix placement in ``sss_sectors`` is planned)
+   * - CR3
+     - A 1.4 MHz carrier with two entries on one occurrence beside a 20 MHz
+       carrier whose entry moved one occurrence. A priority that held off
+       every request of the other carrier until the moved entry was served
+       kept the idle detector from the second 1.4 MHz entry, whose windows
+       then moved too.
+     - low
+     - The other carrier is held off only from six symbols before the owed
+       entry's earliest possible window. A detection started before that
+       ends before those windows are captured.
+     - ``ctrl_confirm_carriers`` (two carriers confirming at once),
+       ``hoh_confirm_seq_chk`` (wait bounds); the owed case itself has no
+       directed test yet

@@ -888,10 +888,12 @@ and give its measured results.
        subcarrier, pilot extraction, inverse pass-through, mixed jobs
    * - CP correlator
      - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``, ``cp_prefix_1m4``,
-       ``cp_metric``
-     - Timing, prefix and residual against a NumPy reference and the
-       planted truth, averaging contexts, invalid and stale jobs, result
-       metric
+       ``cp_metric``, ``cp_frame_start``, ``cp_frame_start_k8``
+     - Timing of the three averages, prefix and residual against a NumPy
+       reference and the planted truth, averaging contexts, invalid and stale
+       jobs, result metric, the frame start of every PSS occurrence of
+       reference-model waveforms (FDD and TDD, both prefixes, 1.4 and 20 MHz,
+       10 and 30 dB) within one sample
    * - SSS detector
      - ``sss_all_candidates``, ``sss_noise``, ``sss_reset``,
        ``sss_dr2_three_roots``, ``sss_sectors``
@@ -932,7 +934,7 @@ and give its measured results.
        ``ctrl_record_borrow``, ``ctrl_ring_backpressure``,
        ``ctrl_ring_full``, ``ctrl_ring_error``, ``ctrl_snapshot``,
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_confirm_pair``,
-       ``ctrl_confirm_expiry``, ``ctrl_confirm_carriers``
+       ``ctrl_confirm_expiry``, ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once,

@@ -2,6 +2,21 @@ package hoh_confirm_pkg;
 
   import hoh_pkg::*;
 
+  // phases of an entry in CONFIRM
+  typedef enum logic [3:0] {
+    PH_IDLE,
+    PH_PLAN_CP,
+    PH_ROT_CP,
+    PH_CP_JOBS,
+    PH_CP_WAIT,
+    PH_PLAN_FD,
+    PH_ROT_FD,
+    PH_FD_JOBS,
+    PH_SSS_WAIT,
+    PH_REPORT,
+    PH_REPORT_WAIT
+  } hoh_confirm_phase_e;
+
   // signed sample offsets of the confirmation windows
   localparam int unsigned OFFSET_W = 24;
 
@@ -47,6 +62,25 @@ package hoh_confirm_pkg;
     extended = position == 2'd0 || position == 2'd2;
     return !(duplex_hint == 2'd1 && tdd) && !(duplex_hint == 2'd2 && !tdd) &&
         !(prefix_hint == 2'd1 && extended) && !(prefix_hint == 2'd2 && !extended);
+  endfunction
+
+  // offset of a cp hypothesis' pss estimate from the timing of that average: five symbols of its
+  // prefix, and for a TDD cell with normal prefix the longer prefix of slot 2's symbol 0 on the way
+  localparam int unsigned SHIFT_W = 12;
+
+  function automatic logic [SHIFT_W-1:0] pss_tail(hoh_bw_e bw, hoh_cp_hyp_e hypothesis);
+    int unsigned points;
+    points = bw_fft_points(bw);
+    case (hypothesis)
+      CP_EXTENDED: return SHIFT_W'(5 * (points / 4));
+      CP_NORMAL_FDD: return SHIFT_W'(5 * (points * 9 / 128));
+      default: return SHIFT_W'(5 * (points * 9 / 128) + points / 128);
+    endcase
+  endfunction
+
+  function automatic hoh_cp_hyp_e cp_hypothesis(logic tdd, logic extended_cp);
+    if (extended_cp) return CP_EXTENDED;
+    return tdd ? CP_NORMAL_TDD : CP_NORMAL_FDD;
   endfunction
 
   // pss start within the radio frame

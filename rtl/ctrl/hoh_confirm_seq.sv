@@ -71,20 +71,6 @@ module hoh_confirm_seq
   localparam int unsigned EXPIRY_FRAMES = 4;
   localparam int unsigned EXPIRY_W = $clog2(EXPIRY_FRAMES + 1);
 
-  typedef enum logic [3:0] {
-    PH_IDLE,
-    PH_PLAN_CP,
-    PH_ROT_CP,
-    PH_CP_JOBS,
-    PH_CP_WAIT,
-    PH_PLAN_FD,
-    PH_ROT_FD,
-    PH_FD_JOBS,
-    PH_SSS_WAIT,
-    PH_REPORT,
-    PH_REPORT_WAIT
-  } phase_e;
-
   typedef enum logic [4:0] {
     ENG_IDLE,
     ENG_START,
@@ -110,12 +96,14 @@ module hoh_confirm_seq
   endfunction
 
   // per-entry context
-  phase_e [NUM_CELLS-1:0] phase_q;
+  hoh_confirm_phase_e [NUM_CELLS-1:0] phase_q;
   logic [NUM_CELLS-1:0][GEN_W-1:0] gen_q;
   logic [NUM_CELLS-1:0][1:0] root_q;
   logic [NUM_CELLS-1:0][SEARCH_HYP_W-1:0] hyp_q;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] anchor_q;
   logic [NUM_CELLS-1:0] extended_q;
+  logic [NUM_CELLS-1:0][3:0] symbols_q;
+  logic [NUM_CELLS-1:0][CP_HYPOTHESES-1:0][SHIFT_W-1:0] shift_q;
   logic [NUM_CELLS-1:0][FFO_W-1:0] ffo_q;
   logic [NUM_CELLS-1:0][IFO_W-1:0] ifo_q;
   hoh_sss_result_t [NUM_CELLS-1:0] sss_q;
@@ -147,6 +135,16 @@ module hoh_confirm_seq
   logic [INDEX_W-1:0] effective_q;
   logic [NUM_CARRIERS-1:0][2:0] fd_busy;
   logic [$clog2(NUM_CELLS+1)-1:0] cp_busy;
+  logic [NUM_CARRIERS-1:0][1:0] cp_open;
+
+  // detector grant between the carriers
+  logic sss_last_valid_q;
+  logic [CARRIER_W-1:0] sss_last_carrier_q;
+  logic owed_valid_q;
+  logic [CELL_IDX_W-1:0] owed_cell_q;
+  logic [CARRIER_W-1:0] owed_carrier_q;
+  logic owed_near_q;
+  logic sss_blocked;
 
   // cells waiting for the engine, lowest first
   logic [NUM_CELLS-1:0] wants;
@@ -155,18 +153,30 @@ module hoh_confirm_seq
   always_comb begin
     fd_busy = '0;
     cp_busy = '0;
+    cp_open = '0;
     for (int index = 0; index < NUM_CELLS; index++) begin
       if (phase_q[index] inside {PH_ROT_FD, PH_FD_JOBS, PH_SSS_WAIT}) begin
         fd_busy[carrier_of(index)] = fd_busy[carrier_of(index)] + 1'b1;
       end
-      if (phase_q[index] inside {PH_ROT_CP, PH_CP_JOBS, PH_CP_WAIT}) cp_busy = cp_busy + 1'b1;
+      if (phase_q[index] inside {PH_ROT_CP, PH_CP_JOBS, PH_CP_WAIT}) begin
+        cp_busy = cp_busy + 1'b1;
+        cp_open[carrier_of(index)] = cp_open[carrier_of(index)] + 1'b1;
+      end
     end
 
     // A third average would find no correlator context and never end, so a plan waits for one.
+    // While another carrier is active each carrier holds one context at most, so neither waits
+    // for the other's averages.
     for (int index = 0; index < NUM_CELLS; index++) begin
+      logic others_active;
+      others_active = 1'b0;
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (carrier != int'(carrier_of(index)) && carrier_active_i[carrier]) others_active = 1'b1;
+      end
       wants[index] = phase_q[index] inside {PH_ROT_CP, PH_CP_JOBS, PH_ROT_FD, PH_FD_JOBS,
                                             PH_REPORT} ||
-          (phase_q[index] == PH_PLAN_CP && 32'(cp_busy) < CP_AVERAGES) ||
+          (phase_q[index] == PH_PLAN_CP && 32'(cp_busy) < CP_AVERAGES &&
+           (cp_open[carrier_of(index)] == '0 || !others_active)) ||
           (phase_q[index] == PH_PLAN_FD &&
            fd_busy[carrier_of(index)] < 3'(regs_confirm_max_i[carrier_of(index)]));
     end
@@ -218,6 +228,39 @@ module hoh_confirm_seq
   logic [INDEX_W-1:0] now_index;
   assign now_index = timebase_index_i[carrier_q];
 
+  // An entry whose windows moved because the other carrier held the detector is owed the next
+  // grant. Requests of the other carrier are held back only from six symbols before the owed
+  // entry's earliest possible window, which leaves the detector free when those windows come.
+  logic [HALF_W:0] owed_lo_q;
+  logic [HALF_W-1:0] owed_anchor_hi_q;
+  logic [HALF_W-1:0] owed_index_hi_q;
+  logic [HALF_W-1:0] owed_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_lo_q <= '0;
+      owed_anchor_hi_q <= '0;
+      owed_index_hi_q <= '0;
+      owed_limit_q <= '0;
+      owed_near_q <= 1'b0;
+    end else begin
+      logic [INDEX_W-1:0] anchor;
+      logic [INDEX_W-1:0] index;
+      logic [HALF_W-1:0] high;
+      anchor = anchor_q[owed_cell_q];
+      index = timebase_index_i[owed_carrier_q];
+      owed_lo_q <= {1'b0, anchor[HALF_W-1:0]} - {1'b0, index[HALF_W-1:0]};
+      owed_anchor_hi_q <= anchor[INDEX_W-1:HALF_W];
+      owed_index_hi_q <= index[INDEX_W-1:HALF_W];
+      owed_limit_q <= sss_before(carrier_bw_i[owed_carrier_q], 2'd0) +
+          OFFSET_W'(6) * spacing(carrier_bw_i[owed_carrier_q]);
+      high = owed_anchor_hi_q - owed_index_hi_q - HALF_W'(owed_lo_q[HALF_W]);
+      owed_near_q <= high[HALF_W-1] || (high == '0 && owed_lo_q[HALF_W-1:0] < owed_limit_q);
+    end
+  end
+
+  assign sss_blocked = owed_valid_q && owed_near_q && owed_carrier_q != carrier_q;
+
   logic signed [FREQ_W-1:0] cp_total;
   logic signed [ IFO_W-1:0] cp_ifo;
   logic signed [FREQ_W-1:0] cp_ffo;
@@ -232,6 +275,21 @@ module hoh_confirm_seq
                        int'(cp_result_i.entry[ENTRY_BITS-1:0]));
   endfunction
 
+  // pss estimate of every cp hypothesis less that of the prefix the windows are placed with
+  logic [CP_HYPOTHESES-1:0][SHIFT_W-1:0] cp_shift;
+  always_comb begin
+    hoh_cp_hyp_e placed;
+    hoh_bw_e bw;
+    placed = cp_result_i.extended_cp ? CP_EXTENDED : CP_NORMAL_TDD;
+    bw = carrier_bw_i[cp_result_i.carrier];
+    for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+      cp_shift[hypothesis] = cp_result_i.timing[hypothesis][SHIFT_W-1:0] -
+          cp_result_i.timing[placed][SHIFT_W-1:0] + pss_tail(bw, hoh_cp_hyp_e'(hypothesis)) -
+          SHIFT_W'(5) * (cp_result_i.extended_cp ? SHIFT_W'(bw_fft_points(bw) / 4) :
+                         SHIFT_W'(bw_cp_other(bw)));
+    end
+  end
+
   logic [CELL_IDX_W-1:0] sss_cell;
   assign sss_cell = CELL_IDX_W'((int'(sss_result_i.carrier) << ENTRY_BITS) |
                                 int'(sss_result_i.entry[ENTRY_BITS-1:0]));
@@ -244,6 +302,8 @@ module hoh_confirm_seq
       hyp_q <= '0;
       anchor_q <= '0;
       extended_q <= '0;
+      symbols_q <= '0;
+      shift_q <= '0;
       ffo_q <= '0;
       ifo_q <= '0;
       sss_q <= '0;
@@ -257,6 +317,11 @@ module hoh_confirm_seq
       engine_q <= ENG_IDLE;
       cell_q <= '0;
       carrier_q <= '0;
+      sss_last_valid_q <= 1'b0;
+      sss_last_carrier_q <= '0;
+      owed_valid_q <= 1'b0;
+      owed_cell_q <= '0;
+      owed_carrier_q <= '0;
       bw_q <= BW_1M4;
       acc_q <= '0;
       lo_q <= '0;
@@ -276,8 +341,10 @@ module hoh_confirm_seq
       if (cp_result_valid_i && phase_q[index_of_cp()] == PH_CP_WAIT &&
           gen_q[index_of_cp()] == cp_result_i.gen) begin
         if (cp_result_i.valid) begin
-          anchor_q[index_of_cp()] <= cp_result_i.timing;
+          anchor_q[index_of_cp()] <= cp_result_i.extended_cp ? cp_result_i.timing[CP_EXTENDED] :
+              cp_result_i.timing[CP_NORMAL_TDD];
           extended_q[index_of_cp()] <= cp_result_i.extended_cp;
+          shift_q[index_of_cp()] <= cp_shift;
           ifo_q[index_of_cp()] <= cp_ifo;
           ffo_q[index_of_cp()] <= FFO_W'(cp_ffo);
           phase_q[index_of_cp()] <= PH_PLAN_FD;
@@ -312,11 +379,14 @@ module hoh_confirm_seq
           acc_q <= anchor_q[cell_q];
           engine_q <= ENG_IDLE;
           case (phase_q[cell_q])
+            // first cp window: (4 + K) symbols and 5N/16 before the pss, K kept for the average
             PH_PLAN_CP: begin
-              // first cp window: (4 + K) symbols and 5N/16 before the pss
+              logic [3:0] symbols;
+              symbols = (regs_cp_symbols_i[carrier_q] == '0) ? 4'd1 : regs_cp_symbols_i[carrier_q];
+              symbols_q[cell_q] <= symbols;
               offset_q <= -(spacing(
                   bw_q
-              ) * OFFSET_W'(4 + int'(regs_cp_symbols_i[carrier_q])) + (points_of(
+              ) * OFFSET_W'(4 + int'(symbols)) + (points_of(
                   bw_q
               ) >>> 2) + (points_of(
                   bw_q
@@ -352,11 +422,10 @@ module hoh_confirm_seq
             end
             // jobs one at a time, each while the queue has room for all that remain
             PH_CP_JOBS: begin
-              job_total_q <= regs_cp_symbols_i[carrier_q];
+              job_total_q <= symbols_q[cell_q];
               job_count_q <= issued_q[cell_q];
               job_base_q  <= anchor_q[cell_q];
-              if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >=
-                  32'(regs_cp_symbols_i[carrier_q])) begin
+              if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >= 32'(symbols_q[cell_q])) begin
                 offset_q <= '0;
                 engine_q <= ENG_JOB_OFFSET;
               end
@@ -367,16 +436,19 @@ module hoh_confirm_seq
               fd_slot_q   <= next_position_q[cell_q];
               job_base_q  <= anchor_q[cell_q];
               if (32'(ctrl_confirm_room_i) + 32'(issued_q[cell_q]) >= 32'(fd_jobs[carrier_q]) &&
-                  (requested_q[cell_q] || sss_req_ready_i)) begin
+                  (requested_q[cell_q] || (sss_req_ready_i && !sss_blocked))) begin
                 engine_q <= ENG_JOB_OFFSET;
               end
             end
+            // frame start from the pss estimate of the prefix and duplex the detector found
             PH_REPORT: begin
-              offset_q <= -(pss_in_frame(
+              offset_q <= OFFSET_W'($signed(shift_q[cell_q][cp_hypothesis(
+                  sss_q[cell_q].tdd, sss_q[cell_q].extended_cp
+              )])) - pss_in_frame(
                   bw_q, sss_q[cell_q].tdd, sss_q[cell_q].extended_cp
-              ) + (sss_q[cell_q].half_frame ? half_frame(
+              ) - (sss_q[cell_q].half_frame ? half_frame(
                   bw_q
-              ) : '0));
+              ) : '0);
               engine_q <= pass_q[cell_q] ? ENG_ADD_LO : ENG_REPORT;
             end
             default: ;
@@ -412,6 +484,11 @@ module hoh_confirm_seq
               replan_q[cell_q] <= 1'b1;
               phase_q[cell_q]  <= PH_PLAN_FD;
               engine_q <= ENG_IDLE;
+              if (!owed_valid_q && sss_last_valid_q && sss_last_carrier_q != carrier_q) begin
+                owed_valid_q <= 1'b1;
+                owed_cell_q <= cell_q;
+                owed_carrier_q <= carrier_q;
+              end
             end else begin
               engine_q <= ENG_SSS_REQ;
             end
@@ -463,8 +540,11 @@ module hoh_confirm_seq
         // is made only once the entry's earliest sss window is captured. A refused request lets
         // the engine go instead of waiting for it.
         ENG_SSS_REQ: begin
-          if (sss_req_ready_i) begin
+          if (sss_req_ready_i && !sss_blocked) begin
             requested_q[cell_q] <= 1'b1;
+            sss_last_valid_q <= 1'b1;
+            sss_last_carrier_q <= carrier_q;
+            if (cell_q == owed_cell_q) owed_valid_q <= 1'b0;
             engine_q <= ENG_JOB_OFFSET;
           end else begin
             engine_q <= ENG_IDLE;
@@ -502,6 +582,7 @@ module hoh_confirm_seq
           if (phase_q[cell_q] == PH_CP_JOBS) begin
             job.job_type = JOB_CP;
             job.symbol   = job_count_q;
+            job.slot     = SLOT_W'(job_total_q);
           end else begin
             job.job_type = next_slot[2] ? JOB_PSS : JOB_SSS;
             job.antenna = job_count_q[0];
@@ -560,6 +641,12 @@ module hoh_confirm_seq
         default: engine_q <= ENG_IDLE;
       endcase
 
+      // an owed entry that was served or left the fd phases owes nothing
+      if (owed_valid_q && (!(phase_q[owed_cell_q] inside {PH_PLAN_FD, PH_ROT_FD, PH_FD_JOBS}) ||
+                           requested_q[owed_cell_q])) begin
+        owed_valid_q <= 1'b0;
+      end
+
       for (int index = 0; index < NUM_CELLS; index++) begin
         if (phase_q[index] == PH_REPORT_WAIT && table_hw_done_i &&
             table_hw_cell_i == CELL_W'(((index >> ENTRY_BITS) << ENTRY_W) | (index & (NUM_ENTRIES - 1)))) begin
@@ -604,7 +691,7 @@ module hoh_confirm_seq
 
   // outputs
   always_comb begin
-    ctrl_sss_req_valid_o = engine_q == ENG_SSS_REQ;
+    ctrl_sss_req_valid_o = engine_q == ENG_SSS_REQ && !sss_blocked;
     ctrl_sss_req_carrier_o = carrier_q;
     ctrl_sss_req_entry_o = '0;
     ctrl_sss_req_entry_o[ENTRY_BITS-1:0] = cell_q[ENTRY_BITS-1:0];

@@ -13,7 +13,6 @@ module hoh_cp_corr
     input hoh_cp_pair_t cp_pair_i,
 
     input hoh_bw_e [NUM_CARRIERS-1:0] cfg_bw_i,
-    input logic [NUM_CARRIERS-1:0][SYMBOLS_W-1:0] cfg_symbols_i,
     input logic [RHO_W-1:0] cfg_rho_i,
     input logic [15:0] cfg_prefix_bias_i,
     input logic [NUM_ENTRIES-1:0][GEN_W-1:0] entry_gen_i,
@@ -106,6 +105,8 @@ module hoh_cp_corr
   logic job_score_q;
   logic job_invalid_q;
   logic [PAIR_W-1:0] job_pair_q;
+  logic [PAIR_W-1:0] job_normal_base_q;
+  logic [PAIR_W-1:0] job_fdd_base_q;
   logic [PAIR_W-1:0] job_extended_base_q;
   logic [4:0] job_symbols_before_q;
   hoh_bw_e job_bw_q;
@@ -118,12 +119,15 @@ module hoh_cp_corr
   logic start_final;
   hoh_bw_e start_bw;
   logic [4:0] start_symbols_before;
+  logic [PAIR_W-1:0] start_normal_base;
+  logic [PAIR_W-1:0] start_fdd_base;
   logic [PAIR_W-1:0] start_extended_base;
 
   assign start_active = job_current && context_found;
   assign start_count = context_new ? '0 : context_q[context_id].count;
-  assign start_target = (cfg_symbols_i[pair_q.tag.carrier] == '0) ? SYMBOLS_W'(1) :
-      cfg_symbols_i[pair_q.tag.carrier];
+  // The cell control gives every job of an average its K in the slot field, so a change of
+  // CP_SYMBOLS during an average moves neither its end nor its position maps.
+  assign start_target = (pair_q.tag.slot == '0) ? SYMBOLS_W'(1) : SYMBOLS_W'(pair_q.tag.slot);
   assign start_bw = cfg_bw_i[pair_q.tag.carrier];
 
   // the last job the cell control places ends the average, whatever its valid symbols
@@ -134,6 +138,9 @@ module hoh_cp_corr
     logic signed [6:0] distance;
     distance = 7'sd4 + $signed({3'b000, start_target}) - $signed({3'b000, pair_q.tag.symbol});
     start_symbols_before = distance < 0 ? '0 : distance > 7'sd31 ? 5'd31 : 5'(distance);
+    start_normal_base =
+        PAIR_W'(cp_steps(start_bw, cp_normal_base_steps(start_symbols_before, 1'b0)));
+    start_fdd_base = PAIR_W'(cp_steps(start_bw, cp_normal_base_steps(start_symbols_before, 1'b1)));
     start_extended_base = PAIR_W'(cp_steps(start_bw, cp_extended_base_steps(start_symbols_before)));
   end
 
@@ -161,6 +168,8 @@ module hoh_cp_corr
       job_score_q <= 1'b0;
       job_invalid_q <= 1'b0;
       job_pair_q <= '0;
+      job_normal_base_q <= '0;
+      job_fdd_base_q <= '0;
       job_extended_base_q <= '0;
       job_symbols_before_q <= '0;
       job_bw_q <= BW_20M;
@@ -177,6 +186,8 @@ module hoh_cp_corr
         job_zero_read_q <= start_count == '0;
         job_score_q <= start_final;
         job_bw_q <= start_bw;
+        job_normal_base_q <= start_normal_base;
+        job_fdd_base_q <= start_fdd_base;
         job_extended_base_q <= start_extended_base;
         job_symbols_before_q <= start_symbols_before;
         job_rho_q <= cfg_rho_i;
@@ -224,12 +235,16 @@ module hoh_cp_corr
   assign side.score = pair_q.first ? start_final : job_score_q;
   assign side.pair = pair_q.first ? '0 : job_pair_q;
   assign side.bw = pair_q.first ? start_bw : job_bw_q;
+  assign side.normal_base = pair_q.first ? start_normal_base : job_normal_base_q;
+  assign side.fdd_base = pair_q.first ? start_fdd_base : job_fdd_base_q;
   assign side.extended_base = pair_q.first ? start_extended_base : job_extended_base_q;
   assign side.rho = pair_q.first ? cfg_rho_i : job_rho_q;
 
   logic normal_valid;
   logic normal_position;
   logic [PAIR_W-1:0] normal_index;
+  logic fdd_position;
+  logic [PAIR_W-1:0] fdd_index;
   hoh_cp_sum_t normal_sum;
   hoh_cp_side_t normal_side;
   logic extended_valid;
@@ -248,6 +263,8 @@ module hoh_cp_corr
       .normal_valid_o     (normal_valid),
       .normal_position_o  (normal_position),
       .normal_index_o     (normal_index),
+      .fdd_position_o     (fdd_position),
+      .fdd_index_o        (fdd_index),
       .normal_sum_o       (normal_sum),
       .normal_side_o      (normal_side),
       .extended_valid_o   (extended_valid),
@@ -257,18 +274,21 @@ module hoh_cp_corr
       .extended_side_o    (extended_side)
   );
 
-  logic [1:0] prefix_done;
-  logic [1:0] prefix_found;
-  logic signed [1:0][ACC_W-1:0] prefix_metric;
-  logic [1:0][PAIR_W-1:0] prefix_index;
-  logic signed [1:0][15:0] prefix_angle;
+  // averages indexed by hoh_cp_hyp_e, of which the fdd-aligned one gives its timing only
+  logic [CP_HYPOTHESES-1:0] prefix_done;
+  logic [CP_HYPOTHESES-1:0][PAIR_W-1:0] prefix_index;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CP_HYPOTHESES-1:0] prefix_found;
+  logic signed [CP_HYPOTHESES-1:0][ACC_W-1:0] prefix_metric;
+  logic signed [CP_HYPOTHESES-1:0][15:0] prefix_angle;
+  // verilator lint_on UNUSEDSIGNAL
   // only the extended prefix's energy weighs in the choice
   // verilator lint_off UNUSEDSIGNAL
-  logic [1:0][ACC_W-1:0] prefix_energy;
+  logic [CP_HYPOTHESES-1:0][ACC_W-1:0] prefix_energy;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
-  logic [1:0][1:0] bank_read;
-  logic [1:0][1:0] bank_write;
+  logic [CP_HYPOTHESES-1:0][1:0] bank_read;
+  logic [CP_HYPOTHESES-1:0][1:0] bank_write;
   // verilator lint_on UNUSEDSIGNAL
 
   hoh_cp_accum u_normal (
@@ -279,14 +299,32 @@ module hoh_cp_corr
       .in_index_i   (normal_index),
       .in_sum_i     (normal_sum),
       .in_side_i    (normal_side),
-      .done_o       (prefix_done[0]),
-      .best_found_o (prefix_found[0]),
-      .best_metric_o(prefix_metric[0]),
-      .best_index_o (prefix_index[0]),
-      .best_angle_o (prefix_angle[0]),
-      .best_energy_o(prefix_energy[0]),
-      .bank_read_o  (bank_read[0]),
-      .bank_write_o (bank_write[0])
+      .done_o       (prefix_done[CP_NORMAL_TDD]),
+      .best_found_o (prefix_found[CP_NORMAL_TDD]),
+      .best_metric_o(prefix_metric[CP_NORMAL_TDD]),
+      .best_index_o (prefix_index[CP_NORMAL_TDD]),
+      .best_angle_o (prefix_angle[CP_NORMAL_TDD]),
+      .best_energy_o(prefix_energy[CP_NORMAL_TDD]),
+      .bank_read_o  (bank_read[CP_NORMAL_TDD]),
+      .bank_write_o (bank_write[CP_NORMAL_TDD])
+  );
+
+  hoh_cp_accum u_fdd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid_i   (normal_valid),
+      .in_position_i(fdd_position),
+      .in_index_i   (fdd_index),
+      .in_sum_i     (normal_sum),
+      .in_side_i    (normal_side),
+      .done_o       (prefix_done[CP_NORMAL_FDD]),
+      .best_found_o (prefix_found[CP_NORMAL_FDD]),
+      .best_metric_o(prefix_metric[CP_NORMAL_FDD]),
+      .best_index_o (prefix_index[CP_NORMAL_FDD]),
+      .best_angle_o (prefix_angle[CP_NORMAL_FDD]),
+      .best_energy_o(prefix_energy[CP_NORMAL_FDD]),
+      .bank_read_o  (bank_read[CP_NORMAL_FDD]),
+      .bank_write_o (bank_write[CP_NORMAL_FDD])
   );
 
   hoh_cp_accum u_extended (
@@ -297,14 +335,14 @@ module hoh_cp_corr
       .in_index_i   (extended_index),
       .in_sum_i     (extended_sum),
       .in_side_i    (extended_side),
-      .done_o       (prefix_done[1]),
-      .best_found_o (prefix_found[1]),
-      .best_metric_o(prefix_metric[1]),
-      .best_index_o (prefix_index[1]),
-      .best_angle_o (prefix_angle[1]),
-      .best_energy_o(prefix_energy[1]),
-      .bank_read_o  (bank_read[1]),
-      .bank_write_o (bank_write[1])
+      .done_o       (prefix_done[CP_EXTENDED]),
+      .best_found_o (prefix_found[CP_EXTENDED]),
+      .best_metric_o(prefix_metric[CP_EXTENDED]),
+      .best_index_o (prefix_index[CP_EXTENDED]),
+      .best_angle_o (prefix_angle[CP_EXTENDED]),
+      .best_energy_o(prefix_energy[CP_EXTENDED]),
+      .bank_read_o  (bank_read[CP_EXTENDED]),
+      .bank_write_o (bank_write[CP_EXTENDED])
   );
 
   // result of the symbol that completes the average
@@ -319,7 +357,7 @@ module hoh_cp_corr
   } result_state_e;
 
   result_state_e result_state_q;
-  logic [1:0] result_done_q;
+  logic [CP_HYPOTHESES-1:0] result_done_q;
   logic [CARRIER_W-1:0] result_carrier_q;
   logic [ENTRY_W-1:0] result_entry_q;
   logic [GEN_W-1:0] result_gen_q;
@@ -329,10 +367,10 @@ module hoh_cp_corr
   logic [15:0] result_bias_code_q;
   logic result_extended_q;
   logic result_usable_q;
-  logic signed [OFFSET_W-1:0] result_offset_q;
+  logic signed [CP_HYPOTHESES-1:0][OFFSET_W-1:0] result_offset_q;
   logic signed [ACC_W-1:0] result_metric_q;
   logic signed [15:0] result_angle_q;
-  logic [RESULT_LOW_W+1:0] result_low_q;
+  logic [CP_HYPOTHESES-1:0][RESULT_LOW_W+1:0] result_low_q;
   logic [ACC_W-1:0] result_bias_hi_q;
   logic [ACC_W-1:0] result_bias_lo_q;
   logic signed [ACC_W:0] result_gap_q;
@@ -390,13 +428,14 @@ module hoh_cp_corr
         end
         RESULT_WAIT: begin
           result_done_q <= result_done_q | prefix_done;
-          if ((result_done_q | prefix_done) == 2'b11) result_state_q <= RESULT_WEIGH;
+          if (&(result_done_q | prefix_done)) result_state_q <= RESULT_WEIGH;
         end
+        // the rule weighs the extended average against the tdd-aligned normal one
         RESULT_WEIGH: begin
-          result_bias_hi_q <= result_bias_code_q * prefix_energy[1][ACC_W-1:16];
-          result_bias_lo_q <= result_bias_code_q * prefix_energy[1][15:0];
-          result_gap_q <= (ACC_W + 1)'(signed'(prefix_metric[1])) -
-              (ACC_W + 1)'(signed'(prefix_metric[0]));
+          result_bias_hi_q <= result_bias_code_q * prefix_energy[CP_EXTENDED][ACC_W-1:16];
+          result_bias_lo_q <= result_bias_code_q * prefix_energy[CP_EXTENDED][15:0];
+          result_gap_q <= (ACC_W + 1)'(signed'(prefix_metric[CP_EXTENDED])) -
+              (ACC_W + 1)'(signed'(prefix_metric[CP_NORMAL_TDD]));
           result_state_q <= RESULT_COMPARE;
         end
         RESULT_COMPARE: begin
@@ -405,19 +444,24 @@ module hoh_cp_corr
         end
         RESULT_CHOOSE: begin
           logic extended;
-          extended = prefix_found[1] && (!prefix_found[0] || result_margin_q > 0);
+          extended = prefix_found[CP_EXTENDED] &&
+              (!prefix_found[CP_NORMAL_TDD] || result_margin_q > 0);
           result_extended_q <= extended;
           // the fft start of the job's own symbol, for the extended prefix i symbols back
-          result_offset_q <= $signed(OFFSET_W'(prefix_index[extended])) +
-              $signed(cp_steps(result_bw_q, FFT_START_STEPS)) -
-              (extended ? $signed(result_drift_q) : '0);
-          result_metric_q <= prefix_metric[extended];
-          result_angle_q <= prefix_angle[extended];
-          result_state_q <= RESULT_LOW;
+          for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+            result_offset_q[hypothesis] <= $signed(OFFSET_W'(prefix_index[hypothesis])) +
+                $signed(cp_steps(result_bw_q, FFT_START_STEPS)) -
+                ((hypothesis == int'(CP_EXTENDED)) ? $signed(result_drift_q) : '0);
+          end
+          result_metric_q <= extended ? prefix_metric[CP_EXTENDED] : prefix_metric[CP_NORMAL_TDD];
+          result_angle_q  <= extended ? prefix_angle[CP_EXTENDED] : prefix_angle[CP_NORMAL_TDD];
+          result_state_q  <= RESULT_LOW;
         end
         RESULT_LOW: begin
-          result_low_q <= (RESULT_LOW_W + 2)'(result_start_q[RESULT_LOW_W-1:0]) +
-              (RESULT_LOW_W + 2)'(result_offset_q);
+          for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+            result_low_q[hypothesis] <= (RESULT_LOW_W + 2)'(result_start_q[RESULT_LOW_W-1:0]) +
+                (RESULT_LOW_W + 2)'($signed(result_offset_q[hypothesis]));
+          end
           result_state_q <= RESULT_HIGH;
         end
         RESULT_HIGH: begin
@@ -429,11 +473,14 @@ module hoh_cp_corr
             cp_result_o.gen <= result_gen_q;
             cp_result_o.valid <= result_usable_q;
             cp_result_o.extended_cp <= result_extended_q;
-            cp_result_o.timing <= {
-              result_start_q[INDEX_W-1:RESULT_LOW_W] +
-                  (INDEX_W - RESULT_LOW_W)'($signed(result_low_q[RESULT_LOW_W+1:RESULT_LOW_W])),
-              result_low_q[RESULT_LOW_W-1:0]
-            };
+            for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+              cp_result_o.timing[hypothesis] <= {
+                result_start_q[INDEX_W-1:RESULT_LOW_W] + (INDEX_W - RESULT_LOW_W)'($signed(
+                    result_low_q[hypothesis][RESULT_LOW_W+1:RESULT_LOW_W]
+                )),
+                result_low_q[hypothesis][RESULT_LOW_W-1:0]
+              };
+            end
             // -angle / 2 pi in subcarriers, wrapping +0.5 onto -0.5
             cp_result_o.residual <= -result_angle_q;
             cp_result_o.metric <= (result_metric_q <= 0) ? '0 :

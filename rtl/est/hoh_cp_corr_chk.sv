@@ -2,22 +2,19 @@
 // verilator lint_off UNUSEDSIGNAL
 module hoh_cp_corr_chk
   import hoh_pkg::*;
-#(
-    parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX
-) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 cp_pair_valid_i,
-    input hoh_cp_pair_t                         cp_pair_i,
-    input logic         [NUM_CARRIERS-1:0][3:0] cfg_symbols_i,
-    input logic                                 complete,
-    input logic         [             3:0]      complete_count,
-    input logic         [   CARRIER_W-1:0]      complete_carrier,
-    input logic         [    SYMBOL_W-1:0]      complete_symbol,
-    input logic                                 cp_result_valid_o,
-    input logic                                 result_dropped,
-    input logic         [             1:0][1:0] bank_read,
-    input logic         [             1:0][1:0] bank_write
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  cp_pair_valid_i,
+    input hoh_cp_pair_t                          cp_pair_i,
+    input logic                                  complete,
+    input logic         [              3:0]      complete_count,
+    input logic         [       SLOT_W-1:0]      complete_target,
+    input logic         [     SYMBOL_W-1:0]      complete_symbol,
+    input logic                                  cp_result_valid_o,
+    input logic                                  result_dropped,
+    input logic         [CP_HYPOTHESES-1:0][1:0] bank_read,
+    input logic         [CP_HYPOTHESES-1:0][1:0] bank_write
 );
 
   localparam int unsigned RESULT_WITHIN = 256;
@@ -64,15 +61,15 @@ module hoh_cp_corr_chk
       cp_pair_i.tag.size
   ) * 3 / 2);
 
-  // one result per average, at the last job placed, with no more symbols than configured
+  // one result per average, at the last job placed, with no more symbols than the job's K
   a_complete_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       complete |-> 32'(complete_count) <
-      ((cfg_symbols_i[complete_carrier] == 0) ? 1 : 32'(cfg_symbols_i[complete_carrier])));
+      ((complete_target == 0) ? 1 : 32'(complete_target)));
   a_complete_last_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       complete |-> 32'(complete_symbol) + 1 >=
-      ((cfg_symbols_i[complete_carrier] == 0) ? 1 : 32'(cfg_symbols_i[complete_carrier])));
+      ((complete_target == 0) ? 1 : 32'(complete_target)));
 
   int unsigned owed_q;
   int unsigned age_q;
@@ -98,7 +95,7 @@ module hoh_cp_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n) age_q < RESULT_WITHIN);
 
   // a job never reads the bank it writes, and jobs do not meet on one bank
-  for (genvar prefix = 0; prefix < 2; prefix++) begin : g_prefix
+  for (genvar prefix = 0; prefix < CP_HYPOTHESES; prefix++) begin : g_prefix
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       a_bank_one_access :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,17 +106,14 @@ module hoh_cp_corr_chk
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
-bind hoh_cp_corr hoh_cp_corr_chk #(
-    .NUM_CARRIERS(NUM_CARRIERS)
-) u_hoh_cp_corr_chk (
+bind hoh_cp_corr hoh_cp_corr_chk u_hoh_cp_corr_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .cp_pair_valid_i  (cp_pair_valid_i),
     .cp_pair_i        (cp_pair_i),
-    .cfg_symbols_i    (cfg_symbols_i),
     .complete         (complete),
     .complete_count   (context_q[job_context_q].count),
-    .complete_carrier (pair_q.tag.carrier),
+    .complete_target  (pair_q.tag.slot),
     .complete_symbol  (pair_q.tag.symbol),
     .cp_result_valid_o(cp_result_valid_o),
     .result_dropped   (count_stale_result),

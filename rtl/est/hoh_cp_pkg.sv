@@ -42,6 +42,8 @@ package hoh_cp_pkg;
     logic              zero_read;
     logic              score;
     logic [PAIR_W-1:0] pair;
+    logic [PAIR_W-1:0] normal_base;
+    logic [PAIR_W-1:0] fdd_base;
     logic [PAIR_W-1:0] extended_base;
     hoh_bw_e           bw;
     logic [RHO_W-1:0]  rho;
@@ -121,6 +123,16 @@ package hoh_cp_pkg;
       5'd18: return 9'd58;
       default: return 9'd35;
     endcase
+  endfunction
+
+  // A normal-prefix slot's symbol 0 is one step longer, so a symbol beyond a slot start, seen from
+  // the last job (i = 5), starts early in its window by one step per slot start passed. The pss is
+  // symbol 2 of slot 2 for TDD and symbol 6 of slot 0 for FDD.
+  function automatic logic [8:0] cp_normal_base_steps(logic [4:0] symbols_before, logic fdd);
+    logic [1:0] early;
+    if (fdd) early = 2'(symbols_before >= 5'd7) + 2'(symbols_before >= 5'd14);
+    else early = 2'(symbols_before >= 5'd10) + 2'(symbols_before >= 5'd17);
+    return NORMAL_BASE_STEPS - 9'(early);
   endfunction
 
   // right shift of each pair's terms, so that a sum over the extended prefix stays below 2^27

@@ -13,6 +13,8 @@ module hoh_cp_slide
     output logic                      normal_valid_o,
     output logic                      normal_position_o,
     output logic         [PAIR_W-1:0] normal_index_o,
+    output logic                      fdd_position_o,
+    output logic         [PAIR_W-1:0] fdd_index_o,
     output hoh_cp_sum_t               normal_sum_o,
     output hoh_cp_side_t              normal_side_o,
 
@@ -304,13 +306,15 @@ module hoh_cp_slide
   // extended range is taken modulo one extended symbol, as it may wrap past the window's end.
   logic [PAIR_W-1:0] normal_start;
   logic [PAIR_W-1:0] normal_offset;
+  logic [PAIR_W-1:0] fdd_offset;
   logic [PAIR_W-1:0] extended_start;
   logic [PAIR_W:0] extended_offset;
   logic [PAIR_W-1:0] extended_wrapped;
 
   always_comb begin
     normal_start = side_q[8].pair - (cp_normal_length(side_q[8].bw) - PAIR_W'(1));
-    normal_offset = normal_start - PAIR_W'(cp_steps(side_q[8].bw, NORMAL_BASE_STEPS));
+    normal_offset = normal_start - side_q[8].normal_base;
+    fdd_offset = normal_start - side_q[8].fdd_base;
     extended_start = side_q[10].pair - (cp_extended_length(side_q[10].bw) - PAIR_W'(1));
     extended_offset = {1'b0, extended_start} - {1'b0, side_q[10].extended_base};
     extended_wrapped = extended_offset[PAIR_W] ?
@@ -323,6 +327,9 @@ module hoh_cp_slide
   assign normal_position_o = side_q[8].pair >= cp_normal_length(side_q[8].bw) - PAIR_W'(1) &&
       normal_offset < cp_range(side_q[8].bw);
   assign normal_index_o = normal_offset;
+  assign fdd_position_o = side_q[8].pair >= cp_normal_length(side_q[8].bw) - PAIR_W'(1) &&
+      fdd_offset < cp_range(side_q[8].bw);
+  assign fdd_index_o = fdd_offset;
 
   assign extended_valid_o = valid_q[10];
   assign extended_side_o = side_q[10];

@@ -229,13 +229,21 @@ package hoh_pkg;
     logic [INDEX_W-1:0]         index;
   } hoh_peak_t;
 
+  // cp averages: normal prefix aligned to a TDD or an FDD cell's slot starts, extended prefix
+  localparam int unsigned CP_HYPOTHESES = 3;
+  typedef enum logic [1:0] {
+    CP_NORMAL_TDD = 2'd0,
+    CP_NORMAL_FDD = 2'd1,
+    CP_EXTENDED   = 2'd2
+  } hoh_cp_hyp_e;
+
   typedef struct packed {
     logic [CARRIER_W-1:0]   carrier;
     logic [ENTRY_W-1:0]     entry;
     logic [GEN_W-1:0]       gen;
     logic                   valid;
     logic                   extended_cp;
-    logic [INDEX_W-1:0]     timing;
+    logic [CP_HYPOTHESES-1:0][INDEX_W-1:0] timing;
     logic signed [15:0]     residual;
     logic [METRIC_W-1:0]    metric;
   } hoh_cp_result_t;

@@ -116,7 +116,6 @@ module hoh_core_measure
 );
 
   // active shadow fields of the measurement units
-  logic [NUM_CARRIERS-1:0][ 3:0] regs_cp_symbols;
   logic [NUM_CARRIERS-1:0][31:0] regs_dll_acq;
   logic [NUM_CARRIERS-1:0][31:0] regs_dll_trk;
   logic [NUM_CARRIERS-1:0][31:0] regs_fll_acq;
@@ -128,7 +127,6 @@ module hoh_core_measure
   logic [NUM_CARRIERS-1:0][ 7:0] regs_noise_cfg;
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_shadow
-    assign regs_cp_symbols[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_CONFIRM_CFG][7:4];
     assign regs_dll_acq[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_DLL_ACQ];
     assign regs_dll_trk[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_DLL_TRK];
     assign regs_fll_acq[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_FLL_ACQ];
@@ -156,7 +154,6 @@ module hoh_core_measure
       .cp_pair_valid_i   (cp_pair_valid),
       .cp_pair_i         (cp_pair),
       .cfg_bw_i          (timebase_bw),
-      .cfg_symbols_i     (regs_cp_symbols),
       .cfg_rho_i         (regs_cp_rho),
       .cfg_prefix_bias_i (regs_cp_prefix_bias),
       .entry_gen_i       (entry_gen),

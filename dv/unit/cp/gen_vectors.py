@@ -27,6 +27,25 @@ def lengths(bw):
     return n * 9 // 128, n // 4
 
 
+# The three averages of a context: normal prefix aligned for a TDD cell, normal prefix aligned for
+# an FDD cell, and extended prefix. A normal-prefix slot's symbol 0 is one step longer, so a job
+# whose symbol lies beyond a slot start, seen from the last job, starts a step earlier in its window.
+HYPOTHESES = ("normal_tdd", "normal_fdd", "extended")
+
+
+def is_extended(hypothesis):
+    return hypothesis == "extended"
+
+
+def slot_shift(hypothesis, before):
+    """steps by which the job's symbol starts early, i symbols before the pss"""
+    if hypothesis == "normal_tdd":
+        return int(before >= 10) + int(before >= 17)
+    if hypothesis == "normal_fdd":
+        return int(before >= 7) + int(before >= 14)
+    return 0
+
+
 # Window placement by the cell control: job j of K starts at p - (4 + K - j) S - 5N/16, with
 # S = 137N/128 and p the pss start. In steps of N/128, a normal-prefix symbol then starts 40 steps
 # into its window and an extended-prefix one 40 - 23 i steps, i = 4 + K - j symbols before the pss.
@@ -39,18 +58,20 @@ def fft_start_steps(extended, before):
     return 40 - 23 * before if extended else 40
 
 
-def first_position(bw, extended, before):
+def first_position(bw, hypothesis, before):
     """the window position of evaluated position 0, modulo one extended symbol"""
     n = BANDWIDTHS[bw][0]
     step = n // 128
+    extended = is_extended(hypothesis)
     length = lengths(bw)[extended]
-    return (fft_start_steps(extended, before) * step - 16 * step - length) % (n * 5 // 4)
+    start = (fft_start_steps(extended, before) - slot_shift(hypothesis, before)) * step
+    return (start - 16 * step - length) % (n * 5 // 4)
 
 
-def positions(bw, extended, before):
+def positions(bw, hypothesis, before):
     """window positions of the N/4 evaluated positions"""
     n = BANDWIDTHS[bw][0]
-    return (first_position(bw, extended, before) + np.arange(n // 4)) % (n * 5 // 4)
+    return (first_position(bw, hypothesis, before) + np.arange(n // 4)) % (n * 5 // 4)
 
 
 def timing_offset(bw, extended, before):
@@ -149,42 +170,43 @@ def metric_codes(fixed_terms, rho_code):
 
 
 def reference_result(bw, jobs_terms, last_start, last_before, rho_code, bias_code):
-    """timing, residual and prefix of an average, and every timing within the tolerance"""
+    """prefix of an average, the accepted timings of the chosen prefix with their residual and
+    metric, and the accepted timings of each of the three averages"""
     rho = rho_code / 2.0 ** 15
     bias = bias_code / 2.0 ** 16
     outcome = {}
-    for extended, length in zip((False, True), lengths(bw)):
-        gamma = sum(terms[extended][0] for terms in jobs_terms)
-        energy = sum(terms[extended][1] for terms in jobs_terms)
-        codes = metric_codes([terms[extended][2] for terms in jobs_terms], rho_code)
+    for hypothesis in HYPOTHESES:
+        gamma = sum(terms[hypothesis][0] for terms in jobs_terms)
+        energy = sum(terms[hypothesis][1] for terms in jobs_terms)
+        codes = metric_codes([terms[hypothesis][2] for terms in jobs_terms], rho_code)
         metric = np.abs(gamma) - rho * energy
         best = int(np.argmax(metric))
         # the design rounds each pair's terms; positions this close to the best are accepted
         tolerance = 2e-4 * energy[best] + 1e-9
         near = [int(d) for d in np.nonzero(metric >= metric[best] - tolerance)[0]]
-        outcome[extended] = {
-            "best": best,
+        offset = timing_offset(bw, is_extended(hypothesis), last_before)
+        outcome[hypothesis] = {
             "metric": metric[best],
             "energy": energy[best],
-            "length": length,
             "near": near,
+            "timings": [last_start + d + offset for d in near],
             "residual": {d: -np.angle(gamma[d]) / (2 * np.pi) for d in near},
             "codes": codes,
         }
-    margin = outcome[True]["metric"] - outcome[False]["metric"] + bias * outcome[True]["energy"]
+
+    # the prefix rule weighs the tdd-aligned normal average against the extended one
+    margin = outcome["extended"]["metric"] - outcome["normal_tdd"]["metric"] + \
+        bias * outcome["extended"]["energy"]
     extended = bool(margin > 0)
-    certain = abs(margin) > 2e-3 * outcome[True]["energy"]
-    chosen = outcome[extended]
+    certain = abs(margin) > 2e-3 * outcome["extended"]["energy"]
     accept = []
-    for d in chosen["near"]:
-        accept.append((last_start + d + timing_offset(bw, extended, last_before), chosen["residual"][d],
-                       int(chosen["codes"][d])))
-    if not certain:
-        other = outcome[not extended]
-        for d in other["near"]:
-            accept.append((last_start + d + timing_offset(bw, not extended, last_before),
-                           other["residual"][d], int(other["codes"][d])))
-    return extended, certain, accept
+    for hypothesis in ("extended", "normal_tdd") if extended else ("normal_tdd", "extended"):
+        found = outcome[hypothesis]
+        for d, timing in zip(found["near"], found["timings"]):
+            accept.append((timing, found["residual"][d], int(found["codes"][d])))
+        if certain:
+            break
+    return extended, certain, accept, [outcome[hypothesis]["timings"] for hypothesis in HYPOTHESES]
 
 
 class Scenario:
@@ -219,14 +241,23 @@ class Scenario:
         self.job_number += 1
         fft_start = self.stream.fft_starts[index]
         before = symbols_before(symbols, job)
-        start = fft_start - fft_start_steps(self.extended, before) * (self.n // 128) + self.error
+        steps = fft_start_steps(self.extended, before) - slot_shift(self.hypothesis(), before)
+        start = fft_start - steps * (self.n // 128) + self.error
         return start, job, fft_start
 
+    def hypothesis(self):
+        """the stream's windows are placed as for a tdd cell of its prefix"""
+        return "extended" if self.extended else "normal_tdd"
 
-def write_job(stimulus, scenario, gen, start, job, invalid_at=-1, gap=1, reset_at=-1):
+    def truth_line(self, fft_start):
+        return (f"{self.snr_db} {HYPOTHESES.index(self.hypothesis())} 1 {fft_start} {self.offset} "
+                f"{self.n} 0 0 -1\n")
+
+
+def write_job(stimulus, scenario, gen, start, job, symbols, invalid_at=-1, gap=1, reset_at=-1):
     early, late = scenario.stream.pairs(start)
     stimulus.write(f"1 {scenario.carrier} {scenario.entry} {gen} {invalid_at} {start} {gap} {reset_at} "
-                   f"{job}\n")
+                   f"{job} {symbols}\n")
     for e, l in zip(early, late):
         stimulus.write(f"2 {int(e.real)} {int(e.imag)} {int(l.real)} {int(l.imag)}\n")
     return early, late
@@ -271,13 +302,14 @@ class Writer:
         self.contexts = {}
         self.invalid = self.drops = self.stale = 0
 
-    def job(self, scenario, invalid_at=-1, gap=1, reset_at=-1, gen=None):
+    def job(self, scenario, invalid_at=-1, gap=1, reset_at=-1, gen=None, symbols=None):
         key = (scenario.carrier, scenario.entry)
         gen = self.gens[scenario.carrier * ENTRIES + scenario.entry] if gen is None else gen
-        symbols = self.symbols[scenario.carrier]
+        # the job carries its average's K, which may differ from the carrier's present setting
+        symbols = self.symbols[scenario.carrier] if symbols is None else symbols
         start, job, truth_start = scenario.take(symbols)
         before = symbols_before(symbols, job)
-        early, late = write_job(self.stimulus, scenario, gen, start, job, invalid_at, gap, reset_at)
+        early, late = write_job(self.stimulus, scenario, gen, start, job, symbols, invalid_at, gap, reset_at)
         if reset_at >= 0:
             self.reset()
             return
@@ -301,24 +333,28 @@ class Writer:
         n = BANDWIDTHS[bw][0]
         candidates = n * 5 // 4
         terms = {}
-        for extended, length in zip((False, True), lengths(bw)):
-            kept = positions(bw, extended, before)
+        for hypothesis in HYPOTHESES:
+            length = lengths(bw)[is_extended(hypothesis)]
+            kept = positions(bw, hypothesis, before)
             gamma, energy = job_terms(early, late, length, candidates)
             fixed = fixed_job_terms(early, late, bw, length, candidates)
-            terms[extended] = (gamma[kept], energy[kept], [term[kept] for term in fixed])
+            terms[hypothesis] = (gamma[kept], energy[kept], [term[kept] for term in fixed])
         context = self.contexts[key]
         context["terms"].append(terms)
         if final:
-            extended, certain, accept = reference_result(bw, context["terms"], start, before,
-                                                         self.rho_code, self.bias_code)
+            extended, certain, accept, timings = reference_result(bw, context["terms"], start, before,
+                                                                  self.rho_code, self.bias_code)
             del self.contexts[key]
             self.results += 1
             self.expect.write(f"1 {scenario.carrier} {scenario.entry} {gen} {int(extended)} {int(certain)} "
                               f"{len(accept)}\n")
             for timing, residual, code in accept:
                 self.expect.write(f"2 {timing} {int(round(residual * 2 ** 20))} {code}\n")
-            self.truth.write(f"{scenario.snr_db} {int(scenario.extended)} {truth_start} "
-                             f"{scenario.offset} {n}\n")
+            for index, near in enumerate(timings):
+                self.expect.write(f"6 {index} {len(near)}\n")
+                for timing in near:
+                    self.expect.write(f"7 {timing}\n")
+            self.truth.write(scenario.truth_line(truth_start))
 
     def checkpoint(self):
         self.expect.write(f"9 {self.invalid} {self.drops} {self.stale}\n")
@@ -358,6 +394,15 @@ def case_average(rng, writer):
         for _ in range(symbols):
             writer.job(first, gap=int(rng.integers(0, 3)))
             writer.job(second, gap=int(rng.integers(0, 3)))
+
+    # two averages of one carrier with K of 2 and 5, as when CP_SYMBOLS changed between their plans
+    writer.config(3, 3, 5, 5, 5)
+    first = Scenario(rng, 0, 1, 3, False, 5, float(rng.uniform(-0.4, 0.4)), 2)
+    second = Scenario(rng, 0, 4, 3, True, 5, float(rng.uniform(-0.4, 0.4)), 5)
+    for index in range(5):
+        if index < 2:
+            writer.job(first, gap=1, symbols=2)
+        writer.job(second, gap=1, symbols=5)
 
 
 def case_invalid(rng, writer):
@@ -417,67 +462,117 @@ def case_metric(rng, writer):
 
 
 class LteScenario:
-    """the four cp windows of a confirmation, placed as the cell control places them before the
-    pss of an FDD cell in a waveform of the reference model's generator, one window across the
-    slot start"""
+    """the cp windows of a confirmation, placed as the cell control places them before one pss
+    occurrence of a cell in a waveform of the reference model's generator"""
 
-    def __init__(self, samples, start_index, pss, snr_db, offset):
-        self.samples = samples
-        self.start_index = start_index
+    def __init__(self, cell, occurrence, error, snr_db):
+        self.cell = cell
         self.carrier = 0
         self.entry = 1
-        self.bw = 0
-        self.extended = False
+        self.bw = cell.bw
+        self.extended = cell.extended
         self.snr_db = snr_db
-        self.offset = offset
-        self.n = 128
-        self.pss = pss
+        self.offset = cell.offset
+        self.n = BANDWIDTHS[cell.bw][0]
+        self.occurrence = occurrence
+        # the search's pss index, off by up to two search samples
+        self.pss_exact = cell.frame_start + cell.pss_in_frame + occurrence * 75 * self.n
+        self.peak = int(round(self.pss_exact)) + error
         self.job_number = 0
         self.stream = self
 
     def pairs(self, start):
-        first = start - self.start_index
+        first = start - self.cell.start_index
         count = 3 * self.n // 2
-        return self.samples[first:first + count], self.samples[first + self.n:first + self.n + count]
+        samples = self.cell.samples
+        assert first >= 0 and first + self.n + count <= samples.size, "window outside the waveform"
+        return samples[first:first + count], samples[first + self.n:first + self.n + count]
 
     def take(self, symbols):
         job = self.job_number
         self.job_number += 1
-        start = self.pss - (4 + symbols - job) * 137 - 40
-        return start, job, self.pss - 685 - 137 * (symbols - 1 - job)
+        spacing = self.n + 9 * self.n // 128
+        start = self.peak - (4 + symbols - job) * spacing - 5 * self.n // 16
+        return start, job, None
+
+    def hypothesis(self):
+        if self.extended:
+            return "extended"
+        return "normal_tdd" if self.cell.tdd else "normal_fdd"
+
+    def truth_line(self, _):
+        """the planted pss start stands in for the symbol timing, which the frame start check uses"""
+        frame = self.cell.frame_start + (self.occurrence // 2) * 150 * self.n
+        return (f"{self.snr_db} {HYPOTHESES.index(self.hypothesis())} 0 {int(round(self.pss_exact))} "
+                f"{self.offset} {self.n} {int(self.cell.tdd)} {self.occurrence % 2} "
+                f"{int(round(frame * 256))}\n")
 
 
-def model_fdd_cell(seed, start_index, timing, offset, power_db, snr_db, frames):
-    """antenna 0 of one FDD cell at 1.4 MHz from the reference model's waveform generator"""
-    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
-    from hoh_model import waveform
-    cell = {"cell_id": 394, "timing": timing, "freq_offset": offset, "power_db": power_db,
-            "taps": [[0.0, 0.0]], "extended_cp": False, "tdd": False, "tdd_config": 0,
-            "serving": False, "layers": 2, "data_order": 16}
-    spec = {"seed": seed, "sss_mode": "random", "carriers": [
-        {"bandwidth": 0, "extended_cp": False, "tdd": False, "tdd_config": 0, "frames": frames,
-         "start_index": start_index, "snr_db": snr_db, "gaps": [], "overflow": [], "cells": [cell]}]}
-    streams, _, _ = waveform.generate(spec)
-    return streams[0]["re"] + 1j * streams[0]["im"]
+class LteCell:
+    """antenna 0 of one cell from the reference model's waveform generator"""
+
+    def __init__(self, seed, bw, extended, tdd, snr_db, start_index, timing, offset, frames, power_db=0.0):
+        sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+        from hoh_model import lte, waveform
+        self.bw = bw
+        self.extended = extended
+        self.tdd = tdd
+        self.offset = offset
+        self.start_index = start_index
+        self.frame_start = start_index + timing
+        num = lte.Numerology(bw, extended)
+        pss, _ = lte.sync_positions(num, tdd)
+        self.pss_in_frame = num.useful_start(*pss[0])
+        cell = {"cell_id": 394, "timing": timing, "freq_offset": offset, "power_db": power_db,
+                "taps": [[0.0, 0.0]], "extended_cp": extended, "tdd": tdd, "tdd_config": 1,
+                "serving": False, "layers": 2, "data_order": 16}
+        spec = {"seed": seed, "sss_mode": "random", "carriers": [
+            {"bandwidth": bw, "extended_cp": extended, "tdd": tdd, "tdd_config": 1, "frames": frames,
+             "start_index": start_index, "snr_db": snr_db, "gaps": [], "overflow": [], "cells": [cell]}]}
+        streams, _, _ = waveform.generate(spec)
+        self.samples = streams[0]["re"] + 1j * streams[0]["im"]
 
 
 def case_prefix_1m4(rng, writer):
     # The cell of top_smoke_1m4 at seed 1 against the reset rho and bias, which are set for 0 dB,
-    # on the pss occurrences 1 to 3 of its waveform. On occurrence 2 the extended prefix wins,
-    # and its timing puts the pss estimate five samples late.
-    start_index = 312378017992
-    timing = 1241.12890625
-    samples = model_fdd_cell(1, start_index, timing, -0.86328125, -4.0, 30.0, 4)
+    # on the pss occurrences 1 to 3 of its waveform. On occurrence 2 the prefix rule takes the
+    # extended prefix, whose timing would put the pss estimate five samples late.
+    cell = LteCell(1, 0, False, False, 30.0, 312378017992, 1241.12890625, -0.86328125, 4, -4.0)
     for occurrence in (1, 2, 3):
         writer.config(0, 0, 4, 4, 0)
-        pss = start_index + int(round(timing + 9600 * occurrence)) + 832
-        scenario = LteScenario(samples, start_index, pss, 30, -0.86328125)
+        scenario = LteScenario(cell, occurrence, 0, 30)
         for _ in range(4):
             writer.job(scenario, gap=1)
 
 
+def case_frame_start(rng, writer, symbols=4):
+    # Every pss occurrence of a two-frame waveform, each prefix and duplex mode at 1.4 and 20 MHz,
+    # 10 and 30 dB, against the reset rho and bias and with K symbols. The frame starts within the
+    # first 30 % of the record, so that every occurrence's windows lie inside it.
+    for bw in (0, 5):
+        for tdd in (False, True):
+            for extended in (False, True):
+                for snr_db in (10, 30):
+                    n = BANDWIDTHS[bw][0]
+                    timing = float(rng.uniform(0.06, 0.3)) * 150 * n
+                    cell = LteCell(int(rng.integers(1, 1000)), bw, extended, tdd, float(snr_db),
+                                   int(rng.integers(2 ** 30, 2 ** 40)), timing,
+                                   float(rng.uniform(-0.45, 0.45)), 2)
+                    for occurrence in range(4):
+                        writer.config(bw, bw, symbols, symbols, 0)
+                        scenario = LteScenario(cell, occurrence, int(rng.integers(-2, 3)) * (n // 128),
+                                               snr_db)
+                        for _ in range(symbols):
+                            writer.job(scenario, gap=0)
+
+
+def case_frame_start_k8(rng, writer):
+    case_frame_start(rng, writer, 8)
+
+
 CASES = {"snr": case_snr, "half": case_half, "average": case_average, "invalid": case_invalid,
-         "metric": case_metric, "prefix_1m4": case_prefix_1m4}
+         "metric": case_metric, "prefix_1m4": case_prefix_1m4, "frame_start": case_frame_start,
+         "frame_start_k8": case_frame_start_k8}
 
 
 def main():

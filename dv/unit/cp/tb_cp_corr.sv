@@ -18,7 +18,6 @@ module tb_cp_corr;
   logic pair_valid;
   hoh_cp_pair_t pair;
   hoh_bw_e [NUM_CARRIERS_MAX-1:0] cfg_bw;
-  logic [NUM_CARRIERS_MAX-1:0][3:0] cfg_symbols;
   logic [15:0] cfg_rho;
   logic [15:0] cfg_prefix_bias;
   logic [NUM_ENTRIES-1:0][GEN_W-1:0] entry_gen;
@@ -34,7 +33,6 @@ module tb_cp_corr;
       .cp_pair_valid_i   (pair_valid),
       .cp_pair_i         (pair),
       .cfg_bw_i          (cfg_bw),
-      .cfg_symbols_i     (cfg_symbols),
       .cfg_rho_i         (cfg_rho),
       .cfg_prefix_bias_i (cfg_prefix_bias),
       .entry_gen_i       (entry_gen),
@@ -76,7 +74,6 @@ module tb_cp_corr;
     pair_valid = 1'b0;
     pair = '0;
     cfg_bw = '{default: BW_20M};
-    cfg_symbols = '0;
     cfg_rho = '0;
     cfg_prefix_bias = '0;
     entry_gen = '0;
@@ -99,8 +96,6 @@ module tb_cp_corr;
         cfg_prefix_bias <= 16'(bias);
         cfg_bw[0] <= hoh_bw_e'(bw0);
         cfg_bw[1] <= hoh_bw_e'(bw1);
-        cfg_symbols[0] <= 4'(symbols0);
-        cfg_symbols[1] <= 4'(symbols1);
         @(posedge clk);
       end else if (code == 5) begin
         int index, gen;
@@ -110,12 +105,12 @@ module tb_cp_corr;
         entry_gen[index] <= GEN_W'(gen);
         @(posedge clk);
       end else if (code == 1) begin
-        int carrier, entry, gen, invalid_at, gap, reset_at, pairs, symbol;
+        int carrier, entry, gen, invalid_at, gap, reset_at, pairs, symbol, symbols;
         longint   start;
         hoh_tag_t tag;
-        items = $fscanf(fd, "%d %d %d %d %d %d %d %d", carrier, entry, gen, invalid_at, start, gap,
-                        reset_at, symbol);
-        if (items != 8) $fatal(1, "TEST FAILED: unreadable job");
+        items = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", carrier, entry, gen, invalid_at, start, gap,
+                        reset_at, symbol, symbols);
+        if (items != 9) $fatal(1, "TEST FAILED: unreadable job");
         tag = '0;
         tag.job_type = JOB_CP;
         tag.carrier = CARRIER_W'(carrier);
@@ -123,6 +118,7 @@ module tb_cp_corr;
         tag.gen = GEN_W'(gen);
         tag.start_index = INDEX_W'(start);
         tag.symbol = SYMBOL_W'(symbol);
+        tag.slot = SLOT_W'(symbols);
         tag.size = size_of(cfg_bw[carrier]);
         pairs = fft_size_points(tag.size) * 3 / 2;
         for (int i = 0; i < pairs; i++) begin
@@ -236,17 +232,20 @@ module tb_cp_corr;
         bit matched;
         bit metric_matched;
         int expected_metric;
-        int snr, true_extended, points;
-        longint true_timing;
-        real true_offset, residual;
+        int snr, hypothesis, check_prefix, points, tdd, half;
+        longint true_timing, frame_code;
+        real true_offset, residual, frame_error;
+        longint timing_error;
+        hoh_cp_hyp_e chosen;
         matched = 1'b0;
         metric_matched = 1'b0;
         expected_metric = -1;
+        frame_error = 0.0;
         items = $fscanf(fd, "%d %d %d %d %d %d", carrier, entry, gen, extended, certain, accepted);
         if (items != 6) $fatal(1, "TEST FAILED: unreadable expected result");
-        items = $fscanf(truth_fd, "%d %d %d %f %d", snr, true_extended, true_timing, true_offset,
-                        points);
-        if (items != 5) $fatal(1, "TEST FAILED: unreadable truth");
+        items = $fscanf(truth_fd, "%d %d %d %d %f %d %d %d %d", snr, hypothesis, check_prefix,
+                        true_timing, true_offset, points, tdd, half, frame_code);
+        if (items != 9) $fatal(1, "TEST FAILED: unreadable truth");
         wait (results.size() > 0);
         got = results.pop_front();
         if (got.carrier != CARRIER_W'(carrier) || got.entry != ENTRY_W'(entry) ||
@@ -261,6 +260,9 @@ module tb_cp_corr;
         if (certain != 0 && got.extended_cp != extended[0])
           fail($sformatf(
                "result %0d prefix %0d, expected %0d", results_checked, got.extended_cp, extended));
+
+        // the rule's prefix gives the residual and the metric
+        chosen = got.extended_cp ? CP_EXTENDED : CP_NORMAL_TDD;
         for (int a = 0; a < accepted; a++) begin
           longint timing;
           int expected_residual;
@@ -271,7 +273,7 @@ module tb_cp_corr;
           difference = (int'(got.residual) * 16 - expected_residual) % (1 << 20);
           if (difference >= (1 << 19)) difference -= 1 << 20;
           if (difference < -(1 << 19)) difference += 1 << 20;
-          if (got.timing == INDEX_W'(timing) && difference <= RESIDUAL_TOLERANCE &&
+          if (got.timing[chosen] == INDEX_W'(timing) && difference <= RESIDUAL_TOLERANCE &&
               difference >= -RESIDUAL_TOLERANCE) begin
             matched = 1'b1;
             expected_metric = metric;
@@ -284,7 +286,7 @@ module tb_cp_corr;
           fail($sformatf(
                "result %0d timing %0d residual %0d not among the %0d accepted",
                results_checked,
-               got.timing,
+               got.timing[chosen],
                got.residual,
                accepted
                ));
@@ -292,19 +294,69 @@ module tb_cp_corr;
           fail($sformatf(
                "result %0d metric %0d, expected %0d", results_checked, got.metric, expected_metric
                ));
+
+        // every average's timing against the reference of that average
+        for (int average = 0; average < CP_HYPOTHESES; average++) begin
+          int index, count;
+          bit found;
+          items = $fscanf(fd, "%d %d %d", code, index, count);
+          if (items != 3 || code != 6 || index != average)
+            $fatal(1, "TEST FAILED: unreadable timings of average %0d", average);
+          found = 1'b0;
+          for (int near = 0; near < count; near++) begin
+            longint timing;
+            items = $fscanf(fd, "%d %d", code, timing);
+            if (items != 2 || code != 7) $fatal(1, "TEST FAILED: unreadable timing");
+            if (got.timing[average] == INDEX_W'(timing)) found = 1'b1;
+          end
+          if (!found)
+            fail($sformatf(
+                 "result %0d timing %0d of average %0d not among the %0d accepted",
+                 results_checked,
+                 got.timing[average],
+                 average,
+                 count
+                 ));
+        end
+
         residual = real'(got.residual) / 65536.0 - true_offset;
         if (residual > 0.5) residual -= 1.0;
         if (residual < -0.5) residual += 1.0;
-        // against the planted truth, loosely, where the SNR leaves no doubt
-        if (snr >= 10 && (residual > 0.05 || residual < -0.05 ||
-                          longint'(got.timing) - true_timing > 2 ||
-                          longint'(got.timing) - true_timing < -2 || got.extended_cp != true_extended[0]))
-          fail($sformatf("result %0d far from the planted timing or offset", results_checked));
+        timing_error = longint'(got.timing[hypothesis]) - true_timing;
+        if (frame_code < 0) begin
+          // against the planted truth, loosely, where the SNR leaves no doubt
+          if (snr >= 10 && (residual > 0.05 || residual < -0.05 ||
+                            longint'(got.timing[hypothesis]) - true_timing > 2 ||
+                            longint'(got.timing[hypothesis]) - true_timing < -2 ||
+                            (check_prefix != 0 && got.extended_cp != (hypothesis == CP_EXTENDED))))
+            fail($sformatf("result %0d far from the planted timing or offset", results_checked));
+        end else begin
+          // The frame start that the control manual forms from the planted prefix and duplex
+          // must lie within one sample of the planted one.
+          longint pss;
+          longint frame_start;
+          pss = longint'(got.timing[hypothesis]) + 5 * points +
+              5 * ((hypothesis == CP_EXTENDED) ? points / 4 : points * 9 / 128) +
+              ((hypothesis == CP_NORMAL_TDD) ? points / 128 : 0);
+          frame_start = pss - (tdd == 0 ? points * 13 / 2 :
+                               (hypothesis == CP_EXTENDED) ? points * 71 / 4 : points * 2204 / 128) -
+              half * 75 * points;
+          frame_error = real'(frame_start) - real'(frame_code) / 256.0;
+          timing_error = pss - true_timing;
+          if (frame_error > 1.0 || frame_error < -1.0)
+            fail($sformatf(
+                 "result %0d frame start %0d, %.3f samples from the planted one",
+                 results_checked,
+                 frame_start,
+                 frame_error
+                 ));
+          if (snr >= 10 && (residual > 0.05 || residual < -0.05))
+            fail($sformatf("result %0d far from the planted offset", results_checked));
+        end
         $display(
-            "cp result %0d: N %0d, %0d dB, prefix %0d (true %0d), timing error %0d, residual %f, error %f, metric %0d (expected %0d)",
-            results_checked, points, snr, got.extended_cp, true_extended,
-            longint'(got.timing) - true_timing, real'(got.residual) / 65536.0, residual,
-            got.metric, expected_metric);
+            "cp result %0d: N %0d, %0d dB, rule prefix %0d (planted average %0d), timing error %0d, frame start error %.3f, residual %f, error %f, metric %0d (expected %0d)",
+            results_checked, points, snr, got.extended_cp, hypothesis, timing_error, frame_error,
+            real'(got.residual) / 65536.0, residual, got.metric, expected_metric);
         results_checked++;
       end
     end

@@ -813,6 +813,8 @@ typedef struct {
 job_log_t jobs_seen[$];
 hoh_loop_cmd_t loops_seen[$];
 int cp_timing_offset;
+bit cp_rule_extended;
+int cp_errors[CP_HYPOTHESES];
 bit cp_answer;
 bit sss_answer;
 logic [CONF_W-1:0] sss_confidence;
@@ -888,9 +890,9 @@ always @(posedge clk) begin
     answer.result.entry = job.entry;
     answer.result.gen = job.gen;
     answer.result.valid = 1'b1;
-    answer.result.timing = wrap48(auto_occurrence(
-        job.carrier, job.start_index + 5 * model_symbol(tb_bw[job.carrier]) + 5 * points / 16
-    ) - 5 * model_symbol(tb_bw[job.carrier]));
+    set_cp_timings(answer.result,
+                   auto_occurrence(job.carrier, job.start_index + 5 * model_symbol(tb_bw[job.carrier]) +
+                                   5 * points / 16), tb_bw[job.carrier], '{0, 0, 0});
     answer.result.residual = 16'sd1200;
     auto_cp_queue.push_back(answer);
   end
@@ -934,8 +936,9 @@ end
 
 // test: both carriers confirm at once at 1.4 MHz, each with a cell and a peak 10 samples earlier
 // at another frequency hypothesis that the detector rejects, carrier 1's pss 685 samples ahead of
-// carrier 0's. The detector serves one entry from its earliest captured window to its result, so
-// every cell is detected on the first pss occurrence after its cp result.
+// carrier 0's. Each carrier's cell takes a cp context on the first occurrence, and the detector
+// serves one entry from its earliest captured window to its result, so every cell is detected on
+// the first pss occurrence after its cp result.
 task automatic test_confirm_carriers();
   int first;
   longint list_index[NUM_CARRIERS];
@@ -967,14 +970,28 @@ task automatic test_confirm_carriers();
   end
 
   limit = now + 4 * 1_689_600;
-  while (!(state_of(0, 0) == CELL_PENDING && state_of(1, 0) == CELL_PENDING) && now < limit) begin
+  while (!(state_of(0, 0) == CELL_PENDING && state_of(1, 0) == CELL_PENDING &&
+           state_of(0, 1) == CELL_FREE && state_of(1, 1) == CELL_FREE) && now < limit) begin
     @(negedge clk);
   end
   cycles(20);
   for (int carrier = 0; carrier < 2; carrier++) begin
     longint pss_job;
+    longint first_cp;
+    logic [31:0] data;
     check(state_of(carrier, 0) == CELL_PENDING,
           $sformatf("carrier %0d: the cell's entry pending", carrier));
+
+    // the cell's cp windows on the first occurrence of the list, the other peak's on the next
+    first_cp = -1;
+    for (int index = first; index < jobs_seen.size(); index++) begin
+      if (jobs_seen[index].job.carrier == carrier && jobs_seen[index].job.entry == 0 &&
+          jobs_seen[index].job.job_type == JOB_CP && first_cp < 0) begin
+        first_cp = jobs_seen[index].job.start_index;
+      end
+    end
+    check(first_cp >= 0 && signed48(first_cp - list_index[carrier]) < 2100,
+          $sformatf("carrier %0d: cell's cp windows on the first occurrence", carrier));
     check(state_of(carrier, 1) == CELL_FREE,
           $sformatf("carrier %0d: the rejected peak's entry free", carrier));
 
@@ -991,8 +1008,79 @@ task automatic test_confirm_carriers();
           signed48(pss_job - model_sss_before(BW_1M4, 0) - auto_cp_index[8*carrier]) <=
           64 + model_half_frame(BW_1M4),
           $sformatf("carrier %0d: sss windows on the first occurrence after the cp result", carrier));
+    read_ok(cell_reg(carrier, 0, 16'h00), data);
+    read_ok(cell_reg(carrier, 0, 16'h04), data);
+    check_equal(data, wrap48(pss_job - model_pss_in_frame(BW_1M4, 1'b0, 1'b0)) & 32'hFFFF_FFFF,
+                $sformatf("carrier %0d: confirmed frame start", carrier));
   end
   auto_answer = 1'b0;
+endtask
+
+// The cp result's timing of every average, from the pss estimate q of the prefix the rule chose:
+// each other average's estimate lies errors[h] samples after q. An estimate is the average's timing
+// plus five symbols of its prefix, and for a TDD cell with normal prefix one step more.
+function automatic longint model_pss_tail(input hoh_bw_e bw, input int hypothesis);
+  longint points;
+  points = bw_fft_points(bw);
+  case (hypothesis)
+    CP_EXTENDED: return 5 * (points + points / 4);
+    CP_NORMAL_FDD: return 5 * (points + points * 9 / 128);
+    default: return 5 * (points + points * 9 / 128) + points / 128;
+  endcase
+endfunction
+
+function automatic void set_cp_timings(inout hoh_cp_result_t result, input longint estimate,
+                                       input hoh_bw_e bw, input int errors[CP_HYPOTHESES]);
+  for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+    result.timing[hypothesis] = wrap48(estimate + errors[hypothesis] -
+                                       model_pss_tail(bw, hypothesis));
+  end
+  // the rule's normal average places the windows, with no tdd step in its estimate
+  if (!result.extended_cp) begin
+    result.timing[CP_NORMAL_TDD] = wrap48(estimate - model_pss_tail(bw, CP_NORMAL_FDD));
+  end
+endfunction
+
+// test: CP_SYMBOLS changes at a frame wrap inside an average. The average keeps the K of its
+// plan in every job, and the next plan takes the new K.
+task automatic test_cp_symbols();
+  int first;
+  int count;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  index_load[0] = 48'h0000_2000_0000;
+  cycles(4);
+  first = jobs_seen.size();
+  send_peaks(0, '{make_peak(1, near_peak(BW_1M4), 0)});
+  while (jobs_seen.size() < first + 1) @(negedge clk);
+  write_ok(car_reg(0, 16'h028), 32'h1400_0082);
+  wrap_request[0] = 1'b1;
+  cycles(40);
+  check_equal(regs_shadow[0][SHADOW_CONFIRM_CFG][7:4], 8, "new CP_SYMBOLS active");
+  cycles(200_000);
+  count = 0;
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    if (jobs_seen[index].job.job_type == JOB_CP && jobs_seen[index].job.entry == 0) begin
+      check_equal(jobs_seen[index].job.symbol, count, "job number within the average");
+      check_equal(jobs_seen[index].job.slot, 4, "K of the plan in the job");
+      count++;
+    end
+  end
+  check_equal(count, 4, "cp jobs of the average planned with four symbols");
+
+  // a later plan takes eight
+  first = jobs_seen.size();
+  send_peaks(0, '{make_peak(2, near_peak(BW_1M4), 0)});
+  cycles(800_000);
+  count = 0;
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    if (jobs_seen[index].job.job_type == JOB_CP && jobs_seen[index].job.entry == 1) begin
+      check_equal(jobs_seen[index].job.slot, 8, "K of the later plan in the job");
+      count++;
+    end
+  end
+  check_equal(count, 8, "cp jobs of the average planned with eight symbols");
 endtask
 
 // peaks of one search cycle on a carrier
@@ -1126,6 +1214,7 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   longint first_cp;
   longint timing;
   longint reference;
+  hoh_cp_result_t sent;
   longint pss;
   int total;
   int ifo;
@@ -1169,8 +1258,8 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   check_equal(loops_seen[first_loop].effective_index, first_cp,
               "rotator set from the first cp window");
 
-  // cp result: timing on the symbol of the last cp window
-  timing = first_cp + (symbols - 1) * spacing + 5 * points / 16 + cp_timing_offset;
+  // cp result: pss estimate five symbols after the symbol of the last cp window
+  reference = first_cp + (symbols + 4) * spacing + 5 * points / 16 + cp_timing_offset;
   @(negedge clk);
   cp_index = tb_index[0];
   tb_cp_valid = 1'b1;
@@ -1179,14 +1268,15 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   tb_cp.entry = expect_entry;
   tb_cp.gen = gen;
   tb_cp.valid = 1'b1;
-  tb_cp.timing = wrap48(timing);
+  tb_cp.extended_cp = cp_rule_extended;
+  set_cp_timings(tb_cp, reference, bw, cp_errors);
   tb_cp.residual = cp_residual;
+  sent = tb_cp;
   @(negedge clk);
   tb_cp_valid = 1'b0;
   total = hypothesis * 32768 + cp_residual;
   ifo = (total + 32768) >>> 16;
   ffo = total - ifo * 65536;
-  reference = timing + 5 * spacing;
 
   // sss and pss windows on a later occurrence
   begin
@@ -1271,9 +1361,15 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
     check_equal(data[18], sss_tdd, "confirmed duplex");
     check_equal(data[17], sss_extended, "confirmed prefix");
     read_ok(cell_reg(0, expect_entry, 16'h04), data);
-    check_equal(data, wrap48(
-                pss - model_pss_in_frame(bw, sss_tdd, sss_extended) - (sss_half ? half : 0)
-                ) & 32'hFFFF_FFFF, "confirmed frame start");
+    // the detector's prefix and duplex choose the cp average the frame start comes from
+    begin
+      int found;
+      found = sss_extended ? CP_EXTENDED : sss_tdd ? CP_NORMAL_TDD : CP_NORMAL_FDD;
+      check_equal(data, wrap48(
+                  pss + signed48(sent.timing[found] + model_pss_tail(bw, found) - reference) -
+                  model_pss_in_frame(bw, sss_tdd, sss_extended) - (sss_half ? half : 0)
+                  ) & 32'hFFFF_FFFF, "confirmed frame start");
+    end
     read_ok(cell_reg(0, expect_entry, 16'h0C), data);
     check_equal(data, (int'(sss_ifo) * 65536 + ffo) & 32'hFFFF_FFFF, "confirmed frequency");
   end else begin
@@ -1297,6 +1393,8 @@ task automatic test_confirm_flow();
   sss_ifo = 2;
   cp_residual = -16'sd1200;
   cp_timing_offset = 3;
+  cp_rule_extended = 1'b0;
+  cp_errors = '{0, 7, -9};
   confirm_one(1, near_peak(BW_20M), -3, 1'b1, 0);
   read_ok(20'h00028, data);
   check_equal(data[4], 1, "CELL_PENDING interrupt");
@@ -1318,7 +1416,25 @@ task automatic test_confirm_flow();
   sss_half = 1'b0;
   sss_ifo = -1;
   cp_residual = 16'sd1200;
+  cp_errors = '{0, -5, 11};
   confirm_one(0, near_peak(BW_10M), -3, 1'b1, 1);
+
+  // The frame start follows the detector's prefix and duplex, also against the rule's prefix:
+  // extended rule with an FDD normal cell, normal rule with an FDD extended cell, and extended
+  // rule with a TDD normal cell.
+  cp_rule_extended = 1'b1;
+  cp_errors = '{3, -6, 0};
+  confirm_one(2, near_peak(BW_10M), 1, 1'b1, 2);
+  cp_rule_extended = 1'b0;
+  sss_extended = 1'b1;
+  cp_errors = '{0, 4, 12};
+  confirm_one(1, near_peak(BW_10M), 0, 1'b1, 3);
+  cp_rule_extended = 1'b1;
+  sss_group = 30;
+  sss_tdd = 1'b1;
+  sss_extended = 1'b0;
+  cp_errors = '{-4, 2, 0};
+  confirm_one(2, near_peak(BW_10M), 2, 1'b1, 4);
 endtask
 
 // the detector takes one request and refuses others until its result
@@ -1390,7 +1506,7 @@ task automatic test_confirm_pair();
     tb_cp.entry = entry;
     tb_cp.gen = gen_of(0, entry);
     tb_cp.valid = 1'b1;
-    tb_cp.timing = wrap48(last_cp + 5 * 512 / 16);
+    set_cp_timings(tb_cp, last_cp + 5 * 512 / 16 + 5 * model_symbol(BW_5M), BW_5M, '{4, 0, 0});
     tb_cp.residual = 16'sd300;
     @(negedge clk);
     tb_cp_valid = 1'b0;
@@ -1605,7 +1721,7 @@ task automatic test_dr8_confirm_room();
   tb_cp.entry = 0;
   tb_cp.gen = gen_of(0, 0);
   tb_cp.valid = 1'b1;
-  tb_cp.timing = timing;
+  set_cp_timings(tb_cp, timing + 5 * model_symbol(BW_20M), BW_20M, '{16, 0, 0});
   @(negedge clk);
   tb_cp_valid = 1'b0;
   tb_confirm_room = 9;
@@ -2379,6 +2495,7 @@ initial begin
     "ctrl_confirm_pair": test_confirm_pair();
     "ctrl_confirm_expiry": test_confirm_expiry();
     "ctrl_confirm_carriers": test_confirm_carriers();
+    "ctrl_cp_symbols": test_cp_symbols();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

@@ -2,7 +2,7 @@ CTRL_CASES := regs shadow irq cmd_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame confirm_pair \
-  confirm_expiry confirm_carriers
+  confirm_expiry confirm_carriers cp_symbols
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -23,7 +23,7 @@ test-ctrl_pending_timeout:
 	$(call sim_run,ctrl_pending_timeout,tb_ctrl,dv/unit/ctrl/tb.f,5,+test=ctrl_pending_timeout)
 
 test-ctrl_confirm_flow:
-	$(call sim_run,ctrl_confirm_flow,tb_ctrl,dv/unit/ctrl/tb.f,6,+test=ctrl_confirm_flow +watchdog=10000000)
+	$(call sim_run,ctrl_confirm_flow,tb_ctrl,dv/unit/ctrl/tb.f,6,+test=ctrl_confirm_flow +watchdog=16000000)
 
 test-ctrl_dr6_pending_match:
 	$(call sim_run,ctrl_dr6_pending_match,tb_ctrl,dv/unit/ctrl/tb.f,7,+test=ctrl_dr6_pending_match +watchdog=10000000)
@@ -72,3 +72,6 @@ test-ctrl_confirm_expiry:
 
 test-ctrl_confirm_carriers:
 	$(call sim_run,ctrl_confirm_carriers,tb_ctrl,dv/unit/ctrl/tb.f,21,+test=ctrl_confirm_carriers +watchdog=9000000)
+
+test-ctrl_cp_symbols:
+	$(call sim_run,ctrl_cp_symbols,tb_ctrl,dv/unit/ctrl/tb.f,22,+test=ctrl_cp_symbols)

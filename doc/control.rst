@@ -623,6 +623,12 @@ test also runs in Verilator with assertions.
        occurrence, both cells reach PENDING with the expected frame start,
        each is detected on the first PSS occurrence whose windows lie ahead
        of its CP result, and both rejected peaks end in FREE.
+   * - ``test-ctrl_confirm_owed``
+     - Both carriers at 20 MHz, carrier 1's PSS 0.1 ms after carrier 0's:
+       carrier 1's cell, refused while carrier 0's cell is detected, moves one
+       occurrence and is detected there ahead of carrier 0's second cell,
+       whose windows come first, and that cell on the occurrence after.
+       Without the hold-off the checker's detector wait bound fails.
    * - ``test-ctrl_cp_symbols``
      - ``CP_SYMBOLS`` changed from 4 to 8 at a frame wrap inside an average:
        the average keeps four jobs with K = 4, the next plan places eight with

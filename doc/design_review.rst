@@ -389,6 +389,7 @@ test plan and does not exist yet.
      - The other carrier is held off only from six symbols before the owed
        entry's earliest possible window. A detection started before that
        ends before those windows are captured.
-     - ``ctrl_confirm_carriers`` (two carriers confirming at once),
-       ``hoh_confirm_seq_chk`` (wait bounds); the owed case itself has no
-       directed test yet
+     - ``ctrl_confirm_owed`` (the moved entry detected on the next
+       occurrence ahead of the other carrier's second entry, whose windows
+       come first), ``ctrl_confirm_carriers``, ``hoh_confirm_seq_chk`` (wait
+       bounds)

@@ -934,7 +934,8 @@ and give its measured results.
        ``ctrl_record_borrow``, ``ctrl_ring_backpressure``,
        ``ctrl_ring_full``, ``ctrl_ring_error``, ``ctrl_snapshot``,
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_confirm_pair``,
-       ``ctrl_confirm_expiry``, ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``
+       ``ctrl_confirm_expiry``, ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``,
+       ``ctrl_confirm_owed``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once,

@@ -1041,6 +1041,73 @@ function automatic void set_cp_timings(inout hoh_cp_result_t result, input longi
   end
 endfunction
 
+// test: both carriers at 20 MHz, carrier 1's pss 0.1 ms after carrier 0's. Carrier 0's cell A
+// takes the detector on its first fd occurrence, and carrier 1's cell C, refused until its windows
+// are nearly overwritten, moves one occurrence and is owed the detector. On that occurrence
+// carrier 0's second cell B, whose windows come first, is held off, C is detected, and B follows
+// on the next occurrence.
+task automatic test_confirm_owed();
+  int first;
+  longint limit;
+  longint half;
+  longint pss_a;
+  longint pss_b;
+  longint pss_c;
+  enable_carriers(2'b11);
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    tb_bw[carrier] = BW_20M;
+    tb_run[carrier] = 1'b1;
+    tb_auto_wrap[carrier] = 1'b1;
+  end
+  index_load[0] = 48'h0012_0000_0000;
+  index_load[1] = 48'h0345_0000_0000;
+  auto_answer = 1'b1;
+  auto_cp_delay = 650;
+  auto_sss_delay = 3800;
+  auto_sss_due = -1;
+  auto_sss_cell = -1;
+  auto_pass = '{default: 1'b1};
+  half = model_half_frame(BW_20M);
+  cycles(4);
+  first = jobs_seen.size();
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    auto_pss[carrier] = wrap48(tb_index[carrier] + 8 * model_symbol(BW_20M) + 5 * 2048 / 16 + 2000 +
+                               3072 * carrier);
+    send_peaks(carrier, '{make_peak(1, auto_pss[carrier], 0)});
+  end
+
+  // B's list once A's average has ended, on the same pss position
+  limit = now + 1_000_000;
+  while (auto_cp_index[0] == 0 && now < limit) @(negedge clk);
+  send_peaks(0, '{make_peak(2, wrap48(auto_pss[0] + half), 0)});
+
+  limit = now + 5 * 1_689_600;
+  while (!(state_of(0, 0) == CELL_PENDING && state_of(0, 1) == CELL_PENDING &&
+           state_of(1, 0) == CELL_PENDING) && now < limit) begin
+    @(negedge clk);
+  end
+  check(state_of(0, 0) == CELL_PENDING && state_of(0, 1) == CELL_PENDING &&
+        state_of(1, 0) == CELL_PENDING, "cells A, B and C pending");
+
+  pss_a = -1;
+  pss_b = -1;
+  pss_c = -1;
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    hoh_job_t seen;
+    seen = jobs_seen[index].job;
+    if (seen.job_type == JOB_PSS) begin
+      if (seen.carrier == 0 && seen.entry == 0) pss_a = seen.start_index;
+      if (seen.carrier == 0 && seen.entry == 1) pss_b = seen.start_index;
+      if (seen.carrier == 1 && seen.entry == 0) pss_c = seen.start_index;
+    end
+  end
+  check(pss_a >= 0 && pss_b >= 0 && pss_c >= 0, "pss windows of A, B and C");
+  check_equal(signed48(pss_c - pss_a - (auto_pss[1] - auto_pss[0])), half,
+              "C detected one occurrence after A");
+  check_equal(signed48(pss_b - pss_a), 2 * half, "B held off while C is owed, detected next");
+  auto_answer = 1'b0;
+endtask
+
 // test: CP_SYMBOLS changes at a frame wrap inside an average. The average keeps the K of its
 // plan in every job, and the next plan takes the new K.
 task automatic test_cp_symbols();
@@ -2496,6 +2563,7 @@ initial begin
     "ctrl_confirm_expiry": test_confirm_expiry();
     "ctrl_confirm_carriers": test_confirm_carriers();
     "ctrl_cp_symbols": test_cp_symbols();
+    "ctrl_confirm_owed": test_confirm_owed();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

@@ -150,7 +150,8 @@ takes the entries that want it in turn, starting after the last one served.
        ``symbol`` and K in ``slot``, each offered while
        ``ctrl_confirm_room_i`` covers every job of the phase not yet offered.
    * - CP result
-     - epsilon = h 32,768 + residual, IFO = floor((epsilon + 32,768) / 65,536),
+     - epsilon = h 32,768 + residual of the chosen prefix,
+       IFO = floor((epsilon + 32,768) / 65,536),
        FFO = epsilon - 65,536 IFO. The windows are placed by the PSS estimate
        T + 5 (N + L), with T the timing of the prefix the correlator chose
        (``timing[CP_NORMAL_TDD]`` or ``timing[CP_EXTENDED]``) and L that
@@ -179,8 +180,10 @@ takes the entries that want it in turn, starting after the last one served.
        carrier's ``DL_MASK`` for TDD (``0x3FF`` for FDD), frame start
        q + shift - (PSS offset in the frame) - (half-frame ? 5 ms : 0), with
        the shift of the average that matches the detected prefix and duplex,
-       and frequency 65,536 IFO(SSS) + FFO, when the SSS result is valid and
-       its confidence reaches ``SSS_THRESHOLD``. Otherwise a FREE request.
+       and frequency 65,536 IFO(SSS) + FFO + d, with d that average's residual
+       less the chosen prefix's, modulo one subcarrier, when the SSS result is
+       valid and its confidence reaches ``SSS_THRESHOLD``. Otherwise a FREE
+       request.
 
 Frame start
 ~~~~~~~~~~~
@@ -208,7 +211,12 @@ average that the detected prefix and duplex name, with the PSS estimate
      - T + 5 (N + N/4)
 
 The extra step for TDD is the longer prefix of symbol 0 of slot 2, which lies
-between the last CP symbol and the PSS. Each shift is formed on the low 12 bits
+between the last CP symbol and the PSS. The fractional offset is corrected to
+the same average's residual, because a prefix the cell does not use reads the
+phase over a window that holds mostly uncorrelated samples (0.024 subcarrier
+off on one occurrence of the 1.4 MHz smoke-test cell, against 0.001 with the
+FDD-aligned normal average), and the loops' first slots would otherwise start with that
+error. Each shift is formed on the low 12 bits
 at the CP result. Every estimate lies in the correlator's kept range, so a
 shift is below N/4 + N/128 in magnitude and 12 signed bits hold it exactly.
 The windows stay where the rule's prefix placed them, so the PSS and SSS

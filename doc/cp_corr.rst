@@ -49,9 +49,9 @@ the largest metric for each average. The result gives:
   ``CP_NORMAL_FDD``, ``CP_EXTENDED``), the sample index of the FFT start of the
   last job's own symbol at that average's best position, with s of the job that
   completed the average (see Candidate range)
-- the residual offset -angle(gamma_L(d)) / 2 pi in subcarriers, from the
-  CORDIC angle at the chosen prefix's position, as a signed 16-bit value in
-  2^-16 subcarrier
+- ``residual[h]`` for each average, the residual offset -angle(gamma_L(d)) /
+  2 pi in subcarriers from the CORDIC angle at that average's position, as a
+  signed 16-bit value in 2^-16 subcarrier
 
 Candidate range
 ~~~~~~~~~~~~~~~
@@ -302,7 +302,7 @@ Ports
      - out
      - ``hoh_cp_result_t``
      - Carrier, entry, generation, ``valid`` (0 when the last job was
-       invalid), prefix, timing of the three averages, residual, metric
+       invalid), prefix, timing and residual of the three averages, metric
    * - ``cp_invalid_count_o``, ``cp_drop_count_o``, ``cp_stale_count_o``
      - out
      - 16 bits each
@@ -325,10 +325,10 @@ placement rule gives for its job number in a TDD cell, shifted by a PSS position
 error of up to two search samples. The LTE cases take one antenna of the
 reference model's waveform and place the windows as the cell control does from
 a PSS index up to two search samples off. A result must name the reference's
-prefix (unless the reference's margin is within 0.2 % of phi_ext), a timing of
-each average among the positions whose reference metric is within 2 x 10^-4
-phi of the maximum, and the residual at the chosen prefix's position within 128
-x 2^-20 subcarrier. At 10 dB and above, in the synthetic streams the planted
+prefix (unless the reference's margin is within 0.2 % of phi_ext), and a timing
+of each average among the positions whose reference metric is within 2 x 10^-4
+phi of the maximum, with that average's residual at the position within 128 x
+2^-20 subcarrier. At 10 dB and above, in the synthetic streams the planted
 average's timing must also be within 2 samples of the planted FFT start and the
 residual within 0.05 subcarrier of the planted offset. In the LTE cases the
 frame start formed from the planted prefix and duplex by the control manual's

@@ -104,6 +104,7 @@ module hoh_confirm_seq
   logic [NUM_CELLS-1:0] extended_q;
   logic [NUM_CELLS-1:0][3:0] symbols_q;
   logic [NUM_CELLS-1:0][CP_HYPOTHESES-1:0][SHIFT_W-1:0] shift_q;
+  logic [NUM_CELLS-1:0][CP_HYPOTHESES-1:0][15:0] residual_shift_q;
   logic [NUM_CELLS-1:0][FFO_W-1:0] ffo_q;
   logic [NUM_CELLS-1:0][IFO_W-1:0] ifo_q;
   hoh_sss_result_t [NUM_CELLS-1:0] sss_q;
@@ -265,7 +266,8 @@ module hoh_confirm_seq
   logic signed [ IFO_W-1:0] cp_ifo;
   logic signed [FREQ_W-1:0] cp_ffo;
   always_comb begin
-    cp_total = $signed(hyp_q[index_of_cp()]) * 32'sd32768 + FREQ_W'(cp_result_i.residual);
+    cp_total = $signed(hyp_q[index_of_cp()]) * 32'sd32768 +
+        FREQ_W'($signed(cp_result_i.residual[cp_result_i.extended_cp ? CP_EXTENDED : CP_NORMAL_TDD]));
     cp_ifo   = freq_ifo(cp_total);
     cp_ffo   = cp_total - (FREQ_W'(cp_ifo) <<< 16);
   end
@@ -275,14 +277,18 @@ module hoh_confirm_seq
                        int'(cp_result_i.entry[ENTRY_BITS-1:0]));
   endfunction
 
-  // pss estimate of every cp hypothesis less that of the prefix the windows are placed with
+  // pss estimate and residual of every cp hypothesis less those of the prefix the windows are
+  // placed with, the residual modulo one subcarrier
   logic [CP_HYPOTHESES-1:0][SHIFT_W-1:0] cp_shift;
+  logic [CP_HYPOTHESES-1:0][15:0] cp_residual_shift;
   always_comb begin
     hoh_cp_hyp_e placed;
     hoh_bw_e bw;
     placed = cp_result_i.extended_cp ? CP_EXTENDED : CP_NORMAL_TDD;
     bw = carrier_bw_i[cp_result_i.carrier];
     for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+      cp_residual_shift[hypothesis] = cp_result_i.residual[hypothesis] -
+          cp_result_i.residual[placed];
       cp_shift[hypothesis] = cp_result_i.timing[hypothesis][SHIFT_W-1:0] -
           cp_result_i.timing[placed][SHIFT_W-1:0] + pss_tail(bw, hoh_cp_hyp_e'(hypothesis)) -
           SHIFT_W'(5) * (cp_result_i.extended_cp ? SHIFT_W'(bw_fft_points(bw) / 4) :
@@ -304,6 +310,7 @@ module hoh_confirm_seq
       extended_q <= '0;
       symbols_q <= '0;
       shift_q <= '0;
+      residual_shift_q <= '0;
       ffo_q <= '0;
       ifo_q <= '0;
       sss_q <= '0;
@@ -345,6 +352,7 @@ module hoh_confirm_seq
               cp_result_i.timing[CP_NORMAL_TDD];
           extended_q[index_of_cp()] <= cp_result_i.extended_cp;
           shift_q[index_of_cp()] <= cp_shift;
+          residual_shift_q[index_of_cp()] <= cp_residual_shift;
           ifo_q[index_of_cp()] <= cp_ifo;
           ffo_q[index_of_cp()] <= FFO_W'(cp_ffo);
           phase_q[index_of_cp()] <= PH_PLAN_FD;
@@ -440,8 +448,11 @@ module hoh_confirm_seq
                 engine_q <= ENG_JOB_OFFSET;
               end
             end
-            // frame start from the pss estimate of the prefix and duplex the detector found
+            // frame start and fractional offset of the prefix and duplex the detector found
             PH_REPORT: begin
+              word_freq_q <= FREQ_W'($signed(ffo_q[cell_q])) + FREQ_W'($signed(residual_shift_q[cell_q][
+                  cp_hypothesis(sss_q[cell_q].tdd, sss_q[cell_q].extended_cp)
+              ]));
               offset_q <= OFFSET_W'($signed(shift_q[cell_q][cp_hypothesis(
                   sss_q[cell_q].tdd, sss_q[cell_q].extended_cp
               )])) - pss_in_frame(
@@ -735,8 +746,7 @@ module hoh_confirm_seq
     confirm_hw_o.params.dl_mask = sss_q[cell_q].tdd ? regs_dl_mask_i[carrier_q] : 10'h3ff;
     confirm_hw_o.params.frame_start = acc_q;
     confirm_hw_o.params.frame_frac = '0;
-    confirm_hw_o.params.freq = (FREQ_W'(sss_q[cell_q].ifo) <<< 16) +
-        FREQ_W'($signed(ffo_q[cell_q]));
+    confirm_hw_o.params.freq = (FREQ_W'(sss_q[cell_q].ifo) <<< 16) + word_freq_q;
   end
 
 endmodule

@@ -274,13 +274,13 @@ module hoh_cp_corr
       .extended_side_o    (extended_side)
   );
 
-  // averages indexed by hoh_cp_hyp_e, of which the fdd-aligned one gives its timing only
+  // averages indexed by hoh_cp_hyp_e, of which the fdd-aligned one gives timing and angle only
   logic [CP_HYPOTHESES-1:0] prefix_done;
   logic [CP_HYPOTHESES-1:0][PAIR_W-1:0] prefix_index;
+  logic [CP_HYPOTHESES-1:0][15:0] prefix_angle;
   // verilator lint_off UNUSEDSIGNAL
   logic [CP_HYPOTHESES-1:0] prefix_found;
   logic signed [CP_HYPOTHESES-1:0][ACC_W-1:0] prefix_metric;
-  logic signed [CP_HYPOTHESES-1:0][15:0] prefix_angle;
   // verilator lint_on UNUSEDSIGNAL
   // only the extended prefix's energy weighs in the choice
   // verilator lint_off UNUSEDSIGNAL
@@ -369,7 +369,7 @@ module hoh_cp_corr
   logic result_usable_q;
   logic signed [CP_HYPOTHESES-1:0][OFFSET_W-1:0] result_offset_q;
   logic signed [ACC_W-1:0] result_metric_q;
-  logic signed [15:0] result_angle_q;
+  logic [CP_HYPOTHESES-1:0][15:0] result_angle_q;
   logic [CP_HYPOTHESES-1:0][RESULT_LOW_W+1:0] result_low_q;
   logic [ACC_W-1:0] result_bias_hi_q;
   logic [ACC_W-1:0] result_bias_lo_q;
@@ -454,7 +454,7 @@ module hoh_cp_corr
                 ((hypothesis == int'(CP_EXTENDED)) ? $signed(result_drift_q) : '0);
           end
           result_metric_q <= extended ? prefix_metric[CP_EXTENDED] : prefix_metric[CP_NORMAL_TDD];
-          result_angle_q  <= extended ? prefix_angle[CP_EXTENDED] : prefix_angle[CP_NORMAL_TDD];
+          result_angle_q  <= prefix_angle;
           result_state_q  <= RESULT_LOW;
         end
         RESULT_LOW: begin
@@ -482,7 +482,9 @@ module hoh_cp_corr
               };
             end
             // -angle / 2 pi in subcarriers, wrapping +0.5 onto -0.5
-            cp_result_o.residual <= -result_angle_q;
+            for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+              cp_result_o.residual[hypothesis] <= -result_angle_q[hypothesis];
+            end
             cp_result_o.metric <= (result_metric_q <= 0) ? '0 :
                 (result_metric_q[ACC_W-1:7] > (ACC_W - 7)'(2 ** METRIC_W - 1)) ?
                 METRIC_W'(2 ** METRIC_W - 1) : METRIC_W'(result_metric_q[ACC_W-1:7]);

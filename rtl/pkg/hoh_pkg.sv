@@ -244,7 +244,7 @@ package hoh_pkg;
     logic                   valid;
     logic                   extended_cp;
     logic [CP_HYPOTHESES-1:0][INDEX_W-1:0] timing;
-    logic signed [15:0]     residual;
+    logic [CP_HYPOTHESES-1:0][15:0] residual;
     logic [METRIC_W-1:0]    metric;
   } hoh_cp_result_t;
 

@@ -189,7 +189,7 @@ def reference_result(bw, jobs_terms, last_start, last_before, rho_code, bias_cod
             "metric": metric[best],
             "energy": energy[best],
             "near": near,
-            "timings": [last_start + d + offset for d in near],
+            "timings": [(last_start + d + offset, -np.angle(gamma[d]) / (2 * np.pi)) for d in near],
             "residual": {d: -np.angle(gamma[d]) / (2 * np.pi) for d in near},
             "codes": codes,
         }
@@ -202,7 +202,7 @@ def reference_result(bw, jobs_terms, last_start, last_before, rho_code, bias_cod
     accept = []
     for hypothesis in ("extended", "normal_tdd") if extended else ("normal_tdd", "extended"):
         found = outcome[hypothesis]
-        for d, timing in zip(found["near"], found["timings"]):
+        for d, (timing, _) in zip(found["near"], found["timings"]):
             accept.append((timing, found["residual"][d], int(found["codes"][d])))
         if certain:
             break
@@ -352,8 +352,8 @@ class Writer:
                 self.expect.write(f"2 {timing} {int(round(residual * 2 ** 20))} {code}\n")
             for index, near in enumerate(timings):
                 self.expect.write(f"6 {index} {len(near)}\n")
-                for timing in near:
-                    self.expect.write(f"7 {timing}\n")
+                for timing, residual in near:
+                    self.expect.write(f"7 {timing} {int(round(residual * 2 ** 20))}\n")
             self.truth.write(scenario.truth_line(truth_start))
 
     def checkpoint(self):

@@ -270,7 +270,7 @@ module tb_cp_corr;
           int metric;
           items = $fscanf(fd, "%d %d %d %d", code, timing, expected_residual, metric);
           if (items != 4) $fatal(1, "TEST FAILED: unreadable accepted timing");
-          difference = (int'(got.residual) * 16 - expected_residual) % (1 << 20);
+          difference = (int'($signed(got.residual[chosen])) * 16 - expected_residual) % (1 << 20);
           if (difference >= (1 << 19)) difference -= 1 << 20;
           if (difference < -(1 << 19)) difference += 1 << 20;
           if (got.timing[chosen] == INDEX_W'(timing) && difference <= RESIDUAL_TOLERANCE &&
@@ -287,7 +287,7 @@ module tb_cp_corr;
                "result %0d timing %0d residual %0d not among the %0d accepted",
                results_checked,
                got.timing[chosen],
-               got.residual,
+               $signed(got.residual[chosen]),
                accepted
                ));
         else if (!metric_matched)
@@ -295,7 +295,7 @@ module tb_cp_corr;
                "result %0d metric %0d, expected %0d", results_checked, got.metric, expected_metric
                ));
 
-        // every average's timing against the reference of that average
+        // every average's timing and residual against the reference of that average
         for (int average = 0; average < CP_HYPOTHESES; average++) begin
           int index, count;
           bit found;
@@ -305,21 +305,29 @@ module tb_cp_corr;
           found = 1'b0;
           for (int near = 0; near < count; near++) begin
             longint timing;
-            items = $fscanf(fd, "%d %d", code, timing);
-            if (items != 2 || code != 7) $fatal(1, "TEST FAILED: unreadable timing");
-            if (got.timing[average] == INDEX_W'(timing)) found = 1'b1;
+            int expected_residual;
+            int difference;
+            items = $fscanf(fd, "%d %d %d", code, timing, expected_residual);
+            if (items != 3 || code != 7) $fatal(1, "TEST FAILED: unreadable timing");
+            difference = (int'($signed(got.residual[average])) * 16 - expected_residual) % (1 << 20);
+            if (difference >= (1 << 19)) difference -= 1 << 20;
+            if (difference < -(1 << 19)) difference += 1 << 20;
+            if (got.timing[average] == INDEX_W'(timing) && difference <= RESIDUAL_TOLERANCE &&
+                difference >= -RESIDUAL_TOLERANCE)
+              found = 1'b1;
           end
           if (!found)
             fail($sformatf(
-                 "result %0d timing %0d of average %0d not among the %0d accepted",
+                 "result %0d timing %0d residual %0d of average %0d not among the %0d accepted",
                  results_checked,
                  got.timing[average],
+                 $signed(got.residual[average]),
                  average,
                  count
                  ));
         end
 
-        residual = real'(got.residual) / 65536.0 - true_offset;
+        residual = real'($signed(got.residual[hypothesis])) / 65536.0 - true_offset;
         if (residual > 0.5) residual -= 1.0;
         if (residual < -0.5) residual += 1.0;
         timing_error = longint'(got.timing[hypothesis]) - true_timing;
@@ -356,7 +364,7 @@ module tb_cp_corr;
         $display(
             "cp result %0d: N %0d, %0d dB, rule prefix %0d (planted average %0d), timing error %0d, frame start error %.3f, residual %f, error %f, metric %0d (expected %0d)",
             results_checked, points, snr, got.extended_cp, hypothesis, timing_error, frame_error,
-            real'(got.residual) / 65536.0, residual, got.metric, expected_metric);
+            real'($signed(got.residual[hypothesis])) / 65536.0, residual, got.metric, expected_metric);
         results_checked++;
       end
     end

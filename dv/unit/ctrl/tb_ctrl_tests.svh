@@ -824,6 +824,8 @@ bit sss_tdd;
 bit sss_extended;
 logic signed [IFO_W-1:0] sss_ifo;
 logic signed [15:0] cp_residual;
+// residual of each average less that of the rule's prefix
+int cp_residual_deltas[CP_HYPOTHESES];
 
 typedef struct packed {
   logic [CARRIER_W-1:0] carrier;
@@ -893,7 +895,7 @@ always @(posedge clk) begin
     set_cp_timings(answer.result,
                    auto_occurrence(job.carrier, job.start_index + 5 * model_symbol(tb_bw[job.carrier]) +
                                    5 * points / 16), tb_bw[job.carrier], '{0, 0, 0});
-    answer.result.residual = 16'sd1200;
+    answer.result.residual = {CP_HYPOTHESES{16'sd1200}};
     auto_cp_queue.push_back(answer);
   end
   if (rst_n && auto_answer && sss_req_valid && tb_sss_req_ready) begin
@@ -1337,7 +1339,10 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   tb_cp.valid = 1'b1;
   tb_cp.extended_cp = cp_rule_extended;
   set_cp_timings(tb_cp, reference, bw, cp_errors);
-  tb_cp.residual = cp_residual;
+  for (int average = 0; average < CP_HYPOTHESES; average++) begin
+    tb_cp.residual[average] = cp_residual + cp_residual_deltas[average];
+  end
+  tb_cp.residual[cp_rule_extended ? CP_EXTENDED : CP_NORMAL_TDD] = cp_residual;
   sent = tb_cp;
   @(negedge clk);
   tb_cp_valid = 1'b0;
@@ -1438,7 +1443,16 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
                   ) & 32'hFFFF_FFFF, "confirmed frame start");
     end
     read_ok(cell_reg(0, expect_entry, 16'h0C), data);
-    check_equal(data, (int'(sss_ifo) * 65536 + ffo) & 32'hFFFF_FFFF, "confirmed frequency");
+    // the fractional offset of the same average, modulo one subcarrier from the rule's
+    begin
+      int found;
+      longint turn;
+      found = sss_extended ? CP_EXTENDED : sss_tdd ? CP_NORMAL_TDD : CP_NORMAL_FDD;
+      turn = longint'($signed(sent.residual[found] - sent.residual[cp_rule_extended ? CP_EXTENDED :
+                                                                   CP_NORMAL_TDD]));
+      check_equal(data, (int'(sss_ifo) * 65536 + ffo + turn) & 32'hFFFF_FFFF,
+                  "confirmed frequency");
+    end
   end else begin
     check(state_of(0, expect_entry) == CELL_FREE, "rejected entry free");
     check_equal(gen_of(0, expect_entry), (gen + 1) % 16, "rejected entry generation");
@@ -1462,6 +1476,7 @@ task automatic test_confirm_flow();
   cp_timing_offset = 3;
   cp_rule_extended = 1'b0;
   cp_errors = '{0, 7, -9};
+  cp_residual_deltas = '{0, 300, -500};
   confirm_one(1, near_peak(BW_20M), -3, 1'b1, 0);
   read_ok(20'h00028, data);
   check_equal(data[4], 1, "CELL_PENDING interrupt");
@@ -1484,6 +1499,7 @@ task automatic test_confirm_flow();
   sss_ifo = -1;
   cp_residual = 16'sd1200;
   cp_errors = '{0, -5, 11};
+  cp_residual_deltas = '{0, -700, 250};
   confirm_one(0, near_peak(BW_10M), -3, 1'b1, 1);
 
   // The frame start follows the detector's prefix and duplex, also against the rule's prefix:
@@ -1574,7 +1590,7 @@ task automatic test_confirm_pair();
     tb_cp.gen = gen_of(0, entry);
     tb_cp.valid = 1'b1;
     set_cp_timings(tb_cp, last_cp + 5 * 512 / 16 + 5 * model_symbol(BW_5M), BW_5M, '{4, 0, 0});
-    tb_cp.residual = 16'sd300;
+    tb_cp.residual = {CP_HYPOTHESES{16'sd300}};
     @(negedge clk);
     tb_cp_valid = 1'b0;
   end

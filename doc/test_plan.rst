@@ -75,9 +75,10 @@ already checks the same rule it is named beside it.
      - Result
    * - ``top_smoke_1m4``
      - One FDD cell at 1.4 MHz found by search, confirmed, answered and
-       tracked, four frames on carrier 0 with ``LOCK_SLOTS`` at 8.
-     - 13,600,000
-     - 2,880 (machine loaded)
+       tracked, four frames on carrier 0 with ``LOCK_SLOTS`` at its reset
+       value, stopped after two LOCKED records.
+     - 10,388,217
+     - 1,695 (machine loaded)
      - passes
    * - ``top_seeded_track``
      - One seeded FDD cell at 1.4 MHz, two frames, records against the model
@@ -680,7 +681,7 @@ machine shared with other runs.
 Over four frames the cold search found, confirmed and answered the cell
 (identity 438), and all 48 records after table-ready had the right identity
 and latency. The first confirmed frame start was 0.21 sample early. With
-``LOCK_SLOTS`` at 8, as in ``top_smoke_1m4``, the cell locked in its 19th
+``LOCK_SLOTS`` at 8 the cell locked in its 19th
 record, and the 30 records after lock have a frame-start RMS of 0.0286 sample
 and a frequency RMS of 0.00015 subcarrier against the planted cell
 (13,599,000 cycles, 3,062 s on a loaded machine, on the design before
@@ -1034,8 +1035,9 @@ confirmation, about 19 ms.
      - 5,741,190
      - as above
    * - ``test-top_target_acquisition``, seed 1
-     - two of two trials correct, in records at 18.66 and 16.81 ms
-     - 6,320,006
+     - two of two trials correct, in records at 17.16 ms (carrier 0) and
+       16.31 ms (carrier 1)
+     - 5,820,005
      - as above
    * - ``measure-target_cold_2``
      - trial correct in a record at 20.11 ms (0.035 sample), no false cell
@@ -1190,7 +1192,7 @@ Corner cases
    * - Extended-prefix TDD cell on one carrier, normal-prefix FDD cell on the
        other
      - ``top_mixed_carriers``
-     - none
+     - ``cp_frame_start``, ``ctrl_confirm_carriers``, ``ctrl_confirm_owed``
    * - Gap inside an FFT window
      - ``top_gap_window``
      - ``sched_invalid_propagation``, ``sched_sr1_invalid_grid_release``
@@ -1206,7 +1208,12 @@ of every cell (``test-top_same_root_close`` and ``test-top_mixed_carriers``),
 because 6 to 10 million cycles is too long for ``make test``. The short run
 of ``top_same_root_close`` passes (5,848,341 cycles, 1,603 s on the loaded
 machine). The stronger cell is confirmed with its identity and writes its
-records, and the weaker cell takes no entry.
+records, and the weaker cell takes no entry. The short run of
+``top_mixed_carriers`` (7,410,142 cycles, 2,272 s on the loaded machine)
+confirms both cells with the right prefix and duplex at once and tracks them,
+and fails on two records of the TDD cell at the first frame wrap after its load
+and two before it (known issues). Both carriers confirming at once are tested
+at unit level in ``ctrl_confirm_carriers`` and ``ctrl_confirm_owed``.
 ``top_disable_load`` runs in ``make test`` beside ``top_soft_reset_load``.
 
 Bring-up

@@ -87,22 +87,12 @@ class hoh_test_smoke extends hoh_test_basic;
     hoh_tb_log::require("lock_rule");
     hoh_tb_log::require("truth_frame_start");
     hoh_tb_log::require("truth_freq_offset");
-    set_lock_slots();
     bring_up();
     fork
       watch_cells();
     join_none
     serve_slots();
     stop_run();
-  endtask
-
-  // The confirmed frame start can be a few samples off, and the delay loop takes about 30 slots to
-  // settle from it. Lock is declared after 8 settled slots rather than 20, so that four frames end
-  // with several LOCKED records.
-  task set_lock_slots();
-    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_LOCK_WINDOWS),
-                     (UNLOCK_SLOTS << HOH_UNLOCK_SLOTS_SHIFT) | (8 << HOH_LOCK_SLOTS_SHIFT));
-    env.scoreboard.lock_slots = 8;
   endtask
 endclass
 

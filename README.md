@@ -46,13 +46,23 @@ sums of the tracking-loop manual. What works at the top level:
 
 - cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware and
   tracked to LOCKED, with frame start and frequency checked against the planted cell
-  (`top_smoke_1m4`, stopped after two LOCKED records with `LOCK_SLOTS` set to 8), and firmware
+  (`top_smoke_1m4`, stopped after two LOCKED records with the reset `LOCK_SLOTS`), and firmware
   answering after the next search cycle with no second entry for the cell
   (`top_pending_delay`);
 - every confirmation ends in PENDING or a rejection: a CP average ends at its last job placed
   and has no usable result when that job read an invalid sample, at most two CP averages run at
   once, SSS windows move to the next PSS occurrence when nearly overwritten, and a confirmation
   not finished by the fourth frame wrap is rejected (`ctrl_confirm_expiry`, `cp_invalid`);
+- the confirmed frame start comes from the CP average of the prefix and duplex that SSS detection
+  finds, among three the CP correlator keeps (normal prefix aligned to TDD or FDD slot starts,
+  extended prefix), within one sample on 63 of 64 PSS occurrences of reference-model waveforms
+  at 1.4 and 20 MHz, 10 and 30 dB, both prefixes and duplex modes (`cp_frame_start`, one miss
+  listed below, all 64 with eight CP symbols in `cp_frame_start_k8`), and from the detected
+  average in the cell control (`ctrl_confirm_flow`, `cp_prefix_1m4`);
+- both carriers confirming at once: each holds one CP context while the other is active, the SSS
+  detector is requested only once an entry's windows are captured, and an entry that lost its
+  occurrence to the other carrier is owed the next grant, with the waits bounded by a checker
+  (`ctrl_confirm_carriers`, `ctrl_cp_symbols`);
 - a loop command that comes after its slot has begun acts from the first slot the scheduler
   has not begun and never before the end of the last window made, and the checker holds that
   no window made before a set reads a sample at or after its index (`sched_loop_cmd_late`,
@@ -140,14 +150,15 @@ ran on where the design changed after them.
 | frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the design at the start of the last round of changes; the short run on the current design gives 0.1511 sample over 6 records | at most 1/4 sample | `make measure-target_multipath`, `make test-top_target_timing` |
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 6 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
 | frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00023 at -2.2 (1.4 MHz), 6 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
-| acquisition at 1.4 MHz and 0 dB | on the design at the start of the last round of changes, 3 of 4 trials made (seeds 1 to 3): right identity and frame timing in records at 16.8, 18.7 and 20.1 ms, one trial (seed 3, +1.53 subcarrier) with no record by 25 ms; on the current design the seed-1 pair gives 1 of 2 (known issues) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
+| acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 17.16 ms (carrier 0, frame timing error 0.363 sample) and 16.31 ms (carrier 1, 0.109 sample); seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
-| cold search at 1.4 MHz, 30 dB | PENDING 6.2 ms after the first peak list, 5 records after lock with timing RMS 0.0220 sample and frequency RMS 0.00012 subcarrier | | `make test-top_smoke_1m4` |
+| confirmed frame start against the planted one, every PSS occurrence of two-frame waveforms, FDD and TDD, both prefixes, 1.4 and 20 MHz, 10 and 30 dB | 63 of 64 within one sample (-0.61 to +0.69), one at +1.234 (1.4 MHz, FDD, extended, 10 dB) with the reset `CP_SYMBOLS` of 4; 64 of 64 with eight symbols | within one sample | `make test-cp_frame_start`, `make test-cp_frame_start_k8` |
+| cold search at 1.4 MHz, 30 dB | table-ready at 16.2 ms (cycle 5.48 M), locked with the reset `LOCK_SLOTS` of 20, 2 records after lock with timing RMS below 0.0001 sample and frequency RMS 0.00002 subcarrier, 29 records against the model | | `make test-top_smoke_1m4` |
 | offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
 | noise with a second path 46 samples late, 3 dB down, 10 MHz, 10 dB | mean noise 0.20 dB above the planted noise | within 1 dB | `make test-chanest_late_path` |
 | CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot` |
@@ -186,15 +197,15 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | issue | reason |
 |---|---|
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design at the start of the last round of changes and meet their targets; the frequency runs, four of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made, and one acquisition trial of the four made (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
-| `top_target_acquisition` | a regression: the seed-1 pair of trials, both correct on the design at the start of the last round of changes, now gives carrier 1 correct at 21.31 ms and carrier 0 no record within 25 ms; the cause, most likely among that round's confirmation changes, has not been found |
 | `top_sectors_1m4` | three equal aligned sectors at reset settings: confirmations now end in time (one PENDING with identity 394, one rejected from a peak at the wrong frequency hypothesis), but the second peak list comes at the end of the four-frame waveform, so the other sectors are never confirmed; the run needs about seven frames or two half-frames a search cycle |
 | `top_sectors_20m` (`make measure`) | at 20 MHz and 10 dB the three equal sectors give a summed metric of 0.199 in the model against the reset `DETECT_THRESHOLD` of 0.375, so no peak is listed, although the search manual expects the reset threshold to list them |
-| `top_mixed_carriers` (`make measure`) | the 15 MHz FDD cell is confirmed with its prefix and duplex alone; with the TDD carrier's backoff raised, both carriers started confirmations and none ended in the run, on the design before confirmations were bounded; not run since |
+| `top_mixed_carriers` (`make measure`) | both cells are now found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD), but the TDD cell's first two records carry `NO_MEAS` where the model measures, and its records of the next frame's slots 0 and 1 keep the previous frame start and leave 7,931 cycles late; not looked into |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy keeps the searched cell below the reset detection threshold (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests now sum eight half-frames and have not been run since (`test-top_load_aligned_search`, `test-top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
 | Whole-design timing | after three rounds of RTL fixes the scanner misses 2,959 ps by 304.8 ps and the receiver by 229.4 ps in the latest run (best runs -181.1 and -88.9 ps; `synth_scanner`, `synth_receiver`; paths in `doc/timing.rst`); the paths move by a few hundred ps between runs with no change to their unit, the last alignment of the slot sums has not been timed in a whole-design run, and every unit meets alone; no layout, hold, equivalence or gate-level run |
-| Confirmation timing | at 1.4 MHz and the reset CP rho the CP prefix rule took a normal-prefix cell for extended on one PSS occurrence, which put the confirmed frame start 4.9 samples late (`cp_prefix_1m4` fails on it, `confirm_frame_start`); the delay loop then needs about 30 slots, so `top_smoke_1m4` sets `LOCK_SLOTS` to 8; a change to the prefix rule is studied and not made |
+| Confirmed frame start | with the reset `CP_SYMBOLS` of 4 one PSS occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) gives a frame start 1.234 samples late (`cp_frame_start`); eight symbols bring all 64 within one sample (`cp_frame_start_k8`), and the reset has not been changed |
+| SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |
 | Late command records | a slot measured on the earlier parameter set because its command came late gives the values after the loop update in its record, no field says so, and the loop takes that slot's errors as measured on its latest set (`late_command_record`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |

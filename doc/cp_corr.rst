@@ -388,5 +388,8 @@ one cycle.
 
 With the candidate range and two averages, ``make synth-unit UNIT=hoh_cp_corr``
 gave a worst setup slack of +1,465.7 ps at the slow corner with 93,297 cells
-and an area of 33,584 square micrometres. The third average has not been
-synthesized.
+and an area of 33,584 square micrometres. With the three averages, ``make
+synth-unit UNIT=hoh_cp_corr SYNTH_EFFORT=medium`` gives +175.7 ps in the
+accumulators' rho products, 105,977 cells and 45,132 square micrometres, of
+which each accumulator takes 13,101 and 24 macros (196,608 bits). That run
+was made before the bias product was split into partial products.

@@ -266,8 +266,10 @@ module hoh_confirm_seq
   logic signed [ IFO_W-1:0] cp_ifo;
   logic signed [FREQ_W-1:0] cp_ffo;
   always_comb begin
+    hoh_cp_hyp_e chosen;
+    chosen   = cp_result_i.extended_cp ? CP_EXTENDED : CP_NORMAL_TDD;
     cp_total = $signed(hyp_q[index_of_cp()]) * 32'sd32768 +
-        FREQ_W'($signed(cp_result_i.residual[cp_result_i.extended_cp ? CP_EXTENDED : CP_NORMAL_TDD]));
+        FREQ_W'($signed(cp_result_i.residual[chosen]));
     cp_ifo   = freq_ifo(cp_total);
     cp_ffo   = cp_total - (FREQ_W'(cp_ifo) <<< 16);
   end
@@ -450,9 +452,10 @@ module hoh_confirm_seq
             end
             // frame start and fractional offset of the prefix and duplex the detector found
             PH_REPORT: begin
-              word_freq_q <= FREQ_W'($signed(ffo_q[cell_q])) + FREQ_W'($signed(residual_shift_q[cell_q][
-                  cp_hypothesis(sss_q[cell_q].tdd, sss_q[cell_q].extended_cp)
-              ]));
+              word_freq_q <= FREQ_W'($signed(ffo_q[cell_q])) +
+                  FREQ_W'($signed(residual_shift_q[cell_q][cp_hypothesis(
+                      sss_q[cell_q].tdd, sss_q[cell_q].extended_cp
+                  )]));
               offset_q <= OFFSET_W'($signed(shift_q[cell_q][cp_hypothesis(
                   sss_q[cell_q].tdd, sss_q[cell_q].extended_cp
               )])) - pss_in_frame(

@@ -83,7 +83,8 @@ module hoh_confirm_seq_chk
       sss_wait_q <= '{default: 0};
     end else begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-        cp_wait_q[carrier] <= (waiting[carrier] && open[carrier] == '0) ? cp_wait_q[carrier] + 1 : 0;
+        cp_wait_q[carrier] <= (waiting[carrier] && open[carrier] == '0) ?
+            cp_wait_q[carrier] + 1 : 0;
         sss_wait_q[carrier] <= (detector_wait[carrier] &&
                                 !(ctrl_sss_req_valid_o && sss_req_ready_i &&
                                   int'(ctrl_sss_req_carrier_o) == carrier)) ?

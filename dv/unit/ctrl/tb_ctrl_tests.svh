@@ -813,6 +813,8 @@ typedef struct {
 job_log_t jobs_seen[$];
 hoh_loop_cmd_t loops_seen[$];
 int cp_timing_offset;
+bit cp_rule_extended;
+int cp_errors[CP_HYPOTHESES];
 bit cp_answer;
 bit sss_answer;
 logic [CONF_W-1:0] sss_confidence;
@@ -822,8 +824,11 @@ bit sss_tdd;
 bit sss_extended;
 logic signed [IFO_W-1:0] sss_ifo;
 logic signed [15:0] cp_residual;
+// residual of each average less that of the rule's prefix
+int cp_residual_deltas[CP_HYPOTHESES];
 
 typedef struct packed {
+  logic [CARRIER_W-1:0] carrier;
   logic [ENTRY_W-1:0] entry;
   logic [GEN_W-1:0] gen;
   logic [1:0] root;
@@ -834,8 +839,8 @@ sss_req_t sss_requests[$];
 
 always @(posedge clk) begin
   if (rst_n && sss_req_valid && tb_sss_req_ready) begin
-    sss_requests.push_back('{sss_req_entry, sss_req_gen, sss_req_root, sss_req_ifo,
-                           sss_req_positions});
+    sss_requests.push_back('{sss_req_carrier, sss_req_entry, sss_req_gen, sss_req_root,
+                           sss_req_ifo, sss_req_positions});
   end
   if (rst_n && job_valid && tb_job_ready) begin
     job_log_t entry;
@@ -846,6 +851,306 @@ always @(posedge clk) begin
   end
   if (rst_n && loop_valid && tb_loop_ready) loops_seen.push_back(loop_cmd);
 end
+
+// Automatic answers for the tests of several confirmations at once. The cp correlator answers
+// a fixed delay after an average's last job with the planted timing of the cell's carrier, and the
+// detector takes one request at a time and answers a fixed delay after that entry's pss windows.
+bit auto_answer;
+int auto_cp_delay;
+int auto_sss_delay;
+longint auto_pss[NUM_CARRIERS];
+bit auto_pass[NUM_CELLS];
+typedef struct {
+  longint due;
+  hoh_cp_result_t result;
+} cp_due_t;
+cp_due_t auto_cp_queue[$];
+longint auto_cp_index[NUM_CELLS];
+int auto_sss_cell;
+longint auto_sss_due;
+
+// the planted pss occurrence nearest to the one a cp average was placed for
+function automatic longint auto_occurrence(input int carrier, input longint placed);
+  longint half;
+  longint distance;
+  half = model_half_frame(tb_bw[carrier]);
+  distance = signed48(placed - auto_pss[carrier]);
+  distance = distance - ((distance % half) + half) % half;
+  if (signed48(placed - auto_pss[carrier] - distance) > half / 2) distance += half;
+  return wrap48(auto_pss[carrier] + distance);
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && auto_answer && job_valid && tb_job_ready && job.job_type == JOB_CP &&
+      32'(job.symbol) + 1 >= 32'(regs_shadow[job.carrier][SHADOW_CONFIRM_CFG][7:4])) begin
+    cp_due_t answer;
+    longint points;
+    points = bw_fft_points(tb_bw[job.carrier]);
+    answer.due = now + auto_cp_delay;
+    answer.result = '0;
+    answer.result.carrier = job.carrier;
+    answer.result.entry = job.entry;
+    answer.result.gen = job.gen;
+    answer.result.valid = 1'b1;
+    set_cp_timings(answer.result,
+                   auto_occurrence(job.carrier, job.start_index + 5 * model_symbol(tb_bw[job.carrier]) +
+                                   5 * points / 16), tb_bw[job.carrier], '{0, 0, 0});
+    answer.result.residual = {CP_HYPOTHESES{16'sd1200}};
+    auto_cp_queue.push_back(answer);
+  end
+  if (rst_n && auto_answer && sss_req_valid && tb_sss_req_ready) begin
+    tb_sss_req_ready <= 1'b0;
+    auto_sss_cell <= 8 * sss_req_carrier + sss_req_entry;
+    auto_sss_due <= -1;
+  end
+  if (rst_n && auto_answer && job_valid && tb_job_ready && job.job_type == JOB_PSS && job.antenna &&
+      8 * job.carrier + job.entry == auto_sss_cell) begin
+    auto_sss_due <= now + auto_sss_delay;
+  end
+end
+
+always @(negedge clk) begin
+  if (auto_answer) begin
+    tb_cp_valid = 1'b0;
+    tb_sss_valid = 1'b0;
+    if (auto_cp_queue.size() > 0 && auto_cp_queue[0].due <= now) begin
+      cp_due_t answer;
+      answer = auto_cp_queue.pop_front();
+      tb_cp_valid = 1'b1;
+      tb_cp = answer.result;
+      auto_cp_index[8*answer.result.carrier+answer.result.entry] = tb_index[answer.result.carrier];
+    end
+    if (auto_sss_due >= 0 && auto_sss_due <= now) begin
+      tb_sss_valid = 1'b1;
+      tb_sss = '0;
+      tb_sss.carrier = auto_sss_cell / 8;
+      tb_sss.entry = auto_sss_cell % 8;
+      tb_sss.gen = gen_of(auto_sss_cell / 8, auto_sss_cell % 8);
+      tb_sss.valid = 1'b1;
+      tb_sss.group = 20 + auto_sss_cell;
+      tb_sss.confidence = auto_pass[auto_sss_cell] ?
+          regs_shadow[auto_sss_cell/8][SHADOW_SSS_THRESHOLD][15:0] : '0;
+      auto_sss_due = -1;
+      tb_sss_req_ready = 1'b1;
+    end
+  end
+end
+
+// test: both carriers confirm at once at 1.4 MHz, each with a cell and a peak 10 samples earlier
+// at another frequency hypothesis that the detector rejects, carrier 1's pss 685 samples ahead of
+// carrier 0's. Each carrier's cell takes a cp context on the first occurrence, and the detector
+// serves one entry from its earliest captured window to its result, so every cell is detected on
+// the first pss occurrence after its cp result.
+task automatic test_confirm_carriers();
+  int first;
+  longint list_index[NUM_CARRIERS];
+  longint limit;
+  enable_carriers(2'b11);
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    tb_bw[carrier] = BW_1M4;
+    tb_run[carrier] = 1'b1;
+    tb_auto_wrap[carrier] = 1'b1;
+  end
+  index_load[0] = 48'h48_BB2E_48C8;
+  index_load[1] = 48'hAE_DB20_B6FD;
+  auto_answer = 1'b1;
+  auto_cp_delay = 650;
+  auto_sss_delay = 3800;
+  auto_sss_due = -1;
+  auto_sss_cell = -1;
+  auto_pass = '{default: 1'b0};
+  auto_pass[0] = 1'b1;
+  auto_pass[8] = 1'b1;
+  cycles(4);
+  first = jobs_seen.size();
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    list_index[carrier] = tb_index[carrier];
+    auto_pss[carrier] = wrap48(tb_index[carrier] + 8 * model_symbol(BW_1M4) + 5 * 128 / 16 + 2000 -
+                               685 * carrier);
+    send_peaks(carrier, '{make_peak(1, auto_pss[carrier], -2 - carrier),
+                          make_peak(1, wrap48(auto_pss[carrier] - 10), 2)});
+  end
+
+  limit = now + 4 * 1_689_600;
+  while (!(state_of(0, 0) == CELL_PENDING && state_of(1, 0) == CELL_PENDING &&
+           state_of(0, 1) == CELL_FREE && state_of(1, 1) == CELL_FREE) && now < limit) begin
+    @(negedge clk);
+  end
+  cycles(20);
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    longint pss_job;
+    longint first_cp;
+    logic [31:0] data;
+    check(state_of(carrier, 0) == CELL_PENDING,
+          $sformatf("carrier %0d: the cell's entry pending", carrier));
+
+    // the cell's cp windows on the first occurrence of the list, the other peak's on the next
+    first_cp = -1;
+    for (int index = first; index < jobs_seen.size(); index++) begin
+      if (jobs_seen[index].job.carrier == carrier && jobs_seen[index].job.entry == 0 &&
+          jobs_seen[index].job.job_type == JOB_CP && first_cp < 0) begin
+        first_cp = jobs_seen[index].job.start_index;
+      end
+    end
+    check(first_cp >= 0 && signed48(first_cp - list_index[carrier]) < 2100,
+          $sformatf("carrier %0d: cell's cp windows on the first occurrence", carrier));
+    check(state_of(carrier, 1) == CELL_FREE,
+          $sformatf("carrier %0d: the rejected peak's entry free", carrier));
+
+    // the detection is made on the first occurrence whose windows lie ahead of the cp result
+    pss_job = -1;
+    for (int index = first; index < jobs_seen.size(); index++) begin
+      if (jobs_seen[index].job.carrier == carrier && jobs_seen[index].job.entry == 0 &&
+          jobs_seen[index].job.job_type == JOB_PSS) begin
+        pss_job = jobs_seen[index].job.start_index;
+      end
+    end
+    check(pss_job >= 0, $sformatf("carrier %0d: pss window of the cell", carrier));
+    check(signed48(pss_job - model_sss_before(BW_1M4, 0) - auto_cp_index[8*carrier]) > 64 &&
+          signed48(pss_job - model_sss_before(BW_1M4, 0) - auto_cp_index[8*carrier]) <=
+          64 + model_half_frame(BW_1M4),
+          $sformatf("carrier %0d: sss windows on the first occurrence after the cp result", carrier));
+    read_ok(cell_reg(carrier, 0, 16'h00), data);
+    read_ok(cell_reg(carrier, 0, 16'h04), data);
+    check_equal(data, wrap48(pss_job - model_pss_in_frame(BW_1M4, 1'b0, 1'b0)) & 32'hFFFF_FFFF,
+                $sformatf("carrier %0d: confirmed frame start", carrier));
+  end
+  auto_answer = 1'b0;
+endtask
+
+// The cp result's timing of every average, from the pss estimate q of the prefix the rule chose:
+// each other average's estimate lies errors[h] samples after q. An estimate is the average's timing
+// plus five symbols of its prefix, and for a TDD cell with normal prefix one step more.
+function automatic longint model_pss_tail(input hoh_bw_e bw, input int hypothesis);
+  longint points;
+  points = bw_fft_points(bw);
+  case (hypothesis)
+    CP_EXTENDED: return 5 * (points + points / 4);
+    CP_NORMAL_FDD: return 5 * (points + points * 9 / 128);
+    default: return 5 * (points + points * 9 / 128) + points / 128;
+  endcase
+endfunction
+
+function automatic void set_cp_timings(inout hoh_cp_result_t result, input longint estimate,
+                                       input hoh_bw_e bw, input int errors[CP_HYPOTHESES]);
+  for (int hypothesis = 0; hypothesis < CP_HYPOTHESES; hypothesis++) begin
+    result.timing[hypothesis] = wrap48(estimate + errors[hypothesis] -
+                                       model_pss_tail(bw, hypothesis));
+  end
+  // the rule's normal average places the windows, with no tdd step in its estimate
+  if (!result.extended_cp) begin
+    result.timing[CP_NORMAL_TDD] = wrap48(estimate - model_pss_tail(bw, CP_NORMAL_FDD));
+  end
+endfunction
+
+// test: both carriers at 20 MHz, carrier 1's pss 0.1 ms after carrier 0's. Carrier 0's cell A
+// takes the detector on its first fd occurrence, and carrier 1's cell C, refused until its windows
+// are nearly overwritten, moves one occurrence and is owed the detector. On that occurrence
+// carrier 0's second cell B, whose windows come first, is held off, C is detected, and B follows
+// on the next occurrence.
+task automatic test_confirm_owed();
+  int first;
+  longint limit;
+  longint half;
+  longint pss_a;
+  longint pss_b;
+  longint pss_c;
+  enable_carriers(2'b11);
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    tb_bw[carrier] = BW_20M;
+    tb_run[carrier] = 1'b1;
+    tb_auto_wrap[carrier] = 1'b1;
+  end
+  index_load[0] = 48'h0012_0000_0000;
+  index_load[1] = 48'h0345_0000_0000;
+  auto_answer = 1'b1;
+  auto_cp_delay = 650;
+  auto_sss_delay = 3800;
+  auto_sss_due = -1;
+  auto_sss_cell = -1;
+  auto_pass = '{default: 1'b1};
+  half = model_half_frame(BW_20M);
+  cycles(4);
+  first = jobs_seen.size();
+  for (int carrier = 0; carrier < 2; carrier++) begin
+    auto_pss[carrier] = wrap48(tb_index[carrier] + 8 * model_symbol(BW_20M) + 5 * 2048 / 16 + 2000 +
+                               3072 * carrier);
+    send_peaks(carrier, '{make_peak(1, auto_pss[carrier], 0)});
+  end
+
+  // B's list once A's average has ended, on the same pss position
+  limit = now + 1_000_000;
+  while (auto_cp_index[0] == 0 && now < limit) @(negedge clk);
+  send_peaks(0, '{make_peak(2, wrap48(auto_pss[0] + half), 0)});
+
+  limit = now + 5 * 1_689_600;
+  while (!(state_of(0, 0) == CELL_PENDING && state_of(0, 1) == CELL_PENDING &&
+           state_of(1, 0) == CELL_PENDING) && now < limit) begin
+    @(negedge clk);
+  end
+  check(state_of(0, 0) == CELL_PENDING && state_of(0, 1) == CELL_PENDING &&
+        state_of(1, 0) == CELL_PENDING, "cells A, B and C pending");
+
+  pss_a = -1;
+  pss_b = -1;
+  pss_c = -1;
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    hoh_job_t seen;
+    seen = jobs_seen[index].job;
+    if (seen.job_type == JOB_PSS) begin
+      if (seen.carrier == 0 && seen.entry == 0) pss_a = seen.start_index;
+      if (seen.carrier == 0 && seen.entry == 1) pss_b = seen.start_index;
+      if (seen.carrier == 1 && seen.entry == 0) pss_c = seen.start_index;
+    end
+  end
+  check(pss_a >= 0 && pss_b >= 0 && pss_c >= 0, "pss windows of A, B and C");
+  check_equal(signed48(pss_c - pss_a - (auto_pss[1] - auto_pss[0])), half,
+              "C detected one occurrence after A");
+  check_equal(signed48(pss_b - pss_a), 2 * half, "B held off while C is owed, detected next");
+  auto_answer = 1'b0;
+endtask
+
+// test: CP_SYMBOLS changes at a frame wrap inside an average. The average keeps the K of its
+// plan in every job, and the next plan takes the new K.
+task automatic test_cp_symbols();
+  int first;
+  int count;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  index_load[0] = 48'h0000_2000_0000;
+  cycles(4);
+  first = jobs_seen.size();
+  send_peaks(0, '{make_peak(1, near_peak(BW_1M4), 0)});
+  while (jobs_seen.size() < first + 1) @(negedge clk);
+  write_ok(car_reg(0, 16'h028), 32'h1400_0082);
+  wrap_request[0] = 1'b1;
+  cycles(40);
+  check_equal(regs_shadow[0][SHADOW_CONFIRM_CFG][7:4], 8, "new CP_SYMBOLS active");
+  cycles(200_000);
+  count = 0;
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    if (jobs_seen[index].job.job_type == JOB_CP && jobs_seen[index].job.entry == 0) begin
+      check_equal(jobs_seen[index].job.symbol, count, "job number within the average");
+      check_equal(jobs_seen[index].job.slot, 4, "K of the plan in the job");
+      count++;
+    end
+  end
+  check_equal(count, 4, "cp jobs of the average planned with four symbols");
+
+  // a later plan takes eight
+  first = jobs_seen.size();
+  send_peaks(0, '{make_peak(2, near_peak(BW_1M4), 0)});
+  cycles(800_000);
+  count = 0;
+  for (int index = first; index < jobs_seen.size(); index++) begin
+    if (jobs_seen[index].job.job_type == JOB_CP && jobs_seen[index].job.entry == 1) begin
+      check_equal(jobs_seen[index].job.slot, 8, "K of the later plan in the job");
+      count++;
+    end
+  end
+  check_equal(count, 8, "cp jobs of the average planned with eight symbols");
+endtask
 
 // peaks of one search cycle on a carrier
 task automatic send_peaks(input int carrier, input hoh_peak_t peaks[$]);
@@ -978,6 +1283,7 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   longint first_cp;
   longint timing;
   longint reference;
+  hoh_cp_result_t sent;
   longint pss;
   int total;
   int ifo;
@@ -1021,8 +1327,8 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   check_equal(loops_seen[first_loop].effective_index, first_cp,
               "rotator set from the first cp window");
 
-  // cp result: timing on the symbol of the last cp window
-  timing = first_cp + (symbols - 1) * spacing + 5 * points / 16 + cp_timing_offset;
+  // cp result: pss estimate five symbols after the symbol of the last cp window
+  reference = first_cp + (symbols + 4) * spacing + 5 * points / 16 + cp_timing_offset;
   @(negedge clk);
   cp_index = tb_index[0];
   tb_cp_valid = 1'b1;
@@ -1031,14 +1337,18 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
   tb_cp.entry = expect_entry;
   tb_cp.gen = gen;
   tb_cp.valid = 1'b1;
-  tb_cp.timing = wrap48(timing);
-  tb_cp.residual = cp_residual;
+  tb_cp.extended_cp = cp_rule_extended;
+  set_cp_timings(tb_cp, reference, bw, cp_errors);
+  for (int average = 0; average < CP_HYPOTHESES; average++) begin
+    tb_cp.residual[average] = cp_residual + cp_residual_deltas[average];
+  end
+  tb_cp.residual[cp_rule_extended ? CP_EXTENDED : CP_NORMAL_TDD] = cp_residual;
+  sent = tb_cp;
   @(negedge clk);
   tb_cp_valid = 1'b0;
   total = hypothesis * 32768 + cp_residual;
   ifo = (total + 32768) >>> 16;
   ffo = total - ifo * 65536;
-  reference = timing + 5 * spacing;
 
   // sss and pss windows on a later occurrence
   begin
@@ -1123,11 +1433,26 @@ task automatic confirm_one(input int root, input longint peak_index, input int h
     check_equal(data[18], sss_tdd, "confirmed duplex");
     check_equal(data[17], sss_extended, "confirmed prefix");
     read_ok(cell_reg(0, expect_entry, 16'h04), data);
-    check_equal(data, wrap48(
-                pss - model_pss_in_frame(bw, sss_tdd, sss_extended) - (sss_half ? half : 0)
-                ) & 32'hFFFF_FFFF, "confirmed frame start");
+    // the detector's prefix and duplex choose the cp average the frame start comes from
+    begin
+      int found;
+      found = sss_extended ? CP_EXTENDED : sss_tdd ? CP_NORMAL_TDD : CP_NORMAL_FDD;
+      check_equal(data, wrap48(
+                  pss + signed48(sent.timing[found] + model_pss_tail(bw, found) - reference) -
+                  model_pss_in_frame(bw, sss_tdd, sss_extended) - (sss_half ? half : 0)
+                  ) & 32'hFFFF_FFFF, "confirmed frame start");
+    end
     read_ok(cell_reg(0, expect_entry, 16'h0C), data);
-    check_equal(data, (int'(sss_ifo) * 65536 + ffo) & 32'hFFFF_FFFF, "confirmed frequency");
+    // the fractional offset of the same average, modulo one subcarrier from the rule's
+    begin
+      int found;
+      longint turn;
+      found = sss_extended ? CP_EXTENDED : sss_tdd ? CP_NORMAL_TDD : CP_NORMAL_FDD;
+      turn = longint'($signed(sent.residual[found] - sent.residual[cp_rule_extended ? CP_EXTENDED :
+                                                                   CP_NORMAL_TDD]));
+      check_equal(data, (int'(sss_ifo) * 65536 + ffo + turn) & 32'hFFFF_FFFF,
+                  "confirmed frequency");
+    end
   end else begin
     check(state_of(0, expect_entry) == CELL_FREE, "rejected entry free");
     check_equal(gen_of(0, expect_entry), (gen + 1) % 16, "rejected entry generation");
@@ -1149,6 +1474,9 @@ task automatic test_confirm_flow();
   sss_ifo = 2;
   cp_residual = -16'sd1200;
   cp_timing_offset = 3;
+  cp_rule_extended = 1'b0;
+  cp_errors = '{0, 7, -9};
+  cp_residual_deltas = '{0, 300, -500};
   confirm_one(1, near_peak(BW_20M), -3, 1'b1, 0);
   read_ok(20'h00028, data);
   check_equal(data[4], 1, "CELL_PENDING interrupt");
@@ -1170,7 +1498,26 @@ task automatic test_confirm_flow();
   sss_half = 1'b0;
   sss_ifo = -1;
   cp_residual = 16'sd1200;
+  cp_errors = '{0, -5, 11};
+  cp_residual_deltas = '{0, -700, 250};
   confirm_one(0, near_peak(BW_10M), -3, 1'b1, 1);
+
+  // The frame start follows the detector's prefix and duplex, also against the rule's prefix:
+  // extended rule with an FDD normal cell, normal rule with an FDD extended cell, and extended
+  // rule with a TDD normal cell.
+  cp_rule_extended = 1'b1;
+  cp_errors = '{3, -6, 0};
+  confirm_one(2, near_peak(BW_10M), 1, 1'b1, 2);
+  cp_rule_extended = 1'b0;
+  sss_extended = 1'b1;
+  cp_errors = '{0, 4, 12};
+  confirm_one(1, near_peak(BW_10M), 0, 1'b1, 3);
+  cp_rule_extended = 1'b1;
+  sss_group = 30;
+  sss_tdd = 1'b1;
+  sss_extended = 1'b0;
+  cp_errors = '{-4, 2, 0};
+  confirm_one(2, near_peak(BW_10M), 2, 1'b1, 4);
 endtask
 
 // the detector takes one request and refuses others until its result
@@ -1242,8 +1589,8 @@ task automatic test_confirm_pair();
     tb_cp.entry = entry;
     tb_cp.gen = gen_of(0, entry);
     tb_cp.valid = 1'b1;
-    tb_cp.timing = wrap48(last_cp + 5 * 512 / 16);
-    tb_cp.residual = 16'sd300;
+    set_cp_timings(tb_cp, last_cp + 5 * 512 / 16 + 5 * model_symbol(BW_5M), BW_5M, '{4, 0, 0});
+    tb_cp.residual = {CP_HYPOTHESES{16'sd300}};
     @(negedge clk);
     tb_cp_valid = 1'b0;
   end
@@ -1457,7 +1804,7 @@ task automatic test_dr8_confirm_room();
   tb_cp.entry = 0;
   tb_cp.gen = gen_of(0, 0);
   tb_cp.valid = 1'b1;
-  tb_cp.timing = timing;
+  set_cp_timings(tb_cp, timing + 5 * model_symbol(BW_20M), BW_20M, '{16, 0, 0});
   @(negedge clk);
   tb_cp_valid = 1'b0;
   tb_confirm_room = 9;
@@ -2250,6 +2597,9 @@ initial begin
     "ctrl_load_frame": test_load_frame();
     "ctrl_confirm_pair": test_confirm_pair();
     "ctrl_confirm_expiry": test_confirm_expiry();
+    "ctrl_confirm_carriers": test_confirm_carriers();
+    "ctrl_cp_symbols": test_cp_symbols();
+    "ctrl_confirm_owed": test_confirm_owed();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

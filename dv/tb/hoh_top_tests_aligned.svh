@@ -65,7 +65,13 @@ class hoh_scn_aligned extends hoh_scenario;
       int unsigned group;
       int unsigned other_group;
       int unsigned step_q8;
-      for (int n = 0; n < cells[c].size(); n++) cells[c][n].paths = PATHS_SINGLE;
+      // Records are compared with the model's of the same last_index, which follows from the
+      // integer frame start. A planted fraction of one half keeps a confirmed frame start within
+      // half a sample on the model's slot boundaries.
+      for (int n = 0; n < cells[c].size(); n++) begin
+        cells[c][n].paths = PATHS_SINGLE;
+        cells[c][n].timing_q8 = (cells[c][n].timing_q8 & ~32'hff) | 32'h80;
+      end
       group = cells[c][0].cell_id / 3;
       other_group = (group + 1 + cells[c][1].cell_id % 160) % 168;
       step_q8 = 12 * bw_fft_points(bw(c)) / 128 * 256;
@@ -122,12 +128,13 @@ class hoh_test_aligned extends hoh_top_test_search;
 
     // Each list starts at most CONFIRM_MAX confirmations, so the last cell of a carrier comes from
     // list ceil(cells / CONFIRM_MAX). Its confirmation gets three PSS occurrences (CP average, SSS
-    // windows, and one occurrence lost to the other carrier), then 2 ms for a measured record.
+    // windows, and one occurrence lost to the other carrier), then 6 ms for a measured record,
+    // because a TDD cell found by search is measured in subframes 0 and 5 only.
     lists = 1;
     for (int c = 0; c < 2; c++)
       if ((hoh_aligned_cells(kind[c]) + confirm_max - 1) / confirm_max > lists)
         lists = (hoh_aligned_cells(kind[c]) + confirm_max - 1) / confirm_max;
-    limit_ms = (lists * half_frames + 3) * 5 + 2;
+    limit_ms = (lists * half_frames + 3) * 5 + 6;
     frames = (limit_ms + 9) / 10;
   endfunction
 

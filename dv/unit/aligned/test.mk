@@ -29,9 +29,9 @@ endef
 # three normal-prefix TDD sectors at 1.4 MHz beside an extended-prefix FDD pair at 1.4 MHz
 ALIGNED_TESTS := top_aligned_20m top_aligned_1m4
 TESTS += $(ALIGNED_TESTS)
-$(eval $(call aligned_run,test,top_aligned_20m,top_aligned_20m,20000000,--mask 0x21,))
-$(eval $(call aligned_run,test,top_aligned_1m4,top_aligned_1m4,20000000,--mask 0x21,))
+$(eval $(call aligned_run,test,top_aligned_20m,top_aligned_20m,21000000,--mask 0x21,))
+$(eval $(call aligned_run,test,top_aligned_1m4,top_aligned_1m4,21000000,--mask 0x21,))
 
 # two aligned TDD sites of three sectors at 20 MHz beside two FDD sites at 5 MHz, extended prefix
 MEASURES += measure-aligned_sites
-$(eval $(call aligned_run,measure,aligned_sites,top_aligned_sites,27000000,--mask 0x21,))
+$(eval $(call aligned_run,measure,aligned_sites,top_aligned_sites,28500000,--mask 0x21,))

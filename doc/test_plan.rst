@@ -793,6 +793,102 @@ latency of 2,116 cycles included, while the architecture's budget of 48.5 %
 counts input cycles only. The register therefore reads above the budget when
 jobs do not follow each other back to back.
 
+Aligned cells found by search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run from ``dv/unit/aligned/test.mk`` on seed 1. Both carriers
+search at once with every search and confirmation register at its reset value,
+and each carrier holds its own case. Every cell is on a single path at 10 dB
+with full two-layer data. A TDD carrier is scaled 16 dB below full scale rather
+than 12 dB, because its silent uplink subframes lower the RMS of the record and
+its downlink would otherwise clip. The model tracks a TDD carrier with the
+reset ``DL_MASK`` (0x21), which cells found by search report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Carrier 0
+     - Carrier 1
+   * - ``top_aligned_20m``
+     - Three sectors of one site (one N1, roots 25, 29 and 34, one timing and
+       offset, equal power), extended-prefix TDD, 20 MHz.
+     - A strong cell and a cell 9 dB weaker on another root at the same
+       timing, normal-prefix FDD, 15 MHz.
+   * - ``top_aligned_1m4``
+     - Three sectors of one site, normal-prefix TDD, 1.4 MHz.
+     - A strong and a 9 dB weaker cell as above, extended-prefix FDD,
+       1.4 MHz.
+   * - ``top_aligned_sites`` (``make measure-aligned_sites``)
+     - Two sites of three sectors, 3 dB apart, the weaker site 12 search
+       samples later, normal-prefix TDD, 20 MHz.
+     - The same, extended-prefix FDD, 5 MHz.
+
+A pair never puts roots 25 and 34 together. Their sequences correlate at
+-8.3 dB at zero lag, which alone can cancel a cell 9 dB down at the same
+timing. The weaker cell takes root 29 beside a root 25 or 34 cell, and root 34
+beside a root 29 cell.
+
+The firmware model answers every PENDING entry at once. Every 20,000 cycles
+the test reads all 16 cell entries, and an entry past CONFIRM must hold an
+identity planted on its carrier, each identity in one entry only
+(``search_identity``, ``search_one_entry``). The scoreboard checks every
+record as in the other cold-search tests, so identity, prefix and duplex
+against the truth and the exact fields, flags and powers against the model. A
+run ends as soon as every planted cell has a measured record beside the
+model's record of the same slot. The model's record is found by
+``last_index``, which follows from the integer frame start, so every cell is
+planted half a sample after a whole sample, and a confirmed frame start
+within half a sample of the planted one lands on the model's slots.
+
+The run's limit follows from the reset ``HALF_FRAMES`` (H) and
+``CONFIRM_MAX`` of the register header. A list starts at most ``CONFIRM_MAX``
+confirmations, so the last cell of a carrier with n cells comes from list
+L = ceil(n / ``CONFIRM_MAX``). That confirmation gets three PSS occurrences
+(the CP average, the SSS windows and one occurrence lost to the other
+carrier) and its first measured record 6 ms more, because a TDD cell found by
+search is measured in subframes 0 and 5 only. The limit is therefore
+(L H + 3) x 5 ms + 6 ms after the search starts, 61 ms for two lists and 81 ms
+for three at H = 4, and the waveform is that long rounded up to whole frames.
+A cell that is not confirmed and measured by then fails
+``aligned_confirmed``. The harness watchdog (``+max_cycles``) stands a little
+above the limit at H = 4.
+
+Each test has been run once, at the reset H of 4, on the design before the
+latest timing changes, with the machine loaded about four times over. The
+``top_aligned_20m`` run used an earlier version of the test, with a six-frame
+waveform, planted fractions left random and a 57 ms limit.
+``measure-aligned_sites`` has not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Test
+     - Cycles
+     - CPU (s)
+     - Result
+   * - ``top_aligned_20m``
+     - 19,288,889
+     - 2,542
+     - fails. Sectors held 37.0 and 51.9 ms after the search started, the
+       third never. The 15 MHz strong cell held at 30.1 ms, the weaker cell
+       never. No wrong identity or second entry.
+   * - ``top_aligned_1m4``
+     - 20,634,516
+     - 2,188
+     - fails. Sectors held 26.9 and 31.9 ms after the search started, the
+       third never. The strong cell held at 30.1 ms and locked, the weaker
+       cell never. No wrong identity or second entry.
+
+The CPU time of ``top_aligned_1m4`` includes its waveform and model. In both
+runs every measured record of the first sector confirmed on the TDD carrier
+(in slots 0, 1, 10 and 11 of every frame) named the frame before the one
+holding its ``last_index`` and was released about 9,000 cycles after
+D\ :sub:`bw`, while the sector confirmed next had no such record. The known issues give the details and the model's search sums of
+the cells that were not confirmed.
+
 Scenarios
 ~~~~~~~~~
 
@@ -1122,6 +1218,10 @@ does not pass.
        16 dB below full scale rather than 12 dB, because its empty uplink
        subframes lower the RMS and the downlink would otherwise clip.
      - Records with the planted prefix and duplex
+   * - ``measure-aligned_sites``
+     - ``top_aligned_sites``, two aligned sites of three sectors 3 dB apart
+       on each carrier, found by search (aligned cells above).
+     - Sites confirmed and tracked per carrier
    * - ``measure-load_spread_search``, ``measure-load_aligned_search``
      - Full load with seven seeded cells and one searched cell per carrier,
        cells spread or all on one frame timing, eight half-frames a search
@@ -1186,7 +1286,7 @@ Corner cases
      - none
    * - Extended-prefix TDD cell on one carrier, normal-prefix FDD cell on the
        other
-     - ``top_mixed_carriers``
+     - ``top_aligned_20m``, ``top_mixed_carriers``
      - none
    * - Gap inside an FFT window
      - ``top_gap_window``

@@ -24,8 +24,20 @@ module hoh_pss_peaks
   localparam int unsigned SPAN = 5;
   localparam int unsigned WRAP = SPAN - 1;
   localparam int unsigned FILL_W = 3;
-  localparam int unsigned FLUSH_GAP = 4;
-  localparam int unsigned GAP_W = 2;
+  localparam int unsigned FLUSH_GAP = 96;
+  localparam int unsigned GAP_W = 7;
+  localparam int unsigned LIST_HELD = PEAK_LIST_LEN + 8;
+  localparam int unsigned SIDE_SPAN = 128;
+  localparam int unsigned SIDE_SHIFT = 2;
+  localparam int unsigned DISTANCE_W = SEARCH_POS_W + 1;
+  localparam int unsigned SCALED_W = METRIC_W + SIDE_SHIFT;
+
+  typedef enum logic [1:0] {
+    STEP_IDLE,
+    STEP_COMPARE,
+    STEP_PLACE,
+    STEP_REMOVE
+  } step_e;
 
   typedef struct packed {
     logic [SEARCH_POS_W-1:0]            position;
@@ -140,81 +152,170 @@ module hoh_pss_peaks
     end
   end
 
-  // one insert per cycle over the three roots
+  // one candidate at a time over the three roots
   logic                check_q;
+  step_e               step_q;
   logic    [      1:0] insert_root_q;
   logic    [ROOTS-1:0] insert_pending_q;
   column_t             insert_column_q;
+  logic    [      1:0] next_root;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_q          <= 1'b0;
-      insert_root_q    <= '0;
-      insert_pending_q <= '0;
-      insert_column_q  <= '0;
-    end else if (clear_i) begin
-      check_q          <= 1'b0;
-      insert_root_q    <= '0;
-      insert_pending_q <= '0;
-    end else begin
-      check_q <= shift;
-      if (check_q) begin
-        insert_pending_q <= survivor;
-        insert_column_q  <= window_q[2];
-        insert_root_q    <= '0;
-      end else if (insert_pending_q != '0 || insert_root_q != 2'(ROOTS - 1)) begin
-        for (int r = 0; r < ROOTS; r++) begin
-          if (insert_root_q == 2'(r)) begin
-            insert_pending_q[r] <= 1'b0;
-          end
-        end
-        insert_root_q <= (insert_root_q == 2'(ROOTS - 1)) ? insert_root_q : insert_root_q + 1'b1;
+  always_comb begin
+    next_root = '0;
+    for (int r = ROOTS - 1; r >= 0; r--) begin
+      if (insert_pending_q[r]) begin
+        next_root = 2'(r);
       end
     end
   end
 
-  hoh_peak_t                     candidate;
-  logic                          insert;
-  hoh_peak_t [PEAK_LIST_LEN-1:0] list_q;
-  logic      [PEAK_LIST_LEN-1:0] list_valid_q;
-  logic      [PEAK_LIST_LEN-1:0] greater;
+  hoh_peak_t candidate;
 
   always_comb begin
-    insert             = 1'b0;
     candidate          = '0;
     candidate.root     = insert_root_q;
     candidate.position = insert_column_q.position;
     candidate.index    = insert_column_q.index;
     for (int r = 0; r < ROOTS; r++) begin
       if (insert_root_q == 2'(r)) begin
-        insert               = insert_pending_q[r] && !check_q;
         candidate.hypothesis = insert_column_q.hypothesis[r];
         candidate.metric     = METRIC_W'(insert_column_q.value[r]);
       end
     end
-    for (int i = 0; i < PEAK_LIST_LEN; i++) begin
+  end
+
+  hoh_peak_t [LIST_HELD-1:0]                 list_q;
+  logic      [LIST_HELD-1:0]                 list_valid_q;
+
+  // side-peak rule against every entry of the candidate's root
+  logic      [LIST_HELD-1:0][DISTANCE_W-1:0] ahead;
+  logic      [LIST_HELD-1:0][DISTANCE_W-1:0] behind;
+  logic      [LIST_HELD-1:0][DISTANCE_W-1:0] distance;
+  logic      [LIST_HELD-1:0]                 near;
+  logic      [LIST_HELD-1:0]                 blocks;
+  logic      [LIST_HELD-1:0]                 removes;
+
+  always_comb begin
+    for (int i = 0; i < LIST_HELD; i++) begin
+      ahead[i] = DISTANCE_W'(candidate.position) - DISTANCE_W'(list_q[i].position);
+      behind[i] = DISTANCE_W'(list_q[i].position) - DISTANCE_W'(candidate.position);
+      distance[i] = ahead[i][DISTANCE_W-1] ? behind[i] : ahead[i];
+      near[i] = list_valid_q[i] && list_q[i].root == candidate.root
+          && (distance[i] < DISTANCE_W'(SIDE_SPAN)
+              || distance[i] > DISTANCE_W'(SEARCH_HALF_FRAME - SIDE_SPAN));
+      blocks[i] = near[i]
+          && SCALED_W'(list_q[i].metric) > (SCALED_W'(candidate.metric) << SIDE_SHIFT);
+      removes[i] = near[i]
+          && SCALED_W'(candidate.metric) > (SCALED_W'(list_q[i].metric) << SIDE_SHIFT);
+    end
+  end
+
+  logic [LIST_HELD-1:0] block_q;
+  logic [LIST_HELD-1:0] remove_q;
+  logic                 insert;
+  logic [LIST_HELD-1:0] greater;
+  logic [LIST_HELD-1:0] removed_before;
+
+  assign insert = step_q == STEP_PLACE && block_q == '0;
+
+  always_comb begin
+    for (int i = 0; i < LIST_HELD; i++) begin
       greater[i] = !list_valid_q[i] || (candidate.metric > list_q[i].metric);
     end
   end
 
-  // sorted list, parallel insert
+  for (genvar i = 0; i < LIST_HELD; i++) begin : g_removed_before
+    assign removed_before[i] = |remove_q[i:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q          <= 1'b0;
+      step_q           <= STEP_IDLE;
+      insert_root_q    <= '0;
+      insert_pending_q <= '0;
+      insert_column_q  <= '0;
+      block_q          <= '0;
+    end else if (clear_i) begin
+      check_q          <= 1'b0;
+      step_q           <= STEP_IDLE;
+      insert_root_q    <= '0;
+      insert_pending_q <= '0;
+      block_q          <= '0;
+    end else begin
+      check_q <= shift;
+      if (check_q) begin
+        insert_pending_q <= survivor;
+        insert_column_q  <= window_q[2];
+      end
+      unique case (step_q)
+        STEP_IDLE: begin
+          if (!check_q && insert_pending_q != '0) begin
+            insert_root_q <= next_root;
+            step_q        <= STEP_COMPARE;
+          end
+        end
+        STEP_COMPARE: begin
+          block_q <= blocks;
+          for (int r = 0; r < ROOTS; r++) begin
+            if (insert_root_q == 2'(r)) begin
+              insert_pending_q[r] <= 1'b0;
+            end
+          end
+          step_q <= STEP_PLACE;
+        end
+        STEP_PLACE: begin
+          step_q <= STEP_REMOVE;
+        end
+        STEP_REMOVE: begin
+          if (remove_q == '0) begin
+            step_q <= STEP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // sorted list: parallel insert, then one removal a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_q       <= '0;
       list_valid_q <= '0;
+      remove_q     <= '0;
     end else if (clear_i || emit_q) begin
       list_valid_q <= '0;
-    end else if (insert) begin
-      for (int i = 0; i < PEAK_LIST_LEN; i++) begin
-        if (greater[i]) begin
-          if (i == 0 || !greater[i-1]) begin
-            list_q[i]       <= candidate;
-            list_valid_q[i] <= 1'b1;
-          end else begin
-            list_q[i]       <= list_q[i-1];
-            list_valid_q[i] <= list_valid_q[i-1];
+      remove_q     <= '0;
+    end else if (step_q == STEP_COMPARE) begin
+      remove_q <= removes;
+    end else if (step_q == STEP_PLACE) begin
+      if (insert) begin
+        for (int i = 0; i < LIST_HELD; i++) begin
+          if (greater[i]) begin
+            if (i == 0 || !greater[i-1]) begin
+              list_q[i]       <= candidate;
+              list_valid_q[i] <= 1'b1;
+              remove_q[i]     <= 1'b0;
+            end else begin
+              list_q[i]       <= list_q[i-1];
+              list_valid_q[i] <= list_valid_q[i-1];
+              remove_q[i]     <= remove_q[i-1];
+            end
           end
         end
+      end else begin
+        remove_q <= '0;
+      end
+    end else if (step_q == STEP_REMOVE && remove_q != '0) begin
+      for (int i = 0; i < LIST_HELD - 1; i++) begin
+        if (removed_before[i]) begin
+          list_q[i]       <= list_q[i+1];
+          list_valid_q[i] <= list_valid_q[i+1];
+          remove_q[i]     <= remove_q[i+1];
+        end
+      end
+      if (removed_before[LIST_HELD-1]) begin
+        list_valid_q[LIST_HELD-1] <= 1'b0;
+        remove_q[LIST_HELD-1]     <= 1'b0;
       end
     end
   end
@@ -245,6 +346,6 @@ module hoh_pss_peaks
     end
   end
 
-  assign peaks_busy_o = flush_q || emit_q || check_q || insert_pending_q != '0;
+  assign peaks_busy_o = flush_q || emit_q || check_q || insert_pending_q != '0 || step_q != STEP_IDLE;
 
 endmodule

@@ -9,6 +9,9 @@ WINDOW = SEGMENTS * SEGMENT_LEN
 HYPOTHESES = np.arange(-4, 5)
 HYPOTHESIS_HZ = 7_500
 SUPPRESS = 2
+SIDE_SPAN = 128
+LIST_HELD = 24
+SIDE_RATIO = 4
 # reset DETECT_THRESHOLD, 0x6000 in 2^-16 units
 DETECT_THRESHOLD_RESET = 0x6000 / 65536
 
@@ -76,21 +79,47 @@ def accumulate(metric, hypothesis, spoiled, first_position, half_frames):
     return total, last_hypothesis
 
 
-def peak_list(total, last_hypothesis, threshold, length=16):
-    """top entries, each suppressed by a strictly larger same-root entry within +-2 positions"""
+def cyclic_distance(first, second):
+    gap = abs(int(first) - int(second)) % lte.SEARCH_HALF_FRAME
+    return min(gap, lte.SEARCH_HALF_FRAME - gap)
+
+
+def local_maxima(total, last_hypothesis, threshold):
+    """(value, root, position) in the order the list sees them: positions 2 to 9,599, then 0 and 1"""
     roots, positions = total.shape
-    candidates = []
+    keep = np.zeros_like(total, dtype=bool)
     for root in range(roots):
         values = total[root]
-        larger_near = np.zeros(positions, dtype=bool)
-        for shift in range(-SUPPRESS, SUPPRESS + 1):
-            if shift:
-                larger_near |= np.roll(values, shift) > values
-        keep = np.flatnonzero((values >= threshold) & ~larger_near)
-        candidates += [(float(values[p]), root, int(p)) for p in keep]
-    candidates.sort(key=lambda item: (-item[0], item[1], item[2]))
+        before = (np.roll(values, 1) < values) & (np.roll(values, 2) < values)
+        after = (np.roll(values, -1) <= values) & (np.roll(values, -2) <= values)
+        keep[root] = before & after & (values >= threshold)
+    order = np.concatenate((np.arange(SUPPRESS, positions), np.arange(SUPPRESS)))
+    return [(float(total[root, p]), root, int(p), int(last_hypothesis[root, p]))
+            for p in order for root in range(roots) if keep[root, p]]
+
+
+def suppresses(stronger, weaker):
+    """an entry hides a candidate, or a candidate removes an entry, of its own root"""
+    return (stronger[1] == weaker[1] and cyclic_distance(stronger[2], weaker[2]) < SIDE_SPAN
+            and stronger[0] > SIDE_RATIO * weaker[0])
+
+
+def peak_list(total, last_hypothesis, threshold, length=16):
+    """best entries after the side-peak rule, applied in the order the list sees candidates
+
+    A candidate is dropped when an entry suppresses it. Otherwise it is inserted after every
+    entry at least as large, the entries it suppresses are removed, and the list is cut to its
+    held length. The best length entries are handed over.
+    """
+    entries = []
+    for candidate in local_maxima(total, last_hypothesis, threshold):
+        if any(suppresses(entry, candidate) for entry in entries):
+            continue
+        place = sum(1 for entry in entries if entry[0] >= candidate[0])
+        entries.insert(place, candidate)
+        entries = [entry for entry in entries[:LIST_HELD] if not suppresses(candidate, entry)]
     return [{"root": root, "position": position, "hypothesis": int(last_hypothesis[root, position]),
-             "metric": value} for value, root, position in candidates[:length]]
+             "metric": value} for value, root, position, _ in entries[:length]]
 
 
 def search(decimated, invalid, first_position, half_frames, threshold, position_base=0):

@@ -73,3 +73,29 @@ def local_peaks(values, positions_valid=None):
     right2 = np.roll(values, -2)
     keep = (values > left1) & (values > left2) & (values >= right1) & (values >= right2)
     return keep
+
+
+SIDE_SPAN = 128
+SIDE_RATIO = 4
+LIST_HELD = 24
+
+
+def cyclic_distance(first, second):
+    gap = abs(int(first) - int(second)) % HALF_FRAME
+    return min(gap, HALF_FRAME - gap)
+
+
+def decision_order():
+    """Positions in the order the list decides them: 2 to 9,599, then 0 and 1."""
+    return np.concatenate((np.arange(2, HALF_FRAME), np.arange(2)))
+
+
+def side_peak(stronger, weaker):
+    """Ratio of stronger to weaker when the side-peak rule applies to the pair, else None.
+
+    Entries are (value, root, position); the rule holds between entries of one root less than
+    SIDE_SPAN positions apart.
+    """
+    if stronger[1] != weaker[1] or cyclic_distance(stronger[2], weaker[2]) >= SIDE_SPAN:
+        return None
+    return stronger[0] / max(weaker[0], 1e-9)

@@ -27,6 +27,10 @@ CASES = {
     # cells at the first two positions, whose neighbours before them are the last positions
     "pss_wrap": dict(half_frames=2, cycles=2, cells=[
         (2, 0, 0.0, 9.0), (0, 1, -7500.0, 9.0), (1, 4800, 3000.0, 3.0)], invalid=[]),
+    # a strong cell at the wrap whose own side peaks would fill the list, a cell 9 dB weaker on
+    # another root at the same timing, and a weak cell listed before the side peaks arrive
+    "pss_side_peaks": dict(half_frames=2, cycles=1, cells=[
+        (0, 9590, 0.0, 10.0), (1, 9590, 0.0, 1.0), (2, 1000, -7500.0, -3.0)], invalid=[]),
     "noise_only": dict(half_frames=2, cycles=1, cells=[], invalid=[]),
     "dr7_invalid_first_half_frame": dict(half_frames=2, cycles=2, cells=[
         (0, 4000, 7500.0, 6.0)], plant_cycles=[0], invalid=[
@@ -90,6 +94,86 @@ def threshold_from_noise(rng, replicas, half_frames):
     return int(np.ceil(worst * THRESHOLD_MARGIN))
 
 
+def expected_list(total, threshold, half_frames, last, hypothesis):
+    """Entries of one list as (value, root, position, hypothesis, index, required).
+
+    The list is built candidate by candidate in the order the design decides them, with each
+    entry either sure or unsure. A comparison within the metric tolerance of the threshold or of
+    the side-peak ratio makes the entries it decides unsure, and so does a sure decision that
+    rests on an unsure entry. Unsure entries may be present or absent. Entries that the list had
+    no room for are unsure when they are within the tolerance of the largest of them.
+    """
+    def margin(value):
+        return METRIC_REL_TOL * value + half_frames * METRIC_ABS_TOL
+
+    def clear_peak(values, position):
+        """larger than its four neighbours by more than the tolerance"""
+        value = values[position]
+        neighbours = values[(position + np.array([-2, -1, 1, 2])) % model.HALF_FRAME]
+        return bool(np.all(value - margin(value) > neighbours + margin(neighbours)))
+
+    def compare(stronger, weaker):
+        """'yes', 'no' or 'maybe' for the side-peak rule between two candidates"""
+        if model.side_peak(stronger, weaker) is None:
+            return "no"
+        low = (stronger[0] - margin(stronger[0])) / (weaker[0] + margin(weaker[0]))
+        high = (stronger[0] + margin(stronger[0])) / max(weaker[0] - margin(weaker[0]), 1e-9)
+        if low > model.SIDE_RATIO:
+            return "yes"
+        return "maybe" if high > model.SIDE_RATIO else "no"
+    # a local maximum whose neighbour is within the tolerance may be taken at either position
+    maybe_peaks = np.zeros(total.shape, bool)
+    for root in range(3):
+        values = total[:, root]
+        maybe_peaks[:, root] = np.all([values + margin(values) + margin(np.roll(values, shift)) >= np.roll(values, shift)
+                                       for shift in (-2, -1, 1, 2)], axis=0)
+    entries = {}
+    overflow = []
+    for position in model.decision_order():
+        for root in range(3):
+            value = total[position, root]
+            if not maybe_peaks[position, root] or value < threshold - margin(value):
+                continue
+            candidate = (value, root, int(position))
+            sure = value >= threshold + margin(value) and clear_peak(total[:, root], position)
+            blocked = False
+            for entry, entry_sure in entries.items():
+                outcome = compare(entry, candidate)
+                if outcome == "yes" and entry_sure:
+                    blocked = True
+                elif outcome != "no":
+                    sure = False
+            if blocked:
+                continue
+            for entry in list(entries):
+                outcome = compare(candidate, entry)
+                if outcome == "yes" and sure:
+                    del entries[entry]
+                elif outcome != "no":
+                    entries[entry] = False
+            entries[candidate] = sure
+            ranked = sorted(entries, key=lambda item: -item[0])
+            for entry in ranked[model.LIST_HELD:]:
+                overflow.append(entry)
+                del entries[entry]
+
+    # the list hands over its best PEAK_LIST_LEN of the LIST_HELD entries it holds
+    ranked = sorted(entries, key=lambda item: -item[0])
+    overflow += ranked[model.PEAK_LIST_LEN:]
+    floor = max([value for value, _, _ in overflow], default=0.0)
+    result = []
+    for entry in ranked + [entry for entry in overflow if entry[0] >= floor - margin(entry[0])]:
+        if any(entry == other[:3] for other in result):
+            continue
+        value, root, position = entry
+        required = int(entries.get(entry, False) and entry in ranked[:model.PEAK_LIST_LEN]
+                       and value >= floor + margin(value))
+        n = last[position]
+        result.append((value, root, position, hypothesis[n, root], n - (model.WINDOW - 1), required))
+    result.sort(key=lambda item: -item[0])
+    return result
+
+
 def main():
     name, out, seed = sys.argv[1], pathlib.Path(sys.argv[2]), int(sys.argv[3])
     case = CASES[name]
@@ -135,27 +219,7 @@ def main():
             contribution = np.where(valid[n, None], np.round(best[n]), 0.0)
             total = contribution if half == 0 else total + contribution
         last = cycle * span + (half_frames - 1) * model.HALF_FRAME + np.arange(model.HALF_FRAME)
-        entries = []
-        # a candidate within the metric tolerance of the threshold, or of the value that ranks
-        # just below the list, may or may not be listed
-        candidates = []
-        for root in range(3):
-            peaks = model.local_peaks(total[:, root])
-            for position in np.nonzero(peaks)[0]:
-                candidates.append((total[position, root], root, position))
-        candidates.sort(key=lambda entry: -entry[0])
-        floor = float(threshold)
-        if len(candidates) > model.PEAK_LIST_LEN:
-            floor = max(floor, candidates[model.PEAK_LIST_LEN][0])
-        entries = []
-        for value, root, position in candidates:
-            margin = METRIC_REL_TOL * value + half_frames * METRIC_ABS_TOL
-            if value < floor - margin or value < threshold - margin:
-                continue
-            n = last[position]
-            required = int(value >= floor + margin and value >= threshold + margin)
-            entries.append((value, root, position, hypothesis[n, root], n - (model.WINDOW - 1), required))
-        lists.append(entries)
+        lists.append(expected_list(total, threshold, half_frames, last, hypothesis))
     with open(f"{prefix}_peaks.txt", "w") as handle:
         for entries in lists:
             handle.write(f"{len(entries)}\n")

@@ -249,7 +249,7 @@ module tb_hoh_pss_search;
 
   // fixed latencies from the sample that completes a window
   localparam int WRITE_LATENCY = 182;
-  localparam int LIST_LATENCY = 204;
+  localparam int LIST_LATENCY = 664;
 
   int arrival_cycle[longint];
   int last_arrival = 0;

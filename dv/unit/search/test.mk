@@ -1,5 +1,5 @@
 SEARCH_CASES := decim_response pss_gen_replicas pss_planted noise_only \
-  dr7_invalid_first_half_frame soft_reset pss_wrap
+  dr7_invalid_first_half_frame soft_reset pss_wrap pss_side_peaks
 
 TESTS += $(addprefix search_,$(SEARCH_CASES))
 LINT_TOPS += hoh_search_decim hoh_pss_gen hoh_pss_search
@@ -25,6 +25,9 @@ $(SEARCH_VECTORS)/search_dr7_invalid_first_half_frame_config.txt: $(SEARCH_SCRIP
 $(SEARCH_VECTORS)/search_pss_wrap_config.txt: $(SEARCH_SCRIPTS)
 	$(PYTHON) dv/unit/search/search_vectors.py pss_wrap $(SEARCH_VECTORS) 14
 
+$(SEARCH_VECTORS)/search_pss_side_peaks_config.txt: $(SEARCH_SCRIPTS)
+	$(PYTHON) dv/unit/search/search_vectors.py pss_side_peaks $(SEARCH_VECTORS) 21
+
 test-search_decim_response: $(SEARCH_VECTORS)/decim_tones.txt
 	$(call sim_run,search_decim_response,tb_hoh_search_decim,dv/unit/search/tb.f,1,+vectors=$(SEARCH_VECTORS)/decim_tones.txt)
 
@@ -45,3 +48,6 @@ test-search_soft_reset: $(SEARCH_VECTORS)/search_pss_planted_config.txt
 
 test-search_pss_wrap: $(SEARCH_VECTORS)/search_pss_wrap_config.txt
 	$(call sim_run,search_pss_wrap,tb_hoh_pss_search,dv/unit/search/tb.f,7,+prefix=$(SEARCH_VECTORS)/search_pss_wrap)
+
+test-search_pss_side_peaks: $(SEARCH_VECTORS)/search_pss_side_peaks_config.txt
+	$(call sim_run,search_pss_side_peaks,tb_hoh_pss_search,dv/unit/search/tb.f,8,+prefix=$(SEARCH_VECTORS)/search_pss_side_peaks)

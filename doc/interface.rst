@@ -909,15 +909,16 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x020
      - ``SEARCH_CFG``
      - RW/S
-     - 0x0000_0041
+     - 0x0000_0021
      - [0] ``SEARCH_EN``, [7:4] ``HALF_FRAMES``, 2 to 8.
    * - 0x024
      - ``DETECT_THRESHOLD``
      - RW/S
-     - 0x0000_6000
+     - 0x0000_2000
      - [23:0] minimum accumulated PSS metric for the peak list, unsigned,
-       2^-16 units. The reset value lists each of three equal aligned sectors
-       (search manual, Detection threshold).
+       2^-16 units. The reset value holds the noise-only sums of the reset
+       ``HALF_FRAMES`` below it. Firmware that changes ``HALF_FRAMES`` sets it
+       from the table of the search manual (Detection threshold).
    * - 0x028
      - ``CONFIRM_CFG``
      - RW/S

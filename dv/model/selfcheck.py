@@ -67,7 +67,8 @@ def search_1m4():
     invalid = captures[0].invalid | captures[1].invalid
     positions, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, 0)
     first = search.first_cycle_column(int(positions[0]))
-    peaks, _ = search.search(decimated, spoiled, first, 4, search.DETECT_THRESHOLD_RESET, int(positions[0]))
+    peaks, _ = search.search(decimated, spoiled, first, search.HALF_FRAMES_RESET, search.DETECT_THRESHOLD_RESET,
+                             int(positions[0]))
     for planted in truth["carriers"][0]["cells"]:
         num = lte.Numerology(0, planted["extended_cp"])
         pss_at, _ = lte.sync_positions(num, planted["tdd"])
@@ -88,10 +89,11 @@ def search_1m4():
     invalid = captures[0].invalid | captures[1].invalid
     positions, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, 0)
     metric, hypothesis, spoiled_windows = search.window_metric(decimated, spoiled)
-    total, _ = search.accumulate(metric, hypothesis, spoiled_windows, 0, 4)
-    peaks = search.peak_list(total, np.zeros_like(total, dtype=int), search.DETECT_THRESHOLD_RESET)
+    reset_total, _ = search.accumulate(metric, hypothesis, spoiled_windows, 0, search.HALF_FRAMES_RESET)
+    peaks = search.peak_list(reset_total, np.zeros_like(reset_total, dtype=int), search.DETECT_THRESHOLD_RESET)
     check("noise only, no peak over the reset threshold", not peaks,
-          f"largest accumulated metric {total.max():.3f}")
+          f"largest accumulated metric {reset_total.max():.3f}")
+    total, _ = search.accumulate(metric, hypothesis, spoiled_windows, 0, 4)
     bad = np.flatnonzero(spoiled_windows[:lte.SEARCH_HALF_FRAME])
     expected = sum(metric[:, bad + h * lte.SEARCH_HALF_FRAME] for h in range(1, 4))
     check("first half-frame writes zero at invalid windows", bad.size > 0 and np.allclose(total[:, bad], expected),

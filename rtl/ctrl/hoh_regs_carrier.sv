@@ -88,8 +88,8 @@ module hoh_regs_carrier
     32'h0000_0000,
     32'h0000_0200,
     32'h1400_0042,
-    32'h0000_6000,
-    32'h0000_0041
+    32'h0000_2000,
+    32'h0000_0021
   };
 
   localparam logic [SHADOWS-1:0][WORD_W-1:0] SHADOW_MASK = {

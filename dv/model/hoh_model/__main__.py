@@ -177,7 +177,7 @@ def main(argv=None):
     sub = commands.add_parser("search", help="expected peak list of one carrier")
     sub.add_argument("run")
     sub.add_argument("--carrier", type=int, default=0)
-    sub.add_argument("--half-frames", type=int, default=4)
+    sub.add_argument("--half-frames", type=int, default=search.HALF_FRAMES_RESET)
     sub.add_argument("--threshold", type=float, default=search.DETECT_THRESHOLD_RESET)
     sub.add_argument("--first-index", type=int, help="native index of the cycle's first window")
     sub.set_defaults(handler=command_search)

@@ -12,8 +12,9 @@ SUPPRESS = 2
 SIDE_SPAN = 128
 LIST_HELD = 24
 SIDE_RATIO = 4
-# reset DETECT_THRESHOLD, 0x6000 in 2^-16 units
-DETECT_THRESHOLD_RESET = 0x6000 / 65536
+# reset DETECT_THRESHOLD (0x2000 in 2^-16 units) and HALF_FRAMES
+DETECT_THRESHOLD_RESET = 0x2000 / 65536
+HALF_FRAMES_RESET = 2
 
 
 def replicas():
@@ -85,7 +86,7 @@ def cyclic_distance(first, second):
 
 
 def local_maxima(total, last_hypothesis, threshold):
-    """(value, root, position) in the order the list sees them: positions 2 to 9,599, then 0 and 1"""
+    """(value, root, position, hypothesis) in the order the list sees them: positions 2 to 9,599, then 0 and 1"""
     roots, positions = total.shape
     keep = np.zeros_like(total, dtype=bool)
     for root in range(roots):

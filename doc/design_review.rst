@@ -7,8 +7,9 @@ state, full queues, and errors or resets in mid-operation. Rows DR1 to DR11
 come from the first review, rows SR1 to SR5 from the second, rows SD1 to
 SD4 from the review of the joint PSS channel estimate of SSS detection, rows
 ER1 to ER7 from the review of the changed estimator and loop methods, rows
-RR1 to RR4 from a read of the landed RTL, and row CF1 from a failing
-three-sector run. Each fix is part of the architecture
+RR1 to RR4 from a read of the landed RTL, row CF1 from a failing
+three-sector run, and rows PL1 to PL5 from the review of the changed search
+reset values and peak list. Each fix is part of the architecture
 and interface manuals. A covering test marked "planned" is named as in the
 test plan and does not exist yet.
 
@@ -352,3 +353,49 @@ test plan and does not exist yet.
        confirmation not ended by the fourth frame wrap of its carrier is
        rejected, which frees its CP context and the detector.
      - ``cp_invalid``, ``ctrl_confirm_expiry``, ``top_sectors_1m4``
+   * - PL1
+     - Acquisition at 1.4 MHz with three half-frames a cycle. The list comes at
+       15 ms, and a cell whose next PSS is too near for the CP windows is
+       confirmed on the occurrence after it, so the SSS result passes 25 ms for
+       about 14 % of PSS phases and the first record for about 22 %.
+     - medium
+     - The reset ``HALF_FRAMES`` is 2, which lists at 10 ms. Planning the CP
+       jobs on an occurrence still held in the capture store would bring a
+       15 ms list inside 25 ms too. It is a change to the confirmation and is
+       not made here.
+     - ``top_target_acquisition``, ``measure-target_cold``
+   * - PL2
+     - A cell of a nearby site on another root, 40 positions (21 us) from a
+       cell 11 dB stronger. A side-peak rule across roots drops it in every
+       cycle, while the strong cell's own cross-root peaks, within 9 dB of it,
+       stay.
+     - medium
+     - The rule holds between entries of one root only. Cross-root side peaks
+       keep their entries, and the SSS test rejects them.
+     - ``search_pss_side_peaks`` (the cell 9 dB down on another root is
+       listed)
+   * - PL3
+     - A full list. Side peaks that come before their cell are inserted and
+       push the lowest entry out. The cell then removes them, and the entry
+       pushed out does not come back in any cycle.
+     - medium
+     - The list holds 24 entries and hands over the best 16.
+     - None that separates 24 held entries from 16 yet. The model and the
+       unit test's expected lists hold 24.
+   * - PL4
+     - A cell 9 dB below a tracked cell at the same timing is listed, but the
+       strong cell's ridge peaks within 6 dB rank above it and take both
+       confirmations of every list, so the weaker cell is never confirmed.
+     - medium
+     - None in the search. The order in which cell control confirms unmatched
+       peaks decides it (known issues).
+     - not covered
+   * - PL5
+     - A strong cell within 128 positions of the half-frame wrap. A 14-bit
+       position difference wraps modulo 16,384, so side peaks across the wrap
+       are neither near nor removed.
+     - low
+     - The difference is taken in 15 signed bits and the distance is cyclic
+       over 9,600.
+     - ``search_pss_side_peaks`` (cell at 9,590), checker
+       ``a_side_peaks_removed``

@@ -139,9 +139,11 @@ writes instead of adding, so no clear pass is needed. A position whose window
 overlaps an invalid sample adds nothing, and in the first half-frame of a
 cycle it is written as zero, so no position keeps a value from an earlier cycle
 or from reset. After ``HALF_FRAMES`` half-frames, the last pass also feeds a
-16-entry peak list per carrier (sorted registers, parallel insert), which
-suppresses a peak within two positions of a larger one of the same root and
-ignores values below ``DETECT_THRESHOLD``. The list is handed to
+peak list per carrier (24 sorted registers, parallel insert, the best 16 handed
+over), which suppresses a peak within two positions of a larger one of the same
+root, drops or removes a peak of the same root within 128 positions of one more
+than four times larger (the side peaks of the sequence's delay-Doppler ridge),
+and ignores values below ``DETECT_THRESHOLD``. The list is handed to
 ``hoh_cell_ctrl`` and a new cycle starts.
 
 Confirmation

@@ -271,8 +271,27 @@ The last half-frame of a cycle feeds every written sum to the peak list. A sum
 becomes a candidate when it is at least the threshold, larger than the sums of
 the two positions before it and at least the sums of the two positions after it
 (same root). Positions wrap at 9,600, so the first four positions are fed again
-after the last one. Candidates are inserted into 16 sorted registers, one per
-cycle, with a parallel compare. A candidate equal to an entry goes after it.
+after the last one, and candidates are decided in the order of positions 2 to
+9,599, then 0 and 1, root 0 first at each position.
+
+A strong cell also gives peaks along the delay-Doppler ridge of its sequence,
+at other hypotheses and 10 to 80 positions from its own, only 0.6 to 8 dB below
+it. The list therefore applies a side-peak rule between entries of one root. An
+entry suppresses a candidate of its root when their positions are less than 128
+apart (cyclic distance) and the entry's sum is more than four times the
+candidate's. A suppressed candidate is dropped. Otherwise it is inserted after
+every entry at least as large, and the entries of its root that it exceeds four
+times within 128 positions are then removed, one per cycle. The rule is applied
+against the list as it stands when the candidate is decided. Entries of other
+roots are never suppressed, because aligned sectors and cells of nearby sites
+cannot be told from cross-root side peaks by their level (Detection threshold).
+
+The list holds 24 sorted registers and hands over the best 16, so that side
+peaks that are inserted before their cell and removed by it later do not push a
+weaker entry out for good. A candidate equal to an entry goes after it. A
+candidate takes four cycles and one more per removal, at most 84 cycles for
+the three candidates of a position, which the sample spacing of at least 129
+cycles covers. The wrap-around feeds are spaced 96 cycles for the same reason.
 
 At the end of the cycle the list is handed over as one cycle of
 ``search_ctrl_peaks_valid_o`` with ``search_ctrl_peak_count_o`` entries, best
@@ -300,37 +319,128 @@ The index is the decimator's aligned index of the window's last sample less
 Detection threshold
 ~~~~~~~~~~~~~~~~~~~
 
-The reset ``DETECT_THRESHOLD`` is 0x6000 (0.375) for the reset cycle of four
-half-frames. The metric is normalized by the received energy, so cells that
-share a window share the metric. Three equal, time-aligned sectors of one site
-each reach well under a lone cell's sum, and the threshold must sit below
-them and well above the largest noise-only sum. A noise peak that still passes
-is rejected by the SSS confidence test. Firmware that changes ``HALF_FRAMES``
-should scale the threshold with it, because the sum grows with the number of
-half-frames.
+The reset ``HALF_FRAMES`` is 2 and the reset ``DETECT_THRESHOLD`` is 0x2000
+(0.125). Two half-frames give the first list 10 ms after the search starts,
+which leaves room for the confirmation within the 25 ms of the acquisition
+target. A third half-frame would give more margin at 20 MHz, but its list at
+15 ms is confirmed after 25 ms for about one PSS phase in seven, because the
+confirmation moves to the next PSS occurrence.
 
-.. list-table:: Model sums over four half-frames (``python3 dv/model/probes.py search``)
+The threshold is set from the largest noise-only sum of any root and position
+in a cycle. The sum grows with the number of half-frames, so firmware that
+changes ``HALF_FRAMES`` must change the threshold with it. The recommended
+value is 1.2 times the 20 MHz figure below.
+
+.. list-table:: Largest noise-only sum in a cycle, reference model, 24 cycles at 1.4 MHz and 36 at 20 MHz
    :header-rows: 1
-   :widths: 40 20 20
+
+   * - Half-frames
+     - 1.4 MHz (mean)
+     - 20 MHz (mean)
+     - Recommended threshold
+   * - 2
+     - 0.095 (0.086)
+     - 0.104 (0.094)
+     - 0x2000
+   * - 3
+     - 0.117 (0.108)
+     - 0.131 (0.120)
+     - 0x2800
+   * - 4
+     - 0.141 (0.130)
+     - 0.159 (0.144)
+     - 0x3100
+   * - 5
+     - 0.170
+     - 0.190
+     - 0x3A00
+   * - 6
+     - 0.187
+     - 0.209
+     - 0x4100
+   * - 7
+     - 0.205
+     - 0.233
+     - 0x4800
+   * - 8
+     - 0.235
+     - 0.258
+     - 0x5000
+
+At the reset values a Gumbel fit to the 20 MHz maxima gives a noise sum above
+the threshold in 2e-4 of the cycles (3e-5 at 1.4 MHz), before the SSS test
+rejects it. The table below gives the sums of the cases the instrument is used
+for, at the waveform generator's 12 dB backoff (unless stated) with full
+two-layer 16QAM data load, eight seeds a case (six for the two sites). Cells
+have random timing and offsets within +-2.2 subcarriers. The run fails while
+any planted cell is below the threshold.
+
+.. list-table:: Sum at the cell's own position, two half-frames, smallest and median (``make measure-search_levels``)
+   :header-rows: 1
 
    * - Case
-     - 1.4 MHz
-     - 20 MHz
-   * - Lone cell, 0 dB, largest sum
-     - 0.963 to 1.167
-     - 0.801 to 0.870
-   * - Lone cell, 10 dB, largest sum
-     - 2.526 to 2.607
-     - 1.317 to 1.361
-   * - Three aligned sectors of N1 = 55, 10 dB, each sector's largest sum
-     - 0.610 to 1.456
-     - 0.558 to 0.845
-   * - Noise only, largest sum of any root and position
-     - 0.146
-     - 0.145
+     - Cells
+     - Smallest
+     - Median
+     - Below 0x2000
+   * - Lone cell, 0 dB, 1.4 MHz, FDD and TDD
+     - 16
+     - 0.336
+     - 0.514
+     - 0
+   * - Lone cell, 0 dB, 3 to 20 MHz, FDD and TDD, worst bandwidth (15 MHz)
+     - 16
+     - 0.199
+     - 0.369
+     - 0
+   * - Three aligned sectors, 10 dB, 1.4 MHz, FDD and TDD
+     - 48
+     - 0.154
+     - 0.488
+     - 0
+   * - Three aligned sectors, 10 dB, 20 MHz, FDD
+     - 24
+     - 0.113
+     - 0.203
+     - 3
+   * - Three aligned sectors, 10 dB, 20 MHz, TDD
+     - 24
+     - 0.000
+     - 0.032
+     - 16
+   * - Three aligned sectors, 10 dB, 20 MHz, TDD at 16 dB backoff
+     - 24
+     - 0.071
+     - 0.230
+     - 3
+   * - Two aligned sites of three sectors, 3 dB and 12 search samples apart,
+       20 MHz, FDD
+     - 36
+     - 0.044
+     - 0.115
+     - 20
 
-The 1.4 MHz rows are eight seeds and the 20 MHz rows three. The weakest sector
-is 1.49 times the threshold and the largest noise sum 0.39 times it.
+Three effects hold the 20 MHz figures down, and none of them is a fault of the
+search:
+
+- At 3 to 20 MHz the PSS symbol carries data outside the centre 72
+  subcarriers. What the decimator passes of it into the 1.92 Msps band raises
+  the window energy E. A lone cell at 40 dB gives 0.37 a half-frame with full
+  load against 0.86 with none, 3.6 dB less.
+- Roots 25 and 34 correlate at -8.3 dB at lag 0 and zero offset, because their
+  difference 9 shares a factor with 63 (roots 25 and 29, 29 and 34 at
+  -17.8 dB). Aligned sectors 0 and 2 add up to 0.38 of each other's amplitude
+  to their correlations, so with a static channel the weakest sector of a site
+  sits up to 4.5 dB below the site's median.
+- A TDD record scaled to 12 dB below full scale over its whole length, uplink
+  silence included, runs its downlink about 3.5 dB hotter. Three aligned
+  20 MHz sectors then clip, and a 20 MHz window spans about 2,200 native
+  samples, so 32 % of the windows carry an overflow sample and add nothing.
+
+A lone cell, and the sectors of a 1.4 MHz site, are listed at every tried
+timing and offset. At 20 MHz one sector in eight and more than half of the
+sectors of two sites fall below the threshold, which the noise does not allow
+lower (known issues).
 
 Control
 ~~~~~~~
@@ -356,7 +466,7 @@ Latencies
      - 182
    * - last sample of a cycle
      - ``search_ctrl_peaks_valid_o``
-     - 204
+     - 664
 
 Samples must be at least 129 cycles apart (176 in operation).
 
@@ -481,8 +591,16 @@ generator testbench in real arithmetic.
        be empty
    * - ``search_soft_reset``
      - soft reset in the last half-frame, then the planted run from position 0
+   * - ``search_pss_wrap``
+     - cells at the first two positions of the half-frame, two cycles
+   * - ``search_pss_side_peaks``
+     - a 10 dB cell at position 9,590, whose side peaks cross the wrap, a cell
+       9 dB weaker on another root at the same position, which must be listed,
+       and a weak cell decided before the side peaks arrive
 
 Metrics must agree with the model within 1.2 % plus 8 units. A hypothesis is
 compared where the model's best and second-best differ by more than 3 % plus 16
-units. A list entry within the metric tolerance of the threshold, or of the
-17th-ranked candidate, may be present or absent.
+units. A list entry within the metric tolerance of the threshold or of the
+17th-ranked entry, an entry whose local maximum is within the tolerance of a
+neighbour, and an entry decided by a side-peak comparison within the tolerance
+of the ratio may be present or absent.

@@ -20,28 +20,97 @@ def timing_rms(results, planted, num):
     return locked, float(np.sqrt(np.mean(np.square(errors))))
 
 
-def search_cycle_maxima(bandwidth, snr_db, cells, seed, half_frames=4):
-    """largest accumulated metric of each root over the first search cycle, noise only without cells"""
-    scenario = {"seed": seed, "sss_mode": "standard", "carriers": [
-        {"bandwidth": bandwidth, "frames": 3, "snr_db": snr_db, "cells": cells, "noise_only": not cells}]}
-    streams, truth, _ = waveform.generate(scenario)
+def search_sums(carrier, seed, half_frames):
+    """each planted cell's sum at its own position (best of the six nearest), and the largest sum anywhere"""
+    streams, truth, _ = waveform.generate({"seed": seed, "sss_mode": "standard", "carriers": [carrier]})
     captures = captures_of(streams, truth)
     samples = np.stack([capture.samples for capture in captures])
     invalid = captures[0].invalid | captures[1].invalid
-    _, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, bandwidth)
+    bandwidth = lte.bw_code(carrier["bandwidth"])
+    positions, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, bandwidth)
     metric, hypothesis, spoiled = search.window_metric(decimated, spoiled)
     total, _ = search.accumulate(metric, hypothesis, spoiled, 0, half_frames)
-    return total.max(axis=1)
+    sums = []
+    for cell in truth["carriers"][0]["cells"]:
+        num = lte.Numerology(bandwidth, cell["extended_cp"])
+        pss_at, _ = lte.sync_positions(num, cell["tdd"])
+        column = ((cell["timing"] + num.useful_start(*pss_at[0])) / num.decimation - positions[0]) % lte.SEARCH_HALF_FRAME
+        near = (int(np.floor(column)) + np.arange(-2, 4)) % lte.SEARCH_HALF_FRAME
+        sums.append(float(total[cell["sector"], near].max()))
+    return sums, float(total.max())
 
 
-def search_levels(bandwidth, seeds):
-    """search metric sums of a lone cell, of three aligned sectors of N1 = 55 and of noise only"""
-    lone = {snr_db: [search_cycle_maxima(bandwidth, snr_db, [{"cell_id": 166, "timing": 1500.4, "freq_offset": 0.2}],
-                                         seed)[1] for seed in seeds] for snr_db in (0.0, 10.0)}
-    sectors = [{"cell_id": 165 + sector, "timing": 1500.4, "freq_offset": 0.2} for sector in range(3)]
-    aligned = np.concatenate([search_cycle_maxima(bandwidth, 10.0, sectors, seed) for seed in seeds])
-    noise = [search_cycle_maxima(bandwidth, 0.0, [], seed).max() for seed in seeds]
-    return lone, aligned, noise
+def lone_cell(bandwidth, seed, tdd):
+    rng = np.random.default_rng(1000 + seed)
+    num = lte.Numerology(bandwidth)
+    cell = {"cell_id": int(rng.integers(0, 504)), "timing": float(rng.uniform(0, num.frame_samples)),
+            "freq_offset": float(rng.uniform(-2.2, 2.2)), "tdd": tdd}
+    return {"bandwidth": bandwidth, "frames": 5, "snr_db": 0.0, "tdd": tdd, "cells": [cell]}
+
+
+def aligned_site(bandwidth, seed, tdd, backoff_db, sites=((0.0, 0.0),), frames=5):
+    """sites of three aligned sectors, each (delay in native samples, power in dB), 10 dB"""
+    rng = np.random.default_rng(2000 + seed)
+    num = lte.Numerology(bandwidth)
+    timing = float(rng.uniform(0, num.frame_samples / 2))
+    offset = float(rng.uniform(-2.2, 2.2))
+    cells = []
+    for delay, power_db in sites:
+        group = int(rng.integers(0, 168))
+        cells += [{"cell_id": 3 * group + sector, "timing": timing + delay, "freq_offset": offset,
+                   "power_db": power_db, "tdd": tdd} for sector in range(3)]
+    return {"bandwidth": bandwidth, "frames": frames, "snr_db": 10.0, "tdd": tdd, "backoff_db": backoff_db,
+            "cells": cells}
+
+
+def print_levels(name, sums):
+    """one figure line; the number of cells under the reset threshold"""
+    sums = np.array(sums)
+    below = int(np.sum(sums < search.DETECT_THRESHOLD_RESET))
+    print(f"FIGURE search sum over {search.HALF_FRAMES_RESET} half-frames, {name}: smallest {sums.min():.3f}, "
+          f"median {np.median(sums):.3f}, {below} of {sums.size} cells below the reset threshold "
+          f"(requirement every cell at or above {search.DETECT_THRESHOLD_RESET:.3f})")
+    return below
+
+
+def print_search_levels():
+    """noise-only maxima per half-frame count, and the sums of the instrument's cases at the reset settings"""
+    for bandwidth, seeds in (("1.4", range(100, 124)), ("20", range(200, 236))):
+        maxima = {half_frames: [] for half_frames in range(2, 9)}
+        for seed in seeds:
+            carrier = {"bandwidth": bandwidth, "frames": 5, "snr_db": 0.0, "cells": [], "noise_only": True}
+            streams, truth, _ = waveform.generate({"seed": seed, "sss_mode": "standard", "carriers": [carrier]})
+            captures = captures_of(streams, truth)
+            samples = np.stack([capture.samples for capture in captures])
+            invalid = captures[0].invalid | captures[1].invalid
+            _, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, lte.bw_code(bandwidth))
+            metric, hypothesis, spoiled = search.window_metric(decimated, spoiled)
+            for half_frames in maxima:
+                maxima[half_frames].append(search.accumulate(metric, hypothesis, spoiled, 0, half_frames)[0].max())
+        for half_frames, values in maxima.items():
+            print(f"FIGURE search sum, noise only, {bandwidth} MHz, {half_frames} half-frames, {len(values)} cycles: "
+                  f"largest {max(values):.3f}, mean {np.mean(values):.3f}")
+    half_frames = search.HALF_FRAMES_RESET
+    seeds = range(8)
+    below = 0
+    below += print_levels("lone cell, 0 dB, 1.4 MHz, FDD and TDD",
+                 [s for seed in seeds for tdd in (False, True) for s in search_sums(lone_cell("1.4", seed, tdd), seed, half_frames)[0]])
+    for bandwidth in ("3", "5", "10", "15", "20"):
+        below += print_levels(f"lone cell, 0 dB, {bandwidth} MHz, FDD and TDD",
+                     [s for seed in seeds for tdd in (False, True)
+                      for s in search_sums(lone_cell(bandwidth, seed, tdd), seed, half_frames)[0]])
+    below += print_levels("three aligned sectors, 10 dB, 1.4 MHz, FDD and TDD",
+                 [s for seed in seeds for tdd in (False, True)
+                  for s in search_sums(aligned_site("1.4", seed, tdd, 12.0), seed, half_frames)[0]])
+    for tdd, backoff_db in ((False, 12.0), (True, 12.0), (True, 16.0)):
+        below += print_levels(f"three aligned sectors, 10 dB, 20 MHz, {'TDD' if tdd else 'FDD'}, {backoff_db:g} dB backoff",
+                     [s for seed in seeds for s in search_sums(aligned_site("20", seed, tdd, backoff_db), seed, half_frames)[0]])
+    # the second site 3 dB down and 192 native samples (12 search samples) later
+    below += print_levels("two aligned sites of three sectors, 3 dB apart, 10 dB, 20 MHz, FDD",
+                 [s for seed in range(6) for s in search_sums(aligned_site("20", seed, False, 12.0,
+                                                                           ((0.0, 0.0), (192.0, -3.0)), 3),
+                                                              seed, half_frames)[0]])
+    return below
 
 
 def three_path_timing(seed, spacing):
@@ -162,20 +231,10 @@ def seed_error_timing(seed_error):
     return timing_rms(results, planted, num)
 
 
-def print_search_levels():
-    for bandwidth, seeds in (("1.4", range(8)), ("20", range(3))):
-        lone, aligned, noise = search_levels(bandwidth, seeds)
-        for snr_db, values in lone.items():
-            print(f"search sum over 4 half-frames, lone cell, {bandwidth} MHz, {snr_db} dB, {len(values)} seeds: "
-                  f"{min(values):.3f} to {max(values):.3f}")
-        print(f"search sum, three aligned sectors, {bandwidth} MHz, 10 dB, {len(seeds)} seeds: "
-              f"{aligned.min():.3f} to {aligned.max():.3f}")
-        print(f"search sum, noise only, {bandwidth} MHz, largest of {len(seeds)} cycles: {max(noise):.3f}")
-
-
 def main():
     if sys.argv[1:] == ["search"]:
-        print_search_levels()
+        below = print_search_levels()
+        print(f"ERROR: {below} planted cells below the reset threshold" if below else "TEST PASSED")
         return
     for seed_error in (0.1, 0.25, 0.4):
         locked, rms = seed_error_timing(seed_error)

@@ -51,3 +51,14 @@ test-search_pss_wrap: $(SEARCH_VECTORS)/search_pss_wrap_config.txt
 
 test-search_pss_side_peaks: $(SEARCH_VECTORS)/search_pss_side_peaks_config.txt
 	$(call sim_run,search_pss_side_peaks,tb_hoh_pss_search,dv/unit/search/tb.f,8,+prefix=$(SEARCH_VECTORS)/search_pss_side_peaks)
+
+# Outside CI: the noise-only maxima and the sums of the listed cases at the reset search settings,
+# from the reference model alone
+MEASURES += measure-search_levels
+
+measure-search_levels:
+	@mkdir -p $(SIM_DIR)/search_levels
+	@rm -f $(SIM_DIR)/search_levels/verdict
+	@date +%s > $(SIM_DIR)/search_levels/started
+	@status=0; $(PYTHON) dv/model/probes.py search > $(SIM_DIR)/search_levels/sim.log 2>&1 || status=$$?; \
+	  $(call sim_verdict,search_levels,$$status,^(ERROR|FATAL):)

@@ -128,9 +128,11 @@ already checks the same rule it is named beside it.
        Every sector must reach PENDING with its planted identity, no other
        identity and no second entry may, and the run ends when all three are
        confirmed (at most four frames).
-     - up to 15,000,000
+     - 12,472,334
      - 
-     - fails, known issue
+     - passes at two half-frames and 0x2000: PENDING with identities 394,
+       395 and 393 at cycles 5,713,924, 9,093,123 and 12,472,322, three of
+       six confirmations rejected
    * - ``top_sectors_20m``
      - As ``top_sectors_1m4`` at 20 MHz, three frames, under ``make
        measure`` rather than ``make test`` because of its run time.

@@ -129,9 +129,11 @@ already checks the same rule it is named beside it.
        Every sector must reach PENDING with its planted identity, no other
        identity and no second entry may, and the run ends when all three are
        confirmed (at most four frames).
-     - up to 15,000,000
+     - 12,472,334
      - 
-     - fails, known issue
+     - passes at two half-frames and 0x2000: PENDING with identities 394,
+       395 and 393 at cycles 5,713,924, 9,093,123 and 12,472,322, three of
+       six confirmations rejected
    * - ``top_sectors_20m``
      - As ``top_sectors_1m4`` at 20 MHz, three frames, under ``make
        measure`` rather than ``make test`` because of its run time.
@@ -984,10 +986,11 @@ and give its measured results.
      - ``search_decim_response``, ``search_pss_gen_replicas``,
        ``search_pss_planted``, ``search_noise_only``,
        ``search_dr7_invalid_first_half_frame``, ``search_soft_reset``,
-       ``search_pss_wrap``
+       ``search_pss_wrap``, ``search_pss_side_peaks``
      - Decimator response, replicas, metric, hypotheses and peak list
        against the model, invalid windows in the first half-frame, soft
-       reset, cells at the half-frame wrap
+       reset, cells at the half-frame wrap, side peaks of a strong cell
+       removed while a cell 9 dB weaker on another root keeps its entry
    * - FFT
      - ``fft_sqnr``, ``fft_mixed``, ``fft_exponent``, ``fft_latency``,
        ``fft_tag``, ``fft_reset``

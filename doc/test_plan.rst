@@ -127,7 +127,8 @@ already checks the same rule it is named beside it.
        search with every search and confirmation register at its reset value.
        Every sector must reach PENDING with its planted identity, no other
        identity and no second entry may, and the run ends when all three are
-       confirmed (at most four frames).
+       confirmed (at most four frames). Under ``make measure``, because the
+       three confirmations need about seven frames at these settings.
      - up to 15,000,000
      - 
      - fails, known issue
@@ -136,7 +137,7 @@ already checks the same rule it is named beside it.
        measure`` rather than ``make test`` because of its run time.
      - up to 11,000,000
      - 
-     - not run
+     - fails, known issue
 
 ``dv/known_issues.txt`` gives the reason for each failure. ``top_smoke_1m4``
 reaches PENDING 6.2 ms after the first peak list and has 5 records after lock

@@ -1,8 +1,7 @@
-# Three aligned sectors of one TDD site, found by search and confirmed. The 20 MHz run adds about
-# half an hour of simulation, so it runs with the long runs of make measure, not per landing.
-SECTORS_TESTS := top_sectors_1m4
-SECTORS_LONG := top_sectors_20m
-TESTS += $(SECTORS_TESTS)
+# Three aligned sectors of one TDD site, found by search and confirmed. At the reset search
+# settings the second peak list comes after about four frames and the three confirmations need
+# about seven, 15 to 24 million cycles, so both runs are long runs of make measure.
+SECTORS_LONG := top_sectors_1m4 top_sectors_20m
 MEASURES += $(addprefix test-,$(SECTORS_LONG))
 
 SECTORS = $(BUILD)/sectors
@@ -24,4 +23,4 @@ test-$(1): $(SECTORS)/$(1)/truth.txt
 	$$(call sim_run,$(1),tb_scanner,dv/tb/tb_scanner.f,1,+test=$(1) +run=$(SECTORS)/$(1) +seed=1 +max_cycles=$(SECTORS_CYCLES_$(1)))
 endef
 
-$(foreach test,$(SECTORS_TESTS) $(SECTORS_LONG),$(eval $(call sectors_rule,$(test))))
+$(foreach test,$(SECTORS_LONG),$(eval $(call sectors_rule,$(test))))

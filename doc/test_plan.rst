@@ -1045,6 +1045,13 @@ confirmation, about 19 ms.
        within 25 ms), no false cell on the noise carrier
      - 8,476,130
      - as above
+   * - ``measure-target_cold_1``
+     - carrier 0's trial of the seed-1 pair correct in a record at 18.66 ms
+       (0.094 sample), no false cell on the noise carrier. The run was made
+       with the same plusargs and ``+good_wanted=1``.
+     - 6,780,007
+     - the current design, on which the seed-1 pair misses carrier 0's
+       trial
 
 Four trials of eight therefore give three correct, and two noise runs of
 eight give no false cell. The frequency runs, ``test-top_target_false_cells``,

@@ -53,6 +53,11 @@ TARGET_COLD_RUNS := test-top_target_acquisition test-top_target_false_cells $(ad
 TARGET_COLD_LOGS := $(foreach run,$(TARGET_COLD_RUNS),$(SIM_DIR)/$(subst test-,,$(subst measure-,,$(run)))/sim.log)
 $(foreach seed,$(TARGET_COLD_SEEDS),$(eval $(call target_run,measure,target_cold_$(seed),top_target_cold,$(seed),10000000,3,+kinds=TN)))
 
+# Carrier 0's trial of the seed-1 pair with noise on carrier 1, to tell a fault of that trial from
+# one of two confirmations on both carriers at once. It is not one of the eight trials above.
+MEASURES += measure-target_cold_1
+$(eval $(call target_run,measure,target_cold_1,top_target_cold,1,10000000,3,+kinds=TN))
+
 measure-target_cold:
 	@mkdir -p $(SIM_DIR)/target_cold
 	@date +%s > $(SIM_DIR)/target_cold/started

@@ -186,7 +186,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | issue | reason |
 |---|---|
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design at the start of the last round of changes and meet their targets; the frequency runs, four of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made, and one acquisition trial of the four made (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
-| `top_target_acquisition` | a regression: the seed-1 pair of trials, both correct on the design at the start of the last round of changes, now gives carrier 1 correct at 21.31 ms and carrier 0 no record within 25 ms; the cause, most likely among that round's confirmation changes, has not been found |
+| `top_target_acquisition` | a regression: the seed-1 pair of trials, both correct on the design at the start of the last round of changes, now gives carrier 1 correct at 21.31 ms and carrier 0 no record within 25 ms; carrier 0's trial alone, with noise on carrier 1, is correct at 18.66 ms (`make measure-target_cold_1`), so the miss comes with the trial on the other carrier; the cause, most likely among that round's confirmation changes, has not been found |
 | `top_sectors_1m4` (`make measure`) | three equal aligned sectors at reset settings: confirmations now end in time (one PENDING with identity 394, one rejected from a peak at the wrong frequency hypothesis), but the second peak list comes at the end of the four-frame waveform, so the other sectors are never confirmed; the run needs about seven frames or two half-frames a search cycle |
 | `top_sectors_20m` (`make measure`) | at 20 MHz and 10 dB the three equal sectors give a summed metric of 0.199 in the model against the reset `DETECT_THRESHOLD` of 0.375, so no peak is listed, although the search manual expects the reset threshold to list them |
 | `top_mixed_carriers` (`make measure`) | the 15 MHz FDD cell is confirmed with its prefix and duplex alone; with the TDD carrier's backoff raised, both carriers started confirmations and none ended in the run, on the design before confirmations were bounded; not run since |

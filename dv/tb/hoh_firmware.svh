@@ -1,3 +1,10 @@
+// a PENDING entry that firmware leaves unanswered, and the cycle it was first seen in
+typedef struct {
+  int unsigned cell_number;
+  int unsigned cell_id;
+  longint cycle;
+} hoh_pending_seen_t;
+
 class hoh_firmware;
   hoh_axil_master bus;
   hoh_scoreboard scoreboard;
@@ -9,6 +16,10 @@ class hoh_firmware;
   int unsigned ring_size = 16;
   int unsigned ring_rd = 0;
   longint pending_delay_cycles = 0;
+  bit answer_carrier[2] = '{1'b1, 1'b1};
+  longint answer_due[int unsigned];
+  hoh_pending_seen_t unanswered[$];
+  int unsigned unanswered_gen[int unsigned];
   int unsigned search_half_frames = 4;
   int unsigned ring_service_every = 1;
   int unsigned record_irqs = 0;
@@ -147,21 +158,53 @@ class hoh_firmware;
     scoreboard.entry_cell_id[cell_number] = cell_id;
   endtask
 
-  // every PENDING cell gets its pilot table and table-ready, after the chosen delay
+  // Every PENDING cell of an answered carrier gets its pilot table and table-ready, the chosen delay
+  // after it was first seen, while the interrupt service goes on. The other carriers' PENDING
+  // entries are only noted.
   task answer_pending();
     logic [31:0] map;
+    bus.read_ok(HOH_CELL_PENDING_MAP, map);
+    for (int c = 0; c < int'(carriers); c++) bus.read_ok(carrier_reg(c, HOH_CONFIRM_STARTS), confirm_starts_at_pending[c]);
+    for (int unsigned cell_number = 0; cell_number < 16; cell_number++) begin
+      if (!map[cell_number]) continue;
+      if (!answer_carrier[cell_number / 8]) note_unanswered(cell_number);
+      else if (!answer_due.exists(cell_number)) answer_due[cell_number] = pins.cb.cycle + pending_delay_cycles;
+    end
+    answer_due_cells();
+  endtask
+
+  // one note for each generation of an entry
+  task note_unanswered(int unsigned cell_number);
+    logic [31:0] status;
+    hoh_pending_seen_t seen;
+    int unsigned gen;
+    bus.read_ok(cell_reg(cell_number, HOH_CELL_STATUS), status);
+    if ((status & HOH_CELL_STATUS_STATE_MASK) != HOH_CELL_PENDING) return;
+    gen = (status >> HOH_CELL_STATUS_GEN_SHIFT) & HOH_CELL_STATUS_GEN_MASK;
+    if (unanswered_gen.exists(cell_number) && unanswered_gen[cell_number] == gen) return;
+    unanswered_gen[cell_number] = gen;
+    seen.cell_number = cell_number;
+    seen.cell_id = (status >> HOH_CELL_STATUS_CELL_ID_SHIFT) & HOH_CELL_STATUS_CELL_ID_MASK;
+    seen.cycle = pins.cb.cycle;
+    unanswered.push_back(seen);
+    hoh_tb_log::note($sformatf("cell %0d (id %0d) pending, left unanswered", cell_number, seen.cell_id));
+  endtask
+
+  task answer_due_cells();
     logic [31:0] status;
     int unsigned result;
     int unsigned reason;
     int unsigned cell_id;
     int unsigned gen;
-    bus.read_ok(HOH_CELL_PENDING_MAP, map);
-    for (int c = 0; c < int'(carriers); c++) bus.read_ok(carrier_reg(c, HOH_CONFIRM_STARTS), confirm_starts_at_pending[c]);
-    if (pending_delay_cycles > 0) repeat (pending_delay_cycles) @(pins.cb);
+    bit due;
+    due = 1'b0;
+    foreach (answer_due[cell_number]) if (answer_due[cell_number] <= pins.cb.cycle) due = 1'b1;
+    if (!due) return;
     for (int c = 0; c < int'(carriers); c++) bus.read_ok(carrier_reg(c, HOH_CONFIRM_STARTS), confirm_starts_at_answer[c]);
     bus.read_ok(HOH_CELL_PENDING_MAP, pending_map_at_answer);
     for (int unsigned cell_number = 0; cell_number < 16; cell_number++) begin
-      if (!map[cell_number]) continue;
+      if (!answer_due.exists(cell_number) || answer_due[cell_number] > pins.cb.cycle) continue;
+      answer_due.delete(cell_number);
       bus.read_ok(cell_reg(cell_number, HOH_CELL_STATUS), status);
       cell_id = (status >> HOH_CELL_STATUS_CELL_ID_SHIFT) & HOH_CELL_STATUS_CELL_ID_MASK;
       gen = (status >> HOH_CELL_STATUS_GEN_SHIFT) & HOH_CELL_STATUS_GEN_MASK;
@@ -216,6 +259,7 @@ class hoh_firmware;
     while (pins.cb.cycle < until_cycle) begin
       @(pins.cb);
       if (pins.cb.irq) handle_irq();
+      if (answer_due.size() > 0) answer_due_cells();
     end
     scoreboard.process();
   endtask

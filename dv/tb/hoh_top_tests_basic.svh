@@ -38,29 +38,65 @@ class hoh_test_basic extends hoh_top_test_sized;
   endtask
 endclass
 
-// one cell at 1.4 MHz, found by search, confirmed, answered and tracked
+// One cell at 1.4 MHz, found by search, confirmed, answered and tracked. With +hold_pending the
+// answer waits for the next search cycle, as in top_pending_delay, before the cell is tracked to lock.
+// With +noise_carrier the second carrier, which has no cell, is searched as a false-cell run.
 class hoh_test_smoke extends hoh_test_basic;
+  bit hold_pending = 1'b0;
+  bit noise_carrier = 1'b0;
+  int unsigned search_frames = 4;
+
   function new(hoh_env env, int unsigned wanted = 0);
     super.new(env, wanted);
     search = 1'b1;
+    noise_carrier = $test$plusargs("noise_carrier");
+    if ($test$plusargs("hold_pending")) begin
+      hold_pending = 1'b1;
+      search_frames = 6;
+    end
   endfunction
 
-  // two half-frames a search cycle keep the run to four frames
+  // two half-frames a search cycle keep the run to four frames, six with the held answer
   virtual function void configure();
     env.firmware.search_half_frames = 2;
     env.scoreboard.check_model_loops = 1'b0;
+    if (hold_pending) env.firmware.pending_delay_cycles = longint'(env.firmware.search_half_frames) * 9600 * 176 + 1000;
+    if (noise_carrier) env.firmware.answer_carrier[1] = 1'b0;
   endfunction
 
   virtual function hoh_scenario make_scenario();
     hoh_scn_search scenario;
     scenario = new();
-    scenario.search_frames = 4;
+    scenario.search_frames = search_frames;
     return scenario;
   endfunction
 
-  // the second carrier has no cell and is left off to halve the search load of the run
+  // the second carrier has no cell and is left off, to halve the search load, unless it is the noise run
   virtual function int unsigned started_carriers();
-    return 1;
+    return noise_carrier ? 2 : 1;
+  endfunction
+
+  // PENDING entries of the noise carrier within 20 ms of its first sample are false cells
+  function void check_false_cells();
+    longint limit;
+    int unsigned found;
+    string identities;
+    if (!hoh_tb_log::check(env.sync[1].grid != null, "target_false_cells", "the noise carrier never started")) return;
+    limit = env.sync[1].grid.tick(0) + NOISE_RUN_CYCLES;
+    found = 0;
+    identities = "";
+    foreach (env.firmware.unanswered[n])
+      if (env.firmware.unanswered[n].cell_number / 8 == 1 && env.firmware.unanswered[n].cycle <= limit) begin
+        found++;
+        identities = {identities, $sformatf(" %0d", env.firmware.unanswered[n].cell_id)};
+      end
+    void'(hoh_tb_log::check(env.pins.cb.cycle > limit, "target_false_cells",
+                            $sformatf("the run ended in cycle %0d, before 20 ms of noise in cycle %0d", env.pins.cb.cycle, limit)));
+    void'(hoh_tb_log::check(found <= FALSE_CELLS_ALLOWED, "target_false_cells",
+                            $sformatf("carrier 1: %0d cells confirmed on noise:%s", found, identities)));
+    hoh_target_figure($sformatf("false cells, 1.4 MHz noise, seed %0d carrier 1, 20 ms", env.scenario.seed),
+                      $sformatf("%0d confirmed%s", found, (found > 0) ? {" (identities", identities, ")"} : ""),
+                      $sformatf("at most %0d over %0d runs of 20 ms", FALSE_CELLS_ALLOWED, FALSE_CELL_RUNS));
   endfunction
 
   // cell table counters of carrier 0 in the log whenever they change
@@ -81,51 +117,34 @@ class hoh_test_smoke extends hoh_test_basic;
     end
   endtask
 
+  // The held answer is checked at the second record, where top_pending_delay stops, and the run
+  // then goes on to the LOCKED records.
   virtual task body();
     hoh_tb_log::require("record_latency");
     hoh_tb_log::require("truth_identity");
     hoh_tb_log::require("lock_rule");
     hoh_tb_log::require("truth_frame_start");
     hoh_tb_log::require("truth_freq_offset");
+    if (hold_pending) begin
+      hoh_tb_log::require("pending_single_entry");
+      hoh_tb_log::require("pending_one_entry");
+    end
+    if (noise_carrier) hoh_tb_log::require("target_false_cells");
     set_lock_slots();
     bring_up();
     fork
       watch_cells();
     join_none
+    if (hold_pending) begin
+      locked_only = 1'b0;
+      serve_slots();
+      check_single_entry();
+      locked_only = 1'b1;
+    end
     serve_slots();
     stop_run();
+    if (noise_carrier) check_false_cells();
   endtask
-
-  // The confirmed frame start can be a few samples off, and the delay loop takes about 30 slots to
-  // settle from it. Lock is declared after 8 settled slots rather than 20, so that four frames end
-  // with several LOCKED records.
-  task set_lock_slots();
-    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_LOCK_WINDOWS),
-                     (UNLOCK_SLOTS << HOH_UNLOCK_SLOTS_SHIFT) | (8 << HOH_LOCK_SLOTS_SHIFT));
-    env.scoreboard.lock_slots = 8;
-  endtask
-endclass
-
-// PENDING answered only after the next search cycle, whose peak of the same cell must start nothing
-class hoh_test_pending_delay extends hoh_test_smoke;
-  function new(hoh_env env, int unsigned wanted = 0);
-    super.new(env, wanted);
-    locked_only = 1'b0;
-  endfunction
-
-  // PENDING near 16 ms, the next peak list at 20 ms and table-ready near 26 ms, so the third frame
-  // still holds records of the cell
-  virtual function hoh_scenario make_scenario();
-    hoh_scn_search scenario;
-    scenario = new();
-    scenario.search_frames = 3;
-    return scenario;
-  endfunction
-
-  virtual function void configure();
-    super.configure();
-    env.firmware.pending_delay_cycles = longint'(env.firmware.search_half_frames) * 9600 * 176 + 1000;
-  endfunction
 
   // exactly one entry of the carrier holds the planted identity
   task check_single_entry();
@@ -149,13 +168,34 @@ class hoh_test_pending_delay extends hoh_test_smoke;
 
     // A peak of the cell more than two positions from its entry may start a confirmation, which
     // must end FREE on the identity, so only the PENDING map after the delay is checked.
-    void'(hoh_tb_log::check($countones(env.firmware.pending_map_at_answer) == 1, "pending_one_entry",
-                            $sformatf("CELL_PENDING_MAP 0x%04x after the next search cycle",
-                                      env.firmware.pending_map_at_answer)));
+    void'(hoh_tb_log::check($countones(env.firmware.pending_map_at_answer[8 * planted.carrier +: 8]) == 1,
+                            "pending_one_entry", $sformatf("CELL_PENDING_MAP 0x%04x after the next search cycle",
+                                                           env.firmware.pending_map_at_answer)));
     hoh_tb_log::note($sformatf("CONFIRM_STARTS %0d at PENDING, %0d at table-ready, %0d at the end",
                                env.firmware.confirm_starts_at_pending[planted.carrier],
                                env.firmware.confirm_starts_at_answer[planted.carrier], starts));
   endtask
+
+  // The confirmed frame start can be a few samples off, and the delay loop takes about 30 slots to
+  // settle from it. Lock is declared after 8 settled slots rather than 20, so that four frames end
+  // with several LOCKED records.
+  task set_lock_slots();
+    env.bus.write_ok(env.firmware.carrier_reg(0, HOH_LOCK_WINDOWS),
+                     (UNLOCK_SLOTS << HOH_UNLOCK_SLOTS_SHIFT) | (8 << HOH_LOCK_SLOTS_SHIFT));
+    env.scoreboard.lock_slots = 8;
+  endtask
+endclass
+
+// PENDING answered only after the next search cycle, whose peak of the same cell must start nothing.
+// PENDING comes near 16 ms, the next peak list at 20 ms and table-ready near 26 ms, so the third
+// frame still holds records of the cell.
+class hoh_test_pending_delay extends hoh_test_smoke;
+  function new(hoh_env env, int unsigned wanted = 0);
+    super.new(env, wanted);
+    locked_only = 1'b0;
+    hold_pending = 1'b1;
+    search_frames = 3;
+  endfunction
 
   virtual task body();
     hoh_tb_log::require("record_latency");

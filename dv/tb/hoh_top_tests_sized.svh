@@ -26,6 +26,16 @@ function automatic void hoh_figure(string name, string value, string requirement
   $display("FIGURE %s | %s | %s | %s", name, value, requirement, met ? "met" : "NOT MET");
 endfunction
 
+// One line per target figure. make measure prints these lines from every log.
+function automatic void hoh_target_figure(string name, string value, string requirement);
+  $display("FIGURE %s: %s (requirement %s)", name, value, requirement);
+endfunction
+
+localparam int unsigned FALSE_CELLS_ALLOWED = 1;
+localparam int unsigned FALSE_CELL_RUNS = 8;
+// 20 ms at 337.92 MHz
+localparam longint NOISE_RUN_CYCLES = 6_758_400;
+
 function automatic longint hoh_signed48(longint unsigned value);
   longint unsigned wrapped;
   wrapped = value & INDEX_MASK;

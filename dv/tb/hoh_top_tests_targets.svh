@@ -3,17 +3,8 @@ localparam longint ACQUISITION_CYCLES = 8_448_000;
 localparam real ACQUISITION_TIMING = 0.5;
 localparam int unsigned ACQUISITION_TRIALS = 8;
 localparam int unsigned ACQUISITION_GOOD = 7;
-localparam int unsigned FALSE_CELLS_ALLOWED = 1;
-localparam int unsigned FALSE_CELL_RUNS = 8;
-// 20 ms at 337.92 MHz
-localparam longint NOISE_RUN_CYCLES = 6_758_400;
 // after the last modelled record, against 168,960 cycles to the next
 localparam longint MODELLED_MARGIN = 40_000;
-
-// One line per figure. make measure prints these lines from every log.
-function automatic void hoh_target_figure(string name, string value, string requirement);
-  $display("FIGURE %s: %s (requirement %s)", name, value, requirement);
-endfunction
 
 // three paths at 0, s and 3s samples, or a single path
 class hoh_target_cell extends hoh_cell_spec;

@@ -20,10 +20,12 @@ $(1)-$(2): $(TARGETS)/$(2)/truth.txt
 	$$(call sim_run,$(2),tb_scanner,dv/tb/tb_scanner.f,$(4),+test=$(3) +run=$(TARGETS)/$(2) +seed=$(4) +max_cycles=$(5) +frames=$(6) $(7))
 endef
 
-# Per landing: the first records after lock of the measured scenarios, one trial pair and one noise
-# pair. The timing run holds the single path on carrier 0 and the three paths on carrier 1.
-TARGET_TESTS := top_target_timing top_target_freq top_target_acquisition top_target_false_cells
+# Per landing: the first records after lock of the measured scenarios and one trial pair. The timing
+# run holds the single path on carrier 0 and the three paths on carrier 1. The noise pair runs in
+# make measure, because carrier 1 of top_smoke_1m4 is a false-cell run per landing.
+TARGET_TESTS := top_target_timing top_target_freq top_target_acquisition
 TESTS += $(TARGET_TESTS)
+MEASURES += test-top_target_false_cells
 
 $(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=6 +spread1=3.3))
 $(eval $(call target_run,test,top_target_freq,top_target_freq,2,6000000,3,+after_lock=6 +offset0=563 +offset1=-563))

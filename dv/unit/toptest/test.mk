@@ -1,16 +1,19 @@
 TOPTEST_NAMES := top_smoke_1m4 top_seeded_track top_pending_delay top_reset_traffic top_backpressure
-TESTS += $(TOPTEST_NAMES)
+TOPTEST_ALONE := top_seeded_track top_pending_delay
+TESTS += $(filter-out $(TOPTEST_ALONE),$(TOPTEST_NAMES))
 
 # Each test stops once its case is shown (hoh_top_tests_basic.svh). The same tests over the whole
-# waveform run outside CI.
-MEASURES += $(addprefix test-,$(addsuffix _full,$(TOPTEST_NAMES)))
+# waveform run outside CI. Per landing, top_smoke_1m4 holds its answer for a search cycle, so that
+# it also shows the case of top_pending_delay, and carrier 1 of top_target_freq tracks a seeded
+# 1.4 MHz cell to lock with the checks of top_seeded_track. Both of these run alone outside CI.
+MEASURES += $(addprefix test-,$(TOPTEST_ALONE)) $(addprefix test-,$(addsuffix _full,$(TOPTEST_NAMES)))
 
 TOPTEST = $(BUILD)/toptest
 TOPTEST_MODEL = $(wildcard dv/model/hoh_model/*.py) dv/tb/truth_table.py
 
-# model records of every slot of the four-frame run
+# model records of every slot of the run, six frames for top_smoke_1m4
 TOPTEST_SLOTS = 60
-TOPTEST_SLOTS_top_smoke_1m4 = 80
+TOPTEST_SLOTS_top_smoke_1m4 = 120
 
 # The scenario pass draws the scenario in the simulator, the model turns it into waveform, tables and
 # expected records, and the run pass draws it again and checks that it matches the file. Arguments:
@@ -21,7 +24,7 @@ define toptest_rule
 $(TOPTEST)/$(1)/truth.txt: $(TOPTEST_MODEL) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(TOPTEST)/$(1)
 	@rm -f $(TOPTEST)/$(1)/scenario.json $$@
-	$$(call sim_run,$(1)_scenario,tb_scanner,dv/tb/tb_scanner.f,$(3),+test=$(2) +run=$(TOPTEST)/$(1) +seed=$(3) +scenario_only)
+	$$(call sim_run,$(1)_scenario,tb_scanner,dv/tb/tb_scanner.f,$(3),+test=$(2) +run=$(TOPTEST)/$(1) +seed=$(3) $(5) +scenario_only)
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model waveform $(TOPTEST)/$(1)/scenario.json $(TOPTEST)/$(1)
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST)/$(1) --carrier 0 --slots $(or $(TOPTEST_SLOTS_$(2)),$(TOPTEST_SLOTS))
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST)/$(1) --carrier 1 --slots $(or $(TOPTEST_SLOTS_$(2)),$(TOPTEST_SLOTS))
@@ -32,7 +35,7 @@ test-$(1):
 	$$(call sim_run,$(1),tb_scanner,dv/tb/tb_scanner.f,$(3),+test=$(2) +run=$(TOPTEST)/$(1) +seed=$(3) +max_cycles=$(4) $(5))
 endef
 
-$(eval $(call toptest_rule,top_smoke_1m4,top_smoke_1m4,1,14500000))
+$(eval $(call toptest_rule,top_smoke_1m4,top_smoke_1m4,1,21000000,+hold_pending +noise_carrier))
 $(eval $(call toptest_rule,top_seeded_track,top_seeded_track,1,5500000))
 $(eval $(call toptest_rule,top_pending_delay,top_pending_delay,1,11000000))
 $(eval $(call toptest_rule,top_reset_traffic,top_reset_traffic,1,4000000))

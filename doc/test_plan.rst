@@ -74,22 +74,29 @@ already checks the same rule it is named beside it.
      - Wall (s)
      - Result
    * - ``top_smoke_1m4``
-     - One FDD cell at 1.4 MHz found by search, confirmed, answered and
-       tracked, four frames on carrier 0 with ``LOCK_SLOTS`` at 8.
-     - 13,600,000
-     - 2,880 (machine loaded)
-     - passes
+     - One FDD cell at 1.4 MHz found by search on carrier 0, confirmed, and
+       answered with table-ready only after the next search cycle
+       (``+hold_pending``). At the cell's second record, one entry only was
+       PENDING after that search cycle, and one entry holds the identity.
+       The cell is then tracked with ``LOCK_SLOTS`` at 8 until it has two
+       ``LOCKED`` records, in a six-frame waveform. Carrier 1 has no cell
+       and is searched as a false-cell run (``+noise_carrier``).
+     - 11,728,075
+     - 2,637 (machine loaded)
+     - passes, no false cell
    * - ``top_seeded_track``
      - One seeded FDD cell at 1.4 MHz, two frames, records against the model
-       and after lock against the truth.
+       and after lock against the truth. Under ``make measure``, because
+       carrier 1 of ``top_target_freq`` tracks a seeded 1.4 MHz cell to lock
+       with the same checks in ``make test``.
      - 6,847,000
      - 739
      - passes
    * - ``top_pending_delay``
-     - As ``top_smoke_1m4`` with table-ready held for one search cycle after
-       PENDING, three frames and ``LOCK_SLOTS`` at its reset value. After
-       the next search cycle one entry only is PENDING, and one entry holds
-       the identity at the end.
+     - As ``top_smoke_1m4`` with the held answer, three frames,
+       ``LOCK_SLOTS`` at its reset value and no lock, ending at the cell's
+       second record. Under ``make measure``, because ``top_smoke_1m4``
+       makes the same checks at the same point of its run.
      - 10,147,000
      - 1,727
      - passes
@@ -991,13 +998,16 @@ because the model leaves out the last slots of the waveform. All runs are in
      - Right identity and a frame start within half a sample in a record
        written within 25 ms of the first sample, in at least 7 of 8 trials
      - ``top_target_acquisition``, two trials, ends when both succeed
-       (6,320,006)
-     - ``measure-target_cold``: the two short runs and six more of one trial
-       and one noise carrier each
+       (6,320,006, or 8,476,164 when a trial misses)
+     - ``measure-target_cold``: ``test-top_target_acquisition``,
+       ``test-top_target_false_cells`` and six more runs of one trial and
+       one noise carrier each
    * - False cells, 20 ms of noise on a carrier
      - At most one cell confirmed over eight runs
-     - ``top_target_false_cells``, two noise carriers (6,780,006)
-     - ``measure-target_cold``
+     - carrier 1 of ``top_smoke_1m4``, which leaves PENDING entries
+       unanswered (11,728,075 with carrier 0)
+     - ``measure-target_cold``, with ``test-top_target_false_cells`` (two
+       noise carriers, 6,780,006)
    * - Delay spread sweep, s = 1.7 to 6.5 samples
      - Timing RMS reported, no target
      - none
@@ -1145,6 +1155,15 @@ does not pass.
        the restart.
      - Slots missing on the other carrier, measured records after the
        restart
+   * - ``test-top_pending_delay``, ``test-top_seeded_track``,
+       ``test-top_target_false_cells``, ``test-top_sectors_1m4``
+     - The tests that left ``make test`` (see Cost of make test), at their
+       lengths there.
+     - Their own checks
+   * - ``measure-target_cold_1``
+     - Carrier 0's trial of the seed-1 pair, with noise on carrier 1, outside
+       the eight trials of ``measure-target_cold``.
+     - Acquisition trial and false cells
 
 ``make measure-load_aligned`` was run once (6,869,569 cycles, 3,956 s on the
 loaded machine). It dropped no job over the 6,758,400 cycles of tracking after
@@ -1175,6 +1194,283 @@ to 25 times faster (47,000 cycles per second for ``top_seeded_track``), which
 gives about 20 minutes for the longest run and about half an hour for the set
 on 8 cores. These are estimates from the cycle counts, not a measured run
 time.
+
+Cost of make test
+-----------------
+
+The whole CI run must end within 100 minutes on two cores, so ``make test`` is
+held to 150 CPU-minutes in all. The top-level tests take most of it, and
+their cost follows the clock cycles that their run pass simulates, because the
+simulator evaluates the whole design at every clock. The scenario pass, the
+waveform generator and the model add 10 to 70 CPU-seconds to a test. The
+rates below are cycles of a run pass per CPU-second in the main simulator,
+from the user and system time of whole make targets on a machine shared with
+other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Kind of run
+     - Cycles per CPU-second
+     - Measured by
+   * - Cold search at 1.4 MHz on two carriers, one cell tracked
+     - 8,000 to 8,500
+     - ``test-top_smoke_1m4``, the seed-1 trial and noise run of
+       ``measure-target_cold_1``
+   * - Seeded cells, 1.4 to 20 MHz
+     - 5,400 to 7,800, 6,500 in the estimates
+     - ``test-top_bw_1m4_3m``, ``test-top_bw_15m_20m``,
+       ``test-top_reset_traffic``, ``test-top_backpressure``
+   * - Full load, 16 cells at 20 MHz
+     - 2,400
+     - ``test-top_load_spread``
+   * - Receiver
+     - 4,350
+     - ``test-top_rx_evm_qpsk_mrc_1m4``
+
+The table gives every top-level test of ``make test`` with the cycles of its
+run pass and its CPU time. A measured figure is that of its make target on the
+current design. An estimated one takes the cycles of the test's last run in
+this plan, some of them on earlier designs, at the rate of its kind, and adds
+the model's share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 28 16 12 12
+
+   * - Test
+     - Kind
+     - Cycles
+     - CPU (s)
+     - Figure
+   * - ``top_smoke_1m4``
+     - cold search, 1.4 MHz, two carriers
+     - 11,728,075
+     - 1,398
+     - measured
+   * - ``top_target_acquisition``
+     - cold search, 1.4 MHz, two carriers
+     - 8,476,164
+     - 1,077
+     - estimated
+   * - ``top_target_timing``
+     - seeded, 20 MHz
+     - 5,741,190
+     - 953
+     - estimated
+   * - ``top_target_freq``
+     - seeded, 20 and 1.4 MHz
+     - 4,521,188
+     - 766
+     - estimated
+   * - ``top_reset_traffic``
+     - seeded, 1.4 and 3 MHz
+     - 3,145,133
+     - 438
+     - measured
+   * - ``top_backpressure``
+     - seeded, 1.4 MHz
+     - 3,794,686
+     - 485
+     - measured
+   * - ``top_bw_1m4_3m``
+     - seeded, 1.4 and 3 MHz
+     - 1,421,186
+     - 274
+     - measured
+   * - ``top_bw_5m_10m``
+     - seeded, 5 and 10 MHz
+     - 1,420,919
+     - 264
+     - estimated
+   * - ``top_bw_15m_20m``
+     - seeded, 15 and 20 MHz
+     - 1,441,186
+     - 294
+     - measured
+   * - ``top_offset_half``
+     - seeded, 1.4 MHz
+     - 1,420,919
+     - 231
+     - estimated
+   * - ``top_gap_window``
+     - seeded, 1.4 MHz
+     - 1,760,916
+     - 283
+     - estimated
+   * - ``top_wrap_pps``
+     - seeded, 1.4 MHz
+     - 3,955,000
+     - 620
+     - estimated
+   * - ``top_load_spread``
+     - full load, 20 MHz
+     - 700,561
+     - 330
+     - measured
+   * - ``top_soft_reset_load``
+     - full load, 20 MHz
+     - 1,256,850
+     - 569
+     - estimated
+   * - ``top_disable_load``
+     - full load, 20 MHz
+     - 1,256,850
+     - 569
+     - estimated
+   * - ``top_dma_error``
+     - seeded, 1.4 MHz
+     - 1,703,000
+     - 282
+     - estimated
+   * - ``top_ring_full``
+     - seeded, 1.4 MHz
+     - 1,398,000
+     - 235
+     - estimated
+   * - ``top_snapshot``
+     - seeded, 1.4 MHz
+     - 2,379,000
+     - 386
+     - estimated
+   * - ``top_irq``
+     - seeded, 1.4 MHz
+     - 3,473,000
+     - 554
+     - estimated
+   * - ``top_soft_reset_each``
+     - seeded, 1.4 MHz
+     - 1,693,000
+     - 280
+     - estimated
+   * - ``top_rx_smoke``
+     - receiver
+     - 2,042,000
+     - 484
+     - estimated
+   * - ``top_rx_evm_qpsk_mrc_1m4``
+     - receiver
+     - 657,357
+     - 165
+     - measured
+   * - ``top_rx_evm_64qam_mmse_20m``
+     - receiver
+     - 657,552
+     - 181
+     - estimated
+   * - ``top_rx_seeded``
+     - receiver
+     - 1,164,000
+     - 283
+     - estimated
+   * - ``top_rx_backpressure``
+     - receiver
+     - 826,000
+     - 220
+     - estimated
+   * - ``top_rx_tdd``
+     - receiver
+     - 2,178,000
+     - 516
+     - estimated
+   * - ``top_rx_reset``
+     - receiver
+     - 1,253,000
+     - 303
+     - estimated
+   * - ``top_rx_irq``
+     - receiver
+     - 1,017,000
+     - 249
+     - estimated
+   * - ``top_rx_lost``
+     - receiver
+     - 1,504,000
+     - 361
+     - estimated
+   * - ``top_rx_evm_sinr_15m``
+     - receiver
+     - 2,000,000
+     - 490
+     - estimated
+   * - ``top_smoke``
+     - directed
+     - -
+     - 62
+     - measured
+   * - ``top_replica_reset``
+     - directed
+     - -
+     - 15
+     - measured
+
+The top-level tests come to 75,985,732 cycles and about 13,617 CPU-seconds.
+The 128 unit tests took 804 CPU-seconds, one after another in an empty build
+folder, so that every vector file was generated. The mutants target runs each
+of its 26 named tests once on the unchanged tree and each of its 35 enabled
+rows once on a copy, about 600 CPU-seconds from the unit tests' times, and
+its three equivalence proofs took 9, 116 and 329 CPU-seconds. ``make test``
+therefore takes about 15,466 CPU-seconds (258 CPU-minutes). This is beyond
+the 150 allowed, and shortening the runs alone cannot reach it in this
+simulator.
+
+The cold-search cases share two runs. ``top_smoke_1m4`` holds the case of
+``top_pending_delay`` and, on its second carrier, a false-cell run of 20 ms,
+so ``top_pending_delay`` and the noise pair ``top_target_false_cells`` run in
+``make measure``. ``top_target_acquisition`` keeps its pair of trials, which
+holds the listed regression. ``top_seeded_track`` also runs in ``make
+measure``, because carrier 1 of ``top_target_freq`` tracks a seeded 1.4 MHz
+cell to lock with the same checks, and ``top_sectors_1m4`` runs there for its
+length. Each of them keeps its make target.
+
+Features in make test
+---------------------
+
+Every feature that the README lists as working at the top level keeps at
+least one top-level test in ``make test``. Features shown only by unit tests
+are named with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Feature
+     - ``make test`` test
+   * - Cold search at 1.4 MHz, confirmation, table-ready held for one search
+       cycle with no second entry, tracking to ``LOCKED`` against the
+       planted cell
+     - ``top_smoke_1m4``
+   * - Every confirmation ends in PENDING or a rejection
+     - ``ctrl_confirm_expiry``, ``cp_invalid`` (unit), and the confirmations
+       of ``top_smoke_1m4`` and ``top_target_acquisition``
+   * - Loop commands that come after their slot has begun
+     - ``sched_loop_cmd_late``, ``sched_loop_cmd_behind`` (unit)
+   * - Seeded tracking to ``LOCKED`` against the model and the planted cell
+     - ``top_target_freq`` (carrier 1 at 1.4 MHz, carrier 0 at 20 MHz),
+       ``top_target_timing``
+   * - Reset in mid-traffic, AXI4 backpressure on the records
+     - ``top_reset_traffic``, ``top_backpressure``
+   * - One cell at every bandwidth
+     - ``top_bw_1m4_3m``, ``top_bw_5m_10m``, ``top_bw_15m_20m``
+   * - Offsets of exactly half a subcarrier, a gap and an overflow inside an
+       FFT window, index wrap with PPS in the cycle a window closes
+     - ``top_offset_half``, ``top_gap_window``, ``top_wrap_pps``
+   * - Full load without a deadline drop, soft reset and disable of one
+       carrier under it
+     - ``top_load_spread``, ``top_soft_reset_load``, ``top_disable_load``
+   * - DMA error, ring full, interrupts, a LOST cell measured again, CIR
+       snapshot, each carrier's soft reset
+     - ``top_dma_error``, ``top_ring_full``, ``top_irq``, ``top_snapshot``,
+       ``top_soft_reset_each``
+   * - Receiver element stream, EVM and SINR, TDD, resets, interrupts,
+       sink backpressure, neighbours, LOST serving cell
+     - ``top_rx_smoke``, ``top_rx_evm_qpsk_mrc_1m4``,
+       ``top_rx_evm_64qam_mmse_20m``, ``top_rx_tdd``, ``top_rx_reset``,
+       ``top_rx_irq``, ``top_rx_backpressure``, ``top_rx_seeded``,
+       ``top_rx_evm_sinr_15m``, ``top_rx_lost``
+   * - Acquisition and false-cell targets, short runs
+     - ``top_target_acquisition``, carrier 1 of ``top_smoke_1m4``
 
 Corner cases
 ------------
@@ -1218,19 +1514,28 @@ Bring-up
 --------
 
 ``top_smoke_1m4`` runs the scanner end to end on one FDD cell at 1.4 MHz and
-at least 20 dB, found by search with two half-frames a cycle, confirmed,
-answered by the firmware model with its pilot table and table-ready, and
-tracked to the end of four frames. The second carrier has no cell and is not
-enabled. Its records are checked against the model's exact fields, flags and
+at least 20 dB on carrier 0, found by search with two half-frames a cycle and
+confirmed. The firmware model answers with the pilot table and table-ready
+only after the next search cycle, and keeps serving interrupts meanwhile. At
+the cell's second record the test checks that one entry alone was PENDING
+after that cycle and that one entry holds the identity, which is the case of
+``top_pending_delay``. The cell is then tracked until it has two ``LOCKED``
+records. Its records are checked against the model's exact fields, flags and
 powers, against the lock rule and, after lock, against the planted frame
 start and frequency. The model's loop fields are not compared, because its
-loops start from the planted truth.
+loops start from the planted truth. Carrier 1 has no cell and is searched as
+a false-cell run. The firmware model leaves its PENDING entries unanswered,
+and at most one may come within 20 ms of its first sample. At seed 1 the cell
+is PENDING at 16.2 ms and answered at 26.2 ms, the run ends at 34.7 ms
+(11,728,075 cycles) of its six-frame waveform, and the noise carrier has no
+PENDING entry.
 
-The confirmed frame start can be a few samples from the planted one (3.5
-samples at seed 1), and the delay loop then takes about 30 slots to bring the
-error under 1/16 sample. With the reset ``LOCK_SLOTS`` of 20 the cell locks
-about 50 slots after table-ready, beyond the end of the fourth frame, so the
-test sets ``LOCK_SLOTS`` to 8.
+The confirmed frame start can be a few samples from the planted one (3.5 to
+4.9 samples at seed 1 in earlier runs), and the delay loop then takes about
+30 slots to bring the error under 1/16 sample. With the reset ``LOCK_SLOTS``
+of 20 the cell would lock about 50 slots after table-ready, so the test sets
+``LOCK_SLOTS`` to 8. In the run above the cell locked 15 records after
+table-ready.
 
 Interface tests
 ---------------

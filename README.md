@@ -44,11 +44,10 @@ compare every record in the host ring against the reference model and the plante
 the record latency at every record, and predict each cell's lock state from the settled error
 sums of the tracking-loop manual. What works at the top level:
 
-- cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware and
-  tracked to LOCKED, with frame start and frequency checked against the planted cell
-  (`top_smoke_1m4`, stopped after two LOCKED records with `LOCK_SLOTS` set to 8), and firmware
-  answering after the next search cycle with no second entry for the cell
-  (`top_pending_delay`);
+- cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware only
+  after the next search cycle with no second entry for the cell, and tracked to LOCKED, with
+  frame start and frequency checked against the planted cell (`top_smoke_1m4`, stopped after
+  two LOCKED records with `LOCK_SLOTS` set to 8);
 - every confirmation ends in PENDING or a rejection: a CP average ends at its last job placed
   and has no usable result when that job read an invalid sample, at most two CP averages run at
   once, SSS windows move to the next PSS occurrence when nearly overwritten, and a confirmation
@@ -57,8 +56,9 @@ sums of the tracking-loop manual. What works at the top level:
   has not begun and never before the end of the last window made, and the checker holds that
   no window made before a set reads a sample at or after its index (`sched_loop_cmd_late`,
   `sched_loop_cmd_behind`);
-- seeded tracking, reset in mid-traffic and random AXI4 backpressure on the records
-  (`top_seeded_track`, `top_reset_traffic`, `top_backpressure`);
+- seeded tracking to LOCKED against the model and the planted cell, reset in mid-traffic and
+  random AXI4 backpressure on the records (`top_target_freq`, whose 1.4 MHz carrier is the
+  seeded case, `top_reset_traffic`, `top_backpressure`);
 - one cell at every bandwidth from 1.4 to 20 MHz, 15 MHz through the 1536-point transform and
   the third-band stage (`top_bw_1m4_3m`, `top_bw_5m_10m`, `top_bw_15m_20m`);
 - planted offsets of exactly +0.5 and -0.5 subcarrier (`top_offset_half`), a gap and a
@@ -83,8 +83,10 @@ sums of the tracking-loop manual. What works at the top level:
   an input gap, which gets its reference windows only while LOST and whose element stream stops
   and resumes after it locks again (`top_rx_lost`).
 
-Outside CI, two same-root cells three samples apart at 20 MHz give the stronger cell's identity
-and no wrong or second entry (`make test-top_same_root_close`), the receiver's cold search
+Outside CI, the held answer and one seeded cell also run alone (`make test-top_pending_delay`,
+`make test-top_seeded_track`, both passing when they last ran in `make test`), two same-root
+cells three samples apart at 20 MHz give the stronger cell's identity and no wrong or second
+entry (`make test-top_same_root_close`), the receiver's cold search
 locks within four frames (`make measure-rx-search`), and 16 spread seeded cells at 20 MHz ran
 two frames with no deadline drop (`make measure-load_spread`, listed below for its model
 differences). The failing top-level tests and the targets not yet met or measured are in the
@@ -110,7 +112,8 @@ ranked by their times in the last run of the build folder.
 Outside CI, `make measure` runs the long top-level runs and seed sets listed in `MEASURES`
 (two frames of tracking at every bandwidth, full load, cells found by search, the receiver's
 EVM sweep, the target sets, and the basic top-level tests over their whole waveform as
-`test-top_smoke_1m4_full` and four more) and prints each figure beside its requirement. `make synth` synthesizes every
+`test-top_smoke_1m4_full` and four more, and the tests whose case `make test` shows in a shared run
+or leaves out for its length) and prints each figure beside its requirement. `make synth` synthesizes every
 shipped build at the slow ASAP7 corner and prints figures by unit, and
 `make synth-unit UNIT=<module>` synthesizes one unit. `make formal` runs the scheduler proofs.
 `make coverage` runs the unit tests in Verilator and gives the RTL's line and branch coverage
@@ -141,13 +144,13 @@ ran on where the design changed after them.
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 6 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
 | frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00023 at -2.2 (1.4 MHz), 6 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
 | acquisition at 1.4 MHz and 0 dB | on the design at the start of the last round of changes, 3 of 4 trials made (seeds 1 to 3): right identity and frame timing in records at 16.8, 18.7 and 20.1 ms, one trial (seed 3, +1.53 subcarrier) with no record by 25 ms; on the current design the seed-1 pair gives 1 of 2 (known issues) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
-| false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
+| false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed; none either on the noise carrier of `top_smoke_1m4` | at most one over eight runs | `make measure-target_cold_2`, `_3`, `make test-top_smoke_1m4` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
-| cold search at 1.4 MHz, 30 dB | PENDING 6.2 ms after the first peak list, 5 records after lock with timing RMS 0.0220 sample and frequency RMS 0.00012 subcarrier | | `make test-top_smoke_1m4` |
+| cold search at 1.4 MHz, 30 dB | PENDING at 16.2 ms, table-ready held one search cycle to 26.2 ms, `LOCKED` 15 records later with `LOCK_SLOTS` at 8, 2 records after lock with timing RMS 0.0216 sample and frequency RMS 0.00073 subcarrier | | `make test-top_smoke_1m4` |
 | offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
 | noise with a second path 46 samples late, 3 dB down, 10 MHz, 10 dB | mean noise 0.20 dB above the planted noise | within 1 dB | `make test-chanest_late_path` |
 | CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot` |
@@ -203,7 +206,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Equalizer index compare | the equalizer compares record and window indices on their low 24 bits (`eq_sinr_index_reach`), which would misjudge a record that no estimated reference symbol follows for 0.55 s at 20 MHz |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the mixed-carrier test raises it by 4 dB |
 | Coverage and formal | not in CI. `make coverage` gave 97.4 % of lines and 92.7 % of branches of the 97 RTL files that the unit tests build (checkers left out, 116 of 119 tests built in Verilator), but that run spanned several changes to the tree and has not been repeated on one tree; the core and both tops are in no unit test and not in the figure; the test plan's cover points are not counted. Verilator does not build the top-level testbench package (a `%+` format in the target tests). `make formal` passes outside CI |
-| CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, but the cold-search, target and three-sector runs still take 25 to 45 minutes each beside the others |
+| CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, the cold-search cases now share two runs and the three-sector run is in `make measure`, which brings `make test` to about 258 CPU-minutes against the 150 allowed (test plan, Cost of make test), so the runs also need a faster simulator |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -55,7 +55,9 @@ sums of the tracking-loop manual. What works at the top level:
 - a loop command that comes after its slot has begun acts from the first slot the scheduler
   has not begun and never before the end of the last window made, and the checker holds that
   no window made before a set reads a sample at or after its index (`sched_loop_cmd_late`,
-  `sched_loop_cmd_behind`);
+  `sched_loop_cmd_behind`); every window carries the number of the set that rotated it, and a
+  slot measured on the set before the loops' latest has its errors referred to the latest set
+  and is recorded with `EARLIER_SET` (`loop_late`, and under full load `top_late_command`);
 - seeded tracking to LOCKED against the model and the planted cell, reset in mid-traffic and
   random AXI4 backpressure on the records (`top_target_freq`, whose 1.4 MHz carrier is the
   seeded case, `top_reset_traffic`, `top_backpressure`);
@@ -206,7 +208,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Equalizer index compare | the equalizer compares record and window indices on their low 24 bits (`eq_sinr_index_reach`), which would misjudge a record that no estimated reference symbol follows for 0.55 s at 20 MHz |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the mixed-carrier test raises it by 4 dB |
 | Coverage and formal | not in CI. `make coverage` gave 97.4 % of lines and 92.7 % of branches of the 97 RTL files that the unit tests build (checkers left out, 116 of 119 tests built in Verilator), but that run spanned several changes to the tree and has not been repeated on one tree; the core and both tops are in no unit test and not in the figure; the test plan's cover points are not counted. Verilator does not build the top-level testbench package (a `%+` format in the target tests). `make formal` passes outside CI |
-| CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, the cold-search cases now share two runs and the three-sector run is in `make measure`, which brings `make test` to about 258 CPU-minutes against the 150 allowed (test plan, Cost of make test), so the runs also need a faster simulator |
+| CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, the cold-search cases now share two runs and the three-sector run is in `make measure`, which brings `make test` to about 265 CPU-minutes against the 150 allowed (test plan, Cost of make test), so the runs also need a faster simulator |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -44,11 +44,10 @@ compare every record in the host ring against the reference model and the plante
 the record latency at every record, and predict each cell's lock state from the settled error
 sums of the tracking-loop manual. What works at the top level:
 
-- cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware and
-  tracked to LOCKED, with frame start and frequency checked against the planted cell
-  (`top_smoke_1m4`, stopped after two LOCKED records with the reset `LOCK_SLOTS`), and firmware
-  answering after the next search cycle with no second entry for the cell
-  (`top_pending_delay`);
+- cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware only
+  after the next search cycle with no second entry for the cell, and tracked to LOCKED with
+  the reset `LOCK_SLOTS`, with frame start and frequency checked against the planted cell,
+  while the other carrier is searched on noise alone (`top_smoke_1m4`);
 - every confirmation ends in PENDING or a rejection: a CP average ends at its last job placed
   and has no usable result when that job read an invalid sample, at most two CP averages run at
   once, SSS windows move to the next PSS occurrence when nearly overwritten, and a confirmation
@@ -69,8 +68,9 @@ sums of the tracking-loop manual. What works at the top level:
   `sched_loop_cmd_behind`); every window carries the number of the set that rotated it, and a
   slot measured on the set before the loops' latest has its errors referred to the latest set
   and is recorded with `EARLIER_SET` (`loop_late`, and under full load `top_late_command`);
-- seeded tracking, reset in mid-traffic and random AXI4 backpressure on the records
-  (`top_seeded_track`, `top_reset_traffic`, `top_backpressure`);
+- seeded tracking to LOCKED against the model and the planted cell, reset in mid-traffic and
+  random AXI4 backpressure on the records (`top_target_freq`, whose 1.4 MHz carrier is the
+  seeded case, `top_reset_traffic`, `top_backpressure`);
 - one cell at every bandwidth from 1.4 to 20 MHz, 15 MHz through the 1536-point transform and
   the third-band stage (`top_bw_1m4_3m`, `top_bw_5m_10m`, `top_bw_15m_20m`);
 - planted offsets of exactly +0.5 and -0.5 subcarrier (`top_offset_half`), a gap and a
@@ -95,8 +95,10 @@ sums of the tracking-loop manual. What works at the top level:
   an input gap, which gets its reference windows only while LOST and whose element stream stops
   and resumes after it locks again (`top_rx_lost`).
 
-Outside CI, two same-root cells three samples apart at 20 MHz give the stronger cell's identity
-and no wrong or second entry (`make test-top_same_root_close`), the receiver's cold search
+Outside CI, the held answer and one seeded cell also run alone (`make test-top_pending_delay`,
+`make test-top_seeded_track`, both passing when they last ran in `make test`), two same-root
+cells three samples apart at 20 MHz give the stronger cell's identity and no wrong or second
+entry (`make test-top_same_root_close`), the receiver's cold search
 locks within four frames (`make measure-rx-search`), and 16 spread seeded cells at 20 MHz ran
 two frames with no deadline drop (`make measure-load_spread`, listed below for its model
 differences). The failing top-level tests and the targets not yet met or measured are in the
@@ -124,7 +126,8 @@ longest first, ranked by their times in the last run of the build folder.
 Outside CI, `make measure` runs the long top-level runs and seed sets listed in `MEASURES`
 (two frames of tracking at every bandwidth, full load, cells found by search, the receiver's
 EVM sweep, the target sets, and the basic top-level tests over their whole waveform as
-`test-top_smoke_1m4_full` and four more) and prints each figure beside its requirement. `make synth` synthesizes every
+`test-top_smoke_1m4_full` and four more, and the tests whose case `make test` shows in a shared run
+or leaves out for its length) and prints each figure beside its requirement. `make synth` synthesizes every
 shipped build at the slow ASAP7 corner and prints figures by unit, and
 `make synth-unit UNIT=<module>` synthesizes one unit. `make formal` runs the proofs of the
 rotator, the loop parameters, the scheduler and the record ring. `make coverage` runs the unit
@@ -206,7 +209,6 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | issue | reason |
 |---|---|
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design at the start of the last round of changes and meet their targets; the frequency runs, four of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made, and one acquisition trial of the four made (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
-| `top_sectors_1m4` | three equal aligned sectors at reset settings: confirmations now end in time (one PENDING with identity 394, one rejected from a peak at the wrong frequency hypothesis), but the second peak list comes at the end of the four-frame waveform, so the other sectors are never confirmed; the run needs about seven frames or two half-frames a search cycle |
 | `top_sectors_20m` (`make measure`) | at 20 MHz and 10 dB the three equal sectors give a summed metric of 0.199 in the model against the reset `DETECT_THRESHOLD` of 0.375, so no peak is listed, although the search manual expects the reset threshold to list them |
 | `top_mixed_carriers` (`make measure`) | both cells are now found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD), but the TDD cell's first two records carry `NO_MEAS` where the model measures, and its records of the next frame's slots 0 and 1 keep the previous frame start and leave 7,931 cycles late; not looked into |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy keeps the searched cell below the reset detection threshold (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests now sum eight half-frames and have not been run since (`test-top_load_aligned_search`, `test-top_load_spread_search`) |

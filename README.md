@@ -61,7 +61,18 @@ sums of the tracking-loop manual. What works at the top level:
 - both carriers confirming at once: each holds one CP context while the other is active, the SSS
   detector is requested only once an entry's windows are captured, and an entry that lost its
   occurrence to the other carrier is owed the next grant, with the waits bounded by a checker
-  (`ctrl_confirm_carriers`, `ctrl_cp_symbols`);
+  (`ctrl_confirm_carriers`, `ctrl_confirm_owed`, `ctrl_cp_symbols`); the seed-1 acquisition
+  pair, which had failed on one carrier when both confirmed at once, gives both trials right
+  by 17.2 ms (`top_target_acquisition`);
+- the search sums two half-frames a cycle at reset with a detection threshold of 0x2000, set
+  from the noise-only maxima of the reference model, and the peak list holds 24 candidates,
+  drops a same-root peak within 128 positions of one more than four times larger, and hands
+  the best 16 to the cell control (`search_pss_side_peaks`); three equal aligned sectors at
+  1.4 MHz are all confirmed with the right identities at these settings (`make
+  test-top_sectors_1m4`, outside CI for its 12.5 million cycles);
+- at 15 MHz the post-FFT common phase follows continuous time across the 48-bit index wrap,
+  which is not a multiple of 1,536 (`post_wrap`, `sched_loop_cmd_wrap_window`, and the
+  receiver's `make test-top_rx_evm_sinr_wrap`);
 - a loop command that comes after its slot has begun acts from the first slot the scheduler
   has not begun and never before the end of the last window made, and the checker holds that
   no window made before a set reads a sample at or after its index (`sched_loop_cmd_late`,
@@ -109,6 +120,8 @@ known issues below.
 ```
 make -j$(nproc) lint elab
 make test
+make -j2 formal
+make coverage-points
 ```
 
 These are the test commands that CI runs (`.ci/run`, which first installs what is missing,
@@ -165,6 +178,7 @@ ran on where the design changed after them.
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
+| search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.104 (20 MHz) against the reset `DETECT_THRESHOLD` of 0.125; smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.199 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 21 of 24 at 20 MHz FDD; two sites 3 dB apart at 20 MHz 16 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
@@ -184,9 +198,9 @@ ran on where the design changed after them.
 | rotator spurs below the carrier | 106.8 dB | at least 80 dB | `make test-sched_rotator_sfdr` |
 | search decimator | passband within 0.043 dB, aliases at most -60.7 dB | design targets 0.05 dB and 50 dB | `make test-search_decim_response` |
 | measurement burst of 16 aligned cells into the loops | served in 1,634 cycles (at most 102 a measurement) against 86,528 before any cell can send again | no refusal | `make test-meas_aligned_burst` |
-| whole scanner, slow corner, 2,959 ps | latest run: worst setup slack -304.8 ps, total -88,255 ps (channel estimator slot hand-over and sums, window reader rotator start phase, SSS products, scheduler enqueue), 1,055,111 cells, 567 macros holding 5,639,488 bits; best run so far -181.1 ps | met | `make -k synth SYNTH_EFFORT=medium` |
-| whole receiver, slow corner, 2,959 ps | latest run: worst setup slack -229.4 ps, total -21,191 ps (channel estimator slot sums, equalizer pilot power sum and reciprocal output product), 901,132 cells, 519 macros holding 4,719,872 bits; best run so far -88.9 ps | met | `make -k synth SYNTH_EFFORT=medium` |
-| units alone, slow corner, 2,959 ps | channel estimator +222.9 ps, replica generator +223.9 ps, cell control +810.5 ps, equalizer +832.8 ps, tracking loop +1,236.8 ps, window scheduler +876.3 ps, SSS detector +979.4 ps | met | `make synth-unit UNIT=<module> SYNTH_EFFORT=medium` |
+| whole scanner, slow corner, 2,959 ps | latest run: worst setup slack -99.9 ps at eight endpoints in the cell control, total -392 ps; the run before, +18.1 ps (met) | met in two runs in a row | `make synth-build-scanner SYNTH_EFFORT=medium` |
+| whole receiver, slow corner, 2,959 ps | latest run: worst setup slack -86.2 ps at one endpoint (equalizer reader's exp2 table, changed after the run and not yet timed); best run -62.9 ps | met in two runs in a row | `make synth-build-receiver SYNTH_EFFORT=medium` |
+| units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | channel estimator +773.0 / +998.0 ps, FFT +67.8 / +367.8, equalizer +570.6 / +870.6, SSS detector +947.0 / +1,172.0, window reader +1,510.4 / +1,735.4, window scheduler +728.5 / +878.5, CP correlator -138.8 / +161.2; the other units were at +299.8 ps or better at 2,659 ps in the run at the start of the round and have not been rerun | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
 | mutants | 35 rows over twelve unit groups: 30 killed, 3 proved equivalent, 2 waived, 1,023 CPU-seconds | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
@@ -208,24 +222,26 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 
 | issue | reason |
 |---|---|
-| Targets partly measured | the full timing and three-path sets (60 records each) ran on the design at the start of the last round of changes and meet their targets; the frequency runs, four of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made, and one acquisition trial of the four made (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
-| `top_sectors_20m` (`make measure`) | at 20 MHz and 10 dB the three equal sectors give a summed metric of 0.199 in the model against the reset `DETECT_THRESHOLD` of 0.375, so no peak is listed, although the search manual expects the reset threshold to list them |
-| `top_mixed_carriers` (`make measure`) | both cells are now found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD), but the TDD cell's first two records carry `NO_MEAS` where the model measures, and its records of the next frame's slots 0 and 1 keep the previous frame start and leave 7,931 cycles late; not looked into |
-| Full load with search (`make measure`) | over two half-frames the seeded cells' energy keeps the searched cell below the reset detection threshold (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests now sum eight half-frames and have not been run since (`test-top_load_aligned_search`, `test-top_load_spread_search`) |
+| Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
+| First records of a TDD cell found by search | on each TDD carrier of the aligned-cell and mixed-carrier runs, the first cell confirmed gives records whose frame start is that of the frame before their `last_index`, released about 8,000 to 9,000 cycles after their due time, and its first two slots carry `NO_MEAS` where the model measures (`top_mixed_carriers`, `top_aligned_1m4`, `top_aligned_20m`); not yet traced to its unit |
+| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two, and take about 20 million cycles each, which `make test` cannot hold |
+| Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x2000 with full data load, 3 of 24 sectors of three-sector FDD sites and 20 of 36 sectors of two sites 3 dB apart sum below the threshold, because data outside the PSS band adds 3.6 dB to the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
+| Weaker cell beside a strong one | the peak list keeps a cell 9 dB below a strong cell on another root, but the strong cell's side peaks on other roots rank above it and take both confirmations of every list (`search_confirm_walk`) |
+| `top_mixed_carriers` (`make measure`) | both cells are found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD); the run fails on the first-record fault above |
+| Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
-| Tests written but not run | the same-root pair over four frames, `measure-load_aligned` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
-| Whole-design timing | after three rounds of RTL fixes the scanner misses 2,959 ps by 304.8 ps and the receiver by 229.4 ps in the latest run (best runs -181.1 and -88.9 ps; `synth_scanner`, `synth_receiver`; paths in `doc/timing.rst`); the paths move by a few hundred ps between runs with no change to their unit, the last alignment of the slot sums has not been timed in a whole-design run, and every unit meets alone; no layout, hold, equivalence or gate-level run |
+| Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
+| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); no layout, hold, equivalence or gate-level run |
+| EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start | with the reset `CP_SYMBOLS` of 4 one PSS occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) gives a frame start 1.234 samples late (`cp_frame_start`); eight symbols bring all 64 within one sample (`cp_frame_start_k8`), and the reset has not been changed |
 | SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |
-| Late command records | a slot measured on the earlier parameter set because its command came late gives the values after the loop update in its record, no field says so, and the loop takes that slot's errors as measured on its latest set (`late_command_record`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
-| Three-sector limits | a sector 3 dB or more below the strongest of its site gets the right identity with too little confidence, and each search cycle of the cold-search runs starts confirmations that are rejected (the receiver's cold search started 8 and rejected 5), whose cause is not known |
-| CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job; two averages run at once and a third waits |
-| Equalizer index compare | the equalizer compares record and window indices on their low 24 bits (`eq_sinr_index_reach`), which would misjudge a record that no estimated reference symbol follows for 0.55 s at 20 MHz |
-| TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the mixed-carrier test raises it by 4 dB |
-| Coverage and formal | `make formal` proves every property of the test plan at the depths given there; the ring proof reaches one record and the next one's burst, so release order and each record written once rest on the checker's assertions in simulation. `make coverage` fails while the core and both tops have no counts, because the top-level testbench does not build in Verilator, and it has not been run to the end on the current tree (the last figure, 97.4 % of lines and 92.7 % of branches over the unit tests with the checkers left out, spanned several changes to the tree). The cover points are counted in every framework run at the top level, but `make coverage-points` has been run only over five of them (17 of 97 bins hit, test plan, Coverage), and the meeting-table rows and the 15 MHz pattern periods are not counted |
-| CI time | the last full `.ci/run` took 56 minutes on 8 otherwise idle cores against the 30-minute aim, with 24,205 s of simulation in all and the longest run `top_smoke_1m4` at 2,668 s; simulation runs at about 10,000 cycles/s alone and most of it is the design's own evaluation at every clock; the top-level runs were cut to the fewest records that show their case, but the cold-search, target and three-sector runs still take 25 to 45 minutes each beside the others |
+| CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
+| TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
+| Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
+| Coverage | `make coverage` fails while the core and both tops have no line counts, because the coverage run takes in only the unit tests, and it has not been run to the end on the current tree (the last figure, 97.4 % of lines and 92.7 % of branches over the unit tests with the checkers left out, spanned several changes to the tree); it is not in CI. The cover points are counted in every top-level run and listed by `make coverage-points` in CI, but the meeting-table rows and the 15 MHz pattern periods are not counted, and bins that no run reaches are not yet listed with reasons |
+| CI time | `make test` is estimated at about 265 CPU-minutes (test plan, Cost of make test) against the budget of 150, so `.ci/run` would take well over 100 minutes on two cores; the top-level runs are close to the fewest cycles that show each case, and Verilator runs them only 5 to 10 % faster than the main simulator after a build of about 9 CPU-minutes a top |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
-| Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
+| Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command`, `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -398,7 +398,7 @@ module tb_top_smoke;
     read_expect("BUILD", BUILD, 32'h0000_0824);
     read_expect("CTRL", CTRL, 32'h0);
     read_expect("RING_SIZE", RING_SIZE, 32'd16);
-    read_expect("SEARCH_CFG", CAR0 + SEARCH_CFG, 32'h0000_0041);
+    read_expect("SEARCH_CFG", CAR0 + SEARCH_CFG, 32'h0000_0021);
     read_expect("CONFIRM_CFG", CAR0 + CONFIRM_CFG, 32'h1400_0042);
     read_expect("CP_CFG", CP_CFG, 32'h27B3_4000);
     read_expect("SSS_CFG", CAR0 + SSS_CFG, 32'h0000_0001);
@@ -423,7 +423,7 @@ module tb_top_smoke;
     if (response !== SLVERR) fail("EQ_CTRL on the scanner not answered with SLVERR");
     axil_write(CAR0 + SEARCH_CFG, 32'h0000_0011, 4'hF, response);
     if (response !== SLVERR) fail("HALF_FRAMES of 1 not answered with SLVERR");
-    read_expect("SEARCH_CFG after out-of-range write", CAR0 + SEARCH_CFG, 32'h0000_0041);
+    read_expect("SEARCH_CFG after out-of-range write", CAR0 + SEARCH_CFG, 32'h0000_0021);
 
     // replicas within 20,000 cycles of reset
     while (cycle < reset_cycle + REPLICA_DEADLINE - 40) @(posedge clk);

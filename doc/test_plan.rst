@@ -2040,7 +2040,8 @@ or whose proof fails makes the run fail.
      - 30 (M001 to M005, M007 to M011, M014 to M020, M022 to M030, M032,
        M033, M036, M037)
    * - proved equivalent
-     - 3: M006, M013 and M035, each by its proof in ``dv/mutants/eqy``
+     - 2: M006 and M013, each by its proof in ``dv/mutants/eqy`` (M035 left the
+       table when the timing changes rewrote its line)
    * - waived
      - 2: M021 (a product register overwritten before any read, whose
        equivalence proof left one partition undecided) and M031 (a parameter

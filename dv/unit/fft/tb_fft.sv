@@ -130,6 +130,7 @@ module tb_fft;
     tag.pdp_valid   = 1'($urandom);
     tag.pdp         = PDP_W'($urandom);
     tag.param_set   = PARAM_SET_W'($urandom);
+    tag.start_wraps = WRAPS_W'($urandom_range(2, 0));
     tag.invalid     = 1'($urandom);
     return tag;
   endfunction

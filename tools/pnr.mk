@@ -1,0 +1,78 @@
+# layout of one unit at a time under OpenROAD-flow-scripts, with laypnr as its OpenROAD and the
+# unit's own gatesyn netlist in place of the flow's synthesis
+PNR_CONFIG = $(abspath syn/config.mk)
+PNR_CORES ?= 3
+PNR_EXE ?= $(shell command -v laypnr)
+# every unit of both builds, largest first
+PNR_UNITS ?= hoh_chan_est hoh_sss_detect hoh_pss_search hoh_fft hoh_cp_corr hoh_window_sched \
+  hoh_cell_ctrl hoh_equalizer
+PNR_HOME = $(abspath $(BUILD)/pnr/$(UNIT))
+PNR_RESULTS = $(PNR_HOME)/results/asap7/$(UNIT)/base
+PNR_NETLIST = $(abspath $(BUILD)/synth/$(UNIT)/$(UNIT).v)
+PNR_EQ = $(PNR_HOME)/eq
+PNR_EQ_WALL ?= 1800
+PNR_EQ_LIBS = $(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))
+PNR_MACRO_BOXES = $(foreach model,$(shell cat rtl/macros/files.f),--blackbox $(basename $(notdir $(model))))
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+# The netlist and constraints are put where the flow's synthesis would leave them, and make is
+# told they are old (-o), so that no stage reruns synthesis.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+  WORK_HOME=$(PNR_HOME) UNIT=$(UNIT) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+  NUM_CORES=$(PNR_CORES) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-unit pnr-equivalence pnr-table
+ifneq ($(UNIT),)
+pnr-unit:
+	@test -x "$(PNR_EXE)" || { echo "laypnr is not on the path"; exit 1; }
+	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT)
+	@rm -rf $(PNR_HOME)
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "layout of $(UNIT), log in $(PNR_HOME)/flow.log"
+	@$(PNR_FLOW) finish > $(PNR_HOME)/flow.log 2>&1 || { tail -30 $(PNR_HOME)/flow.log; \
+	  echo "layout of $(UNIT) failed"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-equivalence UNIT=$(UNIT)
+	@$(PYTHON) tools/pnr_table.py $(abspath $(BUILD)/pnr) $(UNIT)
+
+# The routed netlist against the reference of the unit's RTL, macros compared at their pins. Its
+# register names are the layout's, with no hints from synthesis, so registers are not paired
+# and the claim is one way (mode replace).
+pnr-equivalence:
+	@rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/net.v
+	@gatesyn ref --top $(UNIT) -o $(PNR_EQ)/in/ref.v --findings $(PNR_EQ)/findings.txt \
+	  $(PNR_MACRO_BOXES) $(subst ',,$(shell cat $(BUILD)/synth/$(UNIT)/sources.f)) -f rtl/macros/files.f \
+	  > $(PNR_EQ)/ref.log 2>&1 || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(UNIT)'"; \
+	  echo "verilog_design2_top: '$(UNIT)'"; \
+	  echo "liberty_files: [$(PNR_EQ_LIBS)]"; \
+	  echo "clock: ['clk']"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	  echo "log_file: 'eq.log'"; } > $(PNR_EQ)/job.yaml
+	@cd $(PNR_EQ) && eqcheck --config job.yaml > eqcheck.out 2>&1; \
+	  grep -h 'Verdict:' $(PNR_EQ)/eq.log | cut -c1-200
+else
+pnr-unit:
+	@echo "pnr-unit needs UNIT=<module>"; exit 1
+endif
+
+# every unit, one layout at a time, then the table over all of them
+pnr:
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; \
+	done; \
+	$(PYTHON) tools/pnr_table.py $(abspath $(BUILD)/pnr) $(PNR_UNITS) || failed=1; \
+	test $$failed -eq 0
+
+pnr-table:
+	@$(PYTHON) tools/pnr_table.py $(abspath $(BUILD)/pnr) $(or $(UNIT),$(PNR_UNITS))

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CORNER_LINE = re.compile(r"^(WC|BC) (setup|hold) (-?\d+(?:\.\d+)?(?:e-?\d+)?)$")
+UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
+VERDICT_LINE = re.compile(r"Verdict: ([A-Z-]+) \(exit (\d)\)")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_metrics(path, keys):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    metrics = json.loads(path.read_text())
+    missing = [key for key in keys if key not in metrics]
+    if missing:
+        raise ReportError(f"{path} has no {', '.join(missing)}")
+    return [metrics[key] for key in keys]
+
+
+def read_corners(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    slack = {}
+    unrouted = None
+    for line in path.read_text().splitlines():
+        corner = CORNER_LINE.match(line)
+        routes = UNROUTED_LINE.match(line)
+        if corner:
+            slack[corner[1], corner[2]] = float(corner[3])
+        elif routes:
+            unrouted = int(routes[1])
+        else:
+            raise ReportError(f"{path}: cannot read '{line}'")
+    wanted = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
+    if unrouted is None or any(key not in slack for key in wanted):
+        raise ReportError(f"{path} lacks a corner or the unrouted count")
+    return [slack[key] for key in wanted], unrouted
+
+
+def read_equivalence(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    verdicts = VERDICT_LINE.findall(path.read_text())
+    if not verdicts:
+        raise ReportError(f"{path} gives no verdict")
+    verdict, status = verdicts[-1]
+    return "equivalent" if status == "0" else verdict.lower()
+
+
+def unit_row(root, unit):
+    base = root / unit
+    logs = base / "logs" / "asap7" / unit / "base"
+    reports = base / "reports" / "asap7" / unit / "base"
+    cells, area, macros = read_metrics(
+        logs / "6_report.json",
+        [
+            "finish__design__instance__count__stdcell",
+            "finish__design__instance__area",
+            "finish__design__instance__count__macros",
+        ],
+    )
+    (drc,) = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    if not (reports / "5_route_drc.rpt").is_file():
+        raise ReportError(f"missing {reports / '5_route_drc.rpt'}")
+    slacks, unrouted = read_corners(reports / "6_corners.rpt")
+    equivalence = read_equivalence(base / "eq" / "eq.log")
+    met = drc == 0 and unrouted == 0 and min(slacks) >= 0 and equivalence == "equivalent"
+    return [unit, cells, f"{area:.1f}", macros, *[f"{value:.1f}" for value in slacks], unrouted,
+            drc, equivalence, "pass" if met else "fail"]
+
+
+def main():
+    root = Path(sys.argv[1])
+    header = ["unit", "cells", "area (um2)", "macros", "WC setup", "WC hold", "BC setup",
+              "BC hold", "unrouted", "DRC", "equivalence", "result"]
+    rows = []
+    failed = []
+    for unit in sys.argv[2:]:
+        try:
+            rows.append(unit_row(root, unit))
+        except (ReportError, ValueError, json.JSONDecodeError) as error:
+            rows.append([unit] + ["-"] * (len(header) - 2) + ["no report"])
+            failed.append(f"{unit}: {error}")
+    widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)))
+    for line in failed:
+        print(line)
+    return 0 if all(row[-1] == "pass" for row in rows) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

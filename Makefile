@@ -40,7 +40,7 @@ all: lint test elab
 
 # unit fragments first, so that the rules below see their tops and tests
 include $(wildcard dv/unit/*/test.mk)
-include tools/sim.mk tools/elab.mk tools/check.mk tools/synth.mk dv/mutants/eqy/eqy.mk dv/formal/formal.mk
+include tools/sim.mk tools/elab.mk tools/check.mk tools/synth.mk tools/pnr.mk dv/mutants/eqy/eqy.mk dv/formal/formal.mk
 
 TESTS += mutants
 

@@ -1,0 +1,27 @@
+# one unit at a time, named by UNIT, from the synthesized netlist in SYNTH_NETLIST_FILES
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export SDC_FILE = $(dir $(abspath $(lastword $(MAKEFILE_LIST))))hoh_ofdmrx.sdc
+
+# slow corner for the flow's own timing, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+
+# The RAM wrappers leave each array over 4,096 bits as a fakeram or fakeregfile instance, so
+# the macros are read from the netlist. The fake macros have one Liberty view for every corner.
+MACROS = $(sort $(shell grep -ohE '\bfake(ram7|regfile)_[0-9]+x[0-9]+\b' $(SYNTH_NETLIST_FILES)))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# slack at each corner and the unrouted nets, read by the results table
+export POST_FINAL_REPORT_TCL = $(dir $(SDC_FILE))corners.tcl

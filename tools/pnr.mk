@@ -11,7 +11,7 @@ PNR_RESULTS = $(PNR_HOME)/results/asap7/$(UNIT)/base
 PNR_NETLIST = $(abspath $(BUILD)/synth/$(UNIT)/$(UNIT).v)
 PNR_EQ = $(PNR_HOME)/eq
 PNR_EQ_WALL ?= 1800
-PNR_EQ_LIBS = $(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))
+PNR_EQ_LIBS = $(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS),'$(lib)'))
 PNR_MACRO_BOXES = $(foreach model,$(shell cat rtl/macros/files.f),--blackbox $(basename $(notdir $(model))))
 empty :=
 space := $(empty) $(empty)
@@ -38,9 +38,11 @@ pnr-unit:
 	@$(MAKE) --no-print-directory pnr-equivalence UNIT=$(UNIT)
 	@$(PYTHON) tools/pnr_table.py $(abspath $(BUILD)/pnr) $(UNIT)
 
-# The routed netlist against the reference of the unit's RTL, macros compared at their pins. Its
-# register names are the layout's, with no hints from synthesis, so registers are not paired
-# and the claim is one way (mode replace).
+# The routed netlist against the reference of the unit's RTL, macros compared at their pins and
+# known only from the reference's boxes, because their Liberty views would shadow the boxes.
+# Register names are the layout's, with no hints from synthesis, so registers are not paired
+# and the claim is one way (mode replace). Where the reference holds an x, the netlist may
+# give any value there (golden_x dont_care).
 pnr-equivalence:
 	@rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/net.v
@@ -55,7 +57,8 @@ pnr-equivalence:
 	  echo "liberty_files: [$(PNR_EQ_LIBS)]"; \
 	  echo "clock: ['clk']"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_EQ)/findings.txt; then \
+	    echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	  echo "coarse_cells: true"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	  echo "log_file: 'eq.log'"; } > $(PNR_EQ)/job.yaml

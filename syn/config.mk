@@ -1,7 +1,8 @@
 # one unit at a time, named by UNIT, from the synthesized netlist in SYNTH_NETLIST_FILES
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
-export SDC_FILE = $(dir $(abspath $(lastword $(MAKEFILE_LIST))))hoh_ofdmrx.sdc
+CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(CONFIG_DIR)hoh_ofdmrx.sdc
 
 # slow corner for the flow's own timing, fast corner for hold
 export CORNER = WC
@@ -24,4 +25,4 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # slack at each corner and the unrouted nets, read by the results table
-export POST_FINAL_REPORT_TCL = $(dir $(SDC_FILE))corners.tcl
+export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)corners.tcl

@@ -820,12 +820,84 @@ search decimator (+40.8 ps, a halfband product), the window scheduler (+47.9
 ps, the job generator's ramp), the channel estimator (+107.6 ps), the CP
 correlator (+115.4 ps) and the SSS detector (+129.0 ps).
 
+Layout
+------
+
+The layout is run unit by unit, because each build has about a million cells,
+far past what one layout of the whole design can take. ``make pnr`` lays out
+the units of ``PNR_UNITS`` one after another, largest first: the channel
+estimator, the SSS detector, the search, the FFT, the CP correlator, the
+window scheduler, the cell control and the equalizer. ``make pnr-unit
+UNIT=<module>`` lays out one unit. Every unit is synthesized alone at 2,959 ps
+and taken through floorplan, placement, clock tree, routing and the final
+reports of the ASAP7 flow from one configuration (``syn/config.mk``, with the
+unit as ``UNIT``) and the constraints above. A unit alone takes its default
+parameters, which are the scanner's sizes (two carriers, eight cells each),
+so the receiver's smaller copies of the shared units are not laid out apart.
+
+Every array over 4,096 bits is a RAM macro behind the RAM wrappers, so the
+configuration reads the macros from the unit's netlist and gives their LEF and
+Liberty views to the flow. The macros have one Liberty view, which serves both
+corners. The flow works at the slow corner (``WC``), and setup and hold are
+then read at both the slow and the fast corner (``BC``) from the routed layout
+with its extracted parasitics. The routed netlist is proved equal to the
+unit's RTL, with the macros compared at their pins. The proof takes the
+registers free of each other rather than paired by name, and shows that every
+start state of the netlist acts as some start state of the RTL. Where the RTL
+leaves a value unknown, the netlist may give any value there.
+
+A unit passes when every net is routed, the router reports no DRC violation,
+no setup or hold slack is negative at either corner and the netlist is proved
+equal. ``make pnr`` prints one table over all units and fails if any unit
+fails or any report is missing or cannot be read. ``make pnr-table`` prints the
+table again from the last runs.
+
+.. list-table:: ``make pnr-unit``, slack in ps at 2,959 ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Equivalence
+   * - ``hoh_irq``
+     - 232
+     - 23.4
+     - 0
+     - 1,966.6
+     - 9.2
+     - 2,098.5
+     - 10.8
+     - 0
+     - proved
+   * - ``hoh_report_dma``
+     - 21,624
+     - 3,789.6
+     - 12
+     - 1,103.8
+     - 55.1
+     - 1,306.9
+     - 1.3
+     - 0
+     - proved
+
+Cells are standard cells without fill (tap, tie and buffer cells included),
+area includes the macros, and every net of both units is routed. The report
+DMA holds its record queue in twelve ``fakeregfile_32x46`` macros. Neither unit
+is in ``PNR_UNITS``, and the units there have not been laid out yet.
+
 What was not run
 ----------------
 
-These figures come from synthesis alone, with the wire and clock-tree
-estimates of the synthesis tool. No layout was run, so there is no routed
-timing. Hold was not checked at the fast corner or anywhere else, because
-synthesis times setup only. No equivalence check of the netlist against the
-RTL and no gate-level simulation of the netlist were run. The reset tree and
-its recovery timing are not covered.
+The figures by build and by unit above come from synthesis alone, with the
+wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
+both corners and the equivalence proof were run only on the two small units
+of the layout table, and none of the units of ``PNR_UNITS`` has been laid out.
+No gate-level simulation of a synthesized netlist was run, neither the
+top-level test nor the run from unknown values through reset. The reset tree
+and its recovery timing are not covered.

@@ -889,7 +889,17 @@ table again from the last runs.
 Cells are standard cells without fill (tap, tie and buffer cells included),
 area includes the macros, and every net of both units is routed. The report
 DMA holds its record queue in twelve ``fakeregfile_32x46`` macros. Neither unit
-is in ``PNR_UNITS``, and the units there have not been laid out yet.
+is in ``PNR_UNITS``.
+
+The CP correlator (``make pnr-unit UNIT=hoh_cp_corr``) does not route. It has
+131,887 cells and 84 macros (72 ``fakeram7_256x32`` and 12
+``fakeregfile_128x64``) in a core of 113,779 um2. After global routing it
+meets setup by 468.7 ps and hold by 2.8 ps at the slow corner, but the router
+leaves 1,018 violations, nearly all spacing faults and shorts on M4 at the
+pin edges of the macros, and the extraction of the final report refuses the
+shorts, so there are no routed slacks and no equivalence run. A macro halo of
+5 um instead of 2 um still left 817 violations of the same kinds. The other
+units of ``PNR_UNITS`` have not been laid out.
 
 What was not run
 ----------------
@@ -897,7 +907,7 @@ What was not run
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the two small units
-of the layout table, and none of the units of ``PNR_UNITS`` has been laid out.
+of the layout table, and no unit of ``PNR_UNITS`` has been routed clean.
 No gate-level simulation of a synthesized netlist was run, neither the
 top-level test nor the run from unknown values through reset. The reset tree
 and its recovery timing are not covered.

@@ -219,7 +219,7 @@ module hoh_loop_params
           cmd_state_q <= CMD_IDLE;
         end
       endcase
-      if (soft_reset_i[cmd_q.carrier]) cmd_state_q <= CMD_IDLE;
+      if (cmd_state_q != CMD_IDLE && soft_reset_i[cmd_q.carrier]) cmd_state_q <= CMD_IDLE;
     end
   end
 

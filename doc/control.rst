@@ -185,6 +185,13 @@ takes the entries that want it in turn, starting after the last one served.
        valid and its confidence reaches ``SSS_THRESHOLD``. Otherwise a FREE
        request.
 
+The reset ``CP_SYMBOLS`` is 8. With four symbols the average of a 1.4 MHz
+extended-prefix cell at 10 dB can peak two samples from the cell's timing and
+put the frame start more than one sample off (``cp_frame_start_k4``). The
+average ends five symbols before the PSS whatever K is, so eight symbols delay
+no confirmation, and the CP windows of a TDD cell stay inside subframe 0,
+which is always downlink, for K up to 11.
+
 Frame start
 ~~~~~~~~~~~
 
@@ -642,9 +649,9 @@ test also runs in Verilator with assertions.
        whose windows come first, and that cell on the occurrence after.
        Without the hold-off the checker's detector wait bound fails.
    * - ``test-ctrl_cp_symbols``
-     - ``CP_SYMBOLS`` changed from 4 to 8 at a frame wrap inside an average:
-       the average keeps four jobs with K = 4, the next plan places eight with
-       K = 8.
+     - ``CP_SYMBOLS`` changed from 8 to 4 at a frame wrap inside an average:
+       the average keeps eight jobs with K = 8, the next plan places four with
+       K = 4.
    * - ``test-ctrl_confirm_expiry``
      - Two confirmations on each carrier with no results: two CP averages at
        a time, a CP result with ``valid`` = 0 rejects its entry and lets a

@@ -373,14 +373,14 @@ one cycle.
    * - ``make test-cp_frame_start``
      - every PSS occurrence of two-frame waveforms of the reference model, FDD
        and TDD, normal and extended prefix, 1.4 and 20 MHz, 10 and 30 dB,
-       reset rho, bias and ``CP_SYMBOLS`` (K = 4), 64 averages
+       reset rho, bias and ``CP_SYMBOLS`` (K = 8), 64 averages
+     - every timing as the reference gives it, all 64 frame starts within one
+       sample
+   * - ``make test-cp_frame_start_k4``
+     - the same with K = 4
      - every timing as the reference gives it, 63 frame starts within 0.71
        sample, one (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late
        (fails, known issue)
-   * - ``make test-cp_frame_start_k8``
-     - the same with K = 8
-     - every timing as the reference gives it, all 64 frame starts within one
-       sample
    * - ``make test-cp_metric``
      - 14 symbols at 20 MHz and 30 dB, both prefixes, against a rho of 10 dB
      - result metrics 3,891 and 1,067, as the reference gives them, timing

@@ -925,7 +925,7 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x028
      - ``CONFIRM_CFG``
      - RW/S
-     - 0x1400_0042
+     - 0x1400_0082
      - [1:0] ``CONFIRM_MAX``, 1 to 2, confirmations that start and place
        their windows on one PSS occurrence. [7:4] ``CP_SYMBOLS``, 1 to 14.
        [17:16] ``DUPLEX_HINT`` (0 both, 1 FDD, 2 TDD). [21:20]

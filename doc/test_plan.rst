@@ -1031,7 +1031,7 @@ and give its measured results.
        common phase of 1536-point windows on both sides of the index wraps
    * - CP correlator
      - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``, ``cp_prefix_1m4``,
-       ``cp_metric``, ``cp_frame_start``, ``cp_frame_start_k8``
+       ``cp_metric``, ``cp_frame_start``, ``cp_frame_start_k4``
      - Timing of the three averages, prefix and residual against a NumPy
        reference and the planted truth, averaging contexts, invalid and stale
        jobs, result metric, the frame start of every PSS occurrence of

@@ -214,7 +214,7 @@
 #define HOH_CONFIRM_CFG_PREFIX_HINT_MASK  0x3u
 #define HOH_CONFIRM_CFG_TIMEOUT_SHIFT 24
 #define HOH_CONFIRM_CFG_TIMEOUT_MASK 0xFFu
-#define HOH_CONFIRM_CFG_RESET        0x14000042u
+#define HOH_CONFIRM_CFG_RESET        0x14000082u
 #define HOH_HINT_BOTH                0u
 #define HOH_HINT_FDD                 1u
 #define HOH_HINT_TDD                 2u

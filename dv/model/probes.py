@@ -193,7 +193,7 @@ def acquisition_1m4(seed, table, signs):
     for peak in peaks[:4]:
         pss_start = int(peak["search_index"]) + lte.SEARCH_HALF_FRAME
         offset = search.hypothesis_subcarriers(peak["hypothesis"])
-        found = confirm.cp_stage(captures, 0, pss_start, offset, symbols=4)[False]
+        found = confirm.cp_stage(captures, 0, pss_start, offset)[False]
         total = offset + found["residual"]
         result = confirm.sss_stage(captures, 0, pss_start, total, peak["root"], table, signs)
         if result["confidence"] < confirm.SSS_THRESHOLD:

@@ -212,7 +212,7 @@ package hoh_tb_regs_pkg;
   localparam int unsigned HOH_CONFIRM_CFG_PREFIX_HINT_MASK = 32'h3;
   localparam int unsigned HOH_CONFIRM_CFG_TIMEOUT_SHIFT = 32'h18;
   localparam int unsigned HOH_CONFIRM_CFG_TIMEOUT_MASK = 32'hff;
-  localparam int unsigned HOH_CONFIRM_CFG_RESET = 32'h14000042;
+  localparam int unsigned HOH_CONFIRM_CFG_RESET = 32'h14000082;
   localparam int unsigned HOH_HINT_BOTH = 32'h0;
   localparam int unsigned HOH_HINT_FDD = 32'h1;
   localparam int unsigned HOH_HINT_TDD = 32'h2;

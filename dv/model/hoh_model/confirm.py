@@ -6,7 +6,7 @@ from . import cp, fft, lte, rotator, sss
 SSS_THRESHOLD = 512
 
 
-def cp_stage(captures, bandwidth, pss_start, hypothesis_offset, symbols=4, offsets=range(-8, 9), rho=1.0):
+def cp_stage(captures, bandwidth, pss_start, hypothesis_offset, symbols=8, offsets=range(-8, 9), rho=1.0):
     """CP timing and residual on the symbols before the earliest sss window, for both prefixes
 
     pss_start is the expected FFT start of the pss symbol (native index). The symbols are the

@@ -545,7 +545,7 @@ def case_prefix_1m4(rng, writer):
             writer.job(scenario, gap=1)
 
 
-def case_frame_start(rng, writer, symbols=4):
+def case_frame_start(rng, writer, symbols=8):
     # Every pss occurrence of a two-frame waveform, each prefix and duplex mode at 1.4 and 20 MHz,
     # 10 and 30 dB, against the reset rho and bias and with K symbols. The frame starts within the
     # first 30 % of the record, so that every occurrence's windows lie inside it.
@@ -566,13 +566,13 @@ def case_frame_start(rng, writer, symbols=4):
                             writer.job(scenario, gap=0)
 
 
-def case_frame_start_k8(rng, writer):
-    case_frame_start(rng, writer, 8)
+def case_frame_start_k4(rng, writer):
+    case_frame_start(rng, writer, 4)
 
 
 CASES = {"snr": case_snr, "half": case_half, "average": case_average, "invalid": case_invalid,
          "metric": case_metric, "prefix_1m4": case_prefix_1m4, "frame_start": case_frame_start,
-         "frame_start_k8": case_frame_start_k8}
+         "frame_start_k4": case_frame_start_k4}
 
 
 def main():

@@ -1,4 +1,4 @@
-CP_CASES := snr half average invalid metric prefix_1m4 frame_start frame_start_k8
+CP_CASES := snr half average invalid metric prefix_1m4 frame_start frame_start_k4
 TESTS += $(addprefix cp_,$(CP_CASES))
 LINT_TOPS += hoh_cp_corr
 

@@ -77,7 +77,7 @@ function automatic void build_map();
     add_reg(base + 20'h018, "CAR_FRAMES", ACCESS_RO, 32'h0, '0, '0);
     add_reg(base + 20'h020, "SEARCH_CFG", ACCESS_RWS, 32'h21, 32'hF1, '0);
     add_reg(base + 20'h024, "DETECT_THRESHOLD", ACCESS_RWS, 32'h2000, 32'hFF_FFFF, '0);
-    add_reg(base + 20'h028, "CONFIRM_CFG", ACCESS_RWS, 32'h1400_0042, 32'hFF33_00F3, '0);
+    add_reg(base + 20'h028, "CONFIRM_CFG", ACCESS_RWS, 32'h1400_0082, 32'hFF33_00F3, '0);
     add_reg(base + 20'h02C, "SSS_THRESHOLD", ACCESS_RWS, 32'h200, 32'hFFFF, '0);
     add_reg(base + 20'h030, "BACKOFF", ACCESS_RWS, 32'h0, 32'hFF, '0);
     add_reg(base + 20'h034, "DL_MASK", ACCESS_RWS, 32'h21, 32'h3FF, '0);
@@ -1123,33 +1123,33 @@ task automatic test_cp_symbols();
   first = jobs_seen.size();
   send_peaks(0, '{make_peak(1, near_peak(BW_1M4), 0)});
   while (jobs_seen.size() < first + 1) @(negedge clk);
-  write_ok(car_reg(0, 16'h028), 32'h1400_0082);
+  write_ok(car_reg(0, 16'h028), 32'h1400_0042);
   wrap_request[0] = 1'b1;
   cycles(40);
-  check_equal(regs_shadow[0][SHADOW_CONFIRM_CFG][7:4], 8, "new CP_SYMBOLS active");
+  check_equal(regs_shadow[0][SHADOW_CONFIRM_CFG][7:4], 4, "new CP_SYMBOLS active");
   cycles(200_000);
   count = 0;
   for (int index = first; index < jobs_seen.size(); index++) begin
     if (jobs_seen[index].job.job_type == JOB_CP && jobs_seen[index].job.entry == 0) begin
       check_equal(jobs_seen[index].job.symbol, count, "job number within the average");
-      check_equal(jobs_seen[index].job.slot, 4, "K of the plan in the job");
+      check_equal(jobs_seen[index].job.slot, 8, "K of the plan in the job");
       count++;
     end
   end
-  check_equal(count, 4, "cp jobs of the average planned with four symbols");
+  check_equal(count, 8, "cp jobs of the average planned with eight symbols");
 
-  // a later plan takes eight
+  // a later plan takes four
   first = jobs_seen.size();
   send_peaks(0, '{make_peak(2, near_peak(BW_1M4), 0)});
   cycles(800_000);
   count = 0;
   for (int index = first; index < jobs_seen.size(); index++) begin
     if (jobs_seen[index].job.job_type == JOB_CP && jobs_seen[index].job.entry == 1) begin
-      check_equal(jobs_seen[index].job.slot, 8, "K of the later plan in the job");
+      check_equal(jobs_seen[index].job.slot, 4, "K of the later plan in the job");
       count++;
     end
   end
-  check_equal(count, 8, "cp jobs of the average planned with eight symbols");
+  check_equal(count, 4, "cp jobs of the average planned with four symbols");
 endtask
 
 // peaks of one search cycle on a carrier
@@ -1572,7 +1572,10 @@ task automatic test_confirm_pair();
   send_peaks(0, '{make_peak(0, peak, 0), make_peak(1, wrap48(peak + 40), 0)});
 
   // cp windows of both, then their results
-  while (jobs_of(first, 0, JOB_CP) < 4 || jobs_of(first, 1, JOB_CP) < 4) @(negedge clk);
+  while (jobs_of(first, 0, JOB_CP) < regs_shadow[0][SHADOW_CONFIRM_CFG][7:4] ||
+         jobs_of(first, 1, JOB_CP) < regs_shadow[0][SHADOW_CONFIRM_CFG][7:4]) begin
+    @(negedge clk);
+  end
   for (int entry = 0; entry < 2; entry++) begin
     longint last_cp;
     last_cp = 0;

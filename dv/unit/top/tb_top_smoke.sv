@@ -399,7 +399,7 @@ module tb_top_smoke;
     read_expect("CTRL", CTRL, 32'h0);
     read_expect("RING_SIZE", RING_SIZE, 32'd16);
     read_expect("SEARCH_CFG", CAR0 + SEARCH_CFG, 32'h0000_0021);
-    read_expect("CONFIRM_CFG", CAR0 + CONFIRM_CFG, 32'h1400_0042);
+    read_expect("CONFIRM_CFG", CAR0 + CONFIRM_CFG, 32'h1400_0082);
     read_expect("CP_CFG", CP_CFG, 32'h27B3_4000);
     read_expect("SSS_CFG", CAR0 + SSS_CFG, 32'h0000_0001);
     read_expect("SSS_CFG carrier 1", CAR1 + SSS_CFG, 32'h0000_0001);

@@ -55,8 +55,9 @@ sums of the tracking-loop manual. What works at the top level:
 - the confirmed frame start comes from the CP average of the prefix and duplex that SSS detection
   finds, among three the CP correlator keeps (normal prefix aligned to TDD or FDD slot starts,
   extended prefix), within one sample on 63 of 64 PSS occurrences of reference-model waveforms
-  at 1.4 and 20 MHz, 10 and 30 dB, both prefixes and duplex modes (`cp_frame_start`, one miss
-  listed below, all 64 with eight CP symbols in `cp_frame_start_k8`), and from the detected
+  at 1.4 and 20 MHz, 10 and 30 dB, both prefixes and duplex modes, all 64 within one sample
+  with the reset eight CP symbols (`cp_frame_start`, one miss with four in `cp_frame_start_k4`,
+  listed below), and from the detected
   average in the cell control (`ctrl_confirm_flow`, `cp_prefix_1m4`);
 - both carriers confirming at once: each holds one CP context while the other is active, the SSS
   detector is requested only once an entry's windows are captured, and an entry that lost its
@@ -187,7 +188,7 @@ ran on where the design changed after them.
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
-| confirmed frame start against the planted one, every PSS occurrence of two-frame waveforms, FDD and TDD, both prefixes, 1.4 and 20 MHz, 10 and 30 dB | 63 of 64 within one sample (-0.61 to +0.69), one at +1.234 (1.4 MHz, FDD, extended, 10 dB) with the reset `CP_SYMBOLS` of 4; 64 of 64 with eight symbols | within one sample | `make test-cp_frame_start`, `make test-cp_frame_start_k8` |
+| confirmed frame start against the planted one, every PSS occurrence of two-frame waveforms, FDD and TDD, both prefixes, 1.4 and 20 MHz, 10 and 30 dB | 64 of 64 within one sample with the reset `CP_SYMBOLS` of 8; with 4, 63 of 64 (-0.61 to +0.69) and one at +1.234 (1.4 MHz, FDD, extended, 10 dB) | within one sample | `make test-cp_frame_start`, `make test-cp_frame_start_k4` |
 | cold search at 1.4 MHz, 30 dB | table-ready at 16.2 ms (cycle 5.48 M), locked with the reset `LOCK_SLOTS` of 20, 2 records after lock with timing RMS below 0.0001 sample and frequency RMS 0.00002 subcarrier, 29 records against the model | | `make test-top_smoke_1m4` |
 | offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
 | noise with a second path 46 samples late, 3 dB down, 10 MHz, 10 dB | mean noise 0.20 dB above the planted noise | within 1 dB | `make test-chanest_late_path` |
@@ -239,7 +240,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
 | Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); only two small units have been laid out clean, the CP correlator leaves 1,018 router violations at its macros' pin edges, the other units of `make pnr` have not been laid out, and no gate-level run was made |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
-| Confirmed frame start | with the reset `CP_SYMBOLS` of 4 one PSS occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) gives a frame start 1.234 samples late (`cp_frame_start`); eight symbols bring all 64 within one sample (`cp_frame_start_k8`), and the reset has not been changed |
+| Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |

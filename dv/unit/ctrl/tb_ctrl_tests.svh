@@ -1659,7 +1659,9 @@ task automatic test_confirm_expiry();
   first = jobs_seen.size();
   for (int carrier = 0; carrier < 2; carrier++) begin
     longint peak;
-    peak = wrap48(tb_index[carrier] + 8 * model_symbol(BW_1M4) + 5 * 128 / 16 + 2000);
+    peak = wrap48(tb_index[carrier] +
+                  (4 + regs_shadow[carrier][SHADOW_CONFIRM_CFG][7:4]) * model_symbol(BW_1M4) +
+                  5 * 128 / 16 + 2000);
     send_peaks(carrier, '{make_peak(0, peak, 0), make_peak(1, wrap48(peak + 40), 2)});
   end
   cycles(2000);
@@ -1672,7 +1674,8 @@ task automatic test_confirm_expiry();
   limit = now + 900_000;
   while (now < limit) @(negedge clk);
   check_equal(cp_cells(first), 2, "cells with cp jobs while no average has ended");
-  check_equal(jobs_seen.size() - first, 8, "cp jobs of two averages");
+  check_equal(jobs_seen.size() - first, 2 * regs_shadow[0][SHADOW_CONFIRM_CFG][7:4],
+              "cp jobs of two averages");
 
   // an average without a usable symbol rejects its entry and frees a place for another
   @(negedge clk);
@@ -1777,12 +1780,14 @@ task automatic test_dr8_confirm_room();
   longint last_cp;
   longint timing;
   longint pss;
+  int symbols;
   enable_carriers(2'b01);
   tb_bw[0] = BW_20M;
   tb_run[0] = 1'b1;
   index_load[0] = 48'h10_0000;
-  tb_confirm_room = 3;
   cycles(4);
+  symbols = regs_shadow[0][SHADOW_CONFIRM_CFG][7:4];
+  tb_confirm_room = QUEUE_SLOT_W'(symbols - 1);
   first = jobs_seen.size();
   peak = near_peak(BW_20M);
   send_peaks(0, '{make_peak(0, peak, 0)});
@@ -1792,16 +1797,16 @@ task automatic test_dr8_confirm_room();
   while (signed48(tb_index[0] - last_cp) < 0) @(negedge clk);
   cycles(3000);
   check(state_of(0, 0) == CELL_CONFIRM, "entry in confirm");
-  check_equal(jobs_seen.size(), first, "cp jobs queued without room for all four");
+  check_equal(jobs_seen.size(), first, "cp jobs queued without room for all of them");
   check(loops_seen.size() == 1, "rotator set prior the room check");
-  tb_confirm_room = 4;
+  tb_confirm_room = QUEUE_SLOT_W'(symbols);
   cycles(300);
-  check_equal(jobs_seen.size(), first + 4, "cp jobs queued once room for all four");
-  check_captured(first, 4);
+  check_equal(jobs_seen.size(), first + symbols, "cp jobs queued once room for all of them");
+  check_captured(first, symbols);
 
   // fd phase needs ten places with both hints open
   @(negedge clk);
-  timing = jobs_seen[first+3].job.start_index + 640;
+  timing = jobs_seen[first+symbols-1].job.start_index + 640;
   tb_cp_valid = 1'b1;
   tb_cp = '0;
   tb_cp.entry = 0;
@@ -1817,19 +1822,20 @@ task automatic test_dr8_confirm_room();
   end
   while (signed48(tb_index[0] - pss - 2048) < 0) @(negedge clk);
   cycles(3000);
-  check_equal(jobs_seen.size(), first + 4, "sss jobs queued without room for ten");
+  check_equal(jobs_seen.size(), first + symbols, "sss jobs queued without room for ten");
 
   // room comes only once the earliest sss window is more than half the store old, so the
   // windows move to the next occurrence rather than being queued for overwritten samples
   tb_confirm_room = 10;
   cycles(600);
-  check_equal(jobs_seen.size(), first + 4, "no job queued on an occurrence nearly overwritten");
+  check_equal(jobs_seen.size(), first + symbols,
+              "no job queued on an occurrence nearly overwritten");
   pss += model_half_frame(BW_20M);
   while (signed48(tb_index[0] - pss - 2048) < 0) @(negedge clk);
   cycles(600);
-  check_equal(jobs_seen.size(), first + 14, "sss and pss jobs queued with room for ten");
-  check_equal(jobs_seen[first+13].job.start_index, pss, "pss window on the next occurrence");
-  check_captured(first + 4, 10);
+  check_equal(jobs_seen.size(), first + symbols + 10, "sss and pss jobs queued with room for ten");
+  check_equal(jobs_seen[first+symbols+9].job.start_index, pss, "pss window on the next occurrence");
+  check_captured(first + symbols, 10);
 
   // at most CONFIRM_MAX confirmations start on one list
   tb_confirm_room = 0;

@@ -123,6 +123,19 @@ free entry (never entry 0 of the receiver) while fewer than ``CONFIRM_MAX``
 entries have been taken from the list. A list that arrives while the previous
 list of the carrier is walked replaces it afterwards.
 
+The list is walked best first, except for peaks on the delay-Doppler ridge of
+a cell already held. A strong cell gives ridge peaks of its own root within
+128 search positions and often within 6 dB of it (search manual, Peak list),
+which rank above a cell 9 dB weaker on another root at the same timing and
+would otherwise take every confirmation of every list. An unmatched peak that
+lies within N native samples of an entry of its root modulo 5 ms, an entry
+taken earlier in the same walk included, is therefore passed over on the
+first walk. When the first walk has passed over such a peak and has taken
+fewer than ``CONFIRM_MAX`` entries, the list is walked once more, and every
+unmatched peak can then take an entry in list order. A true second cell of
+the same root within N samples of a held one is thereby confirmed only after
+the other candidates of its list.
+
 Windows
 ~~~~~~~
 
@@ -605,7 +618,16 @@ test also runs in Verilator with assertions.
        the rule choosing either prefix (TDD and FDD normal, FDD extended).
    * - ``test-ctrl_dr6_pending_match``
      - Peaks of the next search cycle against a confirmed PENDING entry, a
-       seeded PENDING and a TRACK entry.
+       seeded PENDING and a TRACK entry. A peak three search samples from the
+       PENDING entry is confirmed after the peak of another position listed
+       below it.
+   * - ``test-ctrl_confirm_order``
+     - A strong root-0 cell with two ridge peaks within 6 dB and a cell 9 dB
+       weaker on root 1 at the same timing, listed last: the weaker cell takes
+       a confirmation ahead of the ridge when the strong cell is taken from the
+       same list and when it is tracked, and a root-0 peak 300 search positions
+       away keeps its place in the list. Each entry is checked against the
+       testbench's model of the walk by its root and its CP rotator command.
    * - ``test-ctrl_dr8_confirm_room``
      - CP and FD jobs held until the room covers all of them, also when their
        windows are captured, FD windows moved to the next occurrence when

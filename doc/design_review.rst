@@ -476,9 +476,11 @@ test plan and does not exist yet.
        strong cell's ridge peaks within 6 dB rank above it and take both
        confirmations of every list, so the weaker cell is never confirmed.
      - medium
-     - None in the search. The order in which cell control confirms unmatched
-       peaks decides it (known issues).
-     - not covered
+     - None in the search. Cell control passes over an unmatched peak within
+       N samples of an entry of its root on the first walk of a list and
+       confirms it only on a second walk, after the other unmatched peaks
+       (control manual, Peak lists).
+     - ``ctrl_confirm_order``, ``model_selfcheck``
    * - PL5
      - A strong cell within 128 positions of the half-frame wrap. A 14-bit
        position difference wraps modulo 16,384, so side peaks across the wrap

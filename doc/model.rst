@@ -30,7 +30,8 @@ given to a scoreboard come only from it or from the planted truth.
      - PSS metric, accumulation, the write and invalid rules, peak list.
    * - ``cp``, ``confirm``
      - CP maximum-likelihood estimator, offset split, the confirmation
-       sequence (CP stage, PSS check at IFO - 1 to IFO + 1, SSS detection).
+       sequence (CP stage, PSS check at IFO - 1 to IFO + 1, SSS detection)
+       and the order in which the peaks of a list take confirmations.
    * - ``rotator``, ``fft``
      - Rotator words and old and new parameter sets, transforms, post-FFT
        relabelling, common IFO phase and ramp.

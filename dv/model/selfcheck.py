@@ -57,10 +57,8 @@ def timing_20mhz():
     check("reported SINR near planted 10 dB", abs(sinr - 10.0) < 1.0, f"mean {sinr:.2f} dB")
 
 
-def search_1m4():
-    cells = [{"cell_id": 100, "timing": 3000.3, "freq_offset": 1.05, "taps": [[0.0, 0.0]]},
-             {"cell_id": 42, "timing": 7777.6, "freq_offset": -0.48, "taps": [[0.0, 0.0]], "tdd": True}]
-    scenario = {"seed": 5, "carriers": [{"bandwidth": "1.4", "frames": 3, "snr_db": 0.0, "cells": cells}]}
+def searched(scenario):
+    """peak list of the first search cycle at the reset settings, carrier 0"""
     streams, truth, _ = waveform.generate(scenario)
     captures = captures_of(streams, truth)
     samples = np.stack([capture.samples for capture in captures])
@@ -69,6 +67,14 @@ def search_1m4():
     first = search.first_cycle_column(int(positions[0]))
     peaks, _ = search.search(decimated, spoiled, first, search.HALF_FRAMES_RESET, search.DETECT_THRESHOLD_RESET,
                              int(positions[0]))
+    return peaks, truth
+
+
+def search_1m4():
+    cells = [{"cell_id": 100, "timing": 3000.3, "freq_offset": 1.05, "taps": [[0.0, 0.0]]},
+             {"cell_id": 42, "timing": 7777.6, "freq_offset": -0.48, "taps": [[0.0, 0.0]], "tdd": True}]
+    scenario = {"seed": 5, "carriers": [{"bandwidth": "1.4", "frames": 3, "snr_db": 0.0, "cells": cells}]}
+    peaks, truth = searched(scenario)
     for planted in truth["carriers"][0]["cells"]:
         num = lte.Numerology(0, planted["extended_cp"])
         pss_at, _ = lte.sync_positions(num, planted["tdd"])
@@ -98,6 +104,24 @@ def search_1m4():
     expected = sum(metric[:, bad + h * lte.SEARCH_HALF_FRAME] for h in range(1, 4))
     check("first half-frame writes zero at invalid windows", bad.size > 0 and np.allclose(total[:, bad], expected),
           f"{bad.size} spoiled positions")
+
+
+def confirm_walk_1m4():
+    strong = {"cell_id": 300, "timing": 3000.3, "freq_offset": 0.6, "taps": [[0.0, 0.0]]}
+    weak = dict(strong, cell_id=301, power_db=-9.0)
+    scenario = {"seed": 7, "carriers": [{"bandwidth": "1.4", "frames": 2, "snr_db": 10.0, "cells": [strong, weak]}]}
+    peaks, truth = searched(scenario)
+    num = lte.Numerology(0, False)
+    pss_at, _ = lte.sync_positions(num, False)
+    position = int(round(truth["carriers"][0]["cells"][0]["timing"] + num.useful_start(*pss_at[0]))) \
+        % lte.SEARCH_HALF_FRAME
+    pairs = [(int(p["root"]), int(p["position"])) for p in peaks]
+    weak_peak = [n for n, (root, at) in enumerate(pairs) if root == 1 and abs(at - position) <= 1]
+    in_list_order = [n for n, (root, at) in enumerate(pairs) if not (root == 0 and abs(at - position) <= 2)][:2]
+    taken = confirm.confirm_order(pairs, [(0, position)], num.n_fft, 2, 7)
+    check("weaker cell confirmed ahead of the tracked cell's ridge, 1.4 MHz, 9 dB below",
+          len(weak_peak) == 1 and taken[:1] == weak_peak and weak_peak[0] not in in_list_order,
+          f"weaker cell peak {weak_peak}, taken {taken}, list order would take {in_list_order}")
 
 
 def cp_offset():
@@ -211,7 +235,7 @@ def formats():
 
 def main():
     started = time.time()
-    for step in (formats, timing_20mhz, search_1m4, cp_offset, standard_sss, equalizer_evm):
+    for step in (formats, timing_20mhz, search_1m4, confirm_walk_1m4, cp_offset, standard_sss, equalizer_evm):
         step()
     elapsed = time.time() - started
     check("run time", elapsed < 120, f"{elapsed:.1f} s")

@@ -63,6 +63,11 @@ module hoh_peak_match
     return MOD_W'(bw_fft_points(bw) / 128);
   endfunction
 
+  // side-peak radius of the search, 128 search positions
+  function automatic logic [MOD_W-1:0] ridge_span(hoh_bw_e bw);
+    return MOD_W'(bw_fft_points(bw));
+  endfunction
+
   // pss start within the frame of a seeded entry
   function automatic logic [15:0] pss_offset(hoh_bw_e bw, logic tdd, logic extended_cp);
     int unsigned points;
@@ -100,6 +105,8 @@ module hoh_peak_match
   logic [CELL_IDX_W-1:0] mod_cell_q;
   logic [CARRIER_W-1:0] carrier_q;
   logic [LIST_COUNT_W-1:0] peak_q;
+  logic second_pass_q;
+  logic deferred_q;
   logic [1:0] taken_q;
   logic [WIDE_W-1:0] rem_q;
   logic [WIDE_W-1:0] step_q;
@@ -131,12 +138,14 @@ module hoh_peak_match
   hoh_peak_t peak;
   hoh_bw_e peak_bw;
   logic matched;
+  logic near;
   logic free_found;
   logic [CELL_IDX_W-1:0] free_cell;
   always_comb begin
     peak = list_q[carrier_q][peak_q[$clog2(PEAK_LIST_LEN)-1:0]];
     peak_bw = carrier_bw_i[carrier_q];
     matched = 1'b0;
+    near = 1'b0;
     free_found = 1'b0;
     free_cell = '0;
     for (int entry = NUM_ENTRIES - 1; entry >= 0; entry--) begin
@@ -156,12 +165,31 @@ module hoh_peak_match
           )))) begin
         matched = 1'b1;
       end
+      if (table_entries_i[index].state != CELL_FREE && entry_mod_valid_q[index] &&
+          table_entries_i[index].root == peak.root &&
+          (distance <= (MOD_W + 1)'(ridge_span(
+              peak_bw
+          )) || distance >= (MOD_W + 1)'(half_frame(
+              peak_bw
+          ) - ridge_span(
+              peak_bw
+          )))) begin
+        near = 1'b1;
+      end
       if (table_entries_i[index].state == CELL_FREE && !(SERVING_ENTRY && entry == 0)) begin
         free_found = 1'b1;
         free_cell  = CELL_IDX_W'(index);
       end
     end
   end
+
+  // Peaks near an entry of their root, mostly the ridge of a cell already held, are skipped on the
+  // first walk of a list and may take what CONFIRM_MAX leaves on a second walk. Otherwise a strong
+  // cell's ridge takes every confirmation and a weaker cell on another root is never confirmed.
+  logic second_walk;
+  assign second_walk = state_q == WALK_NEXT && !second_pass_q && deferred_q &&
+      peak_q + 1'b1 >= list_count_q[carrier_q] && carrier_active_i[carrier_q] &&
+      taken_q < regs_confirm_max_i[carrier_q];
 
   logic [NUM_CARRIERS-1:0] list_pending;
   logic list_any;
@@ -195,7 +223,7 @@ module hoh_peak_match
           list_count_q[carrier] <= search_ctrl_peak_count_i[carrier];
           list_valid_q[carrier] <= 1'b1;
         end else if (state_q == WALK_NEXT && carrier_q == CARRIER_W'(carrier) &&
-                     (peak_q + 1'b1 >= list_count_q[carrier])) begin
+                     (peak_q + 1'b1 >= list_count_q[carrier]) && !second_walk) begin
           list_valid_q[carrier] <= 1'b0;
         end
       end
@@ -209,6 +237,8 @@ module hoh_peak_match
       mod_cell_q <= '0;
       carrier_q <= '0;
       peak_q <= '0;
+      second_pass_q <= 1'b0;
+      deferred_q <= 1'b0;
       taken_q <= '0;
       rem_q <= '0;
       step_q <= '0;
@@ -240,6 +270,8 @@ module hoh_peak_match
             for_entry_q <= 1'b0;
             carrier_q <= list_carrier;
             peak_q <= '0;
+            second_pass_q <= 1'b0;
+            deferred_q <= 1'b0;
             taken_q <= '0;
             state_q <= WALK_PEAK;
           end
@@ -288,6 +320,9 @@ module hoh_peak_match
           // every entry in use must have its position before a peak is compared
           if (entry_need_any) begin
             state_q <= WALK_TAKE;
+          end else if (!matched && near && !second_pass_q) begin
+            deferred_q <= 1'b1;
+            state_q <= WALK_NEXT;
           end else if (matched || !free_found || taken_q >= regs_confirm_max_i[carrier_q] ||
                        !carrier_active_i[carrier_q]) begin
             state_q <= WALK_NEXT;
@@ -308,11 +343,17 @@ module hoh_peak_match
           end
         end
         WALK_NEXT: begin
-          peak_q <= peak_q + 1'b1;
-          if (peak_q + 1'b1 >= list_count_q[carrier_q] || !carrier_active_i[carrier_q]) begin
-            state_q <= WALK_IDLE;
-          end else begin
+          if (second_walk) begin
+            peak_q <= '0;
+            second_pass_q <= 1'b1;
             state_q <= WALK_PEAK;
+          end else begin
+            peak_q <= peak_q + 1'b1;
+            if (peak_q + 1'b1 >= list_count_q[carrier_q] || !carrier_active_i[carrier_q]) begin
+              state_q <= WALK_IDLE;
+            end else begin
+              state_q <= WALK_PEAK;
+            end
           end
         end
         default: state_q <= WALK_IDLE;
@@ -329,7 +370,8 @@ module hoh_peak_match
 
   // take request, one cycle wide, with the root in the identity field
   always_comb begin
-    match_hw_valid_o = state_q == WALK_TAKE && !entry_need_any && !matched && free_found &&
+    match_hw_valid_o = state_q == WALK_TAKE && !entry_need_any && !matched &&
+        !(near && !second_pass_q) && free_found &&
         taken_q < regs_confirm_max_i[carrier_q] && carrier_active_i[carrier_q];
     match_hw_o = '0;
     match_hw_o.op = HW_TAKE;

@@ -74,3 +74,37 @@ def sss_stage(captures, bandwidth, pss_start, offset, sector, table, signs, back
     result["shift"] = shift
     result["pss_scores"] = scores
     return result
+
+
+def confirm_order(peaks, entries, n_fft, confirm_max, free_entries):
+    """peaks (list order) that start confirmations, in the order they are taken
+
+    peaks and entries are (root, native index) pairs, entries those in use. A peak within two
+    search positions of an entry of its root modulo 5 ms is matched and never taken. A peak within
+    128 positions (n_fft samples) of one is taken only on a second walk of the list, after every
+    other unmatched peak, and only while confirm_max and the free entries leave room.
+    """
+    half = 75 * n_fft
+
+    def distance(first, second):
+        gap = (first - second) % half
+        return min(gap, half - gap)
+
+    held = [(root, index % half) for root, index in entries]
+    taken = []
+    deferred = False
+    for second_walk in (False, True):
+        if second_walk and not deferred:
+            break
+        for number, (root, index) in enumerate(peaks):
+            gaps = [distance(index, position) for held_root, position in held if held_root == root]
+            if any(gap <= 2 * n_fft // 128 for gap in gaps):
+                continue
+            if not second_walk and any(gap <= n_fft for gap in gaps):
+                deferred = True
+                continue
+            if len(taken) >= min(confirm_max, free_entries):
+                continue
+            taken.append(number)
+            held.append((root, index % half))
+    return taken

@@ -1766,11 +1766,166 @@ task automatic test_dr6_pending_match();
   read_ok(car_reg(0, 16'h144), data);
   check_equal(data, starts + 2, "only unmatched peaks start confirmations");
   check(state_of(0, 0) == CELL_PENDING, "pending entry kept");
-  check(state_of(0, 1) == CELL_CONFIRM && table_entries[1].root == 0,
-        "peak three search samples off starts a confirmation");
-  check(state_of(0, 2) == CELL_CONFIRM && table_entries[2].root == 1,
-        "peak of another position starts a confirmation");
+  check(state_of(0, 1) == CELL_CONFIRM && table_entries[1].root == 1,
+        "peak of another position starts the first confirmation");
+  check(state_of(0, 2) == CELL_CONFIRM && table_entries[2].root == 0,
+        "peak three search samples off, near the first cell, starts the second");
   check(state_of(0, 3) == CELL_FREE, "no third confirmation");
+endtask
+
+// Peaks a list starts confirmations for, in the order taken, from the rule of the control manual
+// (Peak lists): matched peaks never, peaks within N of an entry of their root only after every
+// other unmatched peak, and at most CONFIRM_MAX in all.
+function automatic void model_confirm_order(input hoh_peak_t peaks[$], input int entry_roots[$],
+                                            input longint entry_positions[$], input hoh_bw_e bw,
+                                            input int confirm_max, output int taken[$]);
+  longint points;
+  longint half;
+  bit deferred;
+  int held_roots[$];
+  longint held_positions[$];
+  held_roots = entry_roots;
+  held_positions = entry_positions;
+  points = bw_fft_points(bw);
+  half = model_half_frame(bw);
+  taken.delete();
+  deferred = 1'b0;
+  for (int walk = 0; walk < 2; walk++) begin
+    if (walk == 1 && !deferred) break;
+    foreach (peaks[number]) begin
+      bit matched;
+      bit near;
+      matched = 1'b0;
+      near = 1'b0;
+      foreach (held_roots[index]) begin
+        longint gap;
+        gap = ((longint'(peaks[number].index) - held_positions[index]) % half + half) % half;
+        if (half - gap < gap) gap = half - gap;
+        if (held_roots[index] == peaks[number].root) begin
+          matched |= gap <= 2 * points / 128;
+          near |= gap <= points;
+        end
+      end
+      if (matched) continue;
+      if (walk == 0 && near) begin
+        deferred = 1'b1;
+        continue;
+      end
+      if (taken.size() >= confirm_max) continue;
+      taken.push_back(number);
+      held_roots.push_back(peaks[number].root);
+      held_positions.push_back(peaks[number].index);
+    end
+  end
+endfunction
+
+// one list on carrier 0 with entries 0 and up free, then each taken entry checked against the
+// model by its root and by the rotator command of its cp plan, which names the peak's position
+// and hypothesis
+task automatic check_confirm_order(input hoh_peak_t peaks[$], input int held_roots[$],
+                                   input longint held_positions[$], input string label);
+  int taken[$];
+  int first_loop;
+  int symbols;
+  longint half;
+  longint spacing;
+  longint points;
+  points = bw_fft_points(tb_bw[0]);
+  half = model_half_frame(tb_bw[0]);
+  spacing = model_symbol(tb_bw[0]);
+  symbols = regs_shadow[0][SHADOW_CONFIRM_CFG][7:4];
+  model_confirm_order(peaks, held_roots, held_positions, tb_bw[0],
+                      regs_shadow[0][SHADOW_CONFIRM_CFG][1:0], taken);
+  first_loop = loops_seen.size();
+  send_peaks(0, peaks);
+  cycles(8000);
+  foreach (taken[order]) begin
+    hoh_peak_t peak;
+    int found;
+    peak = peaks[taken[order]];
+    check(state_of(0, order) == CELL_CONFIRM && table_entries[order].root == peak.root,
+          $sformatf("%s: entry %0d confirms peak %0d (root %0d)", label, order, taken[order],
+                    peak.root));
+    found = -1;
+    for (int index = first_loop; index < loops_seen.size(); index++) begin
+      if (found < 0 && loops_seen[index].carrier == 0 && loops_seen[index].entry == order) begin
+        found = index;
+      end
+    end
+    check(found >= 0, $sformatf("%s: rotator command of entry %0d", label, order));
+    if (found >= 0) begin
+      check((((longint'(loops_seen[found].effective_index) + (4 + symbols) * spacing +
+               5 * points / 16 - longint'(peak.index)) % half) + half) % half == 0,
+            $sformatf("%s: entry %0d placed on the position of peak %0d", label, order,
+                      taken[order]));
+      check(removes_offset(loops_seen[found].freq_word, real'(peak.hypothesis) / 2.0, tb_bw[0]),
+            $sformatf("%s: entry %0d at the hypothesis of peak %0d", label, order, taken[order]));
+    end
+  end
+  check(state_of(0, taken.size()) == CELL_FREE, $sformatf("%s: no further confirmation", label));
+endtask
+
+task automatic drop_confirmations(input int count);
+  logic [31:0] status;
+  for (int entry = 0; entry < count; entry++) begin
+    cell_command(0, entry, 3, gen_of(0, entry), status);
+    check(state_of(0, entry) == CELL_FREE, "confirmation dropped");
+  end
+  cycles(100);
+endtask
+
+// test: a strong cell of root 0 with two ridge peaks within 6 dB of it and a cell 9 dB weaker on
+// root 1 at the same timing, listed below the ridge. The weaker cell is confirmed ahead of the
+// ridge when the strong cell is confirmed from the same list and when it is already tracked, and
+// a same-root peak beyond 128 search positions keeps its place in the list.
+task automatic test_confirm_order();
+  logic [31:0] status;
+  longint base;
+  longint frame_start;
+  longint pss;
+  int none_roots[$];
+  longint none_positions[$];
+  hoh_peak_t peaks[$];
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  base = 48'h0000_0100_0000;
+  index_load[0] = base;
+  cycles(4);
+  frame_start = base + 20000;
+  pss = frame_start + model_pss_in_frame(BW_1M4, 0, 0) + 4 * model_half_frame(BW_1M4);
+  peaks = '{
+      make_peak(0, pss, 0),
+      make_peak(0, pss - 10, 2),
+      make_peak(0, pss + 40, -2),
+      make_peak(1, pss, 0)
+  };
+  peaks[1].metric = 24'h18000;
+  peaks[2].metric = 24'h14000;
+  peaks[3].metric = 24'h04000;
+
+  // strong and weaker cell found in one list
+  check_confirm_order(peaks, none_roots, none_positions, "first list");
+  drop_confirmations(2);
+
+  // the strong cell tracked
+  seed_values(0, 5, 300, frame_start, 0, 1'b0, 1'b0, 10'h3FF);
+  cell_command(0, 5, 1, gen_of(0, 5), status);
+  cell_command(0, 5, 2, gen_of(0, 5), status);
+  check(state_of(0, 5) == CELL_TRACK, "strong cell tracked");
+  cycles(400);
+  check_confirm_order(peaks, '{0}, '{frame_start + model_pss_in_frame(BW_1M4, 0, 0)},
+                      "strong cell tracked");
+  drop_confirmations(2);
+
+  // a same-root peak 300 positions away is not on the ridge
+  peaks = '{make_peak(0, pss, 0), make_peak(0, pss + 300, 0), make_peak(0, pss + 40, -2),
+            make_peak(1, pss, 0)};
+  peaks[1].metric = 24'h18000;
+  peaks[2].metric = 24'h14000;
+  peaks[3].metric = 24'h04000;
+  check_confirm_order(peaks, '{0}, '{frame_start + model_pss_in_frame(BW_1M4, 0, 0)},
+                      "peak beyond the ridge");
 endtask
 
 // test: confirmation jobs wait until the queue has room for all of them
@@ -2608,6 +2763,7 @@ initial begin
     "ctrl_confirm_expiry": test_confirm_expiry();
     "ctrl_confirm_carriers": test_confirm_carriers();
     "ctrl_cp_symbols": test_cp_symbols();
+    "ctrl_confirm_order": test_confirm_order();
     "ctrl_confirm_owed": test_confirm_owed();
     default: $fatal(1, "unknown test %s", test_name);
   endcase

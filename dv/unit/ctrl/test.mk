@@ -2,7 +2,7 @@ CTRL_CASES := regs shadow irq cmd_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame confirm_pair \
-  confirm_expiry confirm_carriers cp_symbols confirm_owed
+  confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -78,3 +78,6 @@ test-ctrl_cp_symbols:
 
 test-ctrl_confirm_owed:
 	$(call sim_run,ctrl_confirm_owed,tb_ctrl,dv/unit/ctrl/tb.f,23,+test=ctrl_confirm_owed +watchdog=11000000)
+
+test-ctrl_confirm_order:
+	$(call sim_run,ctrl_confirm_order,tb_ctrl,dv/unit/ctrl/tb.f,25,+test=ctrl_confirm_order)

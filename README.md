@@ -71,6 +71,11 @@ sums of the tracking-loop manual. What works at the top level:
   the best 16 to the cell control (`search_pss_side_peaks`); three equal aligned sectors at
   1.4 MHz are all confirmed with the right identities at these settings (`make
   test-top_sectors_1m4`, outside CI for its 12.5 million cycles);
+- the cell control confirms peaks within N samples of a held entry of their root, mostly the
+  delay-Doppler ridge of a strong cell, only after the other peaks of a list, so that a cell
+  9 dB below a strong one on another root at the same timing gets a confirmation, whether the
+  strong cell comes in the same list or is already tracked (`ctrl_confirm_order`, and the
+  reference model's search of such a pair in `model_selfcheck`);
 - at 15 MHz the post-FFT common phase follows continuous time across the 48-bit index wrap,
   which is not a multiple of 1,536 (`post_wrap`, `sched_loop_cmd_wrap_window`, and the
   receiver's `make test-top_rx_evm_sinr_wrap`);
@@ -233,7 +238,6 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | First records of a TDD cell found by search | on each TDD carrier of the aligned-cell and mixed-carrier runs, the first cell confirmed gives records whose frame start is that of the frame before their `last_index`, released about 8,000 to 9,000 cycles after their due time, and its first two slots carry `NO_MEAS` where the model measures (`top_mixed_carriers`, `top_aligned_1m4`, `top_aligned_20m`); not yet traced to its unit |
 | Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two, and take about 20 million cycles each, which `make test` cannot hold |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x2000 with full data load, 3 of 24 sectors of three-sector FDD sites and 20 of 36 sectors of two sites 3 dB apart sum below the threshold, because data outside the PSS band adds 3.6 dB to the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
-| Weaker cell beside a strong one | the peak list keeps a cell 9 dB below a strong cell on another root, but the strong cell's side peaks on other roots rank above it and take both confirmations of every list (`search_confirm_walk`) |
 | `top_mixed_carriers` (`make measure`) | both cells are found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD); the run fails on the first-record fault above |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |

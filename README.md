@@ -54,11 +54,10 @@ sums of the tracking-loop manual. What works at the top level:
   not finished by the fourth frame wrap is rejected (`ctrl_confirm_expiry`, `cp_invalid`);
 - the confirmed frame start comes from the CP average of the prefix and duplex that SSS detection
   finds, among three the CP correlator keeps (normal prefix aligned to TDD or FDD slot starts,
-  extended prefix), within one sample on 63 of 64 PSS occurrences of reference-model waveforms
-  at 1.4 and 20 MHz, 10 and 30 dB, both prefixes and duplex modes, all 64 within one sample
-  with the reset eight CP symbols (`cp_frame_start`, one miss with four in `cp_frame_start_k4`,
-  listed below), and from the detected
-  average in the cell control (`ctrl_confirm_flow`, `cp_prefix_1m4`);
+  extended prefix), within one sample on all 64 PSS occurrences of reference-model waveforms
+  at 1.4 and 20 MHz, 10 and 30 dB, both prefixes and duplex modes, with the reset eight CP
+  symbols (`cp_frame_start`, one miss with four in `cp_frame_start_k4`, listed below), and
+  from the detected average in the cell control (`ctrl_confirm_flow`, `cp_prefix_1m4`);
 - both carriers confirming at once: each holds one CP context while the other is active, the SSS
   detector is requested only once an entry's windows are captured, and an entry that lost its
   occurrence to the other carrier is owed the next grant, with the waits bounded by a checker
@@ -236,7 +235,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 |---|---|
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
 | First records of a TDD cell found by search | on each TDD carrier of the aligned-cell and mixed-carrier runs, the first cell confirmed gives records whose frame start is that of the frame before their `last_index`, released about 8,000 to 9,000 cycles after their due time, and its first two slots carry `NO_MEAS` where the model measures (`top_mixed_carriers`, `top_aligned_1m4`, `top_aligned_20m`); not yet traced to its unit |
-| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two, and take about 20 million cycles each, which `make test` cannot hold |
+| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two and before ridge peaks of a held cell were confirmed last, and take about 20 million cycles each, which `make test` cannot hold |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x2000 with full data load, 3 of 24 sectors of three-sector FDD sites and 20 of 36 sectors of two sites 3 dB apart sum below the threshold, because data outside the PSS band adds 3.6 dB to the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
 | `top_mixed_carriers` (`make measure`) | both cells are found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD); the run fails on the first-record fault above |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |

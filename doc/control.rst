@@ -201,9 +201,12 @@ takes the entries that want it in turn, starting after the last one served.
 The reset ``CP_SYMBOLS`` is 8. With four symbols the average of a 1.4 MHz
 extended-prefix cell at 10 dB can peak two samples from the cell's timing and
 put the frame start more than one sample off (``cp_frame_start_k4``). The
-average ends five symbols before the PSS whatever K is, so eight symbols delay
-no confirmation, and the CP windows of a TDD cell stay inside subframe 0,
-which is always downlink, for K up to 11.
+average ends five symbols before the PSS whatever K is, so a placed
+confirmation takes no longer with eight symbols. Its first window lies four
+symbols (about 0.29 ms) earlier than with four, so a list that arrives within
+those four symbols of the first window is placed one occurrence later, which
+happens for about 6 % of PSS positions. The CP windows of a TDD cell stay
+inside subframe 0, which is always downlink, for K up to 11.
 
 Frame start
 ~~~~~~~~~~~

@@ -1185,10 +1185,10 @@ confirmation, about 19 ms.
      - 5,741,190
      - as above
    * - ``test-top_target_acquisition``, seed 1
-     - two of two trials correct, in records at 17.16 ms (carrier 0) and
-       16.31 ms (carrier 1)
-     - 5,820,005
-     - as above
+     - two of two trials correct, in records at 16.66 ms (carrier 0) and
+       21.31 ms (carrier 1)
+     - 7,220,006
+     - with eight CP symbols and ridge peaks confirmed last
    * - ``measure-target_cold_2``
      - trial correct in a record at 20.11 ms (0.035 sample), no false cell
        on the noise carrier

@@ -94,9 +94,14 @@ at a time, lowest entry first) forms that frame from the entry's frame start
 and a mark one slot after the carrier index. When the entry names a frame start
 after the mark, the first frame start after the mark is loaded. Otherwise the
 frame around the mark is loaded, and the scheduler skips its slots that have
-already passed. The mark keeps a load made in slot 19 from starting a frame
-whose slots have all passed. A request of an entry that is freed or whose
-carrier stops before the load is accepted is withdrawn.
+already passed. The frame after it is loaded instead when the mark lies past
+the end of the last downlink slot of the entry's ``DL_MASK`` (slot 19 for an
+empty mask), because the scheduler makes no window in a masked subframe and the
+first measured slot would then lie in the next frame, which the loops would
+name one frame early. The mark keeps a load made in that last downlink slot
+from starting a frame whose downlink slots have all passed. A request of an
+entry that is freed or whose carrier stops before the load is accepted is
+withdrawn.
 
 Rotator words are formed from a frequency f in 1/65,536 subcarrier as
 f * 2^16 / N by a shift for the power-of-two sizes and as
@@ -654,6 +659,12 @@ test also runs in Verilator with assertions.
      - Frame loaded for named frame starts long past, within the next slot,
        later in the frame, several frames ahead and in slot 19 of the frame in
        progress.
+   * - ``test-ctrl_load_frame_tdd``
+     - The same with downlink masks: the frame in progress while the mark
+       lies before the end of the last downlink slot (slots 9 and 11 with
+       subframes 0 and 5, slot 18 with subframes 0, 4, 5 and 9, slot 3 with
+       subframe 1 alone, slot 19 with an empty mask), the next frame once it
+       lies past it (slots 12 and 16 with subframes 0 and 5).
 
 Limitations
 -----------

@@ -1327,10 +1327,14 @@ differs from the entry's current one.
 
 At table-ready the loops take one frame of the entry's timing. With m the
 carrier index plus one slot, this is the first frame start after m when the
-entry's frame start lies after m, and otherwise the last frame start at or
-before m. The first slot measured is the first slot of that frame whose last reference
-window (symbol 4, or 3 with extended prefix) is not yet complete when the
-scheduler takes the timing, or slot 19 of that frame at the latest. Records
+entry's frame start lies after m or when m lies past the end of the last
+downlink slot of the entry's ``DL_MASK`` in the frame around it, and otherwise
+the last frame start at or before m. The last downlink slot is the second slot
+of the highest subframe set in the mask, slot 19 for mask ``0x3FF`` or an empty
+mask. The first slot measured is the first downlink slot of that frame whose
+last reference window (symbol 4, or 3 with extended prefix) is not yet complete
+when the scheduler takes the timing, or the last downlink slot of that frame at
+the latest. Records
 start with the first slot whose ``last_index`` follows the command, so the
 records before the first measured slot carry ``NO_MEAS``.
 

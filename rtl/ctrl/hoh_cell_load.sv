@@ -45,6 +45,8 @@ module hoh_cell_load
     LOAD_SIGN_HI,
     LOAD_BASE,
     LOAD_WAIT,
+    LOAD_LATE,
+    LOAD_NEXT_LO,
     LOAD_NEXT_HI,
     LOAD_OFFER
   } load_state_e;
@@ -58,7 +60,8 @@ module hoh_cell_load
   logic [GEN_W-1:0] gen_q;
   logic [HALF_W:0] lo_q;
   logic [INDEX_W-1:0] mark_q;
-  logic ahead_q;
+  logic [FRAME_W-1:0] limit_q;
+  logic next_frame_q;
   logic [INDEX_W-1:0] frame_start_q;
   logic signed [FREQ_W-1:0] ffo_q;
   logic signed [32:0] product_high_q;
@@ -90,6 +93,13 @@ module hoh_cell_load
   assign index_now = timebase_index_i[carrier];
   assign gone = entry.gen != gen_q || !carrier_active_i[carrier];
 
+  logic [SUBFRAME_W-1:0] last_subframe;
+  logic [FRAME_W-1:0] subframe_samples;
+  logic [FRAME_W-1:0] frame;
+  assign last_subframe = last_downlink_subframe(entry.params.dl_mask);
+  assign subframe_samples = FRAME_W'(2 * bw_slot_samples(bw));
+  assign frame = frame_samples(bw);
+
   logic base_start;
   logic base_busy;
   logic base_done;
@@ -115,9 +125,10 @@ module hoh_cell_load
   assign base_start = state_q == LOAD_BASE && !base_busy;
 
   // The loops are loaded with the frame that holds the first slot the scheduler will measure:
-  // the first frame start after the mark when the entry names a later frame, otherwise the
-  // frame around the mark. The mark lies one slot ahead of the index, so a load in the last
-  // slot of a frame starts on the next frame.
+  // the first frame start after the mark when the entry names a later frame or when the mark
+  // lies past the last downlink slot of the frame around it, otherwise the frame around the
+  // mark. The mark lies one slot ahead of the index, so a load in the last downlink slot of a
+  // frame starts on the next frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= LOAD_IDLE;
@@ -125,7 +136,8 @@ module hoh_cell_load
       gen_q <= '0;
       lo_q <= '0;
       mark_q <= '0;
-      ahead_q <= 1'b0;
+      limit_q <= '0;
+      next_frame_q <= 1'b0;
       frame_start_q <= '0;
       ffo_q <= '0;
       product_high_q <= '0;
@@ -145,6 +157,7 @@ module hoh_cell_load
         LOAD_LEAD_LO: begin
           lo_q <= {1'b0, index_now[HALF_W-1:0]} + (HALF_W + 1)'(bw_slot_samples(bw));
           mark_q <= index_now;
+          limit_q <= FRAME_W'(last_subframe + 1'b1) * subframe_samples;
           state_q <= LOAD_LEAD_HI;
         end
         LOAD_LEAD_HI: begin
@@ -161,7 +174,7 @@ module hoh_cell_load
           logic [HALF_W-1:0] high;
           high = mark_q[INDEX_W-1:HALF_W] - entry.params.frame_start[INDEX_W-1:HALF_W] -
               HALF_W'(lo_q[HALF_W]);
-          ahead_q <= high[HALF_W-1];
+          next_frame_q <= high[HALF_W-1];
           state_q <= LOAD_BASE;
         end
 
@@ -170,10 +183,21 @@ module hoh_cell_load
         end
         LOAD_WAIT: begin
           if (base_done) begin
-            lo_q <= {1'b0, base[HALF_W-1:0]} + (ahead_q ? (HALF_W + 1)'(frame_samples(bw)) : '0);
             frame_start_q <= base;
-            state_q <= LOAD_NEXT_HI;
+            state_q <= LOAD_LATE;
           end
+        end
+
+        // The scheduler measures no slot of a masked subframe, so a frame whose downlink slots
+        // lie behind the mark would leave the first measured slot in the frame after the one
+        // loaded, and the loops would name every slot one frame early.
+        LOAD_LATE: begin
+          if (mark_q[FRAME_W-1:0] - frame_start_q[FRAME_W-1:0] >= limit_q) next_frame_q <= 1'b1;
+          state_q <= LOAD_NEXT_LO;
+        end
+        LOAD_NEXT_LO: begin
+          lo_q <= {1'b0, frame_start_q[HALF_W-1:0]} + (next_frame_q ? (HALF_W + 1)'(frame) : '0);
+          state_q <= LOAD_NEXT_HI;
         end
         LOAD_NEXT_HI: begin
           frame_start_q <= {
@@ -232,6 +256,6 @@ module hoh_cell_load
 
   logic unused;
   assign unused = ^{unused_base_tag, entry.state, entry.lock, entry.root, entry.params.cell_id,
-                    entry.params.extended_cp, entry.params.tdd, entry.params.dl_mask};
+                    entry.params.extended_cp, entry.params.tdd};
 
 endmodule

@@ -457,6 +457,16 @@ package hoh_pkg;
     return bw_fft_points(bw) * 15 / 2;
   endfunction
 
+  // last downlink subframe of a mask, subframe 9 for an empty mask
+  function automatic logic [SUBFRAME_W-1:0] last_downlink_subframe(logic [9:0] mask);
+    logic [SUBFRAME_W-1:0] last;
+    last = SUBFRAME_W'(9);
+    for (int subframe = 0; subframe < 10; subframe++) begin
+      if (mask[subframe]) last = SUBFRAME_W'(subframe);
+    end
+    return last;
+  endfunction
+
   function automatic int unsigned bw_cir_points(hoh_bw_e bw);
     case (bw)
       BW_10M:  return 256;

@@ -656,6 +656,73 @@ task automatic test_load_frame();
   end
 endtask
 
+// test: with a downlink mask the loops get the next frame once the mark lies past the frame's
+// last downlink slot, since the scheduler measures no slot of a masked subframe
+task automatic test_load_frame_tdd();
+  longint frame;
+  longint slot;
+  longint named[8];
+  int mask[8];
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_20M;
+  frame = 20 * bw_slot_samples(BW_20M);
+  slot = bw_slot_samples(BW_20M);
+  index_load[0] = 48'h0000_7FFF_F000;
+  tb_run[0] = 1'b1;
+  tb_running[0] = 1'b1;
+  cycles(4);
+
+  // subframes 0 and 5: the index in slots 8, 10 and 11 of a frame, in slot 15 three frames
+  // on, and a start ahead of the mark
+  named[0] = -(8 * slot + 1000);
+  mask[0] = 10'h021;
+  named[1] = -(10 * slot + 2000);
+  mask[1] = 10'h021;
+  named[2] = -(11 * slot + 3000);
+  mask[2] = 10'h021;
+  named[3] = -(3 * frame + 15 * slot);
+  mask[3] = 10'h021;
+  named[4] = 100000;
+  mask[4] = 10'h021;
+
+  // subframes 0, 4, 5 and 9, downlink in subframe 1 only, and an empty mask
+  named[5] = -(17 * slot + 1000);
+  mask[5] = 10'h231;
+  named[6] = -(2 * slot + 4000);
+  mask[6] = 10'h002;
+  named[7] = -(18 * slot + 500);
+  mask[7] = 10'h000;
+
+  for (int entry = 0; entry < 8; entry++) begin
+    logic [31:0] status;
+    longint mark;
+    longint start;
+    longint expected;
+    longint distance;
+    longint limit;
+    int last;
+    start = wrap48(tb_index[0] + named[entry]);
+    seed_values(0, entry, 60 + entry, start, 0, 1'b1, 1'b1, mask[entry]);
+    cell_command(0, entry, 1, gen_of(0, entry), status);
+    check_equal(status, status_word(1, 1, 0), "seed accepted");
+    cell_command(0, entry, 2, gen_of(0, entry), status);
+    check_equal(status, status_word(1, 2, 0), "table-ready accepted");
+    while (!loaded_frame.exists(entry)) @(negedge clk);
+
+    last = 9;
+    for (int subframe = 0; subframe < 10; subframe++) if (mask[entry][subframe]) last = subframe;
+    limit = (2 * last + 2) * slot;
+    mark = loaded_index[entry] + slot;
+    distance = signed48(mark - start);
+    if (distance < 0) expected = start - ((-distance) / frame) * frame;
+    else if (distance % frame >= limit) expected = mark - distance % frame + frame;
+    else expected = mark - distance % frame;
+    check_equal(loaded_frame[entry], wrap48(expected),
+                $sformatf("frame start loaded for mask %03x and a named start %0d samples from the index",
+                          mask[entry], named[entry]));
+  end
+endtask
+
 // test: command pipeline against hardware transitions on one entry
 task automatic test_cmd_meet();
   logic [31:0] status;
@@ -2595,6 +2662,7 @@ initial begin
     "ctrl_snapshot": test_snapshot();
     "ctrl_reset_traffic": test_reset_traffic();
     "ctrl_load_frame": test_load_frame();
+    "ctrl_load_frame_tdd": test_load_frame_tdd();
     "ctrl_confirm_pair": test_confirm_pair();
     "ctrl_confirm_expiry": test_confirm_expiry();
     "ctrl_confirm_carriers": test_confirm_carriers();

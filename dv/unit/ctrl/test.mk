@@ -1,7 +1,7 @@
 CTRL_CASES := regs shadow irq cmd_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
-  ring_full ring_error ring_settle snapshot reset_traffic load_frame confirm_pair \
+  ring_full ring_error ring_settle snapshot reset_traffic load_frame load_frame_tdd confirm_pair \
   confirm_expiry confirm_carriers cp_symbols confirm_owed
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
@@ -63,6 +63,9 @@ test-ctrl_reset_traffic:
 
 test-ctrl_load_frame:
 	$(call sim_run,ctrl_load_frame,tb_ctrl,dv/unit/ctrl/tb.f,18,+test=ctrl_load_frame)
+
+test-ctrl_load_frame_tdd:
+	$(call sim_run,ctrl_load_frame_tdd,tb_ctrl,dv/unit/ctrl/tb.f,24,+test=ctrl_load_frame_tdd)
 
 test-ctrl_confirm_pair:
 	$(call sim_run,ctrl_confirm_pair,tb_ctrl,dv/unit/ctrl/tb.f,19,+test=ctrl_confirm_pair)

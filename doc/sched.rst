@@ -165,11 +165,12 @@ After a timing load the cursor skips, without jobs or drops, every slot whose
 last reference window (symbol 4, or 3 with extended prefix) is already complete
 when the entry is visited at the slot's symbol 0. The first slot not skipped
 starts the entry's windows, so a cell loaded in mid-frame starts with a slot it
-can measure rather than a burst of old windows. Slot 19 of the loaded frame is
-never skipped, which keeps the first measured slot in the frame the loops were
-loaded with. The cell control loads a frame whose slot 19 has not begun, so
-slot 19 is reached this way only when the load waits more than about a slot on
-its way to the scheduler.
+can measure rather than a burst of old windows. The last downlink slot of the
+loaded frame (slot 19, or the second slot of the highest subframe in the
+entry's ``dl_subframe_mask``) is never skipped, which keeps the first measured
+slot in the frame the loops were loaded with. The cell control loads a frame
+whose last downlink slot has not begun, so that slot is reached this way only
+when the load waits more than about a slot on its way to the scheduler.
 
 A timing command for an entry that already runs waits in the entry until the
 cursor reaches the index m chosen for it (Loop commands). From that visit on the cursor is moved
@@ -641,6 +642,9 @@ in the testbench and every sample with a floating-point rotation.
    * - ``sched_catch_up``
      - A load in slot 5 starts with slot 5, a load past the last reference
        window of slot 19 keeps slot 19 and reports its old symbol 0 as drops
+   * - ``sched_catch_up_tdd``
+     - With subframes 0 and 5, a load past the last reference window of
+       slot 11 keeps slot 11 and reports its old symbol 0 as drops
    * - ``sched_lost_windows``
      - An entry keeps its reference windows through two slots in LOST and
        back in TRACK, with no drop

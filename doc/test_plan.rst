@@ -1011,13 +1011,14 @@ and give its measured results.
        ``sched_reset_mid_traffic``, ``sched_loop_cmd``,
        ``sched_serving_extended``, ``sched_timing_cmd``,
        ``sched_timing_frame_wrap``, ``sched_catch_up``,
-       ``sched_lost_windows``, ``sched_rotator_phase_exact``,
+       ``sched_catch_up_tdd``, ``sched_lost_windows``,
+       ``sched_rotator_phase_exact``,
        ``sched_rotator_sfdr``, ``sched_loop_cmd_wrap_near``,
        ``sched_loop_cmd_wrap_across``, ``sched_loop_cmd_wrap_window``
      - EDF order and drops against a reference, aligned 16-cell burst,
        queue places, reservations and their release, invalid flag, stale
        jobs, loop and timing commands at m, passed slots skipped after a
-       load, windows of a LOST entry, exact rotator phase, spurs, and the set
+       load up to the last downlink slot, windows of a LOST entry, exact rotator phase, spurs, and the set
        number on every window of a cell with a set history (a command held
        past its slot's first window in ``sched_loop_cmd_late``, commands
        100, 5,000 and 1,000 samples before the index wrap in the three wrap
@@ -1079,15 +1080,15 @@ and give its measured results.
        ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
        ``ctrl_record_borrow``, ``ctrl_ring_backpressure``,
        ``ctrl_ring_full``, ``ctrl_ring_error``, ``ctrl_snapshot``,
-       ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_confirm_pair``,
-       ``ctrl_confirm_expiry``, ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``,
-       ``ctrl_confirm_owed``
+       ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
+       ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
+       ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), ring, snapshot, reset during a burst,
-       frame of the initial load
+       frame of the initial load with and without a downlink mask
    * - Model and framework
      - ``model_selfcheck``, ``tb_framework_selftest``,
        ``tb_framework_speed``

@@ -309,6 +309,7 @@ module hoh_job_gen
   logic reached3_q;
   logic stale3_q;
   logic needed3_q;
+  logic final3_q;
   logic [SPAN_W-1:0] remaining3_q;
   logic [INDEX_W-1:0] start3_q;
   logic [CYCLE_W:0] adjust_lo3_q;
@@ -327,6 +328,7 @@ module hoh_job_gen
       reached3_q <= 1'b0;
       stale3_q <= 1'b0;
       needed3_q <= 1'b0;
+      final3_q <= 1'b0;
       remaining3_q <= '0;
       start3_q <= '0;
       adjust_lo3_q <= '0;
@@ -360,6 +362,7 @@ module hoh_job_gen
       mask = 16'(visit.cfg.dl_subframe_mask);
       needed3_q <= visit.cfg.state inside {CELL_TRACK, CELL_LOST} && mask[visit.slot[SLOT_W-1:1]] &&
           (visit.cfg.serving || reference);
+      final3_q <= visit.slot == {last_downlink_subframe(visit.cfg.dl_subframe_mask), 1'b1};
       start3_q <= start_q;
       adjust_lo3_q <= {1'b0, visit.cursor[CYCLE_W-1:0]} + {1'b0, CYCLE_W'(move2_q)};
       open_adjust_lo3_q <= {1'b0, visit.open[CYCLE_W-1:0]} + {1'b0, CYCLE_W'(move2_q)};
@@ -378,6 +381,7 @@ module hoh_job_gen
   logic reached4_q;
   logic stale4_q;
   logic needed4_q;
+  logic final4_q;
   logic [SPAN_W+7:0] overwrite4_q;
   logic [INDEX_W-1:0] start4_q;
   logic [INDEX_W-1:0] adjust4_q;
@@ -395,6 +399,7 @@ module hoh_job_gen
       reached4_q <= 1'b0;
       stale4_q <= 1'b0;
       needed4_q <= 1'b0;
+      final4_q <= 1'b0;
       overwrite4_q <= '0;
       start4_q <= '0;
       ramp4_q <= '0;
@@ -411,6 +416,7 @@ module hoh_job_gen
       reached4_q <= reached3_q;
       stale4_q <= stale3_q;
       needed4_q <= needed3_q;
+      final4_q <= final3_q;
       overwrite4_q <= remaining3_q * sched_cycles_per_sample(stage_q[3].bw);
       start4_q <= start3_q;
       ramp4_q <= ramp_step(stage_q[3].bw, stage_q[3].backoff, stage_q[3].cursor_frac);
@@ -457,14 +463,14 @@ module hoh_job_gen
     window5 = visit5 && ready4_q;
 
     // After a timing load, slots whose last reference window is already complete are skipped
-    // whole, without jobs or drops. Slot 19 is never skipped, so the first measured slot lies in
-    // the frame that the loops were loaded with.
+    // whole, without jobs or drops. The last downlink slot of the frame is never skipped, so the
+    // first measured slot lies in the frame that the loops were loaded with.
     if (visit.symbol != '0) begin
       skip5   = visit5 && visit.catchup && ready4_q;
       settle5 = 1'b0;
     end else begin
-      skip5   = visit5 && visit.catchup && passed4_q && visit.slot != SLOT_W'(19);
-      settle5 = visit5 && visit.catchup && !(passed4_q && visit.slot != SLOT_W'(19));
+      skip5   = visit5 && visit.catchup && passed4_q && !final4_q;
+      settle5 = visit5 && visit.catchup && !(passed4_q && !final4_q);
     end
     normal5 = !visit.catchup || settle5;
 

@@ -878,6 +878,40 @@ task automatic test_catch_up();
   end
 endtask
 
+// With subframes 0 and 5 only, slot 11 is the last downlink slot of the frame and is kept like
+// slot 19, so that the first measured slot stays in the loaded frame.
+task automatic test_catch_up_tdd();
+  longint index_c;
+  longint frame_c;
+  int number_c;
+  chest_model_on = 1'b1;
+  carrier_bw[1] = BW_20M;
+  carrier_backoff[1] = SPAN_W'(16);
+  cycles_per_sample[1] = 11;
+  wait_cycles(40);
+  number_c = cell_number(1, 6);
+
+  // 11,500 samples into slot 11, past its symbol 4 window, with symbol 0 already too old
+  index_c = longint'(carrier_index[1]);
+  frame_c = index_c - 11 * 15360 - 11500;
+  set_cell(1, 6, CELL_TRACK, 1'b0, 1'b0, 10'h021);
+  window_frame[number_c] = frame_c;
+  window_check[number_c] = 1'b1;
+  load_cell(1, 6, frame_c, '0, '0);
+
+  wait_cycles(4000);
+  cell_cfg[number_c].state = CELL_PENDING;
+  wait_idle(300_000);
+  errors += window_errors;
+  if (first_slot[number_c] != 11 || first_symbol[number_c] != 4 || cell_starts[number_c] != 2 ||
+      cell_drops[number_c] != 2) begin
+    $error("catch-up: TDD cell started at slot %0d symbol %0d, %0d starts, %0d drops",
+           first_slot[number_c], first_symbol[number_c], cell_starts[number_c],
+           cell_drops[number_c]);
+    errors++;
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "sched_edf_deadlines": test_edf_random();
@@ -895,6 +929,7 @@ task automatic run_test(string name);
     "sched_timing_frame_wrap": test_timing_frame_wrap();
     "sched_replica_soft_reset": test_replica_soft_reset();
     "sched_catch_up": test_catch_up();
+    "sched_catch_up_tdd": test_catch_up_tdd();
     "sched_loop_cmd_early": test_loop_cmd_early();
     "sched_lost_windows": test_lost_windows();
     "sched_loop_cmd_late": test_loop_cmd_late();

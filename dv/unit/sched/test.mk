@@ -63,6 +63,11 @@ TESTS += sched_catch_up
 test-sched_catch_up:
 	$(call sim_run,sched_catch_up,tb_sched,dv/unit/sched/tb.f,27,+test=sched_catch_up)
 
+TESTS += sched_catch_up_tdd
+
+test-sched_catch_up_tdd:
+	$(call sim_run,sched_catch_up_tdd,tb_sched,dv/unit/sched/tb.f,27,+test=sched_catch_up_tdd)
+
 TESTS += sched_loop_cmd_early
 
 test-sched_loop_cmd_early:

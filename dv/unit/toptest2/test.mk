@@ -4,6 +4,7 @@ TOPTEST2_BENCH = $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/unit/toptest2/test.mk
 
 # One scanner run: kind (test or measure), run name, test, seed, watchdog cycles, model slots and
 # plusargs. The run's log and verdict are in $(SIM_DIR)/<run name>, its files in $(TOPTEST2)/<run name>.
+# TOPTEST2_MODEL0_<run name> and TOPTEST2_MODEL1_<run name> add options to the model of each carrier.
 define toptest2_run
 $(TOPTEST2)/$(2)/truth.txt: $(TOPTEST2_MODEL) $(TOPTEST2_BENCH)
 	@mkdir -p $(TOPTEST2)/$(2) $(SIM_DIR)/$(2)
@@ -11,8 +12,8 @@ $(TOPTEST2)/$(2)/truth.txt: $(TOPTEST2_MODEL) $(TOPTEST2_BENCH)
 	@rm -f $(TOPTEST2)/$(2)/scenario.json $$@
 	$$(call sim_run,$(2)_scenario,tb_scanner,dv/tb/tb_scanner.f,$(4),+test=$(3) +run=$(TOPTEST2)/$(2) +seed=$(4) $(7) +scenario_only)
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model waveform $(TOPTEST2)/$(2)/scenario.json $(TOPTEST2)/$(2)
-	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 0 --slots $(6)
-	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 1 --slots $(6)
+	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 0 --slots $(6) $$(TOPTEST2_MODEL0_$(2))
+	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 1 --slots $(6) $$(TOPTEST2_MODEL1_$(2))
 	$(PYTHON) dv/tb/truth_table.py $(TOPTEST2)/$(2)
 
 $(1)-$(2): $(TOPTEST2)/$(2)/truth.txt
@@ -59,6 +60,10 @@ $(eval $(call toptest2_run,measure,wrap_pps,top_wrap_pps,2,9000000,60,+frames=2)
 MEASURES += measure-same_root_close measure-mixed_carriers
 MEASURES += measure-load_spread_search measure-load_aligned_search measure-load_spread measure-load_aligned
 MEASURES += measure-soft_reset_load measure-disable_load
+
+# A TDD cell found by search takes the reset DL_MASK (0x21), which the model is given.
+TOPTEST2_MODEL0_mixed_carriers = --mask 0x21
+TOPTEST2_MODEL0_top_mixed_carriers = --mask 0x21
 
 $(eval $(call toptest2_run,measure,same_root_close,top_same_root_close,1,16000000,60,+frames=4))
 $(eval $(call toptest2_run,measure,mixed_carriers,top_mixed_carriers,1,16000000,80,+frames=4))

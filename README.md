@@ -109,7 +109,10 @@ sums of the tracking-loop manual. What works at the top level:
 Outside CI, the held answer and one seeded cell also run alone (`make test-top_pending_delay`,
 `make test-top_seeded_track`, both passing when they last ran in `make test`), two same-root
 cells three samples apart at 20 MHz give the stronger cell's identity and no wrong or second
-entry (`make test-top_same_root_close`), the receiver's cold search
+entry (`make test-top_same_root_close`), an extended-prefix TDD cell at 20 MHz and a
+normal-prefix FDD cell at 15 MHz are found by search and confirmed at once on the two carriers,
+with the TDD cell loaded late in a frame under the reset `DL_MASK` and every record's frame,
+slot and latency exact (`make test-top_mixed_carriers`), the receiver's cold search
 locks within four frames (`make measure-rx-search`), and 16 spread seeded cells at 20 MHz ran
 two frames with no deadline drop (`make measure-load_spread`, listed below for its model
 differences). The failing top-level tests and the targets not yet met or measured are in the
@@ -229,11 +232,10 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | issue | reason |
 |---|---|
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
-| First records of a TDD cell found by search | on each TDD carrier of the aligned-cell and mixed-carrier runs, the first cell confirmed gives records whose frame start is that of the frame before their `last_index`, released about 8,000 to 9,000 cycles after their due time, and its first two slots carry `NO_MEAS` where the model measures (`top_mixed_carriers`, `top_aligned_1m4`, `top_aligned_20m`); not yet traced to its unit |
-| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two, and take about 20 million cycles each, which `make test` cannot hold |
+| Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
+| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since traced to the frame loaded into the loops and fixed (`ctrl_load_frame_tdd`), with neither run repeated; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two, and take about 20 million cycles each, which `make test` cannot hold |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x2000 with full data load, 3 of 24 sectors of three-sector FDD sites and 20 of 36 sectors of two sites 3 dB apart sum below the threshold, because data outside the PSS band adds 3.6 dB to the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
 | Weaker cell beside a strong one | the peak list keeps a cell 9 dB below a strong cell on another root, but the strong cell's side peaks on other roots rank above it and take both confirmations of every list (`search_confirm_walk`) |
-| `top_mixed_carriers` (`make measure`) | both cells are found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD); the run fails on the first-record fault above |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |

@@ -95,8 +95,8 @@ and a mark one slot after the carrier index. When the entry names a frame start
 after the mark, the first frame start after the mark is loaded. Otherwise the
 frame around the mark is loaded, and the scheduler skips its slots that have
 already passed. The frame after it is loaded instead when the mark lies past
-the end of the last downlink slot of the entry's ``DL_MASK`` (slot 19 for an
-empty mask), because the scheduler makes no window in a masked subframe and the
+the end of the last downlink slot of the entry's ``DL_MASK`` (interface
+manual), because the scheduler makes no window in a masked subframe and the
 first measured slot would then lie in the next frame, which the loops would
 name one frame early. The mark keeps a load made in that last downlink slot
 from starting a frame whose downlink slots have all passed. A request of an

@@ -1667,9 +1667,9 @@ machine). The stronger cell is confirmed with its identity and writes its
 records, and the weaker cell takes no entry. The short run of
 ``top_mixed_carriers`` passes (7,410,135 cycles, 1,553 CPU seconds). It
 confirms both cells with the right prefix and duplex at once and tracks them,
-and the TDD cell, loaded in slot 17 with the reset ``DL_MASK`` of subframes 0
-and 5, is measured first in slot 0 of the next frame, with every record's
-frame start, slot and latency exact. Both carriers confirming at once are tested
+and the TDD cell, made ready late in a frame (its first record is slot 18)
+with the reset ``DL_MASK`` of subframes 0 and 5, is measured first in slot 0
+of the next frame, with every record's frame start, slot and latency exact. Both carriers confirming at once are tested
 at unit level in ``ctrl_confirm_carriers`` and ``ctrl_confirm_owed``.
 ``top_disable_load`` runs in ``make test`` beside ``top_soft_reset_load``.
 

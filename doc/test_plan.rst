@@ -915,18 +915,22 @@ waveform, planted fractions left random and a 57 ms limit.
        third never. The 15 MHz strong cell held at 30.1 ms, the weaker cell
        never. No wrong identity or second entry.
    * - ``top_aligned_1m4``
-     - 20,634,516
-     - 2,188
-     - fails. Sectors held 26.9 and 31.9 ms after the search started, the
-       third never. The strong cell held at 30.1 ms and locked, the weaker
-       cell never. No wrong identity or second entry.
+     - 13,872,886
+     - 2,749
+     - fails. Sectors held 16.9 and 21.9 ms after the search started, the
+       third never. The strong cell held at 25.0 ms, the weaker cell never.
+       No wrong identity or second entry. One sector record 1.8 dB above
+       the model's power.
 
-The CPU time of ``top_aligned_1m4`` includes its waveform and model. In both
-runs every measured record of the first sector confirmed on the TDD carrier
-(in slots 0, 1, 10 and 11 of every frame) named the frame before the one
-holding its ``last_index`` and was released about 9,000 cycles after
-D\ :sub:`bw`, while the sector confirmed next had no such record. The known issues give the details and the model's search sums of
-the cells that were not confirmed.
+The CPU time of ``top_aligned_1m4`` includes its waveform and model. In the
+``top_aligned_20m`` run and the run of ``top_aligned_1m4`` before this one,
+every measured record of the first sector confirmed on the TDD carrier named
+the frame before the one holding its ``last_index`` and was released about
+9,000 cycles after D\ :sub:`bw`. The cell load now starts such a cell on the
+frame that holds its first downlink slot, and the latest ``top_aligned_1m4``
+run has every record's frame start, slot and latency exact. The known issues
+give the details and the model's search sums of the cells that were not
+confirmed.
 
 Scenarios
 ~~~~~~~~~

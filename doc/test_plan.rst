@@ -915,18 +915,22 @@ waveform, planted fractions left random and a 57 ms limit.
        third never. The 15 MHz strong cell held at 30.1 ms, the weaker cell
        never. No wrong identity or second entry.
    * - ``top_aligned_1m4``
-     - 20,634,516
-     - 2,188
-     - fails. Sectors held 26.9 and 31.9 ms after the search started, the
-       third never. The strong cell held at 30.1 ms and locked, the weaker
-       cell never. No wrong identity or second entry.
+     - 13,872,886
+     - 2,749
+     - fails. Sectors held 16.9 and 21.9 ms after the search started, the
+       third never. The strong cell held at 25.0 ms, the weaker cell never.
+       No wrong identity or second entry. One sector record 1.8 dB above
+       the model's power.
 
-The CPU time of ``top_aligned_1m4`` includes its waveform and model. In both
-runs every measured record of the first sector confirmed on the TDD carrier
-(in slots 0, 1, 10 and 11 of every frame) named the frame before the one
-holding its ``last_index`` and was released about 9,000 cycles after
-D\ :sub:`bw`, while the sector confirmed next had no such record. The known issues give the details and the model's search sums of
-the cells that were not confirmed.
+The CPU time of ``top_aligned_1m4`` includes its waveform and model. In the
+``top_aligned_20m`` run and the run of ``top_aligned_1m4`` before this one,
+every measured record of the first sector confirmed on the TDD carrier named
+the frame before the one holding its ``last_index`` and was released about
+9,000 cycles after D\ :sub:`bw`. The cell load now starts such a cell on the
+frame that holds its first downlink slot, and the latest ``top_aligned_1m4``
+run has every record's frame start, slot and latency exact. The known issues
+give the details and the model's search sums of the cells that were not
+confirmed.
 
 Scenarios
 ~~~~~~~~~
@@ -1011,13 +1015,14 @@ and give its measured results.
        ``sched_reset_mid_traffic``, ``sched_loop_cmd``,
        ``sched_serving_extended``, ``sched_timing_cmd``,
        ``sched_timing_frame_wrap``, ``sched_catch_up``,
-       ``sched_lost_windows``, ``sched_rotator_phase_exact``,
+       ``sched_catch_up_tdd``, ``sched_lost_windows``,
+       ``sched_rotator_phase_exact``,
        ``sched_rotator_sfdr``, ``sched_loop_cmd_wrap_near``,
        ``sched_loop_cmd_wrap_across``, ``sched_loop_cmd_wrap_window``
      - EDF order and drops against a reference, aligned 16-cell burst,
        queue places, reservations and their release, invalid flag, stale
        jobs, loop and timing commands at m, passed slots skipped after a
-       load, windows of a LOST entry, exact rotator phase, spurs, and the set
+       load up to the last downlink slot, windows of a LOST entry, exact rotator phase, spurs, and the set
        number on every window of a cell with a set history (a command held
        past its slot's first window in ``sched_loop_cmd_late``, commands
        100, 5,000 and 1,000 samples before the index wrap in the three wrap
@@ -1079,16 +1084,17 @@ and give its measured results.
        ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
        ``ctrl_record_borrow``, ``ctrl_ring_backpressure``,
        ``ctrl_ring_full``, ``ctrl_ring_error``, ``ctrl_snapshot``,
-       ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_confirm_pair``,
-       ``ctrl_confirm_expiry``, ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``,
-       ``ctrl_confirm_owed``, ``ctrl_confirm_order``
+       ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
+       ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
+       ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
+       ``ctrl_confirm_order``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once, the order in
        which a list's peaks take confirmations,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), ring, snapshot, reset during a burst,
-       frame of the initial load
+       frame of the initial load with and without a downlink mask
    * - Model and framework
      - ``model_selfcheck``, ``tb_framework_selftest``,
        ``tb_framework_speed``
@@ -1665,10 +1671,11 @@ because 6 to 10 million cycles is too long for ``make test``. The short run
 of ``top_same_root_close`` passes (5,848,341 cycles, 1,603 s on the loaded
 machine). The stronger cell is confirmed with its identity and writes its
 records, and the weaker cell takes no entry. The short run of
-``top_mixed_carriers`` (7,410,142 cycles, 2,272 s on the loaded machine)
+``top_mixed_carriers`` passes (7,410,135 cycles, 1,553 CPU seconds). It
 confirms both cells with the right prefix and duplex at once and tracks them,
-and fails on two records of the TDD cell at the first frame wrap after its load
-and two before it (known issues). Both carriers confirming at once are tested
+and the TDD cell, made ready late in a frame (its first record is slot 18)
+with the reset ``DL_MASK`` of subframes 0 and 5, is measured first in slot 0
+of the next frame, with every record's frame start, slot and latency exact. Both carriers confirming at once are tested
 at unit level in ``ctrl_confirm_carriers`` and ``ctrl_confirm_owed``.
 ``top_disable_load`` runs in ``make test`` beside ``top_soft_reset_load``.
 

@@ -94,8 +94,11 @@ class hoh_axi_memory;
         continue;
       end
       if (reset_release < 0) reset_release = cycle + 2;
-      if (cycle > reset_release)
-        void'(hoh_tb_log::check(vif.cb.bready, "axi_bready_high", $sformatf("cycle %0d: bready low", cycle)));
+      // checked every cycle, so the message is formatted only on a failure
+      if (cycle > reset_release) begin
+        if (vif.cb.bready) hoh_tb_log::pass("axi_bready_high");
+        else hoh_tb_log::fail("axi_bready_high", $sformatf("cycle %0d: bready low", cycle));
+      end
 
       // address
       aw_taken = 1'b0;

@@ -47,8 +47,8 @@ class hoh_eq_sink;
           void'(hoh_tb_log::check(element.last && element.data[95:0] == '0, "eq_drop_beat",
                                   $sformatf("drop beat with tlast %0b data 0x%032x", element.last, element.data)));
         end
-        void'(hoh_tb_log::check(element.data[127:118] == '0, "eq_reserved_zero",
-                                $sformatf("reserved bits 0x%03x", element.data[127:118])));
+        if (element.data[127:118] == '0) hoh_tb_log::pass("eq_reserved_zero");
+        else hoh_tb_log::fail("eq_reserved_zero", $sformatf("reserved bits 0x%03x", element.data[127:118]));
       end
       if (stall > 0) stall--;
       else if (stall_percent > 0 && $urandom_range(9999, 0) < stall_percent) stall = stall_cycles;

@@ -69,11 +69,26 @@ module hoh_fifo_chk #(
   assert property (@(posedge clk) !rst_n |-> !in_ready_o && !out_valid_o);
 
   // output held while stalled
+  // The stalled word is kept in a register and compared, because a $stable of the whole output
+  // word costs the simulator more than all the other checks of the FIFO together.
+  logic             stall_q;
+  logic [WIDTH-1:0] stall_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q      <= 1'b0;
+      stall_data_q <= '0;
+    end else begin
+      stall_q <= out_valid_o && !out_ready_i && !clear_i;
+      if (out_valid_o && !out_ready_i) begin
+        stall_data_q <= out_data_o;
+      end
+    end
+  end
+
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_data_o
-  ));
+      stall_q |-> out_valid_o && out_data_o == stall_data_q);
 
   // data order
   // One word at a time is followed from push to pop, so the check needs no copy of the storage.

@@ -158,20 +158,41 @@ module hoh_chan_est_chk
   else $error("hoh_chan_est: pilot table access while the hardware reads it");
 
   // handshakes
+  // A stalled job and snapshot word are kept in registers and compared, because a $stable of a
+  // wide word is slow in simulation.
+  logic            job_stall_q;
+  hoh_job_t        job_held_q;
+  logic            snap_stall_q;
+  logic     [63:0] snap_held_q;
+  logic            snap_last_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_stall_q      <= 1'b0;
+      job_held_q       <= '0;
+      snap_stall_q     <= 1'b0;
+      snap_held_q      <= '0;
+      snap_last_held_q <= 1'b0;
+    end else begin
+      job_stall_q  <= chest_job_valid_o && !chest_job_ready_i;
+      snap_stall_q <= chest_snap_valid_o && !chest_snap_ready_i;
+      if (chest_job_valid_o && !chest_job_ready_i) begin
+        job_held_q <= chest_job_o;
+      end
+      if (chest_snap_valid_o && !chest_snap_ready_i) begin
+        snap_held_q      <= chest_snap_data_o;
+        snap_last_held_q <= chest_snap_last_o;
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      chest_job_valid_o && !chest_job_ready_i |=>
-          (chest_job_valid_o && $stable(
-      chest_job_o
-  )) || job_stale)
+      job_stall_q |-> (chest_job_valid_o && chest_job_o == job_held_q) || job_stale)
   else $error("hoh_chan_est: cir job withdrawn or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      chest_snap_valid_o && !chest_snap_ready_i |=>
-          chest_snap_valid_o && $stable(
-      chest_snap_data_o
-  ) && $stable(
-      chest_snap_last_o
-  ))
+      snap_stall_q |-> chest_snap_valid_o && chest_snap_data_o == snap_held_q &&
+          chest_snap_last_o == snap_last_held_q)
   else $error("hoh_chan_est: snapshot word withdrawn or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n) sched_chest_start_i |-> chest_ready_o)

@@ -158,8 +158,8 @@ module hoh_chan_est_chk
   else $error("hoh_chan_est: pilot table access while the hardware reads it");
 
   // handshakes
-  // A stalled job and snapshot word are kept in registers and compared, because a $stable of a
-  // wide word is slow in simulation.
+  // A stalled job and snapshot word are kept in registers and compared outside the assertions,
+  // which see one bit each, because an assertion that reads a wide word is slow in simulation.
   logic            job_stall_q;
   hoh_job_t        job_held_q;
   logic            snap_stall_q;
@@ -186,13 +186,17 @@ module hoh_chan_est_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_stall_q |-> (chest_job_valid_o && chest_job_o == job_held_q) || job_stale)
+  logic job_changed;
+  logic snap_changed;
+
+  assign job_changed = job_stall_q && !(chest_job_valid_o && chest_job_o == job_held_q);
+  assign snap_changed = snap_stall_q && !(chest_snap_valid_o && chest_snap_data_o == snap_held_q &&
+      chest_snap_last_o == snap_last_held_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !job_changed || job_stale)
   else $error("hoh_chan_est: cir job withdrawn or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snap_stall_q |-> chest_snap_valid_o && chest_snap_data_o == snap_held_q &&
-          chest_snap_last_o == snap_last_held_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !snap_changed)
   else $error("hoh_chan_est: snapshot word withdrawn or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n) sched_chest_start_i |-> chest_ready_o)

@@ -69,10 +69,12 @@ module hoh_fifo_chk #(
   assert property (@(posedge clk) !rst_n |-> !in_ready_o && !out_valid_o);
 
   // output held while stalled
-  // The stalled word is kept in a register and compared, because a $stable of the whole output
-  // word costs the simulator more than all the other checks of the FIFO together.
+  // The stalled word is kept in a register and compared outside the assertion, which sees one
+  // bit. An assertion that reads the whole output word costs the simulator about a tenth of a
+  // top-level run, because the word is wide and unknown while the FIFO is empty.
   logic             stall_q;
   logic [WIDTH-1:0] stall_data_q;
+  logic             stall_changed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,9 +88,10 @@ module hoh_fifo_chk #(
     end
   end
 
+  assign stall_changed = stall_q && !(out_valid_o && out_data_o == stall_data_q);
+
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      stall_q |-> out_valid_o && out_data_o == stall_data_q);
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i) !stall_changed);
 
   // data order
   // One word at a time is followed from push to pop, so the check needs no copy of the storage.

@@ -155,12 +155,18 @@ module hoh_cover_points
   event_cg event_cover = new();
 
   // a tracked cell's carrier bandwidth, prefix and duplex, once on entering TRACK
+  hoh_cell_state_e [NUM_CELLS-1:0] state_now;
   hoh_cell_state_e [NUM_CELLS-1:0] state_q;
 
+  for (genvar index = 0; index < NUM_CELLS; index++) begin : g_state
+    assign state_now[index] = entries[index].state;
+  end
+
+  // the entries are walked only in a cycle in which some state changes
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int index = 0; index < int'(NUM_CELLS); index++) state_q[index] <= CELL_FREE;
-    end else begin
+    end else if (state_now != state_q) begin
       for (int index = 0; index < int'(NUM_CELLS); index++) begin
         hoh_cell_state_e state;
         int carrier;
@@ -194,10 +200,12 @@ module hoh_cover_points
   // interrupt sources, ring and snapshot events, queue and reservation extremes
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int source = 0; source < IRQ_W; source++) begin
-        if (irq_event[source]) begin
-          hit({"irq_", IRQ_NAMES[source]});
-          event_cover.sample(source);
+      if (irq_event != '0) begin
+        for (int source = 0; source < IRQ_W; source++) begin
+          if (irq_event[source]) begin
+            hit({"irq_", IRQ_NAMES[source]});
+            event_cover.sample(source);
+          end
         end
       end
       if (ring_full_drop) hit("ring_full_drop");

@@ -19,6 +19,12 @@ SIMULATOR_top_load_spread ?= main
 SIMULATOR_top_soft_reset_load ?= main
 SIMULATOR_top_rx_seeded ?= main
 SIM_TIMEOUT ?= 3600
+
+# The scenario pass of a top-level test (a run named <test>_scenario) compiles <bench>_scenario.f
+# where the bench has one, which leaves the design out. The scenario drawn is the same, because
+# the process that draws it keeps its place in the bench. Verilator keeps the full list, whose
+# scenarios have only been compared in the main simulator. Arguments: run, file list.
+scenario_list = $(if $(and $(filter %_scenario,$(1)),$(wildcard $(basename $(2))_scenario.f)),$(basename $(2))_scenario.f,$(2))
 SIM_RANDOM_START ?=
 
 # plusargs put ahead of a run's own, so that they win (+max_cycles=300000 cuts a run short)

@@ -13,6 +13,9 @@ module tb_receiver;
   hoh_axi_wr_if axi (.clk(clk), .rst_n(pins.rst_n));
   hoh_eq_if eq (.clk(clk), .rst_n(pins.rst_n));
 
+  // The scenario pass draws the scenario alone and leaves the design out, so that it compiles
+  // in a fraction of the time. The process that draws it keeps its place, and with it its seed.
+`ifndef HOH_SCENARIO_ONLY
   hoh_receiver_top dut (
     .clk                 (clk),
     .rst_n               (pins.rst_n),
@@ -80,6 +83,7 @@ module tb_receiver;
     .outputs({rx0.tready, rx1.tready, axil.awready, axil.wready, axil.arready, axil.bvalid,
               axil.rvalid, axi.awvalid, axi.wvalid, eq.tvalid, pins.irq})
   );
+`endif
 
   initial begin
     hoh_env env;

@@ -14,6 +14,9 @@ module tb_scanner;
   hoh_axil_if axil (.clk(clk), .rst_n(pins.rst_n));
   hoh_axi_wr_if axi (.clk(clk), .rst_n(pins.rst_n));
 
+  // The scenario pass draws the scenario alone and leaves the design out, so that it compiles
+  // in a fraction of the time. The process that draws it keeps its place, and with it its seed.
+`ifndef HOH_SCENARIO_ONLY
   hoh_scanner_top dut (
     .clk                 (clk),
     .rst_n               (pins.rst_n),
@@ -93,6 +96,7 @@ module tb_scanner;
     .wlast (axi.wlast),
     .wdata (axi.wdata)
   );
+`endif
 
   initial begin
     hoh_env env;
@@ -104,28 +108,32 @@ module tb_scanner;
     hoh_run_top(env);
   end
 
+`ifndef HOH_SCENARIO_ONLY
   // A command that a test plans to hold is kept from the scheduler from the negative edge it is
   // first seen at, before any rising edge could take it, and let go once the generator has made
   // the first window of the slot it names and moved that cell's open slot on.
   always @(negedge clk) begin
     hoh_loop_cmd_t command;
     hoh_job_t job;
-    command = dut.u_core.loop_cmd;
-    job = dut.u_core.u_windows.u_sched.gen_job;
-    if (hoh_late_plan::armed && hoh_late_plan::held_cycle < 0 && dut.u_core.loop_cmd_valid
-        && command.carrier == CARRIER_W'(hoh_late_plan::carrier) && command.entry == ENTRY_W'(hoh_late_plan::entry)
-        && command.effective_index > hoh_late_plan::after_index
-        && command.effective_index <= hoh_late_plan::until_index) begin
-      force dut.u_core.u_windows.u_sched.loop_cmd_valid_i = 1'b0;
-      hoh_late_plan::held_cycle = pins.cycle;
-    end
-    if (hoh_late_plan::held_cycle >= 0 && hoh_late_plan::released_cycle < 0
-        && dut.u_core.u_windows.u_sched.gen_job_valid && dut.u_core.u_windows.u_sched.gen_job_ready
-        && job.carrier == CARRIER_W'(hoh_late_plan::carrier) && job.entry == ENTRY_W'(hoh_late_plan::entry)
-        && job.slot == SLOT_W'(hoh_late_plan::slot) && job.symbol == '0 && !job.antenna) begin
-      repeat (32) @(negedge clk);
-      release dut.u_core.u_windows.u_sched.loop_cmd_valid_i;
-      hoh_late_plan::released_cycle = pins.cycle;
+    if (hoh_late_plan::armed) begin
+      command = dut.u_core.loop_cmd;
+      job = dut.u_core.u_windows.u_sched.gen_job;
+      if (hoh_late_plan::held_cycle < 0 && dut.u_core.loop_cmd_valid
+          && command.carrier == CARRIER_W'(hoh_late_plan::carrier) && command.entry == ENTRY_W'(hoh_late_plan::entry)
+          && command.effective_index > hoh_late_plan::after_index
+          && command.effective_index <= hoh_late_plan::until_index) begin
+        force dut.u_core.u_windows.u_sched.loop_cmd_valid_i = 1'b0;
+        hoh_late_plan::held_cycle = pins.cycle;
+      end
+      if (hoh_late_plan::held_cycle >= 0 && hoh_late_plan::released_cycle < 0
+          && dut.u_core.u_windows.u_sched.gen_job_valid && dut.u_core.u_windows.u_sched.gen_job_ready
+          && job.carrier == CARRIER_W'(hoh_late_plan::carrier) && job.entry == ENTRY_W'(hoh_late_plan::entry)
+          && job.slot == SLOT_W'(hoh_late_plan::slot) && job.symbol == '0 && !job.antenna) begin
+        repeat (32) @(negedge clk);
+        release dut.u_core.u_windows.u_sched.loop_cmd_valid_i;
+        hoh_late_plan::released_cycle = pins.cycle;
+      end
     end
   end
+`endif
 endmodule

@@ -19,4 +19,4 @@ define sim_run_poppy
 	  $(call sim_verdict,$(1),$$status,^(ERROR|FATAL):|^poppy: error)
 endef
 
-sim_run = $(if $(filter verilator,$(call sim_tool,$(1),$(2))),$(call sim_run_verilator,$(1),$(2),$(3),$(4),$(5)),$(call sim_run_poppy,$(1),$(2),$(3),$(4),$(5)))
+sim_run = $(if $(filter verilator,$(call sim_tool,$(1),$(2))),$(call sim_run_verilator,$(1),$(2),$(3),$(4),$(5)),$(call sim_run_poppy,$(1),$(2),$(call scenario_list,$(1),$(3)),$(4),$(5)))

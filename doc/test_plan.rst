@@ -2054,8 +2054,197 @@ CPU-seconds.
 Simulator speed
 ---------------
 
-Every test runs in the main simulator by default. Verilator runs the same
-top-level benches (``tb_scanner``, ``tb_receiver``) with their concurrent
+A top-level run in the main simulator spends most of its time in the bound
+checkers' concurrent assertions, not in the design or the testbench. The
+first table compares runs of the first 120,000 to 300,000 cycles of
+``top_bw_1m4_3m`` (seed 1, the plusargs of ``make test-top_bw_1m4_3m`` with
+``SIM_PLUSARGS=+max_cycles=N``) on copies of the tree from which a part was
+left out. These copies were made by hand for the measurement and are not in
+the project. Each pair of runs ran at the same time, because the machine was
+shared with 25 to 45 other jobs and the CPU time of one run changed by up to
+a third from one pair to the next, so only the figures within a pair compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Left out of the run
+     - Cycles
+     - CPU s, whole bench
+     - CPU s, without it
+     - Share of the run
+   * - every checker list (``rtl/*/chk.f``)
+     - 300,000
+     - 98.8
+     - 29.9
+     - 70 %
+   * - every assertion, checkers compiled
+     - 150,000
+     - 65.5
+     - 23.7
+     - 64 %
+   * - cover statements of the checkers
+     - 150,000
+     - 76.5
+     - 82.6
+     - none
+   * - the library checkers
+     - 150,000
+     - 118.5
+     - 70.2
+     - 41 %
+   * - the front-end checkers
+     - 150,000
+     - 116.6
+     - 56.8
+     - 51 %
+   * - the estimator checkers
+     - 150,000
+     - 109.0
+     - 85.0
+     - 22 %
+   * - the FFT, scheduler, post-FFT, control and core checkers
+     - 150,000
+     - 86.4
+     - 74.4
+     - 14 %
+   * - the FIFO checker (12 instances)
+     - 120,000
+     - 82.9
+     - 73.0
+     - 12 %
+   * - the two-port RAM checker (81 instances)
+     - 120,000
+     - 81.9
+     - 82.6
+     - none
+   * - the single-port RAM checker (40 instances)
+     - 120,000
+     - 70.7
+     - 68.1
+     - 4 %
+   * - the CORDIC, divider, square-root, dB and synchronizer checkers
+     - 120,000
+     - 106.6
+     - 95.1
+     - 11 %
+   * - the cover points module (``hoh_cover_points``), runs not paired
+     - 300,000
+     - 98.8
+     - 90.3
+     - under 10 %
+
+The shares do not add up. Leaving out any one large group of checkers saves
+far more than its own assertions would cost alone, and folding the 565
+assertions of the RAM checkers into 121 saved nothing. The cost therefore
+does not follow the number of assertions, and a few forms cost much more
+than the rest. The FIFO checker's ``$stable`` of the whole output word was
+one, at about a tenth of the run, as much as the rest of that checker
+(120,000 cycles, 75.7 CPU-seconds without that assertion against 85.2
+without another of the same checker, in one pair). A registered copy
+compared inside the assertion did not help, so the FIFO and estimator
+checkers now compare a stalled word with its registered copy in a
+continuous assignment, and the assertion reads the one-bit result. The
+checkers' other ``$stable`` and ``$past`` terms on wide words (loop command,
+record DMA write data, element stream, and those of the testbench's
+interfaces) have the same form and were not measured one by one.
+
+The testbench itself is cheap. The framework alone ran at 166,000 to
+185,000 cycles per second in the last table of this section, a few percent
+of a top-level cycle, and formatting a check message took about 0.2
+microseconds in a small bench, so the per-cycle and per-beat checks now
+format theirs only on a failure.
+
+Around the run pass, a top-level test pays a fixed cost, measured on
+``top_bw_1m4_3m`` by the user and system time of each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - CPU s, before
+     - CPU s, now
+   * - compile-only pass ahead of each simulation
+     - 0.3 to 0.6
+     - none
+   * - scenario pass
+     - 3.2 to 3.8
+     - 1.0 to 1.5
+   * - compile of the run pass
+     - 3.3
+     - 3.3
+   * - waveform generator
+     - 4.1
+     - 4.1
+   * - model, each carrier
+     - 3.5 to 3.7
+     - 3.5 to 3.7
+   * - truth table
+     - 0.2
+     - 0.2
+
+The scenario pass compiles the bench without the design
+(``dv/tb/tb_scanner_scenario.f``, ``dv/tb/tb_receiver_scenario.f``), which
+draws the same scenario because the process that draws it keeps its place
+in the bench. Both ways gave the same scenario file for 27 of the 87
+top-level runs that have a scenario pass (the aligned, sector, target, DMA
+and interrupt runs and 14 receiver runs), and the run pass of every test
+still draws the scenario with the whole bench and fails when it differs.
+The other 60 were not compared one by one. A design that does not build is told apart
+from a failing test by the simulator's status file, so the compile-only pass
+is gone.
+
+The next table gives the run pass of the two measured tests on the tree
+before and after these changes, each pair of runs at the same time on the
+machine shared with 25 to 30 other jobs. The whole target adds the scenario
+pass, the waveform generator, the model and the truth table, which were
+already made for the pair of ``top_bw_1m4_3m`` runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 14 14 14 20
+
+   * - Test
+     - Cycles
+     - Run pass, CPU s
+     - Cycles per CPU second
+     - Whole target, CPU s
+     - Make target
+   * - ``top_bw_1m4_3m``, before
+     - 1,441,304
+     - 339.3
+     - 4,250
+     - run pass only
+     - ``test-top_bw_1m4_3m``
+   * - ``top_bw_1m4_3m``, after
+     - 1,441,304
+     - 322.1
+     - 4,470
+     - run pass only
+     - ``test-top_bw_1m4_3m``
+   * - ``top_rx_evm_qpsk_mrc_1m4``, before
+     - 657,436
+     - 201.0
+     - 3,270
+     - 217.3
+     - ``test-top_rx_evm_qpsk_mrc_1m4``
+   * - ``top_rx_evm_qpsk_mrc_1m4``, after
+     - 657,436
+     - 154.1
+     - 4,270
+     - 167.6
+     - ``test-top_rx_evm_qpsk_mrc_1m4``
+
+An earlier pair of ``top_bw_1m4_3m``, with the stalled words compared
+inside the assertions, took 421.2 CPU-seconds for the run pass against
+395.4 before, so that form was given up. The scanner run is about 5 %
+and the receiver run about 30 % faster a cycle, and the remaining time of a
+run still lies mostly in the checkers' assertions.
+
+The comparison with Verilator below was measured on an earlier version of
+the design and has not been repeated. Every test runs in the main simulator
+by default. Verilator runs the same top-level benches (``tb_scanner``, ``tb_receiver``) with their concurrent
 assertions, 1.3 to 1.4 times as fast per CPU second over the first 300,000
 cycles of a test, but only 5 to 10 % faster over the whole tests in the
 second table. Its build of a bench takes about nine CPU-minutes and

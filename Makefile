@@ -25,6 +25,7 @@ SIM_TIMEOUT ?= 3600
 # the process that draws it keeps its place in the bench. Verilator keeps the full list, whose
 # scenarios have only been compared in the main simulator. Arguments: run, file list.
 scenario_list = $(if $(and $(filter %_scenario,$(1)),$(wildcard $(basename $(2))_scenario.f)),$(basename $(2))_scenario.f,$(2))
+
 SIM_RANDOM_START ?=
 
 # plusargs put ahead of a run's own, so that they win (+max_cycles=300000 cuts a run short)

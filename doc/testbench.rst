@@ -81,7 +81,10 @@ Run flow
 A top-level test runs in two passes of the same harness with the same seed.
 
 1. The scenario pass (``+scenario_only``) randomizes the scenario and writes
-   ``scenario.json`` into the run folder.
+   ``scenario.json`` into the run folder. In the main simulator it compiles
+   the harness without the design (``HOH_SCENARIO_ONLY`` defined, file list
+   ``dv/tb/<bench>_scenario.f``), which keeps the drawing process in its
+   place and so draws the same scenario.
 2. The generator writes the waveform and tables
    (``python -m hoh_model waveform``), the model writes the expected records
    of every carrier (``python -m hoh_model track``) and

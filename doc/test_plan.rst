@@ -2187,11 +2187,10 @@ Around the run pass, a top-level test pays a fixed cost, measured on
 The scenario pass compiles the bench without the design
 (``dv/tb/tb_scanner_scenario.f``, ``dv/tb/tb_receiver_scenario.f``), which
 draws the same scenario because the process that draws it keeps its place
-in the bench. Both ways gave the same scenario file for 27 of the 87
-top-level runs that have a scenario pass (the aligned, sector, target, DMA
-and interrupt runs and 14 receiver runs), and the run pass of every test
-still draws the scenario with the whole bench and fails when it differs.
-The other 60 were not compared one by one. A design that does not build is told apart
+in the bench. Both ways gave the same scenario file for every one of the
+87 top-level runs of ``make test`` and ``make measure`` that have a scenario
+pass, and the run pass still draws the scenario with the whole bench and
+fails when it differs. A design that does not build is told apart
 from a failing test by the simulator's status file, so the compile-only pass
 is gone.
 

@@ -4,6 +4,10 @@ SIM_START_OPTIONS = $(if $(SIM_RANDOM_START),--two-state=random:$(SIM_RANDOM_STA
 # one simulation thread a run, because make runs the tests side by side on every core
 SIM_THREADS ?= 1
 
+# One build thread too: the simulator otherwise builds on every core, which a top-level run paid
+# for with about 17 CPU seconds more on a machine already running a test a core.
+SIM_BUILD_THREADS ?= 1
+
 # One call compiles and runs. The simulator writes "refused" as the first word of its status
 # file when the design does not build, so that a build error is told apart from a failing test
 # without a compile pass of its own.
@@ -12,7 +16,7 @@ define sim_run_poppy
 	@rm -f $(SIM_DIR)/$(1)/verdict $(SIM_DIR)/$(1)/cpu $(SIM_DIR)/$(1)/status
 	@echo "sim $(1)"
 	@date +%s > $(SIM_DIR)/$(1)/sim_started
-	@status=0; $(call sim_cpu,$(1)) timeout $(SIM_TIMEOUT) poppy sim --threads $(SIM_THREADS) --status $(SIM_DIR)/$(1)/status \
+	@status=0; $(call sim_cpu,$(1)) timeout $(SIM_TIMEOUT) poppy sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) --status $(SIM_DIR)/$(1)/status \
 	  -f $(3) --top $(2) --seed $(4) $(SIM_START_OPTIONS) $(SIM_PLUSARGS) $(5) > $(SIM_DIR)/$(1)/sim.log 2>&1 || status=$$?; \
 	  if [ "$$(cut -d' ' -f1 $(SIM_DIR)/$(1)/status 2>/dev/null | head -1)" = refused ]; then \
 	    echo build-error > $(SIM_DIR)/$(1)/verdict; echo "$(1): build error, see $(SIM_DIR)/$(1)/sim.log"; exit 1; fi; \

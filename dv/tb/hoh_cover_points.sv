@@ -1,6 +1,4 @@
-// The test plan's functional cover points, bound into the core of both builds. Every bin keeps
-// its own count, because the simulators' coverage totals read zero, and each run prints every bin
-// by name at its end.
+// The test plan's functional cover points, bound into the core of both builds.
 module hoh_cover_points
   import hoh_pkg::*;
   import hoh_sched_pkg::*;
@@ -11,36 +9,28 @@ module hoh_cover_points
     parameter int unsigned NUM_ENTRIES = 8,
     localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input hoh_bw_e          [NUM_CARRIERS-1:0] carrier_bw,
-    input hoh_entry_t       [   NUM_CELLS-1:0] entries,
-    input logic                                op_valid,
-    input logic                                op_firmware,
-    input hoh_cmd_op_e                         op_command,
-    input hoh_hw_op_e                          op_hardware,
-    input hoh_cell_state_e                     op_state,
-    input logic             [       IRQ_W-1:0] irq_event,
-    input logic                                ring_full_drop,
-    input logic                                dma_error,
-    input logic                                snapshot_cancel,
-    input logic             [  QUEUE_SLOT_W:0] occupancy,
-    input logic             [   NUM_GRIDS-1:0] grid_busy,
-    input logic             [     NUM_PDP-1:0] pdp_busy,
-    input logic                                reader_start,
-    input hoh_job_t                            reader_job,
-    input logic                                eq_beat,
-    input logic                                eq_mrc,
-    input logic                                eq_drop
+    input logic                               clk,
+    input logic                               rst_n,
+    input hoh_bw_e         [NUM_CARRIERS-1:0] carrier_bw,
+    input hoh_entry_t      [   NUM_CELLS-1:0] entries,
+    input logic                               op_valid,
+    input logic                               op_firmware,
+    input hoh_cmd_op_e                        op_command,
+    input hoh_hw_op_e                         op_hardware,
+    input hoh_cell_state_e                    op_state,
+    input logic            [       IRQ_W-1:0] irq_event,
+    input logic                               ring_full_drop,
+    input logic                               dma_error,
+    input logic                               snapshot_cancel,
+    input logic            [  QUEUE_SLOT_W:0] occupancy,
+    input logic            [   NUM_GRIDS-1:0] grid_busy,
+    input logic            [     NUM_PDP-1:0] pdp_busy,
+    input logic                               reader_start,
+    input hoh_job_t                           reader_job,
+    input logic                               eq_beat,
+    input logic                               eq_mrc,
+    input logic                               eq_drop
 );
-
-  int unsigned counts[string];
-
-  // a name outside the bins below is counted and printed as a bin of its own
-  function automatic void hit(string name);
-    if (!counts.exists(name)) counts[name] = 0;
-    counts[name]++;
-  endfunction
 
   function automatic string state_name(hoh_cell_state_e state);
     case (state)
@@ -55,11 +45,11 @@ module hoh_cover_points
 
   function automatic string bw_name(hoh_bw_e bw);
     case (bw)
-      BW_1M4: return "1m4";
-      BW_3M: return "3m";
-      BW_5M: return "5m";
-      BW_10M: return "10m";
-      BW_15M: return "15m";
+      BW_1M4:  return "1m4";
+      BW_3M:   return "3m";
+      BW_5M:   return "5m";
+      BW_10M:  return "10m";
+      BW_15M:  return "15m";
       default: return "20m";
     endcase
   endfunction
@@ -102,31 +92,38 @@ module hoh_cover_points
       foreach (BW_NAMES[bw]) begin
         for (int extended = 0; extended < 2; extended++) begin
           for (int tdd = 0; tdd < 2; tdd++) begin
-            counts[$sformatf("config_c%0d_%s_%s_%s", carrier, BW_NAMES[bw],
-                             extended ? "extended" : "normal", tdd ? "tdd" : "fdd")] = 0;
+            hoh_cover_pkg::declare($sformatf(
+                                   "config_c%0d_%s_%s_%s",
+                                   carrier,
+                                   BW_NAMES[bw],
+                                   extended ? "extended" : "normal",
+                                   tdd ? "tdd" : "fdd"
+                                   ));
           end
         end
       end
     end
-    foreach (TRANSITIONS[index]) counts[{"cell_", TRANSITIONS[index]}] = 0;
+    foreach (TRANSITIONS[index]) hoh_cover_pkg::declare({"cell_", TRANSITIONS[index]});
     foreach (COMMANDS[command]) begin
-      foreach (STATES[state]) counts[{"command_", COMMANDS[command], "_in_", STATES[state]}] = 0;
+      foreach (STATES[state])
+      hoh_cover_pkg::declare({"command_", COMMANDS[command], "_in_", STATES[state]});
     end
     for (int source = 0; source < IRQ_W; source++) begin
-      if (RECEIVER ? source != IRQ_PPS1 : source != IRQ_EQ_DROP) counts[{"irq_", IRQ_NAMES[source]}] = 0;
+      if (RECEIVER ? source != IRQ_PPS1 : source != IRQ_EQ_DROP)
+        hoh_cover_pkg::declare({"irq_", IRQ_NAMES[source]});
     end
-    counts["ring_full_drop"] = 0;
-    counts["dma_error"] = 0;
-    counts["snapshot_cancel"] = 0;
-    counts["queue_32_places"] = 0;
-    counts["queue_64_places"] = 0;
-    counts["all_grids_busy"] = 0;
-    counts["all_pdp_busy"] = 0;
-    counts["index_wrap_in_window"] = 0;
+    hoh_cover_pkg::declare("ring_full_drop");
+    hoh_cover_pkg::declare("dma_error");
+    hoh_cover_pkg::declare("snapshot_cancel");
+    hoh_cover_pkg::declare("queue_32_places");
+    hoh_cover_pkg::declare("queue_64_places");
+    hoh_cover_pkg::declare("all_grids_busy");
+    hoh_cover_pkg::declare("all_pdp_busy");
+    hoh_cover_pkg::declare("index_wrap_in_window");
     if (RECEIVER) begin
-      counts["eq_mmse"] = 0;
-      counts["eq_mrc"] = 0;
-      counts["eq_drop"] = 0;
+      hoh_cover_pkg::declare("eq_mmse");
+      hoh_cover_pkg::declare("eq_mrc");
+      hoh_cover_pkg::declare("eq_drop");
     end
   end
 
@@ -164,17 +161,23 @@ module hoh_cover_points
       for (int index = 0; index < int'(NUM_CELLS); index++) begin
         hoh_cell_state_e state;
         int carrier;
-        state = entries[index].state;
+        state   = entries[index].state;
         carrier = index / NUM_ENTRIES;
         state_q[index] <= state;
         if (state != state_q[index]) begin
           string name;
           name = {"cell_", state_name(state_q[index]), "_to_", state_name(state)};
-          hit(name);
+          hoh_cover_pkg::hit(name);
           if (state == CELL_TRACK) begin
-            hit($sformatf("config_c%0d_%s_%s_%s", carrier, bw_name(carrier_bw[carrier]),
-                          entries[index].params.extended_cp ? "extended" : "normal",
-                          entries[index].params.tdd ? "tdd" : "fdd"));
+            hoh_cover_pkg::hit($sformatf(
+                               "config_c%0d_%s_%s_%s",
+                               carrier,
+                               bw_name(
+                                   carrier_bw[carrier]
+                               ),
+                               entries[index].params.extended_cp ? "extended" : "normal",
+                               entries[index].params.tdd ? "tdd" : "fdd"
+                               ));
             config_cover.sample(carrier, carrier_bw[carrier], entries[index].params.extended_cp,
                                 entries[index].params.tdd);
           end
@@ -186,7 +189,7 @@ module hoh_cover_points
   // firmware commands in every state
   always @(posedge clk) begin
     if (rst_n && op_valid && op_firmware && op_command != OP_NONE) begin
-      hit({"command_", COMMANDS[int'(op_command)-1], "_in_", state_name(op_state)});
+      hoh_cover_pkg::hit({"command_", COMMANDS[int'(op_command)-1], "_in_", state_name(op_state)});
       command_cover.sample(op_command, op_state);
     end
   end
@@ -196,30 +199,30 @@ module hoh_cover_points
     if (rst_n) begin
       for (int source = 0; source < IRQ_W; source++) begin
         if (irq_event[source]) begin
-          hit({"irq_", IRQ_NAMES[source]});
+          hoh_cover_pkg::hit({"irq_", IRQ_NAMES[source]});
           event_cover.sample(source);
         end
       end
-      if (ring_full_drop) hit("ring_full_drop");
-      if (dma_error) hit("dma_error");
-      if (snapshot_cancel) hit("snapshot_cancel");
-      if (occupancy >= (QUEUE_SLOT_W + 1)'(32)) hit("queue_32_places");
-      if (occupancy == (QUEUE_SLOT_W + 1)'(QUEUE_DEPTH)) hit("queue_64_places");
-      if (grid_busy == '1) hit("all_grids_busy");
-      if (pdp_busy == '1) hit("all_pdp_busy");
-      if (reader_start && is_capture_job(reader_job.job_type) &&
-          {1'b0, reader_job.start_index} + (INDEX_W + 1)'(job_span(reader_job.job_type, reader_job.size)) >
-          (INDEX_W + 1)'(1) << INDEX_W) begin
-        hit("index_wrap_in_window");
+      if (ring_full_drop) hoh_cover_pkg::hit("ring_full_drop");
+      if (dma_error) hoh_cover_pkg::hit("dma_error");
+      if (snapshot_cancel) hoh_cover_pkg::hit("snapshot_cancel");
+      if (occupancy >= (QUEUE_SLOT_W + 1)'(32)) hoh_cover_pkg::hit("queue_32_places");
+      if (occupancy == (QUEUE_SLOT_W + 1)'(QUEUE_DEPTH)) hoh_cover_pkg::hit("queue_64_places");
+      if (grid_busy == '1) hoh_cover_pkg::hit("all_grids_busy");
+      if (pdp_busy == '1) hoh_cover_pkg::hit("all_pdp_busy");
+      if (reader_start && is_capture_job(
+              reader_job.job_type
+          ) && {1'b0, reader_job.start_index} + (INDEX_W + 1)'(job_span(
+              reader_job.job_type, reader_job.size
+          )) > (INDEX_W + 1)'(1) << INDEX_W) begin
+        hoh_cover_pkg::hit("index_wrap_in_window");
       end
-      if (RECEIVER && eq_beat) hit(eq_mrc ? "eq_mrc" : "eq_mmse");
-      if (RECEIVER && eq_drop) hit("eq_drop");
+      if (RECEIVER && eq_beat) hoh_cover_pkg::hit(eq_mrc ? "eq_mrc" : "eq_mmse");
+      if (RECEIVER && eq_drop) hoh_cover_pkg::hit("eq_drop");
     end
   end
 
-  final begin
-    foreach (counts[name]) $display("COVER %s %0d", name, counts[name]);
-  end
+  final hoh_cover_pkg::print_once();
 
 endmodule
 

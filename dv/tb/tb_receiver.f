@@ -2,4 +2,4 @@
 -f dv/tb/hoh_tb.f
 rtl/top/hoh_receiver_top.sv
 dv/tb/tb_receiver.sv
-dv/tb/hoh_cover_points.sv
+-f dv/tb/hoh_cover.f

@@ -1,4 +1,4 @@
 -f rtl/hoh_sim.f
 -f dv/tb/hoh_tb.f
 dv/tb/tb_scanner.sv
-dv/tb/hoh_cover_points.sv
+-f dv/tb/hoh_cover.f

@@ -7,3 +7,6 @@ rtl/sched/hoh_sched_pkg.sv
 -f rtl/ctrl/chk.f
 +incdir+dv/unit/ctrl
 dv/unit/ctrl/tb_ctrl.sv
+dv/tb/hoh_cover_pkg.sv
+dv/tb/hoh_cover_cell_table.sv
+dv/tb/hoh_cover_regs.sv

@@ -10,3 +10,5 @@ rtl/frontend/hoh_ingress_chk.sv
 rtl/frontend/hoh_capture_ram_chk.sv
 +incdir+dv/unit/frontend
 dv/unit/frontend/tb_frontend.sv
+dv/tb/hoh_cover_pkg.sv
+dv/tb/hoh_cover_timebase.sv

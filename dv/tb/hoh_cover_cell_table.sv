@@ -1,0 +1,115 @@
+// Rows of the interface manual's table of cell-table meetings. A command meets a hardware
+// transition when it waits in the cycle in which the transition enters the pipeline.
+module hoh_cover_cell_table
+  import hoh_pkg::*;
+  import hoh_ctrl_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 2,
+    parameter int unsigned NUM_ENTRIES = 8,
+    localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
+    localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS),
+    localparam int unsigned ENTRY_BITS = $clog2(NUM_ENTRIES)
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             command_valid,
+    input logic                             command_ready,
+    input hoh_fw_cmd_t                      command,
+    input logic                             confirm_valid,
+    input logic                             confirm_ready,
+    input hoh_hw_req_t                      confirm,
+    input logic            [ NUM_CELLS-1:0] internal_request,
+    input logic            [CELL_IDX_W-1:0] internal_cell,
+    input hoh_hw_op_e                       internal_op,
+    input logic                             op_valid,
+    input logic                             op_firmware,
+    input hoh_cmd_status_t                  op_status
+);
+
+  localparam string ROWS[11] = '{
+      "meet_drop_confirm_pass",
+      "meet_drop_confirm_fail",
+      "meet_drop_pending_timeout",
+      "meet_drop_track_lost",
+      "meet_seed_confirm_take",
+      "seed_not_free",
+      "meet_seed_identity_other_entry",
+      "table_ready_not_pending",
+      "meet_table_ready_pending_timeout",
+      "command_carrier_stopped",
+      "hardware_ops_one_cycle"
+  };
+
+  initial foreach (ROWS[row]) hoh_cover_pkg::declare(ROWS[row]);
+
+  // the transition entering the pipeline this cycle
+  logic hardware_valid;
+  hoh_hw_op_e hardware_op;
+  logic [CELL_W-1:0] hardware_target;
+  logic command_waits;
+
+  always_comb begin
+    hardware_valid = |internal_request || (confirm_valid && confirm_ready);
+    hardware_op = |internal_request ? internal_op : confirm.op;
+    hardware_target = |internal_request ?
+        CELL_W'(((int'(internal_cell) >> ENTRY_BITS) << ENTRY_W) |
+                (int'(internal_cell) & (NUM_ENTRIES - 1))) : confirm.target;
+    command_waits = command_valid && !command_ready && hardware_valid;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (command_waits && command.target == hardware_target) begin
+        case ({
+          command.op, hardware_op
+        })
+          {OP_DROP, HW_PASS} : hoh_cover_pkg::hit("meet_drop_confirm_pass");
+          {OP_DROP, HW_FAIL} : hoh_cover_pkg::hit("meet_drop_confirm_fail");
+          {OP_DROP, HW_TIMEOUT} : hoh_cover_pkg::hit("meet_drop_pending_timeout");
+          {OP_DROP, HW_LOST} : hoh_cover_pkg::hit("meet_drop_track_lost");
+          {OP_SEED, HW_TAKE} : hoh_cover_pkg::hit("meet_seed_confirm_take");
+          {OP_TABLE_READY, HW_TIMEOUT} : hoh_cover_pkg::hit("meet_table_ready_pending_timeout");
+          default: ;
+        endcase
+      end
+      if (command_valid && command.op == OP_SEED && confirm_valid && confirm.op == HW_PASS &&
+          command.target != confirm.target &&
+          command.target[CELL_W-1-:CARRIER_W] == confirm.target[CELL_W-1-:CARRIER_W] &&
+          command.params.cell_id == confirm.params.cell_id) begin
+        hoh_cover_pkg::hit("meet_seed_identity_other_entry");
+      end
+      if (op_valid && op_firmware && op_status.reason == REASON_STATE) begin
+        if (op_status.op == OP_SEED) hoh_cover_pkg::hit("seed_not_free");
+        if (op_status.op == OP_TABLE_READY) hoh_cover_pkg::hit("table_ready_not_pending");
+      end
+      if (op_valid && op_firmware && op_status.reason == REASON_STOPPED)
+        hoh_cover_pkg::hit("command_carrier_stopped");
+      if ($countones(internal_request) > 1 || (|internal_request && confirm_valid)) begin
+        hoh_cover_pkg::hit("hardware_ops_one_cycle");
+      end
+    end
+  end
+
+  final hoh_cover_pkg::print_once();
+
+endmodule
+
+bind hoh_cell_table hoh_cover_cell_table #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NUM_ENTRIES (NUM_ENTRIES)
+) cover_meetings (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .command_valid   (regs_cmd_valid_i),
+    .command_ready   (table_cmd_ready_o),
+    .command         (regs_cmd_i),
+    .confirm_valid   (confirm_hw_valid_i),
+    .confirm_ready   (table_hw_ready_o),
+    .confirm         (confirm_hw_i),
+    .internal_request(internal_req),
+    .internal_cell   (internal_cell),
+    .internal_op     (internal_op),
+    .op_valid        (op_q.valid),
+    .op_firmware     (op_q.firmware),
+    .op_status       (fw_status)
+);

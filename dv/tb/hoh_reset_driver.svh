@@ -32,4 +32,11 @@ class hoh_watchdog;
     while (vif.cb.cycle < limit) @(vif.cb);
     $fatal(1, "watchdog: test still running after %0d cycles", limit);
   endtask
+
+  // a run cut short for its coverage ends without a verdict
+  static task stop(virtual hoh_pins_if vif, longint limit);
+    while (vif.cb.cycle < limit) @(vif.cb);
+    $display("run stopped at cycle %0d, before the end of the test", limit);
+    $finish;
+  endtask
 endclass

@@ -134,6 +134,7 @@ task automatic hoh_run_top(hoh_env env);
   string name;
   int unsigned seed;
   longint max_cycles;
+  longint stop_cycles;
   if (!$value$plusargs("test=%s", name)) name = "top_seeded_track";
   if (!$value$plusargs("run=%s", env.folder)) env.folder = {"build/tb/", name};
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -149,6 +150,11 @@ task automatic hoh_run_top(hoh_env env);
   fork
     hoh_watchdog::run(env.pins, max_cycles);
   join_none
+  if ($value$plusargs("stop_cycles=%d", stop_cycles)) begin
+    fork
+      hoh_watchdog::stop(env.pins, stop_cycles);
+    join_none
+  end
   test.run($test$plusargs("scenario_only"), seed);
   $finish;
 endtask

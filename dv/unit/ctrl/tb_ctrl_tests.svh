@@ -762,6 +762,28 @@ task automatic test_cmd_meet();
   check_equal(data, 0, "PENDING_TIMEOUTS cleared by the soft reset");
 endtask
 
+// test: a drop meets a pending timeout, the timeout first and the drop rejected on generation
+task automatic test_drop_meet();
+  logic [31:0] status;
+  int gen;
+  enable_carriers(2'b01);
+  write_ok(car_reg(0, 16'h028), 32'h0100_0042);
+  tb_running[0]   = 1'b1;
+  wrap_request[0] = 1'b1;
+  cycles(3);
+
+  gen = gen_of(0, 2);
+  seed_values(0, 2, 101, 0, 0, 0, 0, 10'h3FF);
+  cell_command(0, 2, 1, gen, status);
+  check_equal(status, status_word(1, 1, 0), "seed for the timeout meeting");
+  held_write_begin(cell_reg(0, 2, 16'h20), (gen << 4) | 3);
+  wrap_on_command[0] = 1'b1;
+  held_write_release();
+  expect_status(0, 2, status_word(2, 3, 1), "drop meeting a timeout");
+  check(state_of(0, 2) == CELL_FREE, "entry free after the timeout meeting");
+  check_equal(gen_of(0, 2), (gen + 1) % 16, "generation advanced once");
+endtask
+
 // test: pending timeout after the programmed number of frame wraps
 task automatic test_pending_timeout();
   logic [31:0] status;
@@ -2580,6 +2602,7 @@ initial begin
     "ctrl_shadow": test_shadow();
     "ctrl_irq": test_irq();
     "ctrl_cmd_meet": test_cmd_meet();
+    "ctrl_drop_meet": test_drop_meet();
     "ctrl_pending_timeout": test_pending_timeout();
     "ctrl_confirm_flow": test_confirm_flow();
     "ctrl_dr6_pending_match": test_dr6_pending_match();

@@ -1,4 +1,4 @@
-CTRL_CASES := regs shadow irq cmd_meet \
+CTRL_CASES := regs shadow irq cmd_meet drop_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame confirm_pair \
@@ -18,6 +18,9 @@ test-ctrl_irq:
 
 test-ctrl_cmd_meet:
 	$(call sim_run,ctrl_cmd_meet,tb_ctrl,dv/unit/ctrl/tb.f,4,+test=ctrl_cmd_meet)
+
+test-ctrl_drop_meet:
+	$(call sim_run,ctrl_drop_meet,tb_ctrl,dv/unit/ctrl/tb.f,25,+test=ctrl_drop_meet)
 
 test-ctrl_pending_timeout:
 	$(call sim_run,ctrl_pending_timeout,tb_ctrl,dv/unit/ctrl/tb.f,5,+test=ctrl_pending_timeout)

@@ -35,12 +35,13 @@ TESTS :=
 MEASURES :=
 LINT_TOPS :=
 
-.PHONY: all lint lint-all test measure mutants test-mutants coverage coverage-points
+.PHONY: all lint lint-all test measure mutants test-mutants coverage coverage-full coverage-points
 all: lint test elab
 
 # unit fragments first, so that the rules below see their tops and tests
 include $(wildcard dv/unit/*/test.mk)
-include tools/sim.mk tools/elab.mk tools/check.mk tools/synth.mk tools/pnr.mk dv/mutants/eqy/eqy.mk dv/formal/formal.mk
+include tools/sim.mk tools/elab.mk tools/check.mk tools/synth.mk tools/pnr.mk dv/mutants/eqy/eqy.mk dv/formal/formal.mk \
+  dv/coverage/coverage.mk
 
 TESTS += mutants
 
@@ -146,63 +147,6 @@ test-mutants:
 	@date +%s > $(SIM_DIR)/mutants/sim_started
 	@if $(call sim_cpu,mutants) $(MUTANT_RUN) > $(SIM_DIR)/mutants/sim.log 2>&1; then echo pass > $(SIM_DIR)/mutants/verdict; \
 	else echo "mutants: failed, see $(SIM_DIR)/mutants/sim.log"; exit 1; fi
-
-# Line and branch coverage of the shipped RTL in Verilator over the unit tests. The patterns of
-# dv/coverage/exclusions.txt are left out of the figure, each for the reason given there. Every
-# other file of a shipped build must have coverage data, and lines and branches must each reach
-# COVERAGE_GOAL percent.
-COVERAGE_TESTS ?= $(filter-out top_% mutants,$(TESTS))
-COVERAGE_DIR = $(BUILD)/coverage
-COVERAGE_GOAL ?= 90
-COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-COVERAGE_PATTERNS = $(shell sed -n 's/^\([^\#[:space:]][^[:space:]]*\).*/\1/p' $(COVERAGE_EXCLUSIONS))
-SHIPPED_RTL = $(sort $(foreach build,$(SHIPPED_BUILDS),$(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/hoh_$(build).f)))
-LCOV = lcov --quiet --rc branch_coverage=1 --ignore-errors unused,inconsistent,format,empty
-
-coverage:
-	@mkdir -p $(COVERAGE_DIR)
-	@rm -f $(BUILD)/vsim/*/coverage.dat
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) SIMULATOR=verilator COVERAGE=1 \
-	  VERILATOR_SIM_FLAGS="--coverage-line --coverage-user" $(addprefix test-,$(COVERAGE_TESTS))
-	@for test in $(COVERAGE_TESTS); do \
-	  echo "$$test: $$(cat $(BUILD)/vsim/$$test/verdict 2>/dev/null || echo 'not run')"; \
-	done > $(COVERAGE_DIR)/verdicts.txt
-	@echo "$$(grep -c ': pass$$' $(COVERAGE_DIR)/verdicts.txt) of $(words $(COVERAGE_TESTS)) tests passed in Verilator"
-	@grep -v ': pass$$' $(COVERAGE_DIR)/verdicts.txt || true
-	verilator_coverage --write-info $(COVERAGE_DIR)/all.info $$(ls $(BUILD)/vsim/*/coverage.dat)
-	$(LCOV) --extract $(COVERAGE_DIR)/all.info '*rtl/*' --output-file $(COVERAGE_DIR)/rtl_all.info
-	$(LCOV) --remove $(COVERAGE_DIR)/rtl_all.info $(foreach pattern,$(COVERAGE_PATTERNS),'$(pattern)') \
-	  --output-file $(COVERAGE_DIR)/rtl.info
-	@lcov --rc branch_coverage=1 --summary $(COVERAGE_DIR)/rtl.info 2>&1 | \
-	  grep -E '^ *(source files|lines|branches)' | tee $(COVERAGE_DIR)/summary.txt
-	@missing=0; for file in $(SHIPPED_RTL); do \
-	  excluded=0; for pattern in $(foreach pattern,$(COVERAGE_PATTERNS),'$(pattern)'); do \
-	    case "$(CURDIR)/$$file" in ($$pattern) excluded=1 ;; esac; done; \
-	  if [ $$excluded -eq 0 ] && ! grep -q "^SF:.*$$file$$" $(COVERAGE_DIR)/rtl.info; then \
-	    echo "no coverage data: $$file"; missing=$$((missing + 1)); fi; \
-	done; \
-	lines=$$(sed -n 's/^ *lines[ .]*: *\([0-9.]*\)%.*/\1/p' $(COVERAGE_DIR)/summary.txt); \
-	branches=$$(sed -n 's/^ *branches[ .]*: *\([0-9.]*\)%.*/\1/p' $(COVERAGE_DIR)/summary.txt); \
-	test -n "$$lines" && test -n "$$branches" || { echo "coverage: no line or branch figure"; exit 1; }; \
-	echo "coverage: lines $$lines %, branches $$branches %, goal $(COVERAGE_GOAL) %, $$missing shipped files without data"; \
-	awk -v l=$$lines -v b=$$branches -v g=$(COVERAGE_GOAL) 'BEGIN { exit !(l >= g && b >= g) }' && test $$missing -eq 0
-
-# The test plan's cover points, summed over the logs of the top-level runs in the build folder,
-# every bin by name as hit or not. The runs are those of make test, so nothing is run again.
-COVER_POINT_LOGS = $(filter-out %_scenario/sim.log,$(wildcard $(SIM_DIR)/top_*/sim.log))
-
-coverage-points:
-	@mkdir -p $(COVERAGE_DIR)
-	@test -n "$(COVER_POINT_LOGS)" || { echo "coverage-points: no top-level run in $(SIM_DIR)"; exit 1; }
-	@awk '$$1 == "COVER" { count[$$2] += $$3; runs[FILENAME] = 1 } \
-	  END { for (run in runs) read++; hit = 0; total = 0; \
-	    for (name in count) { total++; if (count[name] > 0) hit++; \
-	      state = count[name] > 0 ? "hit" : "not hit"; \
-	      printf "%-40s %-8s %d\n", name, state, count[name] | "sort"; } \
-	    close("sort"); \
-	    printf "cover points: %d of %d bins hit over %d runs\n", hit, total, read; \
-	    if (read == 0) exit 1 }' $(COVER_POINT_LOGS) | tee $(COVERAGE_DIR)/cover_points.txt
-	@grep -q '^cover points: ' $(COVERAGE_DIR)/cover_points.txt
 
 # verdict of one run from its exit status and log
 define sim_verdict

@@ -588,6 +588,9 @@ test also runs in Verilator with assertions.
    * - ``test-ctrl_cmd_meet``
      - Command rules and meetings with a timeout and TRACK to LOST in the same
        cycle, simultaneous timeouts, soft reset.
+   * - ``test-ctrl_drop_meet``
+     - A drop meeting a PENDING timeout of its entry: entry free, generation
+       advanced once, drop rejected on generation.
    * - ``test-ctrl_pending_timeout``
      - Timeout after the programmed wraps, none after table-ready.
    * - ``test-ctrl_confirm_flow``

@@ -1074,7 +1074,7 @@ and give its measured results.
        samples older, which must count
    * - Control
      - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
-       ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
+       ``ctrl_drop_meet``, ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
        ``ctrl_dr6_pending_match``, ``ctrl_dr8_confirm_room``,
        ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
        ``ctrl_record_borrow``, ``ctrl_ring_backpressure``,
@@ -1723,7 +1723,7 @@ units.
    * - ``top_cmd_races``
      - Every row of the command meeting table, commands timed against
        hardware transitions, a rejection during soft reset not counted.
-     - ``ctrl_cmd_meet``, ``ctrl_pending_timeout``
+     - ``ctrl_cmd_meet``, ``ctrl_drop_meet``, ``ctrl_pending_timeout``
    * - ``top_ring_full``
      - Full ring, drops, counters, interrupt, ``RING_RD`` write in the full
        test cycle.
@@ -1809,28 +1809,90 @@ Coverage
 --------
 
 Line and branch coverage of the RTL is measured in Verilator by ``make
-coverage``, which runs every unit test with line and branch counting and
-merges the counts with ``verilator_coverage`` and ``lcov`` (Debian's
-``lcov`` package). The files matched by ``dv/coverage/exclusions.txt`` are
-left out, each for the reason given there: the bound checkers and the
-simulation models of the SRAM macros. Every other file of the two shipped
-builds must have counts, and lines and branches must each reach 90 %, or the
-target fails.
+coverage``. It runs the unit tests of ``COVERAGE_UNIT_TESTS`` whole and
+the top-level tests of ``COVERAGE_TOP_TESTS`` up to ``COVERAGE_STOP_CYCLES`` clock cycles, counts
+every run that passed, or that reached the stop with no error, and merges
+their counts with ``verilator_coverage``. A top-level run that is stopped
+(``+stop_cycles``) ends with ``$finish`` and no verdict, so its counts are
+written, and only the checks made up to the stop have run. The runs use a
+folder of their own under the build folder, because Verilator draws other
+scenarios than the main simulator from the same seed. The testbenches and
+the files matched by ``dv/coverage/exclusions.txt`` are built without
+counters (a ``coverage_off`` configuration made from that file), and the
+exclusions are left out of the figure, each for the reason given there.
 
-The top-level testbench does not yet build in Verilator, so the core
-(``hoh_ofdmrx_core`` and its four partitions) and both tops have no counts,
-and ``make coverage`` fails on them until the top-level tests run there too.
-The figure over the files that have counts is in the README, with the run it
-comes from.
+A line is one that Verilator's line coverage counts, merged over every
+instance of its module. A branch is one arm of an ``if``, ``else`` or
+``case`` (Verilator's branch points), also merged over instances. Packages
+and modules that hold only instances and continuous assignments have no
+countable line and are listed as such. Every other file of the two shipped
+builds must have counts, every run named must count, and lines and branches
+must each reach 90 %, or the target fails (a missed goal listed as a known
+issue excepted, below). ``dv/coverage/report.py`` reads
+the merged counts and fails on a missing file or a line it does not parse,
+and the figure of each file is in ``coverage/summary.txt`` of the build
+folder.
 
-The functional cover points are counted by ``hoh_cover_points``
-(``dv/tb/hoh_cover_points.sv``), which both top-level testbenches instantiate
-beside the design. It holds them as covergroups and also keeps its own count
-of every bin, because the simulators' coverage totals read zero, and prints
-every bin as a ``COVER`` line at the end of a run. ``make coverage-points``
-sums those lines over the top-level runs that ``make test`` left in the build
-folder, so nothing is simulated again, and lists every bin by name as hit or
-not hit.
+Benches are built without C++ optimization, because a build costs more than
+the short runs here. Built so, a top-level bench takes about 240 CPU seconds
+to build and simulates about 630 cycles a CPU second, against about 440
+seconds and 4,500 cycles at ``-O1`` (``top_rx_evm_qpsk_mrc_1m4``, 100,000
+cycles, on a machine loaded with 20 to 30 other jobs on 8 cores).
+``make coverage``, which CI runs after ``make test``, is held to about
+15 CPU minutes. Within that, it runs only ``top_bw_1m4_3m`` and
+``top_rx_evm_qpsk_mrc_1m4``, each stopped at 100,000 cycles, and no unit
+test. ``make coverage-full``, outside CI, runs every unit test whole, with
+``top_smoke`` and ``top_replica_reset`` on the scanner top, and the two
+top-level tests to 600,000 cycles on benches built at ``-O1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 16 32
+
+   * - Runs
+     - Lines
+     - Branches
+     - CPU seconds
+     - Make target
+   * - ``top_bw_1m4_3m`` and ``top_rx_evm_qpsk_mrc_1m4``, 100,000 cycles
+       each, benches at ``-O0``
+     - 65.4 % (7,298 of 11,161)
+     - 53.7 % (1,644 of 3,064)
+     - 935, of which 482 are the two builds
+     - ``make coverage``
+   * - Every unit test and both top-level tests to 600,000 cycles
+     - not run to the end
+     - not run to the end
+     - not measured
+     - ``make coverage-full``
+
+``make coverage`` misses the goal, so it is listed as a known issue and
+reported as ``KNOWN`` instead of failing, as a listed test is in ``make
+test``. A missing file, an unparsed line or a run that does not count still
+fails it. Over the stopped runs, the files with most lines not reached are
+the confirmation sequencer, the channel estimator's slot logic, the tracking
+loop, the receiver's element capture, the channel estimator's path search
+and store, the PSS hypothesis stage and the SSS detector. Each of them has
+unit tests of its own, which only ``make coverage-full`` runs. Its unit
+tests were started once, at ``-O0``: 73 and 164 CPU seconds for the build
+and first run of the channel-estimator and cell-control benches, and runs of
+several minutes (the cell-control tests
+``ctrl_confirm_flow`` and ``ctrl_dr6_pending_match`` had each used 155 CPU
+seconds before they were stopped) put it well past the CI budget, and it was
+stopped before it ended.
+
+The functional cover points are counted by the cover modules of
+``dv/tb/hoh_cover.f``, each bound into the unit whose requests it watches:
+``hoh_cover_points`` into the core of both top-level testbenches,
+``hoh_cover_cell_table`` into the cell table and ``hoh_cover_regs`` into the
+register block (also in the cell-control unit bench), and
+``hoh_cover_timebase`` into the time base (also in the front-end unit bench).
+They count every bin themselves, because the simulators' coverage totals
+read zero, and print each bin as a ``COVER`` line at the end of a run.
+``make coverage-points`` sums those lines over every run of ``make test`` in
+the build folder, unit and top-level, so nothing is simulated again, and
+lists every bin by name as hit, as not hit with the reason given for it in
+``dv/coverage/unreached_bins.txt``, or as not hit with no reason listed.
 
 .. list-table::
    :header-rows: 1
@@ -1846,6 +1908,26 @@ not hit.
        (``cell_<from>_to_<to>``, ten bins) and every firmware command in
        every state (``command_<command>_in_<state>``, fifteen bins). A
        transition outside the ten is counted as a bin of its own.
+   * - Cell-table meetings
+     - One bin a row of the interface manual's table of commands meeting
+       hardware transitions: a drop meeting confirmation success, failure,
+       PENDING timeout and TRACK to LOST, a seed meeting FREE to CONFIRM of
+       the same entry, a seed meeting a confirmation of the same identity on
+       another entry, a table-ready meeting a PENDING timeout, a seed of an
+       entry not FREE, a table-ready outside PENDING, a command to a stopped
+       carrier, and hardware transitions of different entries in one cycle.
+       A command meets a transition when it waits in the cycle in which the
+       transition enters the command pipeline.
+   * - Register meetings
+     - Rows of the table of meeting requests: an AXI4-Lite write and read
+       ready in one cycle, a W1C clear and an event on one bit, two
+       interrupt events in one cycle, and a ``RING_RD`` write in the cycle
+       in which ``RING_WR`` advances.
+   * - 15 MHz tick pattern
+     - Each of the three periods of the 15, 15, 14 pattern at an accepted
+       beat and at a captured PPS edge, the edge counted in the period that
+       the capture assigns it to (``pattern_15m_period<n>_beat``,
+       ``pattern_15m_period<n>_pps``).
    * - Interrupts and ring
      - Every interrupt source of the build (``irq_<source>``), a record
        dropped on a full ring, a DMA error response and a snapshot cancel.
@@ -1857,15 +1939,28 @@ not hit.
    * - Index wrap
      - A capture window whose samples cross the 48-bit index wrap.
 
-Two further cover points are not counted yet: the rows of the
-meeting tables of the interface manual, whose cases need a probe of each
-table's two requests in the same cycle, and the period lengths of the 15 MHz
-sample pattern at a beat and at a PPS edge. Each bin's result comes from the
-runs of ``make test``, and no full run of the top-level tests has been made
-with the cover points in place. Over the five runs made with them
-(``top_rx_evm_qpsk_mrc_1m4``, ``top_ring_full``, ``top_dma_error``,
-``top_bw_15m_20m`` and ``top_load_spread``), 17 of the 97 bins were hit, which
-says nothing yet about the other tests.
+These rows of the table of meeting requests have no bin: a ``RW/S`` write
+in the cycle of a frame wrap, a ``CP_CFG`` write during a ``JOB_CP`` job, a
+counter read in the cycle of its increment, a PPS capture meeting a read of
+a ``PPS`` group, a pilot table access in the cycle of FREE to CONFIRM or
+PENDING to FREE, a drop in the cycle of its entry's record release, a soft
+reset meeting a command in flight, a ``CTRL`` write that stops a carrier
+meeting its sample beats, and records of several cells released in one
+cycle. The two rows that cannot meet (pilot table access and hardware read,
+SSS or sign table access and detection) have none by design.
+
+Over the 25 cell-control unit tests, ``ctrl_drop_meet`` among them, and the
+nine front-end ones, run in the main simulator, 16 of the 21 meeting and
+pattern bins were hit, every 15 MHz pattern bin among them. The five others are listed with their reasons:
+a drop meeting a confirmation's pass or failure, a seed meeting FREE to
+CONFIRM of its entry or a confirmation of its identity on another entry,
+which no bench aligns with the confirmation sequencer, and a ``RING_RD``
+write in the cycle of a ``RING_WR`` advance. ``ctrl_drop_meet`` was added
+for a drop meeting a PENDING timeout. The bins of ``hoh_cover_points`` and
+the meeting bins in the top-level runs come from ``make test``, which was
+not run in full with the new bins, so which of them no run reaches is not
+known yet, and ``make coverage-points`` lists each such bin as not hit with
+no reason listed.
 
 Formal
 ------

@@ -14,9 +14,9 @@ COVERAGE_UNIT_OPT ?= -O0
 COVERAGE_TOP_OPT ?= -O0
 COVERAGE_JOBS ?= $(JOBS)
 
-# Outside CI: every unit test, and the top-level benches at -O1, which runs them about seven times
+# Outside CI: every unit test in a simulator, and the top-level benches at -O1, which runs them about seven times
 # as fast for twice the build.
-COVERAGE_FULL_UNIT_TESTS = $(filter-out top_% mutants,$(TESTS)) top_smoke top_replica_reset
+COVERAGE_FULL_UNIT_TESTS = $(filter-out top_% model_% mutants,$(TESTS)) top_smoke top_replica_reset
 
 coverage-full:
 	$(MAKE) --no-print-directory coverage COVERAGE_DIR=$(BUILD)/coverage_full \

@@ -211,7 +211,7 @@ ran on where the design changed after them.
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | channel estimator +773.0 / +998.0 ps, FFT +67.8 / +367.8, equalizer +570.6 / +870.6, SSS detector +947.0 / +1,172.0, window reader +1,510.4 / +1,735.4, window scheduler +728.5 / +878.5, CP correlator -138.8 / +161.2; the other units were at +299.8 ps or better at 2,659 ps in the run at the start of the round and have not been rerun | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
 | layout of single units, 2,959 ps | `hoh_irq` and `hoh_report_dma` (12 register-file macros) routed with no DRC violation and every net routed, setup and hold met at both corners, routed netlist proved equal to the RTL (`doc/timing.rst`, Layout); the CP correlator (84 macros) leaves 1,018 router violations at the macros' pin edges; the other seven units of `make pnr` not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_cp_corr` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
-| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 65.4 % of lines, 53.7 % of branches over the two shortest top-level tests stopped at 100,000 cycles, 935 CPU seconds; every unit test (`make coverage-full`) not run to the end | at least 90 % each | `make coverage` |
+| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 65.4 % of lines, 53.7 % of branches over the two shortest top-level tests stopped at 100,000 cycles, 812 and 935 CPU seconds in two runs; every unit test (`make coverage-full`) not run to the end | at least 90 % each | `make coverage` |
 | mutants | 34 rows over twelve unit groups: 30 killed, 2 proved equivalent, 2 waived (one row left the table when its line was rewritten) | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3

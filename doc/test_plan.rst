@@ -1858,7 +1858,7 @@ top-level tests to 600,000 cycles on benches built at ``-O1``.
        each, benches at ``-O0``
      - 65.4 % (7,298 of 11,161)
      - 53.7 % (1,644 of 3,064)
-     - 812 and 935 in two runs, of which 418 and 482 are the two builds
+     - 812 and 935 in two runs, of which 443 and 482 are the two builds
      - ``make coverage``
    * - Every unit test and both top-level tests to 600,000 cycles
      - not run to the end

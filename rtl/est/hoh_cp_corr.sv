@@ -374,6 +374,7 @@ module hoh_cp_corr
   // the bias product is registered as partials of the code's high and low byte
   logic [1:0][ACC_W/2+7:0] result_bias_hi_q;
   logic [1:0][ACC_W/2+7:0] result_bias_lo_q;
+  logic [ACC_W-1:0] result_bias_q;
   logic signed [ACC_W:0] result_gap_q;
   logic signed [ACC_W:0] result_margin_q;
   logic result_stale;
@@ -412,6 +413,7 @@ module hoh_cp_corr
       result_low_q <= '0;
       result_bias_hi_q <= '0;
       result_bias_lo_q <= '0;
+      result_bias_q <= '0;
       result_gap_q <= '0;
       result_margin_q <= '0;
       cp_result_valid_o <= 1'b0;
@@ -433,24 +435,29 @@ module hoh_cp_corr
             result_bias_code_q <= job_bias_q;
           end
         end
+        // The bias partials are taken in the cycle the last average ends, from the energy
+        // registered with its done, so that the join has a state of its own ahead of the margin.
         RESULT_WAIT: begin
           result_done_q <= result_done_q | prefix_done;
-          if (&(result_done_q | prefix_done)) result_state_q <= RESULT_WEIGH;
+          if (&(result_done_q | prefix_done)) begin
+            for (int part = 0; part < 2; part++) begin
+              result_bias_hi_q[part] <=
+                  result_bias_code_q[8*part+:8] * prefix_energy[CP_EXTENDED][ACC_W-1:16];
+              result_bias_lo_q[part] <=
+                  result_bias_code_q[8*part+:8] * prefix_energy[CP_EXTENDED][15:0];
+            end
+            result_state_q <= RESULT_WEIGH;
+          end
         end
         // the rule weighs the extended average against the tdd-aligned normal one
         RESULT_WEIGH: begin
-          for (int part = 0; part < 2; part++) begin
-            result_bias_hi_q[part] <=
-                result_bias_code_q[8*part+:8] * prefix_energy[CP_EXTENDED][ACC_W-1:16];
-            result_bias_lo_q[part] <=
-                result_bias_code_q[8*part+:8] * prefix_energy[CP_EXTENDED][15:0];
-          end
+          result_bias_q <= result_bias;
           result_gap_q <= (ACC_W + 1)'(signed'(prefix_metric[CP_EXTENDED])) -
               (ACC_W + 1)'(signed'(prefix_metric[CP_NORMAL_TDD]));
           result_state_q <= RESULT_COMPARE;
         end
         RESULT_COMPARE: begin
-          result_margin_q <= result_gap_q + (ACC_W + 1)'(result_bias >> 1);
+          result_margin_q <= result_gap_q + (ACC_W + 1)'(result_bias_q >> 1);
           result_state_q  <= RESULT_CHOOSE;
         end
         RESULT_CHOOSE: begin

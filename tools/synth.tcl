@@ -96,9 +96,10 @@ proc report_units {wrappers top} {
       $macros($unit) $bits($unit) $endpoint]
   }
 
-  # the worst path into each unit that misses the clock
+  # the worst path into each unit that misses the clock or meets it by less than 150 ps, the
+  # margin under which a path is split in the RTL
   foreach unit [lsort [array names slack]] {
-    if {$slack($unit) < 0} {
+    if {$slack($unit) < 150} {
       set endpoint [get_pins -quiet $end($unit)]
       if {$endpoint eq ""} {
         set endpoint [get_ports $end($unit)]

@@ -202,8 +202,8 @@ frequency-domain window on a later occurrence, in this order:
    matter. H_pss is estimated jointly for the three roots by least squares
    over groups of adjacent elements, so that time-aligned sectors of one site
    do not enter each other's estimate (SSS detector manual). One candidate is
-   read per cycle through an adder tree, and four positions take 1,467 to
-   1,470 cycles from the last PSS element. The result gives N1, half-frame,
+   read per cycle through an adder tree, and four positions take 1,468 to
+   1,471 cycles from the last PSS element. The result gives N1, half-frame,
    prefix, duplex and a confidence of 10 log10(best / second best) in 1/256
    dB.
 6. If the confidence reaches ``SSS_THRESHOLD`` and 3 N1 + N2 is not held by an

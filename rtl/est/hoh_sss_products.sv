@@ -31,7 +31,7 @@ module hoh_sss_products
     output hoh_sss_z_t  [          1:0][SSS_LEN-1:0]                  z_o
 );
 
-  localparam int unsigned Z_PIPE = 4;
+  localparam int unsigned Z_PIPE = 5;
   localparam int unsigned SHIFT_MAX = 40;
 
   // scale of the products: exponent alignment and the bound on the largest sum, in three
@@ -108,7 +108,7 @@ module hoh_sss_products
   logic [Z_PIPE-1:0] z_valid_q;
   logic [Z_PIPE-1:0][5:0] z_pipe_n_q;
   logic [Z_PIPE-1:0] z_pipe_set_q;
-  logic [Z_PIPE-2:0][1:0] z_pipe_position_q;
+  logic [Z_PIPE-3:0][1:0] z_pipe_position_q;
   logic [1:0] z_parity_q;
   logic [1:0] z_held_q;
   hoh_cplx_t [1:0] z_y_q;
@@ -120,6 +120,8 @@ module hoh_sss_products
   logic signed [PRODUCT_W-1:0] z_product_re_q[2];
   logic signed [PRODUCT_W-1:0] z_product_im_q[2];
   logic [1:0][5:0] z_total_shift_q;
+  logic signed [16:0] z_scaled_re_q[2];
+  logic signed [16:0] z_scaled_im_q[2];
   hoh_sss_z_t [1:0][SSS_LEN-1:0] z_q;
 
   assign busy_o = issue_i || z_valid_q != '0;
@@ -135,7 +137,7 @@ module hoh_sss_products
       z_valid_q <= abort_i ? '0 : {z_valid_q[Z_PIPE-2:0], issue_i};
       z_pipe_n_q <= {z_pipe_n_q[Z_PIPE-2:0], n_i};
       z_pipe_set_q <= {z_pipe_set_q[Z_PIPE-2:0], set_i};
-      z_pipe_position_q <= {z_pipe_position_q[Z_PIPE-3:0], position_i};
+      z_pipe_position_q <= {z_pipe_position_q[Z_PIPE-4:0], position_i};
     end
   end
 
@@ -207,18 +209,20 @@ module hoh_sss_products
             (PRODUCT_W'(z_high_q[a][3]) <<< 8) - PRODUCT_W'(z_low_q[a][3]);
       end
     end
+    // the antennas are scaled in one stage and summed into the z registers in the next,
+    // because the shift select and the write to all 124 registers did not fit one cycle
     if (z_valid_q[3]) begin
-      z_q[z_pipe_set_q[3]][z_pipe_n_q[3]].re <= saturate_z(
-          18'(scale_term(
-              z_product_re_q[0], z_total_shift_q[0]
-          )) + 18'(scale_term(
-              z_product_re_q[1], z_total_shift_q[1]))
+      for (int a = 0; a < 2; a++) begin
+        z_scaled_re_q[a] <= scale_term(z_product_re_q[a], z_total_shift_q[a]);
+        z_scaled_im_q[a] <= scale_term(z_product_im_q[a], z_total_shift_q[a]);
+      end
+    end
+    if (z_valid_q[4]) begin
+      z_q[z_pipe_set_q[4]][z_pipe_n_q[4]].re <= saturate_z(
+          18'(z_scaled_re_q[0]) + 18'(z_scaled_re_q[1])
       );
-      z_q[z_pipe_set_q[3]][z_pipe_n_q[3]].im <= saturate_z(
-          18'(scale_term(
-              z_product_im_q[0], z_total_shift_q[0]
-          )) + 18'(scale_term(
-              z_product_im_q[1], z_total_shift_q[1]))
+      z_q[z_pipe_set_q[4]][z_pipe_n_q[4]].im <= saturate_z(
+          18'(z_scaled_im_q[0]) + 18'(z_scaled_im_q[1])
       );
     end
   end

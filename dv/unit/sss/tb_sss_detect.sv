@@ -8,9 +8,9 @@ module tb_sss_detect;
   localparam int POINTS = 128;
   localparam int RESULT_TIMEOUT = 20_000;
   // result latency after the last pss beat, for one and for four usable positions
-  localparam int LATENCY_ONE = 459;
-  localparam int LATENCY_FOUR_MIN = 1467;
-  localparam int LATENCY_FOUR_MAX = 1470;
+  localparam int LATENCY_ONE = 460;
+  localparam int LATENCY_FOUR_MIN = 1468;
+  localparam int LATENCY_FOUR_MAX = 1471;
 
   logic clk = 1'b0;
   logic rst_n;

@@ -199,7 +199,7 @@ ran on where the design changed after them.
 | receiver cold search, 1.4 MHz | right identity in all 48 records over four frames, 30 records after lock with timing RMS 0.0286 sample and frequency RMS 0.00015 subcarrier (`LOCK_SLOTS` 8), on the design before confirmations were bounded | | `make measure-rx-search` |
 | largest record power, full-scale pilots | 100.6 dB at 1.4 MHz, design equal to the model, below the +128 dB end of the code | | `make test-chanest_full_scale_1m4` |
 | equalizer against NumPy | fixed-point error 60 to 78 dB below the signal | | `make test-eq_mmse` and the other `eq_*` tests |
-| SSS detection latency | 1,467 to 1,470 cycles for four positions, 459 for one | | `make test-sss_all_candidates` |
+| SSS detection latency | 1,468 to 1,471 cycles for four positions, 460 for one | | `make test-sss_all_candidates` |
 | rotator spurs below the carrier | 106.8 dB | at least 80 dB | `make test-sched_rotator_sfdr` |
 | search decimator | passband within 0.043 dB, aliases at most -60.7 dB | design targets 0.05 dB and 50 dB | `make test-search_decim_response` |
 | measurement burst of 16 aligned cells into the loops | served in 1,634 cycles (at most 102 a measurement) against 86,528 before any cell can send again | no refusal | `make test-meas_aligned_burst` |

@@ -176,12 +176,32 @@ module hoh_regs
   logic [AXIL_ADDR_W-1:0] acc_addr;
   logic [WORD_W-1:0] acc_wdata;
 
-  assign do_write = acc_state_q == ACC_IDLE && aw_valid_q && w_valid_q && !b_valid_q;
-  assign do_read = acc_state_q == ACC_IDLE && ar_valid_q && !r_valid_q && !do_write;
+  // The direction and address of the next access are registered from the channels' next
+  // state, so that the register decode starts at a flop rather than behind the engine state.
+  // Both equal the choice that the engine makes in ACC_IDLE and are used only there.
+  logic write_sel_q;
+  logic [AXIL_ADDR_W-1:0] acc_addr_q;
+  logic write_sel_next;
+  logic [AXIL_ADDR_W-1:2] aw_addr_next;
+  logic [AXIL_ADDR_W-1:2] ar_addr_next;
+
+  always_comb begin
+    logic b_set;
+    b_set = (acc_state_q == ACC_TABLE && (tbl_answer || wait_q == TABLE_WAIT) && tbl_write_q) ||
+        (acc_state_q == ACC_COMMAND_DONE && table_cmd_done_i);
+    write_sel_next = !do_write && (aw_valid_q || s_axil_awvalid) &&
+        (w_valid_q || s_axil_wvalid) && !(b_set || (b_valid_q && !s_axil_bready));
+    aw_addr_next = (s_axil_awvalid && s_axil_awready) ? s_axil_awaddr[AXIL_ADDR_W-1:2] :
+        aw_addr_q[AXIL_ADDR_W-1:2];
+    ar_addr_next = (s_axil_arvalid && s_axil_arready) ? s_axil_araddr[AXIL_ADDR_W-1:2] :
+        ar_addr_q[AXIL_ADDR_W-1:2];
+  end
+
+  assign do_write  = acc_state_q == ACC_IDLE && write_sel_q;
+  assign do_read   = acc_state_q == ACC_IDLE && ar_valid_q && !r_valid_q && !do_write;
   assign acc_valid = do_write || do_read;
-  assign acc_write = do_write;
-  assign acc_addr = do_write ? {aw_addr_q[AXIL_ADDR_W-1:2], 2'b00} :
-      {ar_addr_q[AXIL_ADDR_W-1:2], 2'b00};
+  assign acc_write = write_sel_q;
+  assign acc_addr  = acc_addr_q;
   assign acc_wdata = w_data_q;
 
   // regions
@@ -408,7 +428,11 @@ module hoh_regs
       r_resp_q <= OKAY;
       acc_state_q <= ACC_IDLE;
       cmd_q <= '0;
+      write_sel_q <= 1'b0;
+      acc_addr_q <= '0;
     end else begin
+      write_sel_q <= write_sel_next;
+      acc_addr_q  <= {write_sel_next ? aw_addr_next : ar_addr_next, 2'b00};
       if (s_axil_awvalid && s_axil_awready) begin
         aw_valid_q <= 1'b1;
         aw_addr_q  <= s_axil_awaddr;

@@ -22,7 +22,14 @@ module hoh_regs_chk
     input logic [AXIL_DATA_W-1:0] s_axil_rdata,
     input logic [            1:0] s_axil_rresp,
     input logic                   do_write,
-    input logic                   do_read
+    input logic                   do_read,
+    input logic                   aw_valid_q,
+    input logic                   w_valid_q,
+    input logic                   b_valid_q,
+    input logic [AXIL_ADDR_W-1:0] aw_addr_q,
+    input logic [AXIL_ADDR_W-1:0] ar_addr_q,
+    input logic                   write_sel_q,
+    input logic [AXIL_ADDR_W-1:0] acc_addr_q
 );
 
   // nothing is accepted in reset
@@ -82,6 +89,16 @@ module hoh_regs_chk
 
   read_response_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> reads_q != 2'd0);
+
+  // the registered choice of the next access matches the channels
+  write_choice_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_sel_q == (aw_valid_q && w_valid_q && !b_valid_q));
+
+  access_address_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   acc_addr_q[AXIL_ADDR_W-1:2] == (write_sel_q ? aw_addr_q[AXIL_ADDR_W-1:2] :
+                                                   ar_addr_q[AXIL_ADDR_W-1:2]));
 
   one_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(do_write && do_read));

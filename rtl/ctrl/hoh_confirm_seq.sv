@@ -123,6 +123,7 @@ module hoh_confirm_seq
   hoh_bw_e bw_q;
   logic [INDEX_W-1:0] acc_q;
   logic [HALF_W:0] lo_q;
+  logic [1:0] check_late_q;
   logic signed [OFFSET_W-1:0] offset_q;
   logic [INDEX_W-1:0] job_base_q;
   logic [3:0] job_count_q;
@@ -334,6 +335,7 @@ module hoh_confirm_seq
       bw_q <= BW_1M4;
       acc_q <= '0;
       lo_q <= '0;
+      check_late_q <= '0;
       offset_q <= '0;
       job_base_q <= '0;
       job_count_q <= '0;
@@ -484,17 +486,24 @@ module hoh_confirm_seq
         end
 
         // plans move by 5 ms until the first window lies ahead of the index
+        // The upper half is taken with and without the borrow of the lower half, from the same
+        // index, so the next state only selects a sign.
         ENG_CHECK_LO: begin
+          logic [HALF_W-1:0] high;
+          logic [HALF_W-1:0] high_borrow;
           lo_q <= {1'b0, acc_q[HALF_W-1:0]} - {1'b0, now_index[HALF_W-1:0]} - (HALF_W + 1)'(GUARD);
+          high = acc_q[INDEX_W-1:HALF_W] - now_index[INDEX_W-1:HALF_W];
+          high_borrow = acc_q[INDEX_W-1:HALF_W] - now_index[INDEX_W-1:HALF_W] - HALF_W'(1);
+          check_late_q <= {high_borrow[HALF_W-1], high[HALF_W-1]};
           engine_q <= ENG_CHECK_HI;
         end
         ENG_CHECK_HI: begin
-          logic [HALF_W-1:0] high;
-          high = acc_q[INDEX_W-1:HALF_W] - now_index[INDEX_W-1:HALF_W] - HALF_W'(lo_q[HALF_W]);
+          logic late;
+          late = check_late_q[lo_q[HALF_W]];
           if (phase_q[cell_q] == PH_FD_JOBS) begin
             // The detector was busy until this occurrence's windows were nearly overwritten, so
             // they move to a later one.
-            if (high[HALF_W-1]) begin
+            if (late) begin
               replan_q[cell_q] <= 1'b1;
               phase_q[cell_q]  <= PH_PLAN_FD;
               engine_q <= ENG_IDLE;
@@ -506,7 +515,7 @@ module hoh_confirm_seq
             end else begin
               engine_q <= ENG_SSS_REQ;
             end
-          end else if (high[HALF_W-1]) begin
+          end else if (late) begin
             offset_q <= half_frame(bw_q);
             engine_q <= ENG_ADD_LO;
           end else begin
@@ -736,20 +745,36 @@ module hoh_confirm_seq
     ctrl_loop_cmd_o.effective_index = effective_q;
   end
 
+  // The identity and frequency of a report are registered ahead of the request. A failure
+  // reaches the report state straight from the start state, so its frequency is the earlier
+  // word for a cycle, which the table ignores on a failure.
+  logic [CELL_ID_W-1:0] report_cell_id_q;
+  logic signed [FREQ_W-1:0] report_freq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_cell_id_q <= '0;
+      report_freq_q <= '0;
+    end else if (engine_q != ENG_REPORT) begin
+      report_cell_id_q <= {sss_q[cell_q].group, 1'b0} + CELL_ID_W'(sss_q[cell_q].group) +
+          CELL_ID_W'(root_q[cell_q]);
+      report_freq_q <= (FREQ_W'(sss_q[cell_q].ifo) <<< 16) + word_freq_q;
+    end
+  end
+
   always_comb begin
     confirm_hw_valid_o = engine_q == ENG_REPORT;
     confirm_hw_o = '0;
     confirm_hw_o.op = pass_q[cell_q] ? HW_PASS : HW_FAIL;
     confirm_hw_o.target = CELL_W'((int'(carrier_q) << ENTRY_W) | int'(cell_q[ENTRY_BITS-1:0]));
     confirm_hw_o.gen = gen_q[cell_q];
-    confirm_hw_o.params.cell_id = {sss_q[cell_q].group, 1'b0} + CELL_ID_W'(sss_q[cell_q].group) +
-        CELL_ID_W'(root_q[cell_q]);
+    confirm_hw_o.params.cell_id = report_cell_id_q;
     confirm_hw_o.params.extended_cp = sss_q[cell_q].extended_cp;
     confirm_hw_o.params.tdd = sss_q[cell_q].tdd;
     confirm_hw_o.params.dl_mask = sss_q[cell_q].tdd ? regs_dl_mask_i[carrier_q] : 10'h3ff;
     confirm_hw_o.params.frame_start = acc_q;
     confirm_hw_o.params.frame_frac = '0;
-    confirm_hw_o.params.freq = (FREQ_W'(sss_q[cell_q].ifo) <<< 16) + word_freq_q;
+    confirm_hw_o.params.freq = report_freq_q;
   end
 
 endmodule

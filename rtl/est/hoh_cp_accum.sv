@@ -352,6 +352,24 @@ module hoh_cp_accum
   assign vector_angle = angle_q[GAIN_STAGES-1];
 
   // metric = |gamma| - rho * energy, halved, with rho in U1.15
+  // the rho products are registered a stage early as partials of rho's two bytes
+  logic [1:0][1:0][23:0] rho_part_q;
+
+  always_ff @(posedge clk) begin
+    if (vector_valid_q[VECTOR_STAGES-2]) begin
+      for (int part = 0; part < 2; part++) begin
+        rho_part_q[part][1] <= vector_tag_q[VECTOR_STAGES-2].rho[8*part+:8] *
+            vector_tag_q[VECTOR_STAGES-2].metric.energy[ACC_W-1:16];
+        rho_part_q[part][0] <= vector_tag_q[VECTOR_STAGES-2].rho[8*part+:8] *
+            vector_tag_q[VECTOR_STAGES-2].metric.energy[15:0];
+      end
+    end
+  end
+
+  // the last stage's rho is read through the partials a stage earlier
+  logic unused_rho;
+  assign unused_rho = ^vector_tag.rho;
+
   logic product_valid_q;
   metric_tag_t product_tag_q;
   logic [ACC_W-1:0] half_magnitude_q;
@@ -368,8 +386,8 @@ module hoh_cp_accum
     if (vector_valid) begin
       product_tag_q <= vector_tag.metric;
       half_magnitude_q <= ACC_W'(vector_magnitude >> 1);
-      rho_energy_hi_q <= vector_tag.rho * vector_tag.metric.energy[ACC_W-1:16];
-      rho_energy_lo_q <= vector_tag.rho * vector_tag.metric.energy[15:0];
+      rho_energy_hi_q <= {rho_part_q[1][1], 8'd0} + ACC_W'(rho_part_q[0][1]);
+      rho_energy_lo_q <= {rho_part_q[1][0], 8'd0} + ACC_W'(rho_part_q[0][0]);
       product_angle_q <= vector_angle;
     end
   end

@@ -80,9 +80,10 @@ module hoh_job_gen
 
   // Per-subcarrier ramp (backoff + fraction) * 2^32 / N that moves tap 0 from the window start
   // onto the cell's timing. At 1536 points the two constant products are rounded, which leaves
-  // an error below 2^-17 turn at the band edge.
-  function automatic logic [PHASE_W-1:0] ramp_step(hoh_bw_e bw, logic [SPAN_W-1:0] backoff,
-                                                   logic [FRAC_W-1:0] frac);
+  // an error below 2^-17 turn at the band edge. They are registered a stage ahead of the sum.
+  function automatic logic [PHASE_W-1:0] ramp_step(
+      hoh_bw_e bw, logic [SPAN_W-1:0] backoff, logic [FRAC_W-1:0] frac,
+      logic [PHASE_W-1:0] backoff_product, logic [PHASE_W-1:0] frac_product);
     logic [PHASE_W-1:0] delay;
     delay = PHASE_W'({backoff, FRAC_W'(0)}) + PHASE_W'(frac);
     case (bw)
@@ -90,7 +91,7 @@ module hoh_job_gen
       BW_3M:   return delay << 16;
       BW_5M:   return delay << 15;
       BW_10M:  return delay << 14;
-      BW_15M:  return PHASE_W'(backoff) * 32'd2_796_203 + PHASE_W'(frac) * 32'd10_923;
+      BW_15M:  return backoff_product + frac_product;
       default: return delay << 13;
     endcase
   endfunction
@@ -319,6 +320,8 @@ module hoh_job_gen
   logic [SLOT_W-1:0] next_slot3_q;
   logic [INDEX_W-1:0] open_next3_q;
   logic [CYCLE_W:0] open_adjust_lo3_q;
+  logic [PHASE_W-1:0] ramp_backoff3_q;
+  logic [PHASE_W-1:0] ramp_frac3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,6 +340,8 @@ module hoh_job_gen
       next_slot3_q <= '0;
       open_next3_q <= '0;
       open_adjust_lo3_q <= '0;
+      ramp_backoff3_q <= '0;
+      ramp_frac3_q <= '0;
     end else begin
       /* verilator lint_off UNUSEDSIGNAL */
       visit_t visit;
@@ -369,6 +374,8 @@ module hoh_job_gen
       step3_q <= step2_q;
       next_symbol3_q <= next_symbol2_q;
       next_slot3_q <= next_slot2_q;
+      ramp_backoff3_q <= PHASE_W'(visit.backoff) * 32'd2_796_203;
+      ramp_frac3_q <= PHASE_W'(visit.cursor_frac) * 32'd10_923;
     end
   end
 
@@ -413,7 +420,9 @@ module hoh_job_gen
       needed4_q <= needed3_q;
       overwrite4_q <= remaining3_q * sched_cycles_per_sample(stage_q[3].bw);
       start4_q <= start3_q;
-      ramp4_q <= ramp_step(stage_q[3].bw, stage_q[3].backoff, stage_q[3].cursor_frac);
+      ramp4_q <= ramp_step(
+          stage_q[3].bw, stage_q[3].backoff, stage_q[3].cursor_frac, ramp_backoff3_q, ramp_frac3_q
+      );
       adjust4_q <= {
         stage_q[3].cursor[INDEX_W-1:CYCLE_W] - (INDEX_W - CYCLE_W)'(move_back3_q) +
             (INDEX_W - CYCLE_W)'(adjust_lo3_q[CYCLE_W]),

@@ -46,35 +46,68 @@ module hoh_chan_stat
     end
   end
 
-  logic                         c_valid_q;
-  logic signed [2*SAMPLE_W-1:0] c_rr_q;
-  logic signed [2*SAMPLE_W-1:0] c_ii_q;
-  logic signed [2*SAMPLE_W-1:0] c_ir_q;
-  logic signed [2*SAMPLE_W-1:0] c_ri_q;
-  logic signed [2*SAMPLE_W-1:0] c_pr_q;
-  logic signed [2*SAMPLE_W-1:0] c_pi_q;
+  // each product is registered as the partials of its second operand's high and low byte
+  typedef enum int unsigned {
+    RR,
+    II,
+    IR,
+    RI,
+    PR,
+    PI,
+    PRODUCTS
+  } product_e;
+
+  function automatic logic signed [SAMPLE_W+7:0] high_part(logic signed [SAMPLE_W-1:0] first,
+                                                           logic signed [SAMPLE_W-1:0] second);
+    return (SAMPLE_W + 8)'(first * $signed(second[SAMPLE_W-1:8]));
+  endfunction
+
+  function automatic logic signed [SAMPLE_W+8:0] low_part(logic signed [SAMPLE_W-1:0] first,
+                                                          logic signed [SAMPLE_W-1:0] second);
+    return (SAMPLE_W + 9)'(first * $signed({1'b0, second[7:0]}));
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] first_of(product_e product, hoh_cplx_t current);
+    return product inside {RR, RI, PR} ? current.re : current.im;
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] second_of(product_e product, hoh_cplx_t current,
+                                                           hoh_cplx_t previous);
+    case (product)
+      RR, IR:  return previous.re;
+      II, RI:  return previous.im;
+      PR:      return current.re;
+      default: return current.im;
+    endcase
+  endfunction
+
+  logic                       c_valid_q;
+  logic signed [SAMPLE_W+7:0] c_high_q  [PRODUCTS];
+  logic signed [SAMPLE_W+8:0] c_low_q   [PRODUCTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_valid_q <= 1'b0;
-      c_rr_q <= '0;
-      c_ii_q <= '0;
-      c_ir_q <= '0;
-      c_ri_q <= '0;
-      c_pr_q <= '0;
-      c_pi_q <= '0;
+      c_high_q  <= '{default: '0};
+      c_low_q   <= '{default: '0};
     end else begin
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
-        c_rr_q <= b_current_q.re * b_previous_q.re;
-        c_ii_q <= b_current_q.im * b_previous_q.im;
-        c_ir_q <= b_current_q.im * b_previous_q.re;
-        c_ri_q <= b_current_q.re * b_previous_q.im;
-        c_pr_q <= b_current_q.re * b_current_q.re;
-        c_pi_q <= b_current_q.im * b_current_q.im;
+        for (int product = 0; product < PRODUCTS; product++) begin
+          logic signed [SAMPLE_W-1:0] first;
+          logic signed [SAMPLE_W-1:0] second;
+          first  = first_of(product_e'(product), b_current_q);
+          second = second_of(product_e'(product), b_current_q, b_previous_q);
+          c_high_q[product] <= high_part(first, second);
+          c_low_q[product]  <= low_part(first, second);
+        end
       end
     end
   end
+
+  function automatic logic signed [2*SAMPLE_W:0] joined(product_e product);
+    return ((2 * SAMPLE_W + 1)'(c_high_q[product]) <<< 8) + (2 * SAMPLE_W + 1)'(c_low_q[product]);
+  endfunction
 
   logic                    d_valid_q;
   logic signed [ACC_W-1:0] d_re_q;
@@ -93,9 +126,9 @@ module hoh_chan_stat
         logic signed [2*SAMPLE_W:0] product_re;
         logic signed [2*SAMPLE_W:0] product_im;
         logic [2*SAMPLE_W:0] power;
-        product_re = (2 * SAMPLE_W + 1)'(c_rr_q) + (2 * SAMPLE_W + 1)'(c_ii_q);
-        product_im = (2 * SAMPLE_W + 1)'(c_ir_q) - (2 * SAMPLE_W + 1)'(c_ri_q);
-        power = (2 * SAMPLE_W + 1)'(unsigned'(c_pr_q)) + (2 * SAMPLE_W + 1)'(unsigned'(c_pi_q));
+        product_re = joined(RR) + joined(II);
+        product_im = joined(IR) - joined(RI);
+        power = joined(PR) + joined(PI);
         d_re_q <= ACC_W'(product_re >>> PRODUCT_SHIFT);
         d_im_q <= ACC_W'(product_im >>> PRODUCT_SHIFT);
         d_power_q <= ACC_W'(power >> PRODUCT_SHIFT);

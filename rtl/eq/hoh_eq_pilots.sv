@@ -146,9 +146,13 @@ module hoh_eq_pilots
       if (ls_i.first) pbuf_o[pbuf_i].exponent[ls_i.job.antenna] <= ls_i.job.exponent;
       if (ls_i.pilot_valid) pbuf_o[pbuf_i].offset[ls_i.pilot.port] <= ls_i.pilot.offset;
     end
-    if (square_valid_q) begin
-      power_q[square_antenna_q] <= (square_first_q ? '0 : power_q[square_antenna_q]) +
-          POWER_W'(square_sum_q);
+    // each antenna adds to its own sum and the first pilot is selected after the add, so the
+    // 44-bit carry chain starts at the sum register
+    for (int antenna = 0; antenna < 2; antenna++) begin
+      if (square_valid_q && square_antenna_q == 1'(antenna)) begin
+        power_q[antenna] <= square_first_q ? POWER_W'(square_sum_q) :
+            power_q[antenna] + POWER_W'(square_sum_q);
+      end
     end
     if (power_valid_o) begin
       pbuf_o[pbuf_i].power_db <= power_db - $signed(eq_count_db(bw_i));

@@ -90,6 +90,7 @@ module hoh_peak_match
     WALK_STEP_LO,
     WALK_STEP_HI,
     WALK_MATCH,
+    WALK_COMPARE,
     WALK_TAKE,
     WALK_WAIT,
     WALK_NEXT
@@ -108,6 +109,9 @@ module hoh_peak_match
   logic [MOD_W-1:0] peak_mod_q;
   logic [CELL_IDX_W-1:0] take_cell_q;
   logic [24:0] seed_lo_q;
+  logic matched_q;
+  logic free_found_q;
+  logic [CELL_IDX_W-1:0] free_cell_q;
 
   // entries needing a position: seeded entries in use without one
   logic [NUM_CELLS-1:0] entry_need;
@@ -217,6 +221,9 @@ module hoh_peak_match
       peak_mod_q <= '0;
       take_cell_q <= '0;
       seed_lo_q <= '0;
+      matched_q <= 1'b0;
+      free_found_q <= 1'b0;
+      free_cell_q <= '0;
       entry_mod_q <= '0;
       entry_mod_valid_q <= '0;
       entry_mod_gen_q <= '0;
@@ -281,19 +288,30 @@ module hoh_peak_match
             state_q <= WALK_IDLE;
           end else begin
             peak_mod_q <= rem_q[MOD_W-1:0];
-            state_q <= WALK_TAKE;
+            state_q <= WALK_COMPARE;
           end
+        end
+        // The match against the entries is registered before the take request, because the
+        // request selects the cell table's operation in the same cycle. A take that waits
+        // compares again.
+        WALK_COMPARE: begin
+          matched_q <= matched;
+          free_found_q <= free_found;
+          free_cell_q <= free_cell;
+          state_q <= WALK_TAKE;
         end
         WALK_TAKE: begin
           // every entry in use must have its position before a peak is compared
           if (entry_need_any) begin
-            state_q <= WALK_TAKE;
-          end else if (matched || !free_found || taken_q >= regs_confirm_max_i[carrier_q] ||
+            state_q <= WALK_COMPARE;
+          end else if (matched_q || !free_found_q || taken_q >= regs_confirm_max_i[carrier_q] ||
                        !carrier_active_i[carrier_q]) begin
             state_q <= WALK_NEXT;
           end else if (table_hw_ready_i) begin
-            take_cell_q <= free_cell;
+            take_cell_q <= free_cell_q;
             state_q <= WALK_WAIT;
+          end else begin
+            state_q <= WALK_COMPARE;
           end
         end
         WALK_WAIT: begin
@@ -329,12 +347,12 @@ module hoh_peak_match
 
   // take request, one cycle wide, with the root in the identity field
   always_comb begin
-    match_hw_valid_o = state_q == WALK_TAKE && !entry_need_any && !matched && free_found &&
+    match_hw_valid_o = state_q == WALK_TAKE && !entry_need_any && !matched_q && free_found_q &&
         taken_q < regs_confirm_max_i[carrier_q] && carrier_active_i[carrier_q];
     match_hw_o = '0;
     match_hw_o.op = HW_TAKE;
-    match_hw_o.target = CELL_W'((int'(carrier_q) << ENTRY_W) | int'(free_cell[ENTRY_BITS-1:0]));
-    match_hw_o.gen = table_entries_i[free_cell].gen;
+    match_hw_o.target = CELL_W'((int'(carrier_q) << ENTRY_W) | int'(free_cell_q[ENTRY_BITS-1:0]));
+    match_hw_o.gen = table_entries_i[free_cell_q].gen;
     match_hw_o.params.cell_id = CELL_ID_W'(peak.root);
   end
 

@@ -398,6 +398,39 @@ module hoh_chan_slot
     end
   end
 
+  // Each context's order and shift of its two frequency sums are registered from its exponents,
+  // so the context read only selects them. An event's write is left out of that cycle's choice,
+  // so they are current by the read.
+  logic [NUM_CONTEXTS-1:0]      fll_first_larger_q;
+  logic [NUM_CONTEXTS-1:0][4:0] fll_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fll_first_larger_q <= '0;
+      fll_shift_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
+        logic first_larger;
+        hoh_xexp_t difference;
+        first_larger = fll_exponent_q[ctx][0] >= fll_exponent_q[ctx][1];
+        difference = first_larger ? fll_exponent_q[ctx][0] - fll_exponent_q[ctx][1] :
+            fll_exponent_q[ctx][1] - fll_exponent_q[ctx][0];
+        fll_first_larger_q[ctx] <= first_larger;
+        fll_shift_q[ctx] <= difference > 31 ? 5'd31 : 5'(difference);
+      end
+    end
+  end
+
+  function automatic aligned_t align_known(logic [ACC_W-1:0] a, hoh_xexp_t a_exp,
+                                           logic [ACC_W-1:0] b, hoh_xexp_t b_exp, logic a_larger,
+                                           logic [4:0] shift);
+    aligned_t result;
+    result.larger   = a_larger ? a : b;
+    result.shifted  = unsigned'($signed(a_larger ? b : a) >>> shift);
+    result.exponent = a_larger ? a_exp : b_exp;
+    return result;
+  endfunction
+
   // hand-over pipeline: choice, context read, output
   logic                           choice_valid_q;
   logic           [CONTEXT_W-1:0] choice_context_q;
@@ -450,7 +483,7 @@ module hoh_chan_slot
       measured = seen_q[ctx] == 4'hf && !invalid_q[ctx] && !dropped_q[ctx] &&
           built_q[ctx] == 2'b11 && !cir_bad_q[ctx] && pdp_valid_q[ctx];
       read_both_q <= use_symbol == 2'b11;
-      read_fll_re_q <= align(
+      read_fll_re_q <= align_known(
           $signed(
               fll_re_q[ctx][0]
           ) >>> 1,
@@ -459,9 +492,10 @@ module hoh_chan_slot
               fll_re_q[ctx][1]
           ) >>> 1,
           fll_exponent_q[ctx][1],
-          1'b1
+          fll_first_larger_q[ctx],
+          fll_shift_q[ctx]
       );
-      read_fll_im_q <= align(
+      read_fll_im_q <= align_known(
           $signed(
               fll_im_q[ctx][0]
           ) >>> 1,
@@ -470,7 +504,8 @@ module hoh_chan_slot
               fll_im_q[ctx][1]
           ) >>> 1,
           fll_exponent_q[ctx][1],
-          1'b1
+          fll_first_larger_q[ctx],
+          fll_shift_q[ctx]
       );
       read_slot_q.carrier <= CARRIER_W'(32'(ctx) / (2 * NUM_ENTRIES));
       read_slot_q.entry <= ENTRY_W'((32'(ctx) / 2) % NUM_ENTRIES);

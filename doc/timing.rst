@@ -61,10 +61,11 @@ and the buffers that layout will add. Both are quoted below.
 Results
 -------
 
-All figures come from medium effort (``SYNTH_EFFORT=medium``) with four
-threads. The default effort ``high`` builds at medium effort as well and keeps
-the better netlist, in several times the run time, and was not run. A whole
-build takes about 20 minutes, and the run over every unit about as long.
+All figures come from medium effort (``SYNTH_EFFORT=medium``) with one thread
+a run, which gives the same netlist as four. The default effort ``high``
+builds at medium effort as well and keeps the better netlist, in several times
+the run time, and was not run. A whole build takes about 15 to 20 minutes, and
+the run over every unit about as long.
 Synthesis gives the same netlist for the same inputs and options, so two runs
 differ only where the RTL differs. A change in one unit still moves paths in
 other units by up to a few hundred picoseconds, because it changes the die
@@ -81,18 +82,12 @@ so it has no endpoints of its own.
 Units alone
 ~~~~~~~~~~~
 
-The table comes from the run over every unit at the start of this round of
-changes. Three units missed 2,659 ps alone: the channel estimator by 77.1 ps
-(the band mask of its CIR staging reader), the CP correlator by 48.4 ps (the
-prefix bias product) and the FFT by 24.9 ps (a partial product of the radix-3
-multiplier). No other unit had less than 300 ps of slack at 2,959 ps alone.
-The figures of the SSS detector, the window reader and the window scheduler
-include their changes below. After the changes below, the same run over these
-three units and the equalizer gives the channel estimator +773.0 ps at 2,659 ps and +998.0 ps at
-2,959 ps, and the FFT +67.8 ps and +367.8 ps. The CP correlator misses
-2,659 ps by 138.8 ps (+161.2 ps at 2,959 ps), because the join of the bias
-partials now falls in the compare state ahead of the margin add. The
-equalizer gives +570.6 ps and +870.6 ps after its changes.
+The table comes from the run over every unit on the final RTL, with the cell
+control, the channel estimator and the equalizer synthesized once more after
+their last changes. Every unit meets 2,659 ps alone. The least slack is in the
+CP correlator (+153.7 ps, a cross sum of its sliding window) and the FFT
+(+156.1 ps, a read enable of the reorder buffer's macros), and no unit has less
+than 300 ps of slack at 2,959 ps alone.
 
 .. list-table:: Units alone, ``make synth-unit SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -109,60 +104,60 @@ equalizer gives +570.6 ps and +870.6 ps after its changes.
      - 1,679
      - 13,640
    * - ``hoh_cell_ctrl``
-     - +660.5
-     - +810.5
-     - 90,783
-     - 15,094
+     - +1,022.5
+     - +1,172.5
+     - 103,393
+     - 16,904
    * - ``hoh_chan_est``
-     - -77.1
-     - +222.9
-     - 177,646
-     - 97,210
+     - +902.3
+     - +1,116.2
+     - 191,636
+     - 99,396
    * - ``hoh_cp_corr``
-     - -48.4
-     - +251.6
-     - 74,873
-     - 31,736
+     - +153.7
+     - +453.7
+     - 102,549
+     - 45,304
    * - ``hoh_equalizer``
-     - +582.8
-     - +882.8
-     - 123,359
-     - 64,545
+     - +643.4
+     - +943.4
+     - 146,048
+     - 67,601
    * - ``hoh_fft``
-     - -24.9
-     - +275.1
-     - 119,458
-     - 37,358
+     - +156.1
+     - +456.1
+     - 125,880
+     - 38,321
    * - ``hoh_fft_in_mux``
-     - +1,787.1
-     - +2,012.1
-     - 573
-     - 111
+     - +1,785.7
+     - +2,010.7
+     - 592
+     - 114
    * - ``hoh_ingress``
      - +1,257.9
      - +1,407.9
      - 1,394
      - 204
    * - ``hoh_post_fft``
-     - +1,566.2
-     - +1,791.2
-     - 46,093
-     - 6,248
+     - +1,542.5
+     - +1,767.5
+     - 47,996
+     - 6,441
    * - ``hoh_pss_gen``
-     - +299.8
-     - +599.8
-     - 62,086
-     - 9,024
+     - +458.9
+     - +758.9
+     - 62,159
+     - 9,036
    * - ``hoh_pss_search``
-     - +1,215.5
-     - +1,440.5
-     - 96,988
-     - 39,879
+     - +1,204.6
+     - +1,429.6
+     - 103,076
+     - 40,794
    * - ``hoh_regs``
-     - +1,145.6
-     - +1,295.6
-     - 25,048
-     - 3,910
+     - +1,147.9
+     - +1,297.9
+     - 21,700
+     - 3,372
    * - ``hoh_report_dma``
      - +1,118.4
      - +1,268.4
@@ -179,10 +174,10 @@ equalizer gives +570.6 ps and +870.6 ps after its changes.
      - 24,775
      - 3,789
    * - ``hoh_sss_detect``
-     - +947.0
-     - +1,172.0
-     - 223,553
-     - 32,218
+     - +924.0
+     - +1,149.0
+     - 237,982
+     - 33,798
    * - ``hoh_sync_2ff``
      - +1,902.1
      - +2,127.1
@@ -194,29 +189,30 @@ equalizer gives +570.6 ps and +870.6 ps after its changes.
      - 1,570
      - 243
    * - ``hoh_track_loop``
-     - +1,132.0
-     - +1,282.0
-     - 20,149
-     - 3,533
+     - +1,130.5
+     - +1,280.5
+     - 21,365
+     - 3,766
    * - ``hoh_window_reader``
-     - +1,510.4
-     - +1,735.4
-     - 31,680
-     - 4,578
+     - +1,369.8
+     - +1,594.8
+     - 32,525
+     - 4,682
    * - ``hoh_window_sched``
-     - +728.5
-     - +878.5
-     - 100,538
-     - 16,119
+     - +738.1
+     - +931.2
+     - 101,435
+     - 16,290
 
 Scanner
 ~~~~~~~
 
-The whole scanner misses the clock. Its worst setup slack in the static timing
-report is -99.9 ps and its total negative slack -392 ps, at 8 endpoints.
-Synthesis' own estimate of the placed design meets the clock with 248 ps to
-spare. The design has 1,070,284 cells, 247,369 of them registers, on an area
-of 387,937 um2, with 567 RAM macros holding 5,639,488 bits.
+The whole scanner meets the clock. Its worst setup slack in the static timing
+report is +36.1 ps, at a counter of the register block's FFT occupancy
+window behind the register decode, and no endpoint misses. Synthesis' own
+estimate of the placed design meets the clock with 10 ps to spare. The design
+has 1,127,712 cells, 262,435 of them registers, on an area of 406,238 um2,
+with 592 RAM macros holding 5,837,568 bits.
 
 .. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -229,105 +225,105 @@ of 387,937 um2, with 567 RAM macros holding 5,639,488 bits.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 4
-     - +1,813.5
-     - 5,286
+     - +1,893.3
+     - 5,314
      - 54,432
      - 16
      - 1,277,952
    * - ``hoh_cell_ctrl``
-     - -99.9
-     - 80,554
-     - 14,201
+     - +132.5
+     - 88,594
+     - 15,457
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +98.8
-     - 165,738
-     - 96,731
+     - +102.8
+     - 173,345
+     - 97,675
      - 240
      - 1,966,080
    * - ``hoh_core_carrier`` (its own logic) x 2
      - not timed
-     - 4,920
+     - 4,900
      - 304
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 2,201
-     - 201
+     - 856
+     - 58
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 51
+     - 52
      - 3
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 202
-     - 10
+     - 229
+     - 11
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +84.9
-     - 75,763
-     - 31,789
-     - 60
-     - 491,520
+     - +398.4
+     - 101,280
+     - 45,089
+     - 84
+     - 688,128
    * - ``hoh_fft``
-     - +165.1
-     - 109,862
-     - 36,523
+     - +302.2
+     - 111,227
+     - 36,659
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,600.7
-     - 573
-     - 112
+     - +2,621.1
+     - 586
+     - 116
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +618.8
-     - 3,442
-     - 615
+     - +998.1
+     - 3,336
+     - 608
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 5,099
-     - 541
+     - 5,309
+     - 547
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +445.8
-     - 31,993
-     - 5,250
+     - +161.1
+     - 32,164
+     - 5,281
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,300.5
-     - 25,606
-     - 3,815
+     - +1,226.3
+     - 25,655
+     - 3,837
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - +356.8
-     - 141,430
-     - 74,014
+     - +161.4
+     - 156,068
+     - 76,329
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +202.3
-     - 20,213
-     - 3,358
+     - +36.1
+     - 20,275
+     - 3,372
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +823.7
-     - 11,058
-     - 2,768
+     - +599.5
+     - 11,032
+     - 2,747
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -337,21 +333,21 @@ of 387,937 um2, with 567 RAM macros holding 5,639,488 bits.
      - 0
      - 0
    * - ``hoh_scanner_top`` (ports and top level)
-     - +1,271.7
-     - 693
-     - 84
+     - +1,028.0
+     - 684
+     - 82
      - 0
      - 0
    * - ``hoh_search_decim`` x 4
-     - +194.8
-     - 62,222
-     - 11,907
+     - +40.8
+     - 61,526
+     - 11,899
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +63.8
-     - 191,544
-     - 29,208
+     - +137.7
+     - 191,717
+     - 29,254
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -361,38 +357,38 @@ of 387,937 um2, with 567 RAM macros holding 5,639,488 bits.
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,680.5
-     - 2,318
+     - +1,483.5
+     - 2,302
      - 424
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +148.9
-     - 16,193
-     - 3,131
-     - 7
-     - 10,304
+     - +107.2
+     - 16,744
+     - 3,331
+     - 8
+     - 11,776
    * - ``hoh_window_reader``
-     - +281.4
-     - 22,597
-     - 3,655
+     - +294.4
+     - 23,220
+     - 3,734
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +56.9
-     - 90,720
-     - 14,860
+     - +94.0
+     - 91,291
+     - 14,988
      - 2
      - 8,192
 
 Receiver
 ~~~~~~~~
 
-The whole receiver misses the clock. Its worst setup slack in the static
-timing report is -86.2 ps and its total negative slack -86 ps, at one endpoint.
-Synthesis' own estimate of the placed design meets the clock with 71 ps to
-spare. The design has 924,132 cells, 209,876 of them registers, on an area of
-318,000 um2, with 519 RAM macros holding 4,719,872 bits.
+The whole receiver meets the clock. Its worst setup slack in the static timing
+report is +53.8 ps, at an accumulator of the SSS detector's PSS check, and no
+endpoint misses. Synthesis' own estimate of the placed design meets the clock
+with 188 ps to spare. The design has 969,485 cells, 222,637 of them registers,
+on an area of 333,860 um2, with 543 RAM macros holding 4,916,480 bits.
 
 .. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -405,117 +401,117 @@ spare. The design has 924,132 cells, 209,876 of them registers, on an area of
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 2
-     - +2,121.1
-     - 2,612
-     - 27,215
+     - +2,069.1
+     - 2,610
+     - 27,214
      - 8
      - 638,976
    * - ``hoh_cell_ctrl``
-     - +246.7
-     - 32,457
-     - 5,998
+     - +124.8
+     - 34,697
+     - 6,354
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +107.6
-     - 123,503
-     - 50,153
+     - +162.5
+     - 127,873
+     - 50,877
      - 108
      - 884,736
    * - ``hoh_core_carrier`` (its own logic)
      - not timed
-     - 208
-     - 14
+     - 156
+     - 9
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 967
-     - 99
+     - 641
+     - 56
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 98
-     - 6
+     - 148
+     - 8
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 339
-     - 15
+     - 235
+     - 11
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +115.4
-     - 70,569
-     - 31,664
-     - 60
-     - 491,520
+     - +458.5
+     - 100,992
+     - 45,061
+     - 84
+     - 688,128
    * - ``hoh_equalizer``
-     - -86.2
-     - 104,100
-     - 63,350
+     - +125.7
+     - 103,874
+     - 63,390
      - 174
      - 1,425,408
    * - ``hoh_fft``
-     - +351.4
-     - 111,025
-     - 36,634
+     - +193.4
+     - 110,165
+     - 36,576
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,554.9
-     - 572
-     - 113
+     - +2,557.6
+     - 592
+     - 115
      - 0
      - 0
    * - ``hoh_ingress`` x 2
-     - +1,244.6
-     - 1,993
-     - 329
+     - +1,302.4
+     - 1,985
+     - 328
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 4,383
+     - 4,540
      - 414
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +377.6
-     - 32,164
-     - 5,293
+     - +389.5
+     - 32,070
+     - 5,294
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,244.0
-     - 22,816
-     - 3,420
+     - +1,058.3
+     - 22,917
+     - 3,439
      - 0
      - 0
    * - ``hoh_pss_search``
-     - +316.9
-     - 71,566
-     - 37,096
+     - +385.8
+     - 78,461
+     - 38,188
      - 75
      - 614,400
    * - ``hoh_receiver_top`` (ports and top level)
-     - +1,281.0
-     - 717
-     - 71
+     - +1,317.8
+     - 701
+     - 70
      - 0
      - 0
    * - ``hoh_regs``
-     - +403.1
-     - 9,657
-     - 1,640
+     - +476.4
+     - 9,755
+     - 1,652
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +553.6
-     - 10,900
-     - 2,764
+     - +656.9
+     - 11,098
+     - 2,757
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -525,15 +521,15 @@ spare. The design has 924,132 cells, 209,876 of them registers, on an area of
      - 0
      - 0
    * - ``hoh_search_decim`` x 2
-     - +40.8
-     - 31,873
-     - 5,965
+     - +204.6
+     - 31,855
+     - 5,963
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +129.0
-     - 191,850
-     - 29,232
+     - +53.8
+     - 191,998
+     - 29,253
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -543,27 +539,27 @@ spare. The design has 924,132 cells, 209,876 of them registers, on an area of
      - 0
      - 0
    * - ``hoh_timebase``
-     - +1,396.1
-     - 1,206
-     - 216
+     - +1,331.7
+     - 1,155
+     - 211
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +340.3
-     - 14,775
-     - 2,428
+     - +242.3
+     - 15,936
+     - 2,597
      - 0
      - 0
    * - ``hoh_window_reader``
-     - +254.2
-     - 22,024
-     - 3,594
+     - +186.1
+     - 22,615
+     - 3,661
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +47.9
-     - 61,752
-     - 10,274
+     - +279.3
+     - 62,410
+     - 10,357
      - 2
      - 8,192
 
@@ -577,9 +573,73 @@ each output that arrives 300 ps or more after the clock edge in the unit
 alone. Such an output is registered, or given here as an exception with its
 reason.
 
-The listing was added to the run over every unit after the run in the table
-above, and the run has not been repeated since, so the unit outputs have not
-been checked against this rule and no exception is listed yet.
+The run over every unit in the table above lists outputs in ten of the 21
+units. Most of them are handshakes that follow an input of the same cycle, a
+ready that drops with the reset input or a valid that is gated by a carrier's
+enable, and their arrival includes the quarter period of input delay. The
+others are data outputs that leave a register through a select or a small
+sum. The table gives the latest arrival of each kind in the unit alone.
+
+.. list-table:: Outputs that arrive 300 ps or more after the clock edge, ``make synth-unit SYNTH_EFFORT=medium``
+   :header-rows: 1
+   :widths: 22 42 12 24
+
+   * - Unit
+     - Outputs listed
+     - Latest (ps)
+     - Latest path starts at
+   * - ``hoh_window_sched``
+     - ``loop_cmd_ready_o``, ``pssgen_job_ready_o``, ``chest_job_ready_o``,
+       ``ctrl_job_ready_o``, ``ctrl_confirm_room_o``, ``fft_busy_o``
+     - 1,288
+     - input ``cell_cfg_i``
+   * - ``hoh_pss_gen``
+     - ``gen_sched_job_o``, ``gen_search_replica_o``
+     - 1,135
+     - input ``sched_now_i``
+   * - ``hoh_chan_est``
+     - ``chest_job_valid_o``, ``chest_ready_o``, ``chest_snap_capture_valid_o``,
+       ``chest_job_o``, ``chest_grid_release_*``
+     - 1,103
+     - input ``cell_cfg_i``
+   * - ``hoh_cell_ctrl``
+     - ``table_cmd_ready_o``, ``asm_dma_rec_valid_o``, ``ctrl_load_valid_o``,
+       ``ctrl_sss_req_*``, ``ctrl_load_*``, ``ctrl_loop_cmd_o``,
+       ``ctrl_job_valid_o``
+     - 1,047
+     - input ``rst_n``
+   * - ``hoh_sss_detect``
+     - ``req_ready_o``, ``tbl_ready_o``
+     - 990
+     - input ``rst_n``
+   * - ``hoh_report_dma``
+     - ``m_axi_awvalid``, ``m_axi_awaddr``, ``m_axi_wdata``, interrupt and
+       snapshot strobes, ``dma_regs_status_o``, ``chest_dma_snap_ready_o``
+     - 951
+     - input ``regs_dma_cfg_i``
+   * - ``hoh_track_loop``
+     - ``load_ready_o``, ``loop_cmd_o``
+     - 939
+     - input ``rst_n``
+   * - ``hoh_regs``
+     - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+       ``regs_snap_cancel_o``, ``regs_dma_start_o``
+     - 921
+     - input ``rst_n``
+   * - ``hoh_ingress``
+     - ``ingress_beat_o``, ``s_axis_tready_o``
+     - 811
+     - input ``s_axis_tvalid_i``
+   * - ``hoh_timebase``
+     - ``timebase_start_o``
+     - 778
+     - input ``ingress_timebase_beat_i``
+
+The data outputs that leave a register arrive at most 795 ps after the clock
+edge (``ctrl_confirm_room_o`` of the window scheduler, then
+``ctrl_sss_req_gen_o`` of the cell control at 608 ps). None of the listed
+outputs has been registered or given an exception with its reason yet, so the
+rule is not met (known issues, ``unit_outputs``).
 
 Paths mended in the RTL
 -----------------------
@@ -789,36 +849,105 @@ choice therefore no longer reaches the command's mark of old places. The old
 flag of the entering job is chosen from marks looked up for each source side
 by side.
 
+The SSS products shifted each antenna's product by its scale, limited it,
+added the two antennas, limited the sum and wrote it into one of the 124 z
+registers in one stage. With the shift amount driving every bit of both
+shifters and the sum driving all z registers, that stage missed the clock by
+78.6 ps at 1,616 endpoints in the whole scanner. The scaling now has a stage of
+its own and the sum is written in the next, so the products of a position take
+67 cycles and a detection takes one cycle longer (SSS detector manual, Formats
+and latency).
+
+The register slave chose the access of a cycle from its engine state and the
+channel flags, and that choice selected the address on which the decode and
+the read multiplexer of every register block worked. In the receiver this
+missed the clock by 128.1 ps at the read data. The direction and address of
+the next access are now registered from the channels' next state. The engine
+reads them only in its idle state, where they equal the former choice, so
+register accesses keep their order and timing, and an assertion of the
+slave's checker holds both registers to the channels.
+
+The CP correlator joined the partials of its prefix bias product and added the
+margin in one state. The partials are now taken in the cycle in which the last
+average ends, from the energy registered with its done, so the join has the
+weigh state to itself. Each accumulator registers its rho product a stage
+early as the partials of rho's two bytes and joins them in the product stage.
+The result latency stays 69 cycles.
+
+The peak walk of the cell control matched a peak's position modulo the
+half-frame against every entry of the carrier in the cycle of its take
+request, and the request selected the cell table's operation register and the
+confirmation engine's grant in the same cycle. The match is now registered in
+a state of its own, and a take that has to wait compares again. The
+confirmation engine forms the upper half of its plan check with and without
+the borrow of the lower half in the lower-half state, from one sample index,
+so the phase update only selects a sign. Before, the upper half used the index
+of the following cycle. The identity and frequency of a report are registered
+ahead of the request to the cell table.
+
+Four more products or sums are split. The job generator registers the two
+constant products of the 15 MHz window ramp in its decision stage and adds
+them in the next. The channel statistics register each pilot product as the
+partials of the second operand's two bytes. The slot hand-over of the channel
+estimator registers each context's order and shift of its two frequency sums
+from the context's exponents, so its context read only selects them. An event
+that writes a context keeps the context out of that cycle's choice, so the
+registered order and shift are current when the context is read. In the
+equalizer each antenna's pilot power has its own add, and the first pilot is
+selected after the add, so the 44-bit carry chain starts at the sum register.
+None of these changes a result or a latency.
+
 Margins
 -------
 
-The last scanner run misses the clock by 99.9 ps, in the cell control, a
-unit that no change of this round touched: the cell table's operation
-register (-99.9 ps, four endpoints) and the confirmation sequencer's phase
-(-13.4 ps, four endpoints). The run before it met the clock with +18.1 ps
-(the channel estimator's moments product), and the only change to the
-scanner between the two was the first-path search's side-by-side compares.
-In that run the cell control met the clock by +170.4 ps. Both runs are
-``make synth-build-scanner SYNTH_EFFORT=medium``. A path that meets by less
-than about 100 ps in one run can fail in the next after a change elsewhere,
-so the cell table's operation register and the confirmation sequencer's
-phase need a register stage or a split, as do the other paths of the last
-run that met by less than 150 ps: the window scheduler's old marks (+56.9
-ps), the SSS detector's PSS check (+63.8 ps), the CP correlator's prefix
-margin (+84.9 ps), the channel estimator's statistics (+98.8 ps) and the
-tracking loop (+148.9 ps).
+The last run of each build meets the clock, the scanner by 36.1 ps and the
+receiver by 53.8 ps, both on the RTL of this document. The receiver met it in
+the run before as well (+59.9 ps), which lacked only the changes to the peak
+walk and the slot hand-over. The run of the scanner before its last two
+changes missed by 73.0 ps at the slot hand-over. At the start of this round
+the same targets gave -78.6 ps in the scanner (the SSS products, 1,616
+endpoints) and -128.1 ps in the receiver (the register read data). All runs
+are ``make synth-build-scanner SYNTH_EFFORT=medium`` and ``make
+synth-build-receiver SYNTH_EFFORT=medium``.
 
-In the last receiver run the only failing endpoint is the equalizer reader's
-noise term (-86.2 ps), where synthesis built the 256-entry exp2 table as a
-chain of more than fifty gates. The table has since been read as a row of
-eight neighbouring entries, with the entry picked in the next set-up state,
-and that change has not been timed in a whole-design run. The best receiver
-run (-62.9 ps) came before the noise term's shift had a state of its own, and
-failed only at that shift. Both runs are ``make synth-build-receiver
-SYNTH_EFFORT=medium``. The next smallest slacks of the last run are in the
-search decimator (+40.8 ps, a halfband product), the window scheduler (+47.9
-ps, the job generator's ramp), the channel estimator (+107.6 ps), the CP
-correlator (+115.4 ps) and the SSS detector (+129.0 ps).
+Slack in a whole build moves by up to a few hundred picoseconds when other
+units change. The equalizer's pilot power went from +58.6 ps to -234.0 ps
+between two receiver runs with no change of its own. A path that meets by
+less than about 150 ps can therefore fail in the next run, and these paths of
+the last runs have not been split:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Path
+     - Scanner (ps)
+     - Receiver (ps)
+   * - Register block, FFT occupancy counter behind the register decode
+     - +36.1
+     - above 150
+   * - Search decimator, halfband product
+     - +40.8
+     - above 150
+   * - SSS detector, PSS check accumulators
+     - +137.7
+     - +53.8
+   * - Window scheduler, loop parameters
+     - +94.0
+     - above 150
+   * - Channel estimator, CIR grid weights (scanner) and moments (receiver)
+     - +102.8
+     - +162.5
+   * - Tracking loop
+     - +107.2
+     - above 150
+   * - Cell control, peak walk match (scanner) and confirmation anchor
+       (receiver)
+     - +132.5
+     - +124.8
+   * - Equalizer reader, channel product
+     - none
+     - +125.7
 
 Layout
 ------

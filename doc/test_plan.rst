@@ -2023,9 +2023,9 @@ the RTL and run against its test, and a survivor gets a new test or is shown
 equivalent, with at most two waived for a stated reason. ``make mutants`` runs
 them, and ``make test`` runs the same script as its test ``mutants``.
 
-``dv/mutants/mutants.tsv`` holds 35 rows drawn over the twelve unit groups of
+``dv/mutants/mutants.tsv`` holds 33 rows drawn over the twelve unit groups of
 ``dv/mutants/enabled.txt`` (M012 and M034 left it because their files do not
-build). The script first runs every named test on an unmutated copy, because a
+build, M022 and M035 because the timing changes rewrote their lines). The script first runs every named test on an unmutated copy, because a
 failure there would pass for a kill, and then each mutant on its own copy. A
 row whose line is gone, whose test does not pass unmutated, which times out
 or whose proof fails makes the run fail.
@@ -2037,7 +2037,7 @@ or whose proof fails makes the run fail.
    * - Outcome
      - Rows
    * - killed
-     - 30 (M001 to M005, M007 to M011, M014 to M020, M022 to M030, M032,
+     - 29 (M001 to M005, M007 to M011, M014 to M020, M023 to M030, M032,
        M033, M036, M037)
    * - proved equivalent
      - 2: M006 and M013, each by its proof in ``dv/mutants/eqy`` (M035 left the

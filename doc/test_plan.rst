@@ -1031,7 +1031,7 @@ and give its measured results.
        common phase of 1536-point windows on both sides of the index wraps
    * - CP correlator
      - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``, ``cp_prefix_1m4``,
-       ``cp_metric``, ``cp_frame_start``, ``cp_frame_start_k8``
+       ``cp_metric``, ``cp_frame_start``, ``cp_frame_start_k4``
      - Timing of the three averages, prefix and residual against a NumPy
        reference and the planted truth, averaging contexts, invalid and stale
        jobs, result metric, the frame start of every PSS occurrence of
@@ -1081,10 +1081,11 @@ and give its measured results.
        ``ctrl_ring_full``, ``ctrl_ring_error``, ``ctrl_snapshot``,
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_confirm_pair``,
        ``ctrl_confirm_expiry``, ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``,
-       ``ctrl_confirm_owed``
+       ``ctrl_confirm_owed``, ``ctrl_confirm_order``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
-       confirmation expiry, both carriers confirming at once,
+       confirmation expiry, both carriers confirming at once, the order in
+       which a list's peaks take confirmations,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), ring, snapshot, reset during a burst,
        frame of the initial load
@@ -1184,10 +1185,10 @@ confirmation, about 19 ms.
      - 5,741,190
      - as above
    * - ``test-top_target_acquisition``, seed 1
-     - two of two trials correct, in records at 17.16 ms (carrier 0) and
-       16.31 ms (carrier 1)
-     - 5,820,005
-     - as above
+     - two of two trials correct, in records at 16.66 ms (carrier 0) and
+       21.31 ms (carrier 1)
+     - 7,220,006
+     - with eight CP symbols and ridge peaks confirmed last
    * - ``measure-target_cold_2``
      - trial correct in a record at 20.11 ms (0.035 sample), no false cell
        on the noise carrier

@@ -54,22 +54,27 @@ sums of the tracking-loop manual. What works at the top level:
   not finished by the fourth frame wrap is rejected (`ctrl_confirm_expiry`, `cp_invalid`);
 - the confirmed frame start comes from the CP average of the prefix and duplex that SSS detection
   finds, among three the CP correlator keeps (normal prefix aligned to TDD or FDD slot starts,
-  extended prefix), within one sample on 63 of 64 PSS occurrences of reference-model waveforms
-  at 1.4 and 20 MHz, 10 and 30 dB, both prefixes and duplex modes (`cp_frame_start`, one miss
-  listed below, all 64 with eight CP symbols in `cp_frame_start_k8`), and from the detected
-  average in the cell control (`ctrl_confirm_flow`, `cp_prefix_1m4`);
+  extended prefix), within one sample on all 64 PSS occurrences of reference-model waveforms
+  at 1.4 and 20 MHz, 10 and 30 dB, both prefixes and duplex modes, with the reset eight CP
+  symbols (`cp_frame_start`, one miss with four in `cp_frame_start_k4`, listed below), and
+  from the detected average in the cell control (`ctrl_confirm_flow`, `cp_prefix_1m4`);
 - both carriers confirming at once: each holds one CP context while the other is active, the SSS
   detector is requested only once an entry's windows are captured, and an entry that lost its
   occurrence to the other carrier is owed the next grant, with the waits bounded by a checker
   (`ctrl_confirm_carriers`, `ctrl_confirm_owed`, `ctrl_cp_symbols`); the seed-1 acquisition
   pair, which had failed on one carrier when both confirmed at once, gives both trials right
-  by 17.2 ms (`top_target_acquisition`);
+  by 21.4 ms (`top_target_acquisition`);
 - the search sums two half-frames a cycle at reset with a detection threshold of 0x2000, set
   from the noise-only maxima of the reference model, and the peak list holds 24 candidates,
   drops a same-root peak within 128 positions of one more than four times larger, and hands
   the best 16 to the cell control (`search_pss_side_peaks`); three equal aligned sectors at
   1.4 MHz are all confirmed with the right identities at these settings (`make
   test-top_sectors_1m4`, outside CI for its 12.5 million cycles);
+- the cell control confirms peaks within N samples of a held entry of their root, mostly the
+  delay-Doppler ridge of a strong cell, only after the other peaks of a list, so that a cell
+  9 dB below a strong one on another root at the same timing gets a confirmation, whether the
+  strong cell comes in the same list or is already tracked (`ctrl_confirm_order`, and the
+  reference model's search of such a pair in `model_selfcheck`);
 - at 15 MHz the post-FFT common phase follows continuous time across the 48-bit index wrap,
   which is not a multiple of 1,536 (`post_wrap`, `sched_loop_cmd_wrap_window`, and the
   receiver's `make test-top_rx_evm_sinr_wrap`);
@@ -179,7 +184,7 @@ ran on where the design changed after them.
 | frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the design at the start of the last round of changes; the short run on the current design gives 0.1511 sample over 6 records | at most 1/4 sample | `make measure-target_multipath`, `make test-top_target_timing` |
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 6 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
 | frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00023 at -2.2 (1.4 MHz), 6 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
-| acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 17.16 ms (carrier 0, frame timing error 0.363 sample) and 16.31 ms (carrier 1, 0.109 sample); seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
+| acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 16.66 ms (carrier 0, frame timing error 0.129 sample) and 21.31 ms (carrier 1, 0.059 sample), against 17.16 and 16.31 ms with four CP symbols and the previous walk order; seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
@@ -187,8 +192,8 @@ ran on where the design changed after them.
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
-| confirmed frame start against the planted one, every PSS occurrence of two-frame waveforms, FDD and TDD, both prefixes, 1.4 and 20 MHz, 10 and 30 dB | 63 of 64 within one sample (-0.61 to +0.69), one at +1.234 (1.4 MHz, FDD, extended, 10 dB) with the reset `CP_SYMBOLS` of 4; 64 of 64 with eight symbols | within one sample | `make test-cp_frame_start`, `make test-cp_frame_start_k8` |
-| cold search at 1.4 MHz, 30 dB | table-ready at 16.2 ms (cycle 5.48 M), locked with the reset `LOCK_SLOTS` of 20, 2 records after lock with timing RMS below 0.0001 sample and frequency RMS 0.00002 subcarrier, 29 records against the model | | `make test-top_smoke_1m4` |
+| confirmed frame start against the planted one, every PSS occurrence of two-frame waveforms, FDD and TDD, both prefixes, 1.4 and 20 MHz, 10 and 30 dB | 64 of 64 within one sample with the reset `CP_SYMBOLS` of 8; with 4, 63 of 64 (-0.61 to +0.69) and one at +1.234 (1.4 MHz, FDD, extended, 10 dB) | within one sample | `make test-cp_frame_start`, `make test-cp_frame_start_k4` |
+| cold search at 1.4 MHz, 30 dB | PENDING at 16.2 ms (cycle 5.47 M) and table-ready a search cycle later, locked with the reset `LOCK_SLOTS` of 20, 2 records after lock with timing RMS below 0.0001 sample and frequency RMS 0.00004 subcarrier, 28 records against the model, 13,588,330 cycles, on the design with eight CP symbols and before the change of walk order | | `make test-top_smoke_1m4` |
 | offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
 | noise with a second path 46 samples late, 3 dB down, 10 MHz, 10 dB | mean noise 0.20 dB above the planted noise | within 1 dB | `make test-chanest_late_path` |
 | CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot` |
@@ -230,16 +235,16 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 |---|---|
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
 | First records of a TDD cell found by search | on each TDD carrier of the aligned-cell and mixed-carrier runs, the first cell confirmed gives records whose frame start is that of the frame before their `last_index`, released about 8,000 to 9,000 cycles after their due time, and its first two slots carry `NO_MEAS` where the model measures (`top_mixed_carriers`, `top_aligned_1m4`, `top_aligned_20m`); not yet traced to its unit |
-| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two, and take about 20 million cycles each, which `make test` cannot hold |
+| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two and before ridge peaks of a held cell were confirmed last, and take about 20 million cycles each, which `make test` cannot hold |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x2000 with full data load, 3 of 24 sectors of three-sector FDD sites and 20 of 36 sectors of two sites 3 dB apart sum below the threshold, because data outside the PSS band adds 3.6 dB to the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
-| Weaker cell beside a strong one | the peak list keeps a cell 9 dB below a strong cell on another root, but the strong cell's side peaks on other roots rank above it and take both confirmations of every list (`search_confirm_walk`) |
 | `top_mixed_carriers` (`make measure`) | both cells are found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD); the run fails on the first-record fault above |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
 | Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); only two small units have been laid out clean, the CP correlator leaves 1,018 router violations at its macros' pin edges, the other units of `make pnr` have not been laid out, and no gate-level run was made |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
-| Confirmed frame start | with the reset `CP_SYMBOLS` of 4 one PSS occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) gives a frame start 1.234 samples late (`cp_frame_start`); eight symbols bring all 64 within one sample (`cp_frame_start_k8`), and the reset has not been changed |
+| Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
+| Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |
 | SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |

@@ -208,11 +208,10 @@ Scanner
 ~~~~~~~
 
 The whole scanner meets the clock. Its worst setup slack in the static timing
-report is +36.1 ps, at a counter of the register block's FFT occupancy
-window behind the register decode, and no endpoint misses. Synthesis' own
-estimate of the placed design meets the clock with 10 ps to spare. The design
-has 1,127,712 cells, 262,435 of them registers, on an area of 406,238 um2,
-with 592 RAM macros holding 5,837,568 bits.
+report is +59.7 ps, at a halfband product of the search decimator, and no
+endpoint misses. Synthesis' own estimate of the placed design meets the clock
+with 4 ps to spare. The design has 1,126,661 cells, 262,438 of them registers,
+on an area of 406,302 um2, with 592 RAM macros holding 5,837,568 bits.
 
 .. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -225,32 +224,32 @@ with 592 RAM macros holding 5,837,568 bits.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 4
-     - +1,893.3
-     - 5,314
+     - +1,900.3
+     - 5,330
      - 54,432
      - 16
      - 1,277,952
    * - ``hoh_cell_ctrl``
-     - +132.5
-     - 88,594
-     - 15,457
+     - +302.8
+     - 88,621
+     - 15,469
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +102.8
-     - 173,345
-     - 97,675
+     - +79.6
+     - 171,267
+     - 97,646
      - 240
      - 1,966,080
    * - ``hoh_core_carrier`` (its own logic) x 2
      - not timed
-     - 4,900
-     - 304
+     - 4,906
+     - 307
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 856
+     - 831
      - 58
      - 0
      - 0
@@ -262,68 +261,68 @@ with 592 RAM macros holding 5,837,568 bits.
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 229
-     - 11
+     - 191
+     - 9
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +398.4
-     - 101,280
-     - 45,089
+     - +499.2
+     - 101,185
+     - 45,088
      - 84
      - 688,128
    * - ``hoh_fft``
-     - +302.2
-     - 111,227
-     - 36,659
+     - +252.7
+     - 111,130
+     - 36,643
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,621.1
-     - 586
-     - 116
+     - +2,563.2
+     - 585
+     - 115
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +998.1
-     - 3,336
-     - 608
+     - +928.2
+     - 3,384
+     - 610
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 5,309
-     - 547
+     - 5,240
+     - 542
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +161.1
-     - 32,164
-     - 5,281
+     - +396.0
+     - 32,021
+     - 5,309
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,226.3
-     - 25,655
-     - 3,837
+     - +1,179.6
+     - 25,605
+     - 3,826
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - +161.4
-     - 156,068
-     - 76,329
+     - +177.8
+     - 156,390
+     - 76,361
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +36.1
-     - 20,275
-     - 3,372
+     - +234.5
+     - 20,492
+     - 3,384
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +599.5
-     - 11,032
-     - 2,747
+     - +606.4
+     - 11,164
+     - 2,754
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -333,21 +332,21 @@ with 592 RAM macros holding 5,837,568 bits.
      - 0
      - 0
    * - ``hoh_scanner_top`` (ports and top level)
-     - +1,028.0
-     - 684
-     - 82
+     - +1,162.5
+     - 692
+     - 85
      - 0
      - 0
    * - ``hoh_search_decim`` x 4
-     - +40.8
-     - 61,526
-     - 11,899
+     - +59.7
+     - 61,564
+     - 11,903
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +137.7
-     - 191,717
-     - 29,254
+     - +137.4
+     - 192,288
+     - 29,281
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -357,27 +356,27 @@ with 592 RAM macros holding 5,837,568 bits.
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,483.5
-     - 2,302
+     - +1,436.6
+     - 2,324
      - 424
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +107.2
-     - 16,744
-     - 3,331
+     - +147.6
+     - 16,661
+     - 3,341
      - 8
      - 11,776
    * - ``hoh_window_reader``
-     - +294.4
-     - 23,220
-     - 3,734
+     - +200.4
+     - 23,138
+     - 3,728
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +94.0
-     - 91,291
-     - 14,988
+     - +179.2
+     - 91,594
+     - 14,984
      - 2
      - 8,192
 
@@ -385,10 +384,10 @@ Receiver
 ~~~~~~~~
 
 The whole receiver meets the clock. Its worst setup slack in the static timing
-report is +53.8 ps, at an accumulator of the SSS detector's PSS check, and no
+report is +25.8 ps, at the loop parameters of the window scheduler, and no
 endpoint misses. Synthesis' own estimate of the placed design meets the clock
-with 188 ps to spare. The design has 969,485 cells, 222,637 of them registers,
-on an area of 333,860 um2, with 543 RAM macros holding 4,916,480 bits.
+with 226 ps to spare. The design has 968,690 cells, 222,640 of them registers,
+on an area of 333,764 um2, with 543 RAM macros holding 4,916,480 bits.
 
 .. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -401,117 +400,117 @@ on an area of 333,860 um2, with 543 RAM macros holding 4,916,480 bits.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 2
-     - +2,069.1
+     - +2,106.1
      - 2,610
-     - 27,214
+     - 27,215
      - 8
      - 638,976
    * - ``hoh_cell_ctrl``
-     - +124.8
-     - 34,697
-     - 6,354
+     - +264.1
+     - 34,824
+     - 6,372
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +162.5
-     - 127,873
-     - 50,877
+     - +133.1
+     - 127,653
+     - 50,847
      - 108
      - 884,736
    * - ``hoh_core_carrier`` (its own logic)
      - not timed
-     - 156
-     - 9
+     - 166
+     - 10
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 641
-     - 56
+     - 669
+     - 57
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 148
+     - 144
      - 8
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 235
-     - 11
+     - 317
+     - 14
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +458.5
-     - 100,992
+     - +413.1
+     - 100,977
      - 45,061
      - 84
      - 688,128
    * - ``hoh_equalizer``
-     - +125.7
-     - 103,874
-     - 63,390
+     - +161.0
+     - 104,189
+     - 63,403
      - 174
      - 1,425,408
    * - ``hoh_fft``
-     - +193.4
-     - 110,165
-     - 36,576
+     - +287.0
+     - 110,083
+     - 36,568
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,557.6
-     - 592
-     - 115
+     - +2,521.5
+     - 587
+     - 116
      - 0
      - 0
    * - ``hoh_ingress`` x 2
-     - +1,302.4
-     - 1,985
+     - +1,296.6
+     - 1,978
      - 328
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 4,540
-     - 414
+     - 4,659
+     - 424
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +389.5
+     - +457.2
      - 32,070
-     - 5,294
+     - 5,286
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,058.3
-     - 22,917
-     - 3,439
+     - +1,203.2
+     - 22,892
+     - 3,425
      - 0
      - 0
    * - ``hoh_pss_search``
-     - +385.8
-     - 78,461
-     - 38,188
+     - +254.2
+     - 78,008
+     - 38,153
      - 75
      - 614,400
    * - ``hoh_receiver_top`` (ports and top level)
-     - +1,317.8
-     - 701
-     - 70
+     - +1,340.3
+     - 694
+     - 69
      - 0
      - 0
    * - ``hoh_regs``
-     - +476.4
-     - 9,755
-     - 1,652
+     - +384.2
+     - 9,776
+     - 1,653
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +656.9
-     - 11,098
-     - 2,757
+     - +1,076.4
+     - 11,084
+     - 2,752
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -521,15 +520,15 @@ on an area of 333,860 um2, with 543 RAM macros holding 4,916,480 bits.
      - 0
      - 0
    * - ``hoh_search_decim`` x 2
-     - +204.6
-     - 31,855
-     - 5,963
+     - +125.6
+     - 31,940
+     - 5,967
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +53.8
-     - 191,998
-     - 29,253
+     - +46.5
+     - 191,830
+     - 29,256
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -539,27 +538,27 @@ on an area of 333,860 um2, with 543 RAM macros holding 4,916,480 bits.
      - 0
      - 0
    * - ``hoh_timebase``
-     - +1,331.7
-     - 1,155
+     - +1,293.3
+     - 1,148
      - 211
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +242.3
-     - 15,936
+     - +256.8
+     - 15,947
      - 2,597
      - 0
      - 0
    * - ``hoh_window_reader``
-     - +186.1
-     - 22,615
-     - 3,661
+     - +234.8
+     - 22,395
+     - 3,652
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +279.3
-     - 62,410
-     - 10,357
+     - +25.8
+     - 62,044
+     - 10,319
      - 2
      - 8,192
 
@@ -900,21 +899,22 @@ None of these changes a result or a latency.
 Margins
 -------
 
-The last run of each build meets the clock, the scanner by 36.1 ps and the
-receiver by 53.8 ps, both on the RTL of this document. The receiver met it in
-the run before as well (+59.9 ps), which lacked only the changes to the peak
-walk and the slot hand-over. The run of the scanner before its last two
-changes missed by 73.0 ps at the slot hand-over. At the start of this round
-the same targets gave -78.6 ps in the scanner (the SSS products, 1,616
-endpoints) and -128.1 ps in the receiver (the register read data). All runs
-are ``make synth-build-scanner SYNTH_EFFORT=medium`` and ``make
-synth-build-receiver SYNTH_EFFORT=medium``.
+The last run of each build meets the clock, the scanner by 59.7 ps and the
+receiver by 25.8 ps, both on the RTL of this document. The two runs before,
+which lacked the ridge test of the peak walk, met it as well: the scanner by
+36.1 ps and the receiver by 53.8 ps and then 59.9 ps. The scanner run before
+the changes to the peak walk and the slot hand-over missed by 73.0 ps at the
+slot hand-over. At the start of this round the same targets gave -78.6 ps in
+the scanner (the SSS products, 1,616 endpoints) and -128.1 ps in the receiver
+(the register read data). All runs are ``make synth-build-scanner
+SYNTH_EFFORT=medium`` and ``make synth-build-receiver SYNTH_EFFORT=medium``.
 
 Slack in a whole build moves by up to a few hundred picoseconds when other
 units change. The equalizer's pilot power went from +58.6 ps to -234.0 ps
-between two receiver runs with no change of its own. A path that meets by
-less than about 150 ps can therefore fail in the next run, and these paths of
-the last runs have not been split:
+between two receiver runs with no change of its own, and the window
+scheduler's loop parameters from +279.3 ps to +25.8 ps between the last two
+receiver runs, which differ only in the control logic. A path that meets by less than about 150 ps can therefore fail
+in the next run, and these paths of the last runs have not been split:
 
 .. list-table::
    :header-rows: 1
@@ -923,31 +923,21 @@ the last runs have not been split:
    * - Path
      - Scanner (ps)
      - Receiver (ps)
-   * - Register block, FFT occupancy counter behind the register decode
-     - +36.1
-     - above 150
-   * - Search decimator, halfband product
-     - +40.8
-     - above 150
-   * - SSS detector, PSS check accumulators
-     - +137.7
-     - +53.8
    * - Window scheduler, loop parameters
-     - +94.0
-     - above 150
-   * - Channel estimator, CIR grid weights (scanner) and moments (receiver)
-     - +102.8
-     - +162.5
+     - +179.2
+     - +25.8
+   * - SSS detector, PSS check accumulators
+     - +137.4
+     - +46.5
+   * - Search decimator, halfband product
+     - +59.7
+     - +125.6
+   * - Channel estimator, CIR grid timing (scanner) and moments (receiver)
+     - +79.6
+     - +133.1
    * - Tracking loop
-     - +107.2
-     - above 150
-   * - Cell control, peak walk match (scanner) and confirmation anchor
-       (receiver)
-     - +132.5
-     - +124.8
-   * - Equalizer reader, channel product
-     - none
-     - +125.7
+     - +147.6
+     - +256.8
 
 Layout
 ------

@@ -82,9 +82,10 @@ so it has no endpoints of its own.
 Units alone
 ~~~~~~~~~~~
 
-The table comes from the run over every unit on the final RTL, with the cell
-control, the channel estimator and the equalizer synthesized once more after
-their last changes. Every unit meets 2,659 ps alone. The least slack is in the
+The table comes from the run over every unit on the RTL of this document but
+for the ridge test of the cell control's peak walk, with the cell control, the
+channel estimator and the equalizer synthesized once more after their own last
+changes. Every unit meets 2,659 ps alone. The least slack is in the
 CP correlator (+153.7 ps, a cross sum of its sliding window) and the FFT
 (+156.1 ps, a read enable of the reorder buffer's macros), and no unit has less
 than 300 ps of slack at 2,959 ps alone.

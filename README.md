@@ -210,7 +210,7 @@ ran on where the design changed after them.
 | measurement burst of 16 aligned cells into the loops | served in 1,634 cycles (at most 102 a measurement) against 86,528 before any cell can send again | no refusal | `make test-meas_aligned_burst` |
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack +59.7 ps, no failing endpoint; the run before, +36.1 ps | met in two runs in a row | `make synth-build-scanner SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack +25.8 ps, no failing endpoint; the runs before, +53.8 and +59.9 ps | met in two runs in a row | `make synth-build-receiver SYNTH_EFFORT=medium` |
-| units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | every unit meets 2,659 ps on the final RTL, the least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps; outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
+| units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | every unit meets 2,659 ps on the RTL before the peak walk's ridge test, the least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps; outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
 | layout of single units, 2,959 ps | `hoh_irq` and `hoh_report_dma` (12 register-file macros) routed with no DRC violation and every net routed, setup and hold met at both corners, routed netlist proved equal to the RTL (`doc/timing.rst`, Layout); the CP correlator (84 macros) leaves 1,018 router violations at the macros' pin edges; the other seven units of `make pnr` not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_cp_corr` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
 | mutants | 33 rows over twelve unit groups: 29 killed, 2 proved equivalent, 2 waived (two rows left the table when their lines were rewritten); the last run was made before M022 left and M018 and M021 moved with their lines | each killed, proved equivalent or waived (at most two) | `make mutants` |

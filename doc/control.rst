@@ -125,8 +125,12 @@ for TDD extended prefix, 2204 N/128 for TDD normal prefix). A peak matches an
 entry that is not FREE, has the same root and lies within two search samples
 (2 N/128 native samples) of it modulo 5 ms. An unmatched peak takes the lowest
 free entry (never entry 0 of the receiver) while fewer than ``CONFIRM_MAX``
-entries have been taken from the list. A list that arrives while the previous
-list of the carrier is walked replaces it afterwards.
+entries have been taken from the list. An entry seeded by firmware while a
+peak is walked gets its position before the peak is compared, also when the
+seed lands while the walk waits to take the peak. A list that arrives while
+the previous list of the carrier is walked is dropped. The walk of a list
+takes at most about 2,500 cycles and lists come a search cycle apart, so this
+happens only when firmware restarts the search during a walk.
 
 The list is walked best first, except for peaks on the delay-Doppler ridge of
 a cell already held. A strong cell gives ridge peaks of its own root within
@@ -639,6 +643,10 @@ test also runs in Verilator with assertions.
        same list and when it is tracked, and a root-0 peak 300 search positions
        away keeps its place in the list. Each entry is checked against the
        testbench's model of the walk by its root and its CP rotator command.
+   * - ``test-ctrl_seed_during_walk``
+     - A firmware seed landing at each of 64 cycles after a one-peak list,
+       while the walk steps, compares and waits to take the peak: the seeded
+       entry gets its position and the peak is confirmed every time.
    * - ``test-ctrl_dr8_confirm_room``
      - CP and FD jobs held until the room covers all of them, also when their
        windows are captured, FD windows moved to the next occurrence when

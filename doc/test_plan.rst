@@ -1087,11 +1087,11 @@ and give its measured results.
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
-       ``ctrl_confirm_order``
+       ``ctrl_confirm_order``, ``ctrl_seed_during_walk``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once, the order in
-       which a list's peaks take confirmations,
+       which a list's peaks take confirmations, a seed during a walk,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), ring, snapshot, reset during a burst,
        frame of the initial load with and without a downlink mask

@@ -103,7 +103,9 @@ module hoh_peak_match
 
   walk_state_e state_q;
   logic for_entry_q;
+  logic resume_q;
   logic [CELL_IDX_W-1:0] mod_cell_q;
+  logic [CARRIER_W-1:0] mod_carrier_q;
   logic [CARRIER_W-1:0] carrier_q;
   logic [LIST_COUNT_W-1:0] peak_q;
   logic second_pass_q;
@@ -138,6 +140,17 @@ module hoh_peak_match
       end
     end
   end
+
+  // start of an entry's position: its PSS in the frame named by the seed
+  logic [24:0] entry_seed_lo;
+  assign entry_seed_lo = {1'b0, table_entries_i[entry_need_cell].params.frame_start[23:0]} +
+      25'(pss_offset(
+      carrier_bw_i[carrier_of(
+          int'(entry_need_cell)
+      )],
+      table_entries_i[entry_need_cell].params.tdd,
+      table_entries_i[entry_need_cell].params.extended_cp
+  ));
 
   // match of the current peak against every entry that is not free
   hoh_peak_t peak;
@@ -239,7 +252,9 @@ module hoh_peak_match
     if (!rst_n) begin
       state_q <= WALK_IDLE;
       for_entry_q <= 1'b0;
+      resume_q <= 1'b0;
       mod_cell_q <= '0;
+      mod_carrier_q <= '0;
       carrier_q <= '0;
       peak_q <= '0;
       second_pass_q <= 1'b0;
@@ -264,16 +279,11 @@ module hoh_peak_match
         WALK_IDLE: begin
           if (entry_need_any) begin
             for_entry_q <= 1'b1;
+            resume_q <= 1'b0;
             mod_cell_q <= entry_need_cell;
+            mod_carrier_q <= CARRIER_W'(carrier_of(int'(entry_need_cell)));
             carrier_q <= CARRIER_W'(carrier_of(int'(entry_need_cell)));
-            seed_lo_q <= {1'b0, table_entries_i[entry_need_cell].params.frame_start[23:0]} +
-                25'(pss_offset(
-                carrier_bw_i[carrier_of(
-                    int'(entry_need_cell)
-                )],
-                table_entries_i[entry_need_cell].params.tdd,
-                table_entries_i[entry_need_cell].params.extended_cp
-            ));
+            seed_lo_q <= entry_seed_lo;
             state_q <= WALK_ENTRY_ADD;
           end else if (list_any) begin
             for_entry_q <= 1'b0;
@@ -290,7 +300,7 @@ module hoh_peak_match
             table_entries_i[mod_cell_q].params.frame_start[INDEX_W-1:24] + 24'(seed_lo_q[24]),
             seed_lo_q[23:0]
           });
-          step_q <= WIDE_W'(half_frame(carrier_bw_i[carrier_q])) << LAST_STEP;
+          step_q <= WIDE_W'(half_frame(carrier_bw_i[mod_carrier_q])) << LAST_STEP;
           count_q <= '0;
           state_q <= WALK_STEP_LO;
         end
@@ -319,7 +329,9 @@ module hoh_peak_match
             entry_mod_q[mod_cell_q] <= rem_q[MOD_W-1:0];
             entry_mod_valid_q[mod_cell_q] <= 1'b1;
             entry_mod_gen_q[mod_cell_q] <= table_entries_i[mod_cell_q].gen;
-            state_q <= WALK_IDLE;
+            for_entry_q <= 1'b0;
+            resume_q <= 1'b0;
+            state_q <= resume_q ? WALK_COMPARE : WALK_IDLE;
           end else begin
             peak_mod_q <= rem_q[MOD_W-1:0];
             state_q <= WALK_COMPARE;
@@ -336,9 +348,15 @@ module hoh_peak_match
           state_q <= WALK_TAKE;
         end
         WALK_TAKE: begin
-          // every entry in use must have its position before a peak is compared
+          // An entry seeded while the walk waits here gets its position now, and the peak is
+          // compared again, because positions are otherwise only found from the idle state.
           if (entry_need_any) begin
-            state_q <= WALK_COMPARE;
+            for_entry_q <= 1'b1;
+            resume_q <= 1'b1;
+            mod_cell_q <= entry_need_cell;
+            mod_carrier_q <= CARRIER_W'(carrier_of(int'(entry_need_cell)));
+            seed_lo_q <= entry_seed_lo;
+            state_q <= WALK_ENTRY_ADD;
           end else if (!matched_q && near_q && !second_pass_q) begin
             deferred_q <= 1'b1;
             state_q <= WALK_NEXT;

@@ -2017,6 +2017,65 @@ task automatic test_confirm_order();
                       "peak beyond the ridge");
 endtask
 
+// seeds that land while the peak walk steps, compares or waits to take a peak, counted from the
+// walk's state (WALK_PEAK to WALK_TAKE of hoh_peak_match)
+localparam int WalkPeak = 2;
+localparam int WalkTake = 7;
+int seed_in_take;
+logic entry5_free_q;
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (entry5_free_q && table_entries[5].state != CELL_FREE &&
+        !cell_ctrl.peak_match.for_entry_q &&
+        int'(cell_ctrl.peak_match.state_q) inside {[WalkPeak : WalkTake]}) begin
+      seed_in_take++;
+    end
+    entry5_free_q <= table_entries[5].state == CELL_FREE;
+  end else begin
+    entry5_free_q <= 1'b1;
+  end
+end
+
+// test: a firmware seed landing at any cycle of a list's walk, before or while the walk waits to
+// take a peak, gets its position and leaves the peak confirmed
+task automatic test_seed_during_walk();
+  logic [31:0] status;
+  longint base;
+  longint pss;
+  int delay;
+  int confirmed;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  base = 48'h0000_0100_0000;
+  index_load[0] = base;
+  cycles(4);
+  pss = base + 20000 + model_pss_in_frame(BW_1M4, 0, 0) + 4 * model_half_frame(BW_1M4);
+  for (delay = 0; delay < 64; delay++) begin
+    seed_values(0, 5, 302, base + 50000, 0, 1'b0, 1'b0, 10'h3FF);
+    fork
+      send_peaks(0, '{make_peak(0, pss, 0)});
+      begin
+        cycles(delay);
+        cell_command(0, 5, 1, gen_of(0, 5), status);
+      end
+    join
+    confirmed = 0;
+    for (int wait_cycles = 0; wait_cycles < 4000 && confirmed == 0; wait_cycles++) begin
+      @(negedge clk);
+      if (state_of(0, 0) == CELL_CONFIRM) confirmed = 1;
+    end
+    check(confirmed == 1, $sformatf("seed %0d cycles after the list: peak confirmed", delay));
+    check(state_of(0, 5) != CELL_FREE, $sformatf("seed %0d cycles after the list: entry held", delay));
+    cell_command(0, 0, 3, gen_of(0, 0), status);
+    cell_command(0, 5, 3, gen_of(0, 5), status);
+    cycles(100);
+    check(state_of(0, 0) == CELL_FREE && state_of(0, 5) == CELL_FREE, "entries dropped");
+  end
+  check(seed_in_take > 0, $sformatf("a seed landed during a peak's walk (%0d times)",
+                                    seed_in_take));
+endtask
+
 // test: confirmation jobs wait until the queue has room for all of them
 task automatic test_dr8_confirm_room();
   int first;
@@ -2855,6 +2914,7 @@ initial begin
     "ctrl_confirm_carriers": test_confirm_carriers();
     "ctrl_cp_symbols": test_cp_symbols();
     "ctrl_confirm_order": test_confirm_order();
+    "ctrl_seed_during_walk": test_seed_during_walk();
     "ctrl_confirm_owed": test_confirm_owed();
     default: $fatal(1, "unknown test %s", test_name);
   endcase

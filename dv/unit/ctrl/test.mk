@@ -2,7 +2,8 @@ CTRL_CASES := regs shadow irq cmd_meet drop_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame load_frame_tdd confirm_pair \
-  confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order
+  confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order \
+  seed_during_walk
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -87,3 +88,6 @@ test-ctrl_confirm_owed:
 
 test-ctrl_confirm_order:
 	$(call sim_run,ctrl_confirm_order,tb_ctrl,dv/unit/ctrl/tb.f,25,+test=ctrl_confirm_order)
+
+test-ctrl_seed_during_walk:
+	$(call sim_run,ctrl_seed_during_walk,tb_ctrl,dv/unit/ctrl/tb.f,26,+test=ctrl_seed_during_walk)

@@ -10,6 +10,7 @@ module hoh_pss_hyp
     input logic clk,
     input logic rst_n,
     input logic clear_i,
+    input logic search_band_i,
     input logic corr_valid_i,
     input logic [ENERGY_W-1:0] corr_energy_i,
     input  logic signed       [ROOTS-1:0][SEGMENTS-1:0][NUM_ANTENNAS-1:0][1:0][PARTIAL_W-1:0]
@@ -65,11 +66,11 @@ module hoh_pss_hyp
   assign recip_index = RECIP_INDEX_W'((corr_energy_i << (LENGTH_W'(ENERGY_W) - length))
       >> (ENERGY_W - 1 - RECIP_INDEX_W));
 
-  logic                     norm_valid_q;
-  logic [     LENGTH_W-1:0] length_q;
-  logic [      SHIFT_W-1:0] shift_q;
-  logic [RECIP_INDEX_W-1:0] recip_index_q;
-  logic [             15:0] recip_q;
+  logic                   norm_valid_q;
+  logic [   LENGTH_W-1:0] length_q;
+  logic [    SHIFT_W-1:0] shift_q;
+  logic [RECIP_INDEX_W:0] recip_index_q;
+  logic [           15:0] recip_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,7 +84,7 @@ module hoh_pss_hyp
         length_q <= length;
         shift_q       <= (length <= LENGTH_W'(ENERGY_LENGTH_OFFSET)) ? '0
             : SHIFT_W'((length - LENGTH_W'(ENERGY_LENGTH_OFFSET - 1)) >> 1);
-        recip_index_q <= recip_index;
+        recip_index_q <= {search_band_i, recip_index};
       end
     end
   end

@@ -173,10 +173,16 @@ module hoh_pss_search
   logic        [HALF_METRIC_W-1:0] hyp_metric;
   logic signed [ SEARCH_HYP_W-1:0] hyp_hypothesis;
 
+  // every bandwidth but 1.4 MHz reaches the searcher through the band stage
+  logic                            search_band;
+
+  assign search_band = (bw_i != BW_1M4);
+
   hoh_pss_hyp u_hyp (
       .clk             (clk),
       .rst_n           (rst_n),
       .clear_i         (clear),
+      .search_band_i   (search_band),
       .corr_valid_i    (corr_valid),
       .corr_energy_i   (corr_energy),
       .corr_partial_i  (corr_partial),

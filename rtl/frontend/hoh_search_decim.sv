@@ -18,18 +18,24 @@ module hoh_search_decim
   localparam int unsigned HALFBAND_COEFS = 6;
   localparam int unsigned THIRDBAND_SPAN = 17;
   localparam int unsigned THIRDBAND_COEFS = 7;
+  localparam int unsigned BAND_SPAN = 31;
+  localparam int unsigned BAND_COEFS = 15;
   localparam int unsigned HALFBAND_DELAY = (HALFBAND_SPAN - 1) / 2;
   localparam int unsigned THIRDBAND_DELAY = (THIRDBAND_SPAN - 1) / 2;
+  localparam int unsigned BAND_DELAY = (BAND_SPAN - 1) / 2;
+  localparam logic [1:0] SET_HALFBAND = 2'd0;
+  localparam logic [1:0] SET_THIRDBAND = 2'd1;
+  localparam logic [1:0] SET_BAND = 2'd2;
 
   // group delay in native samples, each stage's half span times its input spacing
   function automatic int unsigned group_delay(hoh_bw_e bw);
     case (bw)
       BW_1M4:  return 0;
-      BW_3M:   return HALFBAND_DELAY;
-      BW_5M:   return HALFBAND_DELAY * (1 + 2);
-      BW_10M:  return HALFBAND_DELAY * (1 + 2 + 4);
-      BW_15M:  return THIRDBAND_DELAY + HALFBAND_DELAY * (3 + 6);
-      default: return HALFBAND_DELAY * (1 + 2 + 4 + 8);
+      BW_3M:   return HALFBAND_DELAY + BAND_DELAY * 2;
+      BW_5M:   return HALFBAND_DELAY * (1 + 2) + BAND_DELAY * 4;
+      BW_10M:  return HALFBAND_DELAY * (1 + 2 + 4) + BAND_DELAY * 8;
+      BW_15M:  return THIRDBAND_DELAY + HALFBAND_DELAY * (3 + 6) + BAND_DELAY * 12;
+      default: return HALFBAND_DELAY * (1 + 2 + 4 + 8) + BAND_DELAY * 16;
     endcase
   endfunction
 
@@ -50,6 +56,8 @@ module hoh_search_decim
   stage_bus_t                           half2_out;
   stage_bus_t                           half3_out;
   stage_bus_t                           half4_out;
+  stage_bus_t                           band_in;
+  stage_bus_t                           band_out;
   stage_bus_t                           chain_out;
 
   logic                                 use_half1;
@@ -85,7 +93,9 @@ module hoh_search_decim
     half3_in.valid = half3_in.valid && use_half3;
     half4_in = use_half3 ? half3_out : ingress_bus;
     half4_in.valid = half4_in.valid && use_half4;
-    chain_out = use_half4 ? half4_out : ingress_bus;
+    band_in = half4_out;
+    band_in.valid = half4_out.valid && use_half4;
+    chain_out = use_half4 ? band_out : ingress_bus;
   end
 
   // stages
@@ -94,7 +104,7 @@ module hoh_search_decim
       .FACTOR(2),
       .COEFS (HALFBAND_COEFS),
       .LANES (2),
-      .THIRD (1'b0)
+      .SET   (SET_HALFBAND)
   ) u_half1 (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -112,7 +122,7 @@ module hoh_search_decim
       .FACTOR(3),
       .COEFS (THIRDBAND_COEFS),
       .LANES (2),
-      .THIRD (1'b1)
+      .SET   (SET_THIRDBAND)
   ) u_third (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -130,7 +140,7 @@ module hoh_search_decim
       .FACTOR(2),
       .COEFS (HALFBAND_COEFS),
       .LANES (1),
-      .THIRD (1'b0)
+      .SET   (SET_HALFBAND)
   ) u_half2 (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -148,7 +158,7 @@ module hoh_search_decim
       .FACTOR(2),
       .COEFS (HALFBAND_COEFS),
       .LANES (1),
-      .THIRD (1'b0)
+      .SET   (SET_HALFBAND)
   ) u_half3 (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -166,7 +176,7 @@ module hoh_search_decim
       .FACTOR(2),
       .COEFS (HALFBAND_COEFS),
       .LANES (1),
-      .THIRD (1'b0)
+      .SET   (SET_HALFBAND)
   ) u_half4 (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -177,6 +187,25 @@ module hoh_search_decim
       .out_valid_o(half4_out.valid),
       .out_index_o(half4_out.index),
       .out_word_o (half4_out.word)
+  );
+
+  // the band stage stops the data subcarriers outside the centre 72 before the window energy
+  hoh_search_decim_stage #(
+      .SPAN  (BAND_SPAN),
+      .FACTOR(1),
+      .COEFS (BAND_COEFS),
+      .LANES (1),
+      .SET   (SET_BAND)
+  ) u_band (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_i    (soft_reset_i),
+      .in_valid_i (band_in.valid),
+      .in_index_i (band_in.index),
+      .in_word_i  (band_in.word),
+      .out_valid_o(band_out.valid),
+      .out_index_o(band_out.index),
+      .out_word_o (band_out.word)
   );
 
   // aligned index, subtracted in two halves

@@ -5,10 +5,12 @@ module hoh_search_decim_stage
     parameter int unsigned FACTOR = 2,
     parameter int unsigned COEFS = 6,
     parameter int unsigned LANES = 1,
-    parameter bit THIRD = 1'b0,
+    parameter logic [1:0] SET = 2'd0,
     localparam int unsigned STEPS = (LANES == 2) ? COEFS : 2 * COEFS,
-    localparam int unsigned STEP_W = $clog2(STEPS + 1),
-    localparam int unsigned COUNT_W = $clog2(FACTOR)
+    localparam int unsigned COEF_INDEX_W = 4,
+    localparam int unsigned STEP_BITS = $clog2(STEPS + 1),
+    localparam int unsigned STEP_W = (STEP_BITS > COEF_INDEX_W) ? STEP_BITS : COEF_INDEX_W + 1,
+    localparam int unsigned COUNT_W = (FACTOR > 1) ? $clog2(FACTOR) : 1
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -33,36 +35,36 @@ module hoh_search_decim_stage
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
-  hoh_cplx_t                    line_q          [ SPAN];
-  logic        [      SPAN-1:0] line_invalid_q;
-  logic        [   COUNT_W-1:0] phase_q;
-  logic                         run_q;
-  logic        [    STEP_W-1:0] step_q;
-  logic                         span_invalid_q;
-  logic        [   INDEX_W-1:0] trigger_index_q;
+  hoh_cplx_t                      line_q          [ SPAN];
+  logic        [        SPAN-1:0] line_invalid_q;
+  logic        [     COUNT_W-1:0] phase_q;
+  logic                           run_q;
+  logic        [      STEP_W-1:0] step_q;
+  logic                           span_invalid_q;
+  logic        [     INDEX_W-1:0] trigger_index_q;
 
-  logic                         operand_valid_q;
-  logic                         operand_first_q;
-  logic                         operand_last_q;
-  logic                         operand_imag_q;
-  sample_t                      operand_pair_q  [LANES];
-  coef_t                        operand_coef_q;
-  logic                         product_valid_q;
-  logic                         product_first_q;
-  logic                         product_last_q;
-  logic                         product_imag_q;
-  logic signed [2*SAMPLE_W-1:0] product_q       [LANES];
-  logic                         acc_done_q;
-  acc_t                         acc_re_q;
-  acc_t                         acc_im_q;
+  logic                           operand_valid_q;
+  logic                           operand_first_q;
+  logic                           operand_last_q;
+  logic                           operand_imag_q;
+  sample_t                        operand_pair_q  [LANES];
+  coef_t                          operand_coef_q;
+  logic                           product_valid_q;
+  logic                           product_first_q;
+  logic                           product_last_q;
+  logic                           product_imag_q;
+  logic signed [  2*SAMPLE_W-1:0] product_q       [LANES];
+  logic                           acc_done_q;
+  acc_t                           acc_re_q;
+  acc_t                           acc_im_q;
 
-  logic                         trigger;
-  logic        [           2:0] coef_index;
-  logic        [  OFFSET_W-1:0] coef_offset;
-  coef_t                        coef_code;
-  logic                         step_imag;
-  sample_t                      pair_sum        [LANES];
-  acc_t                         product_scaled  [LANES];
+  logic                           trigger;
+  logic        [COEF_INDEX_W-1:0] coef_index;
+  logic        [    OFFSET_W-1:0] coef_offset;
+  coef_t                          coef_code;
+  logic                           step_imag;
+  sample_t                        pair_sum        [LANES];
+  acc_t                           product_scaled  [LANES];
 
   // delay line and decimation phase
   assign trigger = in_valid_i && (phase_q == COUNT_W'(FACTOR - 1));
@@ -117,15 +119,15 @@ module hoh_search_decim_stage
 
   // operand select and pre-add
   if (LANES == 2) begin : g_parallel
-    assign coef_index = step_q[2:0];
+    assign coef_index = step_q[COEF_INDEX_W-1:0];
     assign step_imag  = 1'b0;
   end else begin : g_serial
-    assign coef_index = step_q[3:1];
+    assign coef_index = step_q[COEF_INDEX_W:1];
     assign step_imag  = step_q[0];
   end
 
   hoh_search_decim_rom u_rom (
-      .index_i ({THIRD, coef_index}),
+      .index_i ({SET, coef_index}),
       .offset_o(coef_offset),
       .code_o  (coef_code)
   );

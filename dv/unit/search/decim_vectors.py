@@ -8,22 +8,28 @@ import numpy as np
 
 import gen_search_tables as tables
 
-# bandwidth code, native rate in MHz, stages as (band, input spacing in native samples)
+# bandwidth code, native rate in MHz, stages as (band, input spacing in native samples); band 0 is
+# the band stage at the search rate
 CHAINS = [
     (0, 1.92, []),
-    (1, 3.84, [(2, 1)]),
-    (2, 7.68, [(2, 1), (2, 2)]),
-    (3, 15.36, [(2, 1), (2, 2), (2, 4)]),
-    (4, 23.04, [(3, 1), (2, 3), (2, 6)]),
-    (5, 30.72, [(2, 1), (2, 2), (2, 4), (2, 8)]),
+    (1, 3.84, [(2, 1), (0, 2)]),
+    (2, 7.68, [(2, 1), (2, 2), (0, 4)]),
+    (3, 15.36, [(2, 1), (2, 2), (2, 4), (0, 8)]),
+    (4, 23.04, [(3, 1), (2, 3), (2, 6), (0, 12)]),
+    (5, 30.72, [(2, 1), (2, 2), (2, 4), (2, 8), (0, 16)]),
 ]
 PASS_EDGE_MHZ = 0.6
+BAND_PASS_EDGE_MHZ = 0.5
+BAND_STOP_EDGE_MHZ = 0.7
 PASS_RIPPLE_DB = 0.05
 STOP_REJECTION_DB = 50.0
+BAND_REJECTION_DB = 40.0
 
 
 def stage_taps(band):
-    if band == 2:
+    if band == 0:
+        offsets, codes = tables.band_coefficients()
+    elif band == 2:
         offsets, codes = tables.unique_coefficients(tables.HALFBAND_TAPS, 2, tables.HALFBAND_BETA)
     else:
         offsets, codes = tables.unique_coefficients(tables.THIRDBAND_TAPS, 3, tables.THIRDBAND_BETA)
@@ -45,8 +51,12 @@ def cascade_gain(stages, frequency):
 
 def tone_list(rate, factor):
     out_rate = rate / factor
-    tones = [0.0, 0.1, -0.3, 0.45, -0.55, PASS_EDGE_MHZ]
-    kinds = ["pass"] * len(tones)
+    if factor == 1:
+        tones = [0.0, 0.1, -0.3, 0.45, -0.55, PASS_EDGE_MHZ]
+        kinds = ["pass"] * len(tones)
+    else:
+        tones = [0.0, 0.1, -0.3, 0.45, -BAND_PASS_EDGE_MHZ, BAND_STOP_EDGE_MHZ, -0.8, 0.9]
+        kinds = ["pass"] * 5 + ["band"] * 3
     for k in range(1, factor // 2 + 1):
         for offset in (-0.5, 0.2):
             f = k * out_rate + offset
@@ -71,9 +81,12 @@ def main():
             magnitude_db = 20 * np.log10(max(abs(gain), 1e-12))
             if kind == "pass":
                 assert abs(magnitude_db) <= PASS_RIPPLE_DB, (code, f_mhz, magnitude_db)
+            elif kind == "band":
+                assert magnitude_db <= -BAND_REJECTION_DB, (code, f_mhz, magnitude_db)
             else:
                 assert magnitude_db <= -STOP_REJECTION_DB, (code, f_mhz, magnitude_db)
-            lines.append(f"{code} {int(kind == 'pass')} {frequency:.12f} {gain.real:.9f} {gain.imag:.9f}\n")
+            kind_code = {"stop": 0, "pass": 1, "band": 2}[kind]
+            lines.append(f"{code} {kind_code} {frequency:.12f} {gain.real:.9f} {gain.imag:.9f}\n")
     (out / "decim_tones.txt").write_text(f"{len(lines)}\n" + "".join(lines))
 
 

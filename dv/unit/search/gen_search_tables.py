@@ -16,6 +16,10 @@ HALFBAND_TAPS = 19
 HALFBAND_BETA = 5.0
 THIRDBAND_TAPS = 17
 THIRDBAND_BETA = 5.0
+BAND_TAPS = 31
+BAND_EDGE_HZ = 600e3
+BAND_BETA = 5.0
+SEARCH_RATE_HZ = 1.92e6
 COEF_FRAC = 14
 PHASE_ENTRIES = 32
 PHASE_AMPLITUDE = 1 << 14
@@ -41,6 +45,36 @@ def unique_coefficients(taps, band, beta):
         offsets.append(offset)
         codes.append(int(round(2 * h[center + offset] * (1 << COEF_FRAC))))
     return offsets, codes
+
+
+def band_filter():
+    """Lowpass at the search rate that passes the PSS and stops the data outside the centre 72 subcarriers."""
+    n = np.arange(BAND_TAPS) - (BAND_TAPS - 1) // 2
+    cutoff = 2 * BAND_EDGE_HZ / SEARCH_RATE_HZ
+    h = cutoff * np.sinc(cutoff * n) * np.kaiser(BAND_TAPS, BAND_BETA)
+    return n, h / h.sum()
+
+
+def band_coefficients():
+    """Center first, then every tap pair whose code is not zero, coded as 2h as in unique_coefficients."""
+    _, h = band_filter()
+    center = (BAND_TAPS - 1) // 2
+    offsets = [0]
+    codes = [int(round(h[center] * (1 << COEF_FRAC)))]
+    for offset in range(1, center + 1):
+        code = int(round(2 * h[center + offset] * (1 << COEF_FRAC)))
+        if code != 0:
+            offsets.append(offset)
+            codes.append(code)
+    return offsets, codes
+
+
+def band_noise_gain():
+    """Sum of the squared quantized band taps, the noise power it passes of a white input."""
+    offsets, codes = band_coefficients()
+    center = codes[0] / (1 << COEF_FRAC)
+    pairs = np.array(codes[1:]) / (1 << COEF_FRAC) / 2
+    return float(center ** 2 + 2 * np.sum(pairs ** 2))
 
 
 def literal(width, signed, value):
@@ -74,10 +108,12 @@ def rom_module(name, index_w, outputs, rows):
 def decim_rom():
     hb_off, hb_code = unique_coefficients(HALFBAND_TAPS, 2, HALFBAND_BETA)
     tb_off, tb_code = unique_coefficients(THIRDBAND_TAPS, 3, THIRDBAND_BETA)
-    # index bit 3 selects the third-band set
-    rows = [(i, (off, code)) for i, (off, code) in enumerate(zip(hb_off, hb_code))]
-    rows += [(8 + i, (off, code)) for i, (off, code) in enumerate(zip(tb_off, tb_code))]
-    return rom_module("hoh_search_decim_rom", 4, [("offset_o", 4, False), ("code_o", 16, True)], rows)
+    band_off, band_code = band_coefficients()
+    # index bits 5:4 select the halfband, third-band or band set
+    rows = []
+    for base, offsets, codes in ((0, hb_off, hb_code), (16, tb_off, tb_code), (32, band_off, band_code)):
+        rows += [(base + i, (off, code)) for i, (off, code) in enumerate(zip(offsets, codes))]
+    return rom_module("hoh_search_decim_rom", 6, [("offset_o", 4, False), ("code_o", 16, True)], rows)
 
 
 def pss_gen_rom():
@@ -89,12 +125,19 @@ def pss_gen_rom():
     return rom_module("hoh_pss_gen_rom", 5, [("cos_o", 16, True), ("sin_o", 16, True)], rows)
 
 
-def pss_search_recip():
+def recip_codes(band):
+    """Reciprocal of the energy mantissa; behind the band stage it carries the stage's noise gain."""
     entries = 1 << RECIP_INDEX_W
     mantissa = 1.0 + (np.arange(entries) + 0.5) / entries
-    code = np.round((1 << RECIP_FRAC) / mantissa).astype(int)
-    rows = [(i, (int(c),)) for i, c in enumerate(code)]
-    return rom_module("hoh_pss_search_recip", RECIP_INDEX_W, [("recip_o", 16, False)], rows)
+    scale = band_noise_gain() if band else 1.0
+    return np.round((1 << RECIP_FRAC) * scale / mantissa).astype(int)
+
+
+def pss_search_recip():
+    # index bit 6 selects the set for samples behind the band stage
+    rows = [(i, (int(c),)) for i, c in enumerate(recip_codes(False))]
+    rows += [((1 << RECIP_INDEX_W) + i, (int(c),)) for i, c in enumerate(recip_codes(True))]
+    return rom_module("hoh_pss_search_recip", RECIP_INDEX_W + 1, [("recip_o", 16, False)], rows)
 
 
 def main():

@@ -9,6 +9,7 @@ import sys
 
 import numpy as np
 
+import gen_search_tables as tables
 import search_model as model
 
 NOISE_SIGMA = 1500.0
@@ -32,6 +33,10 @@ CASES = {
     "pss_side_peaks": dict(half_frames=2, cycles=1, cells=[
         (0, 9590, 0.0, 10.0), (1, 9590, 0.0, 1.0), (2, 1000, -7500.0, -3.0)], invalid=[]),
     "noise_only": dict(half_frames=2, cycles=1, cells=[], invalid=[]),
+    # the reciprocal set of the band stage at 20 MHz, where indices step by 16 native samples
+    "pss_band": dict(half_frames=2, cycles=1, bw=5, cells=[
+        (0, 2100, 0.0, 3.0), (2, 2100, 0.0, 3.0), (1, 6400, -15000.0, 0.0), (0, 9000, 26000.0, 6.0)],
+        invalid=[]),
     "dr7_invalid_first_half_frame": dict(half_frames=2, cycles=2, cells=[
         (0, 4000, 7500.0, 6.0)], plant_cycles=[0], invalid=[
         # overflow burst over the planted window and gaps, all in the first half-frame of cycle 2
@@ -70,8 +75,10 @@ def build_input(case, rng, replicas_time):
     return values, invalid
 
 
-def metrics_for(values, invalid, replicas):
+def metrics_for(values, invalid, replicas, bw=0):
     metric, _ = model.window_metrics(np.where(invalid, 0, values), replicas)
+    if bw != 0:
+        metric *= tables.band_noise_gain()
     count = values.shape[1]
     valid = np.zeros(count, bool)
     run = 0
@@ -81,13 +88,15 @@ def metrics_for(values, invalid, replicas):
     return metric, valid
 
 
-def threshold_from_noise(rng, replicas, half_frames):
+def threshold_from_noise(rng, replicas, half_frames, bw=0):
     """Largest noise-only accumulated metric over several trials, with a margin."""
     worst = 0.0
     for _ in range(NOISE_TRIALS):
         count = model.HALF_FRAME * half_frames + model.WINDOW
         values = np.round(noise(rng, count))
         metric, _ = model.window_metrics(values, replicas)
+        if bw != 0:
+            metric *= tables.band_noise_gain()
         best = metric.max(axis=2)[model.WINDOW:]
         total = best[:model.HALF_FRAME * half_frames].reshape(half_frames, model.HALF_FRAME, 3).sum(axis=0)
         worst = max(worst, total.max())
@@ -181,9 +190,10 @@ def main():
     rng = np.random.default_rng(seed)
     replicas = [model.replica_codes(u) for u in model.ROOTS]
     replicas_time = [model.pss_time(u) for u in model.ROOTS]
-    threshold = threshold_from_noise(np.random.default_rng(seed + 1000), replicas, case["half_frames"])
+    bw = case.get("bw", 0)
+    threshold = threshold_from_noise(np.random.default_rng(seed + 1000), replicas, case["half_frames"], bw)
     values, invalid = build_input(case, rng, replicas_time)
-    metric, valid = metrics_for(values, invalid, replicas)
+    metric, valid = metrics_for(values, invalid, replicas, bw)
     count = values.shape[1]
     half_frames = case["half_frames"]
 
@@ -226,7 +236,7 @@ def main():
             for metric_value, root, position, hyp, index, required in entries:
                 handle.write(f"{root} {position} {hyp} {metric_value:.1f} {index} {required}\n")
     with open(f"{prefix}_config.txt", "w") as handle:
-        handle.write(f"{half_frames} {threshold} {count} {case['cycles']}\n")
+        handle.write(f"{half_frames} {threshold} {count} {case['cycles']} {bw}\n")
     print(f"{name}: threshold {threshold}, lists {[len(entries) for entries in lists]}")
     for entries in lists:
         for entry in entries:

@@ -16,6 +16,7 @@ module tb_hoh_pss_search;
   logic soft_reset = 1'b0;
   logic enable = 1'b0;
   logic [3:0] half_frames;
+  hoh_bw_e bw = BW_1M4;
   logic [METRIC_W-1:0] threshold;
   logic replica_ready = 1'b0;
   logic [NUM_ANTENNAS-1:0] sample_valid = '0;
@@ -39,7 +40,7 @@ module tb_hoh_pss_search;
       .rst_n                     (rst_n),
       .soft_reset_i              (soft_reset),
       .search_enable_i           (enable),
-      .bw_i                      (BW_1M4),
+      .bw_i                      (bw),
       .half_frames_i             (half_frames),
       .threshold_i               (threshold),
       .gen_search_replica_ready_i(replica_ready),
@@ -59,6 +60,8 @@ module tb_hoh_pss_search;
   string prefix;
   int config_half_frames;
   int config_threshold;
+  int config_bw;
+  longint index_step = 1;
   int sample_count;
   int cycle_count;
   int replica_re[ROOTS][WINDOW];
@@ -102,8 +105,14 @@ module tb_hoh_pss_search;
     fd = $fopen({prefix, "_config.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s_config.txt", prefix);
     if ($fscanf(
-            fd, "%d %d %d %d", config_half_frames, config_threshold, sample_count, cycle_count
-        ) != 4)
+            fd,
+            "%d %d %d %d %d",
+            config_half_frames,
+            config_threshold,
+            sample_count,
+            cycle_count,
+            config_bw
+        ) != 5)
       $fatal(1, "bad config");
     $fclose(fd);
     fd = $fopen({prefix, "_replica.txt"}, "r");
@@ -184,6 +193,8 @@ module tb_hoh_pss_search;
     b = 0;
     half_frames = 4'(config_half_frames);
     threshold = METRIC_W'(config_threshold);
+    bw = hoh_bw_e'(config_bw);
+    index_step = longint'(bw_fft_points(bw) >> 7);
     watchdog_limit = (2 * sample_count + 8) * int'(SAMPLE_PERIOD) + 4000;
   endtask
 
@@ -209,7 +220,7 @@ module tb_hoh_pss_search;
       real model;
       real got;
       real limit;
-      n = longint'(dut.hyp_tag_q.index) - longint'(INDEX_BASE) + longint'(WINDOW - 1);
+      n = (longint'(dut.hyp_tag_q.index) - longint'(INDEX_BASE)) / index_step + longint'(WINDOW - 1);
       r = int'(dut.hyp_root);
       if (n < 0 || n >= longint'(sample_count) || metric_valid[n] == 0) begin
         fail($sformatf("window ending at %0d counted valid", n));
@@ -240,7 +251,7 @@ module tb_hoh_pss_search;
     end
     if (rst_n && dut.hyp_valid && !dut.hyp_window_valid_q) begin
       longint n;
-      n = longint'(dut.hyp_tag_q.index) - longint'(INDEX_BASE) + longint'(WINDOW - 1);
+      n = (longint'(dut.hyp_tag_q.index) - longint'(INDEX_BASE)) / index_step + longint'(WINDOW - 1);
       if (n >= 0 && n < longint'(sample_count) && metric_valid[n] != 0) begin
         fail($sformatf("window ending at %0d counted invalid", n));
       end
@@ -258,13 +269,13 @@ module tb_hoh_pss_search;
     if (sample_valid[0] && running) begin
       arrival_cycle[longint'(sample_index[0])] = cycle;
       // the last sample of a search cycle
-      if ((longint'(sample_index[0] - INDEX_BASE) + 1) % (9600 * longint'(config_half_frames)) == 0) begin
+      if ((longint'(sample_index[0] - INDEX_BASE) / index_step + 1) % (9600 * longint'(config_half_frames)) == 0) begin
         last_arrival = cycle;
       end
     end
     if (rst_n && dut.write_q) begin
       longint key;
-      key = longint'(dut.acc_tag_q.index) + longint'(WINDOW - 1);
+      key = longint'(dut.acc_tag_q.index) + longint'(WINDOW - 1) * index_step;
       if (!arrival_cycle.exists(key) || cycle - arrival_cycle[key] != WRITE_LATENCY) begin
         fail($sformatf(
              "accumulation write %0d cycles after the sample, expected %0d",
@@ -352,12 +363,12 @@ module tb_hoh_pss_search;
                  list_metric[c][found]
                  ));
           end
-          if (longint'(peaks[i].index) - longint'(INDEX_BASE) != list_index[c][found]) begin
+          if ((longint'(peaks[i].index) - longint'(INDEX_BASE)) / index_step != list_index[c][found]) begin
             fail($sformatf(
                  "cycle %0d peak %0d: index offset %0d, model %0d",
                  c,
                  i,
-                 longint'(peaks[i].index) - longint'(INDEX_BASE),
+                 (longint'(peaks[i].index) - longint'(INDEX_BASE)) / index_step,
                  list_index[c][found]
                  ));
           end
@@ -434,7 +445,7 @@ module tb_hoh_pss_search;
     for (int n = 0; n < count; n++) begin
       for (int antenna = 0; antenna < 2; antenna++) begin
         sample_valid[antenna] <= 1'b1;
-        sample_index[antenna] <= INDEX_BASE + INDEX_W'(n);
+        sample_index[antenna] <= INDEX_BASE + INDEX_W'(longint'(n) * index_step);
         sample_word[antenna].invalid <= (input_invalid[n] != 0);
         sample_word[antenna].value.re <= SAMPLE_W'(input_re[antenna][n]);
         sample_word[antenna].value.im <= SAMPLE_W'(input_im[antenna][n]);

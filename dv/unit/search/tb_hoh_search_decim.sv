@@ -56,11 +56,11 @@ module tb_hoh_search_decim;
   function automatic int group_delay(int code);
     case (code)
       0: return 0;
-      1: return 9;
-      2: return 27;
-      3: return 63;
-      4: return 89;
-      default: return 135;
+      1: return 39;
+      2: return 87;
+      3: return 183;
+      4: return 269;
+      default: return 375;
     endcase
   endfunction
 
@@ -90,11 +90,11 @@ module tb_hoh_search_decim;
   function automatic int latency(int code);
     case (code)
       0: return 2;
-      1: return 18;
-      2: return 34;
-      3: return 50;
-      4: return 45;
-      default: return 60;
+      1: return 52;
+      2: return 68;
+      3: return 84;
+      4: return 79;
+      default: return 94;
     endcase
   endfunction
 
@@ -184,6 +184,7 @@ module tb_hoh_search_decim;
     bit none[];
     real worst_pass_db[6];
     real worst_stop_db[6];
+    real worst_band_db[6];
     if (!$value$plusargs("vectors=%s", path)) path = "build/search/decim_tones.txt";
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -206,6 +207,7 @@ module tb_hoh_search_decim;
     for (int b = 0; b < 6; b++) begin
       worst_pass_db[b] = 0.0;
       worst_stop_db[b] = -200.0;
+      worst_band_db[b] = -200.0;
     end
 
     repeat (4) @(posedge clk);
@@ -274,7 +276,7 @@ module tb_hoh_search_decim;
              tone_gain_im[i]
              ));
       end
-      if (tone_pass[i] != 0) begin
+      if (tone_pass[i] == 1) begin
         if (magnitude(gain_im) > PHASE_TOLERANCE) begin
           fail(
               $sformatf(
@@ -283,6 +285,8 @@ module tb_hoh_search_decim;
         end
         if (magnitude(magnitude_db) > magnitude(worst_pass_db[code]))
           worst_pass_db[code] = magnitude_db;
+      end else if (tone_pass[i] == 2) begin
+        if (magnitude_db > worst_band_db[code]) worst_band_db[code] = magnitude_db;
       end else if (magnitude_db > worst_stop_db[code]) begin
         worst_stop_db[code] = magnitude_db;
       end
@@ -321,8 +325,9 @@ module tb_hoh_search_decim;
     end
 
     for (int b = 0; b < 6; b++) begin
-      $display("bw %0d: group delay %0d, worst passband %f dB, worst alias %f dB", b, group_delay(b
-               ), worst_pass_db[b], worst_stop_db[b]);
+      $display(
+          "bw %0d: group delay %0d, worst passband %f dB, worst alias %f dB, worst band stop %f dB",
+          b, group_delay(b), worst_pass_db[b], worst_stop_db[b], worst_band_db[b]);
     end
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");

@@ -1,11 +1,11 @@
 SEARCH_CASES := decim_response pss_gen_replicas pss_planted noise_only \
-  dr7_invalid_first_half_frame soft_reset pss_wrap pss_side_peaks
+  dr7_invalid_first_half_frame soft_reset pss_wrap pss_side_peaks pss_band
 
 TESTS += $(addprefix search_,$(SEARCH_CASES))
 LINT_TOPS += hoh_search_decim hoh_pss_gen hoh_pss_search
 
 SEARCH_VECTORS = $(BUILD)/search
-SEARCH_SCRIPTS = dv/unit/search/search_model.py dv/unit/search/search_vectors.py
+SEARCH_SCRIPTS = dv/unit/search/search_model.py dv/unit/search/search_vectors.py dv/unit/search/gen_search_tables.py
 
 $(SEARCH_VECTORS)/decim_tones.txt: dv/unit/search/decim_vectors.py dv/unit/search/gen_search_tables.py
 	$(PYTHON) dv/unit/search/decim_vectors.py $(SEARCH_VECTORS)
@@ -27,6 +27,9 @@ $(SEARCH_VECTORS)/search_pss_wrap_config.txt: $(SEARCH_SCRIPTS)
 
 $(SEARCH_VECTORS)/search_pss_side_peaks_config.txt: $(SEARCH_SCRIPTS)
 	$(PYTHON) dv/unit/search/search_vectors.py pss_side_peaks $(SEARCH_VECTORS) 21
+
+$(SEARCH_VECTORS)/search_pss_band_config.txt: $(SEARCH_SCRIPTS)
+	$(PYTHON) dv/unit/search/search_vectors.py pss_band $(SEARCH_VECTORS) 22
 
 test-search_decim_response: $(SEARCH_VECTORS)/decim_tones.txt
 	$(call sim_run,search_decim_response,tb_hoh_search_decim,dv/unit/search/tb.f,1,+vectors=$(SEARCH_VECTORS)/decim_tones.txt)
@@ -51,6 +54,9 @@ test-search_pss_wrap: $(SEARCH_VECTORS)/search_pss_wrap_config.txt
 
 test-search_pss_side_peaks: $(SEARCH_VECTORS)/search_pss_side_peaks_config.txt
 	$(call sim_run,search_pss_side_peaks,tb_hoh_pss_search,dv/unit/search/tb.f,8,+prefix=$(SEARCH_VECTORS)/search_pss_side_peaks)
+
+test-search_pss_band: $(SEARCH_VECTORS)/search_pss_band_config.txt
+	$(call sim_run,search_pss_band,tb_hoh_pss_search,dv/unit/search/tb.f,9,+prefix=$(SEARCH_VECTORS)/search_pss_band)
 
 # Outside CI: the noise-only maxima and the sums of the listed cases at the reset search settings,
 # from the reference model alone

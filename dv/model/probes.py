@@ -28,7 +28,7 @@ def search_sums(carrier, seed, half_frames):
     invalid = captures[0].invalid | captures[1].invalid
     bandwidth = lte.bw_code(carrier["bandwidth"])
     positions, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, bandwidth)
-    metric, hypothesis, spoiled = search.window_metric(decimated, spoiled)
+    metric, hypothesis, spoiled = search.window_metric(decimated, spoiled, bandwidth=bandwidth)
     total, _ = search.accumulate(metric, hypothesis, spoiled, 0, half_frames)
     sums = []
     for cell in truth["carriers"][0]["cells"]:
@@ -84,7 +84,7 @@ def print_search_levels():
             samples = np.stack([capture.samples for capture in captures])
             invalid = captures[0].invalid | captures[1].invalid
             _, decimated, spoiled = decim.decimate_positions(samples, invalid, 0, lte.bw_code(bandwidth))
-            metric, hypothesis, spoiled = search.window_metric(decimated, spoiled)
+            metric, hypothesis, spoiled = search.window_metric(decimated, spoiled, bandwidth=bandwidth)
             for half_frames in maxima:
                 maxima[half_frames].append(search.accumulate(metric, hypothesis, spoiled, 0, half_frames)[0].max())
         for half_frames, values in maxima.items():

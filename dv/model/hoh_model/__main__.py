@@ -46,7 +46,8 @@ def command_search(args):
         first = search.first_cycle_column(int(positions[0]))
     else:
         first = args.first_index // factor - int(positions[0])
-    peaks, _ = search.search(decimated, spoiled, first, args.half_frames, args.threshold, int(positions[0]))
+    peaks, _ = search.search(decimated, spoiled, first, args.half_frames, args.threshold, int(positions[0]),
+                             info["bandwidth"])
     for peak in peaks:
         peak["index"] = int(peak.pop("search_index")) * factor
         peak["metric_code"] = min(int(np.round(peak["metric"] * (1 << 20))), (1 << 24) - 1)

@@ -5,6 +5,9 @@ from . import lte
 
 PSS_EDGE_HZ = 31 * lte.SUBCARRIER_HZ + 30_000
 ALIAS_REJECTION_DB = 60.0
+BAND_TAPS = 31
+BAND_EDGE_HZ = 600_000
+BAND_BETA = 5.0
 
 
 def halfband(taps, beta=6.0):
@@ -22,6 +25,17 @@ def thirdband(taps, beta=6.0):
     return coefficients / coefficients.sum()
 
 
+def band(taps=BAND_TAPS, beta=BAND_BETA):
+    """lowpass at the search rate that stops the data outside the centre 72 subcarriers"""
+    coefficients = signal.firwin(taps, BAND_EDGE_HZ / (lte.SEARCH_RATE / 2), window=("kaiser", beta))
+    return coefficients / coefficients.sum()
+
+
+def band_noise_gain():
+    """power that the band stage passes of white noise at the search rate"""
+    return float(np.sum(band() ** 2))
+
+
 def stages(bandwidth):
     """(factor, taps) per stage, first stage at the native rate"""
     code = lte.bw_code(bandwidth)
@@ -33,7 +47,8 @@ def stages(bandwidth):
         4: [(3, thirdband(21)), (2, halfband(11)), (2, halfband(19))],
         5: [(2, halfband(11)), (2, halfband(11)), (2, halfband(11)), (2, halfband(19))],
     }
-    return plan[code]
+    # every bandwidth with data outside the centre 72 subcarriers ends in the band stage
+    return plan[code] + ([(1, band())] if code else [])
 
 
 def decimate(samples, invalid, start_index, bandwidth):

@@ -1,7 +1,7 @@
 import numpy as np
 from scipy import signal
 
-from . import lte
+from . import decim, lte
 
 SEGMENTS = 4
 SEGMENT_LEN = 32
@@ -21,11 +21,13 @@ def replicas():
     return np.stack([lte.pss_replica(root) for root in lte.PSS_ROOTS])
 
 
-def window_metric(samples, invalid, replica_set=None):
+def window_metric(samples, invalid, replica_set=None, bandwidth=0):
     """metric[root, j], hypothesis[root, j], spoiled[j] for the window starting at each sample j
 
     samples is [antenna, j] at 1.92 Msps. The metric is sum over antennas of |C|^2 divided by the
-    window energy of both antennas times the replica energy, so it lies in [0, 1].
+    window energy of both antennas times the replica energy, so it lies in [0, 1]. Behind the band
+    stage (every bandwidth code but 0) the energy is referred to the white noise it passes, so that
+    noise alone gives the same metric at every bandwidth.
     """
     samples = np.atleast_2d(samples)
     replica_set = replicas() if replica_set is None else replica_set
@@ -49,6 +51,8 @@ def window_metric(samples, invalid, replica_set=None):
             power += np.abs(rotations @ partial) ** 2
         replica_energy = np.sum(np.abs(replica) ** 2)
         normalized = power / np.maximum(energy * replica_energy, 1e-30)[None, :]
+        if lte.bw_code(bandwidth):
+            normalized *= decim.band_noise_gain()
         hypothesis[root] = HYPOTHESES[np.argmax(normalized, axis=0)]
         metric[root] = normalized.max(axis=0)
 
@@ -123,9 +127,9 @@ def peak_list(total, last_hypothesis, threshold, length=16):
              "metric": value} for value, root, position, _ in entries[:length]]
 
 
-def search(decimated, invalid, first_position, half_frames, threshold, position_base=0):
+def search(decimated, invalid, first_position, half_frames, threshold, position_base=0, bandwidth=0):
     """peak list of one cycle; position_base is the decimated index of metric column 0"""
-    metric, hypothesis, spoiled = window_metric(decimated, invalid)
+    metric, hypothesis, spoiled = window_metric(decimated, invalid, bandwidth=bandwidth)
     total, last_hypothesis = accumulate(metric, hypothesis, spoiled, first_position, half_frames)
     peaks = peak_list(total, last_hypothesis, threshold)
     last_half = first_position + (half_frames - 1) * lte.SEARCH_HALF_FRAME

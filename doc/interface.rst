@@ -917,7 +917,7 @@ Offsets from ``0x01000 + 0x1000*c``. Carrier 1 exists on the scanner only.
    * - 0x024
      - ``DETECT_THRESHOLD``
      - RW/S
-     - 0x0000_2000
+     - 0x0000_1D80
      - [23:0] minimum accumulated PSS metric for the peak list, unsigned,
        2^-16 units. The reset value holds the noise-only sums of the reset
        ``HALF_FRAMES`` below it. Firmware that changes ``HALF_FRAMES`` sets it

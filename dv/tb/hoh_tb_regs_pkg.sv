@@ -201,7 +201,7 @@ package hoh_tb_regs_pkg;
   localparam int unsigned HOH_SEARCH_CFG_HALF_FRAMES_MASK = 32'hf;
   localparam int unsigned HOH_SEARCH_CFG_RESET = 32'h21;
   localparam int unsigned HOH_DETECT_THRESHOLD_MASK = 32'hffffff;
-  localparam int unsigned HOH_DETECT_THRESHOLD_RESET = 32'h2000;
+  localparam int unsigned HOH_DETECT_THRESHOLD_RESET = 32'h1d80;
   localparam int unsigned HOH_CONFIRM_CFG_MAX_SHIFT = 32'h0;
   localparam int unsigned HOH_CONFIRM_CFG_MAX_MASK = 32'h3;
   localparam int unsigned HOH_CONFIRM_CFG_CP_SYMBOLS_SHIFT = 32'h4;

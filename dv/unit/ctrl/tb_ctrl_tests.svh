@@ -76,7 +76,7 @@ function automatic void build_map();
     add_reg(base + 20'h014, "CAR_INDEX_HI", ACCESS_RO, 32'h0, '0, '0);
     add_reg(base + 20'h018, "CAR_FRAMES", ACCESS_RO, 32'h0, '0, '0);
     add_reg(base + 20'h020, "SEARCH_CFG", ACCESS_RWS, 32'h21, 32'hF1, '0);
-    add_reg(base + 20'h024, "DETECT_THRESHOLD", ACCESS_RWS, 32'h2000, 32'hFF_FFFF, '0);
+    add_reg(base + 20'h024, "DETECT_THRESHOLD", ACCESS_RWS, 32'h1D80, 32'hFF_FFFF, '0);
     add_reg(base + 20'h028, "CONFIRM_CFG", ACCESS_RWS, 32'h1400_0042, 32'hFF33_00F3, '0);
     add_reg(base + 20'h02C, "SSS_THRESHOLD", ACCESS_RWS, 32'h200, 32'hFFFF, '0);
     add_reg(base + 20'h030, "BACKOFF", ACCESS_RWS, 32'h0, 32'hFF, '0);

@@ -112,7 +112,9 @@ Search
 The decimators run on every running stream and tag each 1.92 Msps output with
 the native index of its aligned input sample. The group delay of each chain is
 a constant of the bandwidth. An output is invalid when any input within the
-filter span was invalid.
+filter span was invalid. From 3 to 20 MHz a band stage at 1.92 Msps stops the
+data subcarriers outside the centre 72, which would otherwise raise the window
+energy of the searcher.
 
 ``hoh_pss_gen`` builds the three Zadoff-Chu sequences (roots 25, 29, 34) in the
 frequency domain, 62 elements around DC of a 128-bin grid, with the phase index
@@ -129,7 +131,9 @@ hypothesis is
     M = sum over antennas of abs(C)**2 / (E_ref * sum over antennas of E)
 
 where C is the correlation, E the energy of the 128-sample window and E_ref the
-replica energy. It lies between 0 and 1 and is held as a 16-bit fraction
+replica energy. Behind the band stage M is multiplied by the noise gain of that
+stage, so that noise alone gives the same metric at every bandwidth. It lies
+between 0 and 1 and is held as a 16-bit fraction
 (2^-16 units), saturated, with its reciprocal taken from a normalized table
 instead of a divide, to a relative error of at most 2^-8. Sums over up to
 eight half-frames are 19 bits in the same unit. The largest M

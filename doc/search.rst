@@ -9,17 +9,23 @@ carriers) and ``hoh_pss_search`` (one per carrier). The searcher is split into
 ``hoh_pss_corr`` (window sweep and partial correlations), ``hoh_pss_hyp``
 (frequency hypotheses and normalization) and ``hoh_pss_peaks`` (peak list).
 Constant tables are written by ``dv/unit/search/gen_search_tables.py`` into
-``hoh_search_decim_rom``, ``hoh_pss_gen_rom`` and ``hoh_pss_search_recip``.
+``hoh_search_decim_rom`` (halfband, third-band and band stage taps),
+``hoh_pss_gen_rom`` and ``hoh_pss_search_recip``.
 
 Decimator
 ---------
 
 The decimator takes the ingress sample bus and applies up to four halfband
 stages, or a third-band stage and two halfbands, as the bandwidth requires.
-Every stage is a symmetric FIR that computes one output per decimation period
-by stepping through its distinct coefficients, with the two samples of a pair
-added before the multiply. The first stage (HB1 or TB) has a multiplier for
-each of I and Q, the later stages share one multiplier between I and Q.
+From 3 to 20 MHz a band stage (BS) follows at 1.92 Msps without decimation.
+It stops the data subcarriers outside the centre 72 that the last halfband
+passes, so that they do not enter the window energy of the searcher. At
+1.4 MHz the carrier holds nothing outside the centre 72 subcarriers and the
+stage is not used. Every stage is a symmetric FIR that computes one output per
+decimation period by stepping through its distinct coefficients, with the two
+samples of a pair added before the multiply. The first stage (HB1 or TB) has a
+multiplier for each of I and Q, the later stages share one multiplier between
+I and Q.
 
 .. list-table:: Stages per bandwidth
    :header-rows: 1
@@ -35,30 +41,30 @@ each of I and Q, the later stages share one multiplier between I and Q.
      - 0
      - 2
    * - 3
-     - HB4
+     - HB4, BS
      - 2
-     - 9
-     - 18
+     - 39
+     - 52
    * - 5
-     - HB3, HB4
+     - HB3, HB4, BS
      - 4
-     - 27
-     - 34
+     - 87
+     - 68
    * - 10
-     - HB2, HB3, HB4
+     - HB2, HB3, HB4, BS
      - 8
-     - 63
-     - 50
+     - 183
+     - 84
    * - 15
-     - TB, HB3, HB4
+     - TB, HB3, HB4, BS
      - 12
-     - 89
-     - 45
+     - 269
+     - 79
    * - 20
-     - HB1, HB2, HB3, HB4
+     - HB1, HB2, HB3, HB4, BS
      - 16
-     - 135
-     - 60
+     - 375
+     - 94
 
 Each output carries the native index of the input sample it is aligned with,
 which is the index of the last native sample used less the group delay. The
@@ -75,8 +81,8 @@ reset.
 Filter taps
 ~~~~~~~~~~~
 
-Both filters are Kaiser-windowed sinc designs (beta 5.0) normalized to unit DC
-gain. Coefficients are held in Q1.14. A pair coefficient is stored as twice the
+All three filters are Kaiser-windowed sinc designs (beta 5.0) normalized to
+unit DC gain. Coefficients are held in Q1.14. A pair coefficient is stored as twice the
 tap value and multiplies the halved pair sum, so the pair sum keeps 16 bits.
 
 .. list-table:: Halfband, 19 taps
@@ -132,18 +138,76 @@ tap value and multiplies the halved pair sum, so the pair sum keeps 16 bits.
      - 42
      - 0.00128
 
+.. list-table:: Band stage, 31 taps, edge 600 kHz at 1.92 Msps
+   :header-rows: 1
+
+   * - Offset from center
+     - Code
+     - Tap value
+   * - 0
+     - 10241
+     - 0.62506
+   * - +-1
+     - 9542
+     - 0.29120
+   * - +-2
+     - -3544
+     - -0.10815
+   * - +-3
+     - -1216
+     - -0.03711
+   * - +-4
+     - 2219
+     - 0.06772
+   * - +-5
+     - -619
+     - -0.01889
+   * - +-6
+     - -849
+     - -0.02591
+   * - +-7
+     - 825
+     - 0.02518
+   * - +-9
+     - -444
+     - -0.01355
+   * - +-10
+     - 242
+     - 0.00739
+   * - +-11
+     - 90
+     - 0.00275
+   * - +-12
+     - -156
+     - -0.00476
+   * - +-13
+     - 37
+     - 0.00113
+   * - +-14
+     - 38
+     - 0.00116
+   * - +-15
+     - -24
+     - -0.00073
+
+The tap at +-8 rounds to zero and is not stepped through, so the band stage
+takes 15 coefficients, 30 cycles a sample with I and Q sharing the multiplier.
+Its noise gain g, the sum of the squared taps, is 0.59948.
+
 Products are truncated by 8 bits and accumulated in 26 bits. The stage output
 is rounded to 16 bits and saturated.
 
 Response
 ~~~~~~~~
 
-The design target is a passband within 0.05 dB of unity up to 0.6 MHz and at
-least 50 dB rejection of every tone that aliases onto the band within 0.6 MHz of
-DC at 1.92 Msps. The test ``search_decim_response`` sweeps complex tones
-through each bandwidth and compares the gain and phase at the labelled index
-with a NumPy model of the quantized cascade, within 5e-4 in complex gain and
-2e-3 rad in phase.
+The design target is a passband within 0.05 dB of unity up to 0.6 MHz at
+1.4 MHz and up to 0.5 MHz at the other bandwidths, which covers the PSS with a
+2.2-subcarrier offset, at least 50 dB rejection of every tone that aliases onto
+the band within 0.6 MHz of DC at 1.92 Msps, and from 3 to 20 MHz at least 40 dB
+rejection from 0.7 MHz to the band edge. The test ``search_decim_response``
+sweeps complex tones through each bandwidth and compares the gain and phase at
+the labelled index with a NumPy model of the quantized cascade, within 5e-4 in
+complex gain and 2e-3 rad in phase.
 
 .. list-table:: Measured by ``make test-search_decim_response``
    :header-rows: 1
@@ -151,24 +215,31 @@ with a NumPy model of the quantized cascade, within 5e-4 in complex gain and
    * - Bandwidth (MHz)
      - Worst passband gain (dB)
      - Worst alias tone (dB)
+     - Worst tone at 0.7 to 0.9 MHz (dB)
    * - 1.4
      - 0.0001
      - no filter
+     - no filter
    * - 3
-     - 0.021
+     - -0.023
      - -60.7
+     - -47.9
    * - 5
-     - 0.027
+     - -0.015
      - -61.1
+     - -47.9
    * - 10
-     - 0.033
-     - -61.1
-   * - 15
-     - 0.043
-     - -61.1
-   * - 20
-     - 0.035
+     - 0.012
      - -61.2
+     - -47.9
+   * - 15
+     - 0.018
+     - -61.1
+     - -47.9
+   * - 20
+     - 0.013
+     - -61.2
+     - -47.9
 
 Replica generator
 -----------------
@@ -238,6 +309,16 @@ below the leading one of E (code = round(2^15 / (1 + (i + 0.5) / 64))), and the
 product is shifted right by L + 20 - 2 sh - z with rounding, where z is the
 number of bits dropped from the maximum. Ties between hypotheses keep the lower
 hypothesis.
+
+From 3 to 20 MHz the samples come through the band stage, which passes the
+fraction g = 0.59948 of white noise. The reciprocal table then has a second set
+of 64 codes, round(2^15 g / (1 + (i + 0.5) / 64)), so that the metric is
+
+    m = g 2^16 (abs(C_0)^2 + abs(C_1)^2) / (E 2^23)
+
+and noise alone gives the same sums at every bandwidth, which lets one
+threshold serve them all. The factor also lowers the largest metric that a
+cell can reach from 1.0 to g.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -319,19 +400,22 @@ The index is the decimator's aligned index of the window's last sample less
 Detection threshold
 ~~~~~~~~~~~~~~~~~~~
 
-The reset ``HALF_FRAMES`` is 2 and the reset ``DETECT_THRESHOLD`` is 0x2000
-(0.125). Two half-frames give the first list 10 ms after the search starts,
+The reset ``HALF_FRAMES`` is 2 and the reset ``DETECT_THRESHOLD`` is 0x1D80
+(0.115). Two half-frames give the first list 10 ms after the search starts,
 which leaves room for the confirmation within the 25 ms of the acquisition
 target. A third half-frame would give more margin at 20 MHz, but its list at
 15 ms is confirmed after 25 ms for about one PSS phase in seven, because the
 confirmation moves to the next PSS occurrence.
 
 The threshold is set from the largest noise-only sum of any root and position
-in a cycle. The sum grows with the number of half-frames, so firmware that
-changes ``HALF_FRAMES`` must change the threshold with it. The recommended
-value is 1.2 times the 20 MHz figure below.
+in a cycle. Behind the band stage the metric carries the stage's noise gain,
+so the sums of noise alone are the same at 1.4 and 20 MHz, and one threshold
+serves every bandwidth. The sum grows with the number of half-frames, so
+firmware that changes ``HALF_FRAMES`` must change the threshold with it. The
+recommended value is 1.2 times the larger of the two figures below, rounded up
+to a multiple of 0x80.
 
-.. list-table:: Largest noise-only sum in a cycle, reference model, 24 cycles at 1.4 MHz and 36 at 20 MHz
+.. list-table:: Largest noise-only sum in a cycle, reference model, 24 cycles at 1.4 MHz and 36 at 20 MHz (``make measure-search_levels``)
    :header-rows: 1
 
    * - Half-frames
@@ -340,40 +424,40 @@ value is 1.2 times the 20 MHz figure below.
      - Recommended threshold
    * - 2
      - 0.095 (0.086)
-     - 0.104 (0.094)
-     - 0x2000
+     - 0.096 (0.083)
+     - 0x1D80
    * - 3
      - 0.117 (0.108)
-     - 0.131 (0.120)
-     - 0x2800
+     - 0.115 (0.106)
+     - 0x2400
    * - 4
      - 0.141 (0.130)
-     - 0.159 (0.144)
-     - 0x3100
+     - 0.150 (0.128)
+     - 0x2E80
    * - 5
-     - 0.170
-     - 0.190
-     - 0x3A00
+     - 0.170 (0.151)
+     - 0.169 (0.149)
+     - 0x3480
    * - 6
-     - 0.187
-     - 0.209
-     - 0x4100
+     - 0.187 (0.174)
+     - 0.184 (0.171)
+     - 0x3980
    * - 7
-     - 0.205
-     - 0.233
-     - 0x4800
+     - 0.205 (0.193)
+     - 0.215 (0.191)
+     - 0x4280
    * - 8
-     - 0.235
-     - 0.258
-     - 0x5000
+     - 0.234 (0.214)
+     - 0.226 (0.210)
+     - 0x4800
 
-At the reset values a Gumbel fit to the 20 MHz maxima gives a noise sum above
-the threshold in 2e-4 of the cycles (3e-5 at 1.4 MHz), before the SSS test
-rejects it. The table below gives the sums of the cases the instrument is used
-for, at the waveform generator's 12 dB backoff (unless stated) with full
-two-layer 16QAM data load, eight seeds a case (six for the two sites). Cells
-have random timing and offsets within +-2.2 subcarriers. The run fails while
-any planted cell is below the threshold.
+No noise-only sum of the 60 cycles reaches the reset threshold, the largest
+being 0.83 of it. A noise entry would also have to pass the SSS test before a
+cell reaches tracking. The table below gives the sums of the cases the
+instrument is used for, at the waveform generator's 12 dB backoff (unless
+stated) with full two-layer 16QAM data load, eight seeds a case (six for the
+two sites). Cells have random timing and offsets within +-2.2 subcarriers. The
+run fails while any planted cell is below the threshold.
 
 .. list-table:: Sum at the cell's own position, two half-frames, smallest and median (``make measure-search_levels``)
    :header-rows: 1
@@ -382,7 +466,7 @@ any planted cell is below the threshold.
      - Cells
      - Smallest
      - Median
-     - Below 0x2000
+     - Below 0x1D80
    * - Lone cell, 0 dB, 1.4 MHz, FDD and TDD
      - 16
      - 0.336
@@ -390,8 +474,8 @@ any planted cell is below the threshold.
      - 0
    * - Lone cell, 0 dB, 3 to 20 MHz, FDD and TDD, worst bandwidth (15 MHz)
      - 16
-     - 0.199
-     - 0.369
+     - 0.212
+     - 0.389
      - 0
    * - Three aligned sectors, 10 dB, 1.4 MHz, FDD and TDD
      - 48
@@ -400,33 +484,36 @@ any planted cell is below the threshold.
      - 0
    * - Three aligned sectors, 10 dB, 20 MHz, FDD
      - 24
-     - 0.113
-     - 0.203
-     - 3
+     - 0.125
+     - 0.257
+     - 0
    * - Three aligned sectors, 10 dB, 20 MHz, TDD
      - 24
      - 0.000
-     - 0.032
-     - 16
+     - 0.036
+     - 14
    * - Three aligned sectors, 10 dB, 20 MHz, TDD at 16 dB backoff
      - 24
-     - 0.071
-     - 0.230
-     - 3
+     - 0.087
+     - 0.267
+     - 2
    * - Two aligned sites of three sectors, 3 dB and 12 search samples apart,
        20 MHz, FDD
      - 36
-     - 0.044
-     - 0.115
-     - 20
+     - 0.046
+     - 0.130
+     - 16
 
-Three effects hold the 20 MHz figures down, and none of them is a fault of the
-search:
+Three effects hold the 20 MHz figures down. The band stage takes away most of
+the first:
 
 - At 3 to 20 MHz the PSS symbol carries data outside the centre 72
-  subcarriers. What the decimator passes of it into the 1.92 Msps band raises
-  the window energy E. A lone cell at 40 dB gives 0.37 a half-frame with full
-  load against 0.86 with none, 3.6 dB less.
+  subcarriers. Without the band stage, what the last halfband passes of it
+  raised the window energy E of a lone cell at 40 dB by 3.6 dB. The band stage
+  removes most of it, but it cannot give the whole 3.6 dB back as margin,
+  because it also narrows the noise that E sees and the metric is referred to
+  that noise. The weakest FDD sector of a 20 MHz site went from 0.90 to 1.08
+  times the threshold that the noise allows.
 - Roots 25 and 34 correlate at -8.3 dB at lag 0 and zero offset, because their
   difference 9 shares a factor with 63 (roots 25 and 29, 29 and 34 at
   -17.8 dB). Aligned sectors 0 and 2 add up to 0.38 of each other's amplitude
@@ -436,11 +523,16 @@ search:
   silence included, runs its downlink about 3.5 dB hotter. Three aligned
   20 MHz sectors then clip, and a 20 MHz window spans about 2,200 native
   samples, so 32 % of the windows carry an overflow sample and add nothing.
+  This belongs to the waveform generator's backoff, not to the search.
 
-A lone cell, and the sectors of a 1.4 MHz site, are listed at every tried
-timing and offset. At 20 MHz one sector in eight and more than half of the
-sectors of two sites fall below the threshold, which the noise does not allow
-lower (known issues).
+A lone cell at every bandwidth, the sectors of a 1.4 MHz site and the
+sectors of an FDD 20 MHz site are listed at every tried timing and offset. Two
+of the 24 sectors of TDD 20 MHz sites at 16 dB backoff and 16 of the 36 sectors
+of two sites fall below the threshold, which the noise does not allow lower
+(known issues).
+Before the band stage the same run gave 3 of 24 FDD sectors below a threshold of
+0.125 (smallest 0.113), 3 of 24 TDD sectors at 16 dB backoff and 20 of 36
+sectors of two sites.
 
 Control
 ~~~~~~~
@@ -575,7 +667,7 @@ generator testbench in real arithmetic.
      - Checks
    * - ``search_decim_response``
      - gain, phase at the labelled index, label step, latency and invalid span
-       at every bandwidth
+       at every bandwidth, with the band stage from 3 to 20 MHz
    * - ``search_pss_gen_replicas``
      - job handshake under backpressure, input bins, first beat 16 cycles after
        start, replicas of both copies within 1 LSB of a NumPy IFFT
@@ -597,6 +689,10 @@ generator testbench in real arithmetic.
      - a 10 dB cell at position 9,590, whose side peaks cross the wrap, a cell
        9 dB weaker on another root at the same position, which must be listed,
        and a weak cell decided before the side peaks arrive
+   * - ``search_pss_band``
+     - the searcher at 20 MHz, with indices 16 native samples apart, four
+       planted cells (two aligned sectors among them) against the model's
+       metric with the band stage's factor g, and the peak list
 
 Metrics must agree with the model within 1.2 % plus 8 units. A hypothesis is
 compared where the model's best and second-best differ by more than 3 % plus 16

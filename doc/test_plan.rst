@@ -993,11 +993,12 @@ and give its measured results.
      - ``search_decim_response``, ``search_pss_gen_replicas``,
        ``search_pss_planted``, ``search_noise_only``,
        ``search_dr7_invalid_first_half_frame``, ``search_soft_reset``,
-       ``search_pss_wrap``, ``search_pss_side_peaks``
-     - Decimator response, replicas, metric, hypotheses and peak list
-       against the model, invalid windows in the first half-frame, soft
-       reset, cells at the half-frame wrap, side peaks of a strong cell
-       removed while a cell 9 dB weaker on another root keeps its entry
+       ``search_pss_wrap``, ``search_pss_side_peaks``, ``search_pss_band``
+     - Decimator response with the band stage, replicas, metric, hypotheses
+       and peak list against the model, invalid windows in the first
+       half-frame, soft reset, cells at the half-frame wrap, side peaks of a
+       strong cell removed while a cell 9 dB weaker on another root keeps its
+       entry, the metric behind the band stage at 20 MHz
    * - FFT
      - ``fft_sqnr``, ``fft_mixed``, ``fft_exponent``, ``fft_latency``,
        ``fft_tag``, ``fft_reset``

@@ -87,7 +87,8 @@ changes. Three units missed 2,659 ps alone: the channel estimator by 77.1 ps
 prefix bias product) and the FFT by 24.9 ps (a partial product of the radix-3
 multiplier). No other unit had less than 300 ps of slack at 2,959 ps alone.
 The figures of the SSS detector, the window reader and the window scheduler
-include their changes below. After the changes below, the same run over these
+include their changes below, and those of the search decimator its band stage
+(``make synth-unit UNIT=hoh_search_decim`` at both periods). After the changes below, the same run over these
 three units and the equalizer gives the channel estimator +773.0 ps at 2,659 ps and +998.0 ps at
 2,959 ps, and the FFT +67.8 ps and +367.8 ps. The CP correlator misses
 2,659 ps by 138.8 ps (+161.2 ps at 2,959 ps), because the join of the bias
@@ -174,10 +175,10 @@ equalizer gives +570.6 ps and +870.6 ps after its changes.
      - 5
      - 1
    * - ``hoh_search_decim``
-     - +1,264.0
-     - +1,489.0
-     - 24,775
-     - 3,789
+     - +1,288.0
+     - +1,513.0
+     - 31,216
+     - 4,785
    * - ``hoh_sss_detect``
      - +947.0
      - +1,172.0

@@ -64,12 +64,16 @@ sums of the tracking-loop manual. What works at the top level:
   (`ctrl_confirm_carriers`, `ctrl_confirm_owed`, `ctrl_cp_symbols`); the seed-1 acquisition
   pair, which had failed on one carrier when both confirmed at once, gives both trials right
   by 17.2 ms (`top_target_acquisition`);
-- the search sums two half-frames a cycle at reset with a detection threshold of 0x2000, set
+- the search sums two half-frames a cycle at reset with a detection threshold of 0x1D80, set
   from the noise-only maxima of the reference model, and the peak list holds 24 candidates,
   drops a same-root peak within 128 positions of one more than four times larger, and hands
-  the best 16 to the cell control (`search_pss_side_peaks`); three equal aligned sectors at
-  1.4 MHz are all confirmed with the right identities at these settings (`make
-  test-top_sectors_1m4`, outside CI for its 12.5 million cycles);
+  the best 16 to the cell control (`search_pss_side_peaks`); from 3 to 20 MHz a band stage
+  after the last halfband keeps the data subcarriers out of the window energy, and the metric
+  behind it is referred to the noise it passes, so one threshold serves every bandwidth
+  (`search_decim_response`, `search_pss_band`); three equal aligned sectors at 1.4 MHz were
+  all confirmed with the right identities at two half-frames and the earlier threshold of
+  0x2000 (`make test-top_sectors_1m4`, outside CI for its 12.5 million cycles, not rerun at
+  0x1D80);
 - at 15 MHz the post-FFT common phase follows continuous time across the 48-bit index wrap,
   which is not a multiple of 1,536 (`post_wrap`, `sched_loop_cmd_wrap_window`, and the
   receiver's `make test-top_rx_evm_sinr_wrap`);
@@ -231,7 +235,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
 | First records of a TDD cell found by search | on each TDD carrier of the aligned-cell and mixed-carrier runs, the first cell confirmed gives records whose frame start is that of the frame before their `last_index`, released about 8,000 to 9,000 cycles after their due time, and its first two slots carry `NO_MEAS` where the model measures (`top_mixed_carriers`, `top_aligned_1m4`, `top_aligned_20m`); not yet traced to its unit |
 | Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not, and the first-record fault above appears; no wrong identity and no second entry were seen; both ran at four half-frames before the reset became two, and take about 20 million cycles each, which `make test` cannot hold |
-| Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x2000 with full data load, 3 of 24 sectors of three-sector FDD sites and 20 of 36 sectors of two sites 3 dB apart sum below the threshold, because data outside the PSS band adds 3.6 dB to the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
+| Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
 | Weaker cell beside a strong one | the peak list keeps a cell 9 dB below a strong cell on another root, but the strong cell's side peaks on other roots rank above it and take both confirmations of every list (`search_confirm_walk`) |
 | `top_mixed_carriers` (`make measure`) | both cells are found by search and confirmed with the right prefix and duplex at once (20 MHz extended-prefix TDD and 15 MHz FDD); the run fails on the first-record fault above |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |

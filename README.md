@@ -187,7 +187,7 @@ ran on where the design changed after them.
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
-| search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.104 (20 MHz) against the reset `DETECT_THRESHOLD` of 0.125; smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.199 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 21 of 24 at 20 MHz FDD; two sites 3 dB apart at 20 MHz 16 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
+| search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.096 (20 MHz, behind the band stage) against the reset `DETECT_THRESHOLD` of 0x1D80 (0.115); smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.212 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 24 of 24 at 20 MHz FDD, 22 of 24 at 20 MHz TDD with 16 dB backoff; two sites 3 dB apart at 20 MHz 20 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
@@ -205,7 +205,7 @@ ran on where the design changed after them.
 | equalizer against NumPy | fixed-point error 60 to 78 dB below the signal | | `make test-eq_mmse` and the other `eq_*` tests |
 | SSS detection latency | 1,467 to 1,470 cycles for four positions, 459 for one | | `make test-sss_all_candidates` |
 | rotator spurs below the carrier | 106.8 dB | at least 80 dB | `make test-sched_rotator_sfdr` |
-| search decimator | passband within 0.043 dB, aliases at most -60.7 dB | design targets 0.05 dB and 50 dB | `make test-search_decim_response` |
+| search decimator | passband within 0.023 dB, aliases at most -60.7 dB, band stage at most -47.9 dB from 0.7 MHz | design targets 0.05 dB, 50 dB and 40 dB | `make test-search_decim_response` |
 | measurement burst of 16 aligned cells into the loops | served in 1,634 cycles (at most 102 a measurement) against 86,528 before any cell can send again | no refusal | `make test-meas_aligned_burst` |
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack -99.9 ps at eight endpoints in the cell control, total -392 ps; the run before, +18.1 ps (met) | met in two runs in a row | `make synth-build-scanner SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack -86.2 ps at one endpoint (equalizer reader's exp2 table, changed after the run and not yet timed); best run -62.9 ps | met in two runs in a row | `make synth-build-receiver SYNTH_EFFORT=medium` |

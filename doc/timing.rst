@@ -89,6 +89,8 @@ changes. Every unit meets 2,659 ps alone. The least slack is in the
 CP correlator (+153.7 ps, a cross sum of its sliding window) and the FFT
 (+156.1 ps, a read enable of the reorder buffer's macros), and no unit has less
 than 300 ps of slack at 2,959 ps alone.
+The search decimator's row includes its band stage, from ``make synth-unit
+UNIT=hoh_search_decim`` at both periods after it was added.
 
 .. list-table:: Units alone, ``make synth-unit SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -170,10 +172,10 @@ than 300 ps of slack at 2,959 ps alone.
      - 5
      - 1
    * - ``hoh_search_decim``
-     - +1,264.0
-     - +1,489.0
-     - 24,775
-     - 3,789
+     - +1,288.0
+     - +1,513.0
+     - 31,216
+     - 4,785
    * - ``hoh_sss_detect``
      - +924.0
      - +1,149.0

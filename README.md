@@ -63,13 +63,17 @@ sums of the tracking-loop manual. What works at the top level:
   occurrence to the other carrier is owed the next grant, with the waits bounded by a checker
   (`ctrl_confirm_carriers`, `ctrl_confirm_owed`, `ctrl_cp_symbols`); the seed-1 acquisition
   pair, which had failed on one carrier when both confirmed at once, gives both trials right
-  by 21.4 ms (`top_target_acquisition`);
-- the search sums two half-frames a cycle at reset with a detection threshold of 0x2000, set
+  by 21.4 ms at eight CP symbols and the threshold of 0x2000 (`top_target_acquisition`);
+- the search sums two half-frames a cycle at reset with a detection threshold of 0x1D80, set
   from the noise-only maxima of the reference model, and the peak list holds 24 candidates,
   drops a same-root peak within 128 positions of one more than four times larger, and hands
-  the best 16 to the cell control (`search_pss_side_peaks`); three equal aligned sectors at
-  1.4 MHz are all confirmed with the right identities at these settings (`make
-  test-top_sectors_1m4`, outside CI for its 12.5 million cycles);
+  the best 16 to the cell control (`search_pss_side_peaks`); from 3 to 20 MHz a band stage
+  after the last halfband keeps the data subcarriers out of the window energy, and the metric
+  behind it is referred to the noise it passes, so one threshold serves every bandwidth
+  (`search_decim_response`, `search_pss_band`); three equal aligned sectors at 1.4 MHz were
+  all confirmed with the right identities at two half-frames and the earlier threshold of
+  0x2000 (`make test-top_sectors_1m4`, outside CI for its 12.5 million cycles, not rerun at
+  0x1D80);
 - the cell control confirms peaks within N samples of a held entry of their root, mostly the
   delay-Doppler ridge of a strong cell, only after the other peaks of a list, so that a cell
   9 dB below a strong one on another root at the same timing gets a confirmation, whether the
@@ -194,7 +198,7 @@ ran on where the design changed after them.
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
-| search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.104 (20 MHz) against the reset `DETECT_THRESHOLD` of 0.125; smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.199 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 21 of 24 at 20 MHz FDD; two sites 3 dB apart at 20 MHz 16 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
+| search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.096 (20 MHz, behind the band stage) against the reset `DETECT_THRESHOLD` of 0x1D80 (0.115); smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.212 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 24 of 24 at 20 MHz FDD, 22 of 24 at 20 MHz TDD with 16 dB backoff; two sites 3 dB apart at 20 MHz 20 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
@@ -212,7 +216,7 @@ ran on where the design changed after them.
 | equalizer against NumPy | fixed-point error 60 to 78 dB below the signal | | `make test-eq_mmse` and the other `eq_*` tests |
 | SSS detection latency | 1,468 to 1,471 cycles for four positions, 460 for one | | `make test-sss_all_candidates` |
 | rotator spurs below the carrier | 106.8 dB | at least 80 dB | `make test-sched_rotator_sfdr` |
-| search decimator | passband within 0.043 dB, aliases at most -60.7 dB | design targets 0.05 dB and 50 dB | `make test-search_decim_response` |
+| search decimator | passband within 0.023 dB, aliases at most -60.7 dB, band stage at most -47.9 dB from 0.7 MHz | design targets 0.05 dB, 50 dB and 40 dB | `make test-search_decim_response` |
 | measurement burst of 16 aligned cells into the loops | served in 1,634 cycles (at most 102 a measurement) against 86,528 before any cell can send again | no refusal | `make test-meas_aligned_burst` |
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack +59.7 ps, no failing endpoint; the run before, +36.1 ps | met in two runs in a row | `make synth-build-scanner SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack +25.8 ps, no failing endpoint; the runs before, +53.8 and +59.9 ps | met in two runs in a row | `make synth-build-receiver SYNTH_EFFORT=medium` |
@@ -243,7 +247,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
 | Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not; no wrong identity and no second entry were seen; the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since fixed in the frame loaded into the loops (`ctrl_load_frame_tdd`), after which `top_aligned_1m4` at the reset two half-frames (13.9 million cycles) has every record's frame, slot and latency exact and one sector record 1.8 dB above the model's power; `top_aligned_20m` ran at four half-frames and has not been repeated; both ran before ridge peaks of a held cell were confirmed last, and both are too long for `make test` |
-| Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x2000 with full data load, 3 of 24 sectors of three-sector FDD sites and 20 of 36 sectors of two sites 3 dB apart sum below the threshold, because data outside the PSS band adds 3.6 dB to the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
+| Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |

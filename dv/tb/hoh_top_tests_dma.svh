@@ -30,6 +30,8 @@ class hoh_test_short extends hoh_top_test;
   bit keep_error_raised = 1'b0;
   bit both_carriers = 1'b0;
   bit carrier1_runs = 1'b0;
+  int unsigned ring_service_every = 1;
+  int unsigned record_irqs = 0;
   logic [31:0] irq_last;
   longint irq_first_cycle[int unsigned];
   bit watch_active;
@@ -92,7 +94,9 @@ class hoh_test_short extends hoh_top_test;
         env.firmware.irq_seen[n] = env.firmware.irq_seen.exists(n) ? env.firmware.irq_seen[n] + 1 : 1;
         if (!irq_first_cycle.exists(n)) irq_first_cycle[n] = now();
       end
-    if ((status & (HOH_IRQ_RECORD | HOH_IRQ_RING_FULL)) && !hold_ring) env.firmware.service_ring();
+    if (status & HOH_IRQ_RECORD) record_irqs++;
+    if (!hold_ring && ((status & HOH_IRQ_RING_FULL) || ((status & HOH_IRQ_RECORD) && record_irqs % ring_service_every == 0)))
+      env.firmware.service_ring();
     if ((status & HOH_IRQ_DMA_ERROR) && !hold_error) begin
       env.scoreboard.process();
       env.bus.write_ok(HOH_RING_CLEAR, HOH_RING_CLEAR_ERROR);
@@ -237,20 +241,16 @@ class hoh_test_short extends hoh_top_test;
                                       write_cycle + 1, (env.drivers[2 * c].accepted.size() > taken)
                                       ? env.drivers[2 * c].accepted[taken].cycle : -1, b_cycle)));
   endtask
-endclass
 
-// Two record bursts get an error response (SLVERR, then DECERR). Each stops the ring until the
-// firmware clears it, and records released meanwhile are dropped. Then the ring is disabled for a
-// slot and enabled again from slot 0.
-class hoh_test_dma_error extends hoh_test_short;
-  function new(hoh_env env);
-    super.new(env);
-  endfunction
-
-  virtual function void configure();
-    env.memory.error_at[1] = AXI_SLVERR;
-    env.memory.error_at[3] = AXI_DECERR;
-  endfunction
+  task require_dma_error();
+    hoh_tb_log::require("dma_error_irq");
+    hoh_tb_log::require("dma_stop_status");
+    hoh_tb_log::require("dma_stop_quiet");
+    hoh_tb_log::require("dma_stop_drops");
+    hoh_tb_log::require("dma_resume");
+    hoh_tb_log::require("ring_disable_drops");
+    hoh_tb_log::require("ring_enable_pointers");
+  endtask
 
   // the ring right after an error response
   task check_stopped(hoh_axi_resp_e resp, int unsigned stop_drops);
@@ -277,31 +277,29 @@ class hoh_test_dma_error extends hoh_test_short;
     expect_field(HOH_RING_STATUS, HOH_RING_STATUS_STOPPED, HOH_RING_STATUS_STOPPED, "dma_stop_status", "after W1C");
   endtask
 
-  virtual task body();
+  // SLVERR on the second record burst from here, left stopped over two releases, then DECERR on the
+  // fourth, then the ring disabled and enabled again. Burst numbers count from the phase start.
+  task dma_error_phase();
     logic [31:0] seq_at_stop;
     logic [31:0] seq_now;
     logic [31:0] stop_drops;
+    logic [31:0] stop_drops_before;
     logic [31:0] data;
+    int unsigned first;
+    int unsigned ring_start;
     int unsigned bursts;
-    hoh_tb_log::require("dma_error_irq");
-    hoh_tb_log::require("dma_stop_status");
-    hoh_tb_log::require("dma_stop_quiet");
-    hoh_tb_log::require("dma_stop_drops");
-    hoh_tb_log::require("dma_resume");
-    hoh_tb_log::require("ring_disable_drops");
-    hoh_tb_log::require("ring_enable_pointers");
-    hoh_tb_log::require("record_drops");
-    hoh_tb_log::require("record_latency");
-    hoh_tb_log::require("model_frame_start");
-    bring_up_carriers();
-    seed_planted_cells();
+    first = env.memory.bursts.size();
+    ring_start = env.scoreboard.ring_wr;
+    read(HOH_RING_STOP_DROPS, stop_drops_before);
+    env.memory.error_at[first + 1] = AXI_SLVERR;
+    env.memory.error_at[first + 3] = AXI_DECERR;
 
     // SLVERR on the second record, left stopped for two releases
     hold_error = 1'b1;
     keep_error_raised = 1'b1;
-    service(now() + 6 * slot_cycles(), 2);
-    if (!hoh_tb_log::check(env.memory.bursts.size() == 2, "dma_stop_status", "no second record burst")) return;
-    check_stopped(AXI_SLVERR, 1);
+    service(now() + 6 * slot_cycles(), first + 2);
+    if (!hoh_tb_log::check(env.memory.bursts.size() == first + 2, "dma_stop_status", "no second record burst")) return;
+    check_stopped(AXI_SLVERR, stop_drops_before + 1);
     read(HOH_SEQ_NEXT, seq_at_stop);
     bursts = env.memory.bursts.size();
     service_slots(2.3);
@@ -311,9 +309,9 @@ class hoh_test_dma_error extends hoh_test_short;
       hoh_tb_log::note($sformatf("DMA_ERROR first seen by the interrupt service in cycle %0d", irq_first_cycle[2]));
     read(HOH_SEQ_NEXT, seq_now);
     read(HOH_RING_STOP_DROPS, stop_drops);
-    void'(hoh_tb_log::check(seq_now - seq_at_stop >= 2 && stop_drops == 1 + seq_now - seq_at_stop, "dma_stop_drops",
-                            $sformatf("%0d records released while stopped, RING_STOP_DROPS %0d", seq_now - seq_at_stop,
-                                      stop_drops)));
+    void'(hoh_tb_log::check(seq_now - seq_at_stop >= 2 && stop_drops - stop_drops_before == 1 + seq_now - seq_at_stop,
+                            "dma_stop_drops", $sformatf("%0d records released while stopped, RING_STOP_DROPS %0d",
+                                                        seq_now - seq_at_stop, stop_drops)));
     expect_field(HOH_RING_STATUS, HOH_RING_STATUS_STOPPED, HOH_RING_STATUS_STOPPED, "dma_stop_status", "before the clear");
 
     // clear, and the next record goes to the slot the errored one would have taken
@@ -321,20 +319,20 @@ class hoh_test_dma_error extends hoh_test_short;
     expect_field(HOH_RING_STATUS, HOH_RING_STATUS_STOPPED, 0, "dma_resume", "after RING_CLEAR");
     service(now() + 2 * slot_cycles(), bursts + 1);
     void'(hoh_tb_log::check(env.memory.bursts.size() == bursts + 1 && env.memory.bursts[bursts].resp == AXI_OKAY
-                            && env.scoreboard.ring_wr == 2, "dma_resume",
+                            && env.scoreboard.ring_wr == (ring_start + 2) % env.firmware.ring_size, "dma_resume",
                             $sformatf("%0d bursts after the clear, ring at %0d", env.memory.bursts.size() - bursts,
                                       env.scoreboard.ring_wr)));
 
     // DECERR on the next record, cleared at once
-    service(now() + 2 * slot_cycles(), 4);
-    if (!hoh_tb_log::check(env.memory.bursts.size() == 4, "dma_stop_status", "no fourth record burst")) return;
+    service(now() + 2 * slot_cycles(), first + 4);
+    if (!hoh_tb_log::check(env.memory.bursts.size() == first + 4, "dma_stop_status", "no fourth record burst")) return;
     check_stopped(AXI_DECERR, stop_drops + 1);
     env.bus.write_ok(HOH_RING_CLEAR, HOH_RING_CLEAR_ERROR);
     hold_error = 1'b0;
     keep_error_raised = 1'b0;
-    service(now() + 2 * slot_cycles(), 5);
-    void'(hoh_tb_log::check(env.memory.bursts.size() == 5 && env.memory.bursts[4].resp == AXI_OKAY, "dma_resume",
-                            "no record after the second clear"));
+    service(now() + 2 * slot_cycles(), first + 5);
+    void'(hoh_tb_log::check(env.memory.bursts.size() == first + 5 && env.memory.bursts[first + 4].resp == AXI_OKAY,
+                            "dma_resume", "no record after the second clear"));
 
     // the ring base and size are fixed while enabled; disabling drops records as stopped
     env.bus.expect_write_slverr(HOH_RING_SIZE, 8);
@@ -354,6 +352,240 @@ class hoh_test_dma_error extends hoh_test_short;
     env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
     expect_field(HOH_RING_WR, '1, 0, "ring_enable_pointers", "RING_WR after enable");
     expect_field(HOH_RING_RD, '1, 0, "ring_enable_pointers", "RING_RD after enable");
+  endtask
+
+  task require_ring_full();
+    hoh_tb_log::require("ring_full_status");
+    hoh_tb_log::require("ring_full_drops");
+    hoh_tb_log::require("ring_full_irq");
+    hoh_tb_log::require("ring_rd_range");
+    hoh_tb_log::require("ring_wrap");
+    hoh_tb_log::require("ring_contents");
+  endtask
+
+  // A ring of four slots, just enabled, is left unread until full and one record is dropped, then
+  // one slot is read, so the next record takes slot 3 and the write pointer wraps to 0.
+  task ring_full_phase();
+    logic [31:0] full_drops;
+    int unsigned first;
+    first = env.memory.bursts.size();
+    read(HOH_RING_FULL_DROPS, full_drops);
+
+    // three records fill the four slots
+    hold_ring = 1'b1;
+    service(now() + 6 * slot_cycles(), first + 3);
+    expect_field(HOH_RING_WR, '1, 3, "ring_full_status", "RING_WR with three records");
+    expect_field(HOH_RING_STATUS, HOH_RING_STATUS_FULL, HOH_RING_STATUS_FULL, "ring_full_status", "three records unread");
+    env.firmware.irq_seen.delete(1);
+    service_slots(1.3);
+    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(1), "ring_full_irq", "no RING_FULL interrupt"));
+    void'(hoh_tb_log::check(env.memory.bursts.size() == first + 3, "ring_full_drops", "a burst into the full ring"));
+    expect_field(HOH_RING_FULL_DROPS, '1, full_drops + 1, "ring_full_drops", "one record released into the full ring");
+
+    // a read pointer outside the ring is refused
+    env.bus.expect_write_slverr(HOH_RING_RD, 4);
+    expect_field(HOH_RING_RD, '1, 0, "ring_rd_range", "RING_RD after a refused write");
+
+    // one slot read, so the next record takes slot 3 and the pointer wraps to 0
+    env.scoreboard.consume(0);
+    env.firmware.ring_rd = 1;
+    env.bus.write_ok(HOH_RING_RD, 1);
+    expect_field(HOH_RING_STATUS, HOH_RING_STATUS_FULL, 0, "ring_full_status", "one slot free");
+    service(now() + 2 * slot_cycles(), first + 4);
+    expect_field(HOH_RING_WR, '1, 0, "ring_wrap", "RING_WR after slot 3");
+    void'(hoh_tb_log::check(env.memory.bursts.size() == first + 4
+                            && env.memory.bursts[first + 3].address == env.firmware.ring_base + 3 * 64,
+                            "ring_wrap", "the record after the read did not go to slot 3"));
+    service_slots(1.2);
+    expect_field(HOH_RING_FULL_DROPS, '1, full_drops + 2, "ring_full_drops", "the ring full again");
+
+    // normal service for the rest
+    hold_ring = 1'b0;
+    env.firmware.service_ring();
+  endtask
+
+  task require_snapshot();
+    hoh_tb_log::require("snapshot_taps");
+    hoh_tb_log::require("snapshot_header");
+    hoh_tb_log::require("snapshot_after_record");
+    hoh_tb_log::require("snapshot_dropped_record");
+    hoh_tb_log::require("snapshot_done");
+    hoh_tb_log::require("snapshot_busy_slverr");
+    hoh_tb_log::require("snapshot_cancel");
+    hoh_tb_log::require("snapshot_irq");
+  endtask
+
+  function bit load_snapshots();
+    env.scoreboard.snapshots = new();
+    return env.scoreboard.snapshots.load({env.folder, "/snapshots_c0.txt"});
+  endfunction
+
+  task setup_before_start();
+    env.firmware.identify();
+    env.firmware.wait_replicas();
+    env.firmware.load_sync_tables();
+    env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
+    env.firmware.setup_irq();
+  endtask
+
+  // a request runs to DONE or CANCELLED and raises the interrupt either way
+  task wait_snapshot(longint limit, output logic [31:0] status);
+    longint deadline;
+    deadline = now() + limit;
+    env.firmware.irq_seen.delete(3);
+    while (now() < deadline && !env.firmware.irq_seen.exists(3)) service(now() + 256);
+    read(HOH_SNAP_STATUS, status);
+    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(3), "snapshot_irq",
+                            $sformatf("no SNAPSHOT interrupt by cycle %0d, SNAP_STATUS 0x%x", now(), status)));
+  endtask
+
+  task request_snapshot(int unsigned cell_number);
+    env.firmware.request_snapshot(cell_number, 40'h00_8000_0000);
+  endtask
+
+  // A request right after a record burst captures the next slot, whose record is the next burst.
+  task after_record();
+    int unsigned bursts;
+    bursts = env.memory.bursts.size();
+    service(now() + 2 * slot_cycles(), bursts + 1);
+  endtask
+
+  task expect_cancel(string what, logic [31:0] status);
+    void'(hoh_tb_log::check(status == HOH_SNAP_STATUS_CANCELLED, "snapshot_cancel",
+                            $sformatf("%s: SNAP_STATUS 0x%x", what, status)));
+    env.scoreboard.snap_armed = 1'b0;
+  endtask
+
+  // a request while carrier 0 is not active cancels at once
+  task snapshot_inactive();
+    logic [31:0] status;
+    request_snapshot(0);
+    wait_snapshot(1000, status);
+    expect_cancel("carrier not active", status);
+  endtask
+
+  // Snapshots of cell 0 after a record, with the ring full, and each cancellation, on a ring of four.
+  task snapshot_phase();
+    logic [31:0] status;
+    int unsigned bursts;
+    int unsigned checked;
+    int unsigned gen;
+    int unsigned state;
+    int unsigned result;
+    int unsigned reason;
+    int slverr_before;
+    checked = env.scoreboard.snapshots_checked;
+
+    // the next measured slot, in order after its record
+    service_slots(1.2);
+    after_record();
+    request_snapshot(0);
+    slverr_before = hoh_tb_log::count("axil_slverr");
+    env.bus.expect_write_slverr(HOH_SNAP_ADDR_LO, 32'h9000_0000);
+    env.bus.expect_write_slverr(HOH_SNAP_CTRL, 1);
+    env.bus.expect_write_slverr(HOH_SNAP_REQ, HOH_SNAP_REQ_REQUEST);
+    void'(hoh_tb_log::check(hoh_tb_log::count("axil_slverr") >= slverr_before + 3, "snapshot_busy_slverr",
+                            "writes while busy accepted"));
+    wait_snapshot(2 * slot_cycles(), status);
+    void'(hoh_tb_log::check(status == HOH_SNAP_STATUS_DONE && !env.scoreboard.snap_armed
+                            && env.scoreboard.snapshots_checked == checked + 1,
+                            "snapshot_done", $sformatf("SNAP_STATUS 0x%x, %0d parts", status, env.scoreboard.snap_bursts)));
+
+    // a full ring drops the record but not its snapshot
+    hold_ring = 1'b1;
+    env.firmware.service_ring();
+    bursts = env.memory.bursts.size();
+    service(now() + 5 * slot_cycles(), bursts + env.firmware.ring_size - 1);
+    request_snapshot(0);
+    env.scoreboard.snap_record_dropped = 1'b1;
+    wait_snapshot(2 * slot_cycles(), status);
+    void'(hoh_tb_log::check(status == HOH_SNAP_STATUS_DONE && env.scoreboard.snapshots_checked == checked + 2,
+                            "snapshot_done", $sformatf("with the ring full: SNAP_STATUS 0x%x", status)));
+    hold_ring = 1'b0;
+    env.firmware.service_ring();
+
+    // an error response to the record's burst cancels and stops the ring
+    after_record();
+    env.memory.error_at[env.memory.burst_count] = AXI_SLVERR;
+    hold_error = 1'b1;
+    request_snapshot(0);
+    wait_snapshot(2 * slot_cycles(), status);
+    expect_cancel("error on the record", status);
+    expect_field(HOH_RING_STATUS, HOH_RING_STATUS_STOPPED, HOH_RING_STATUS_STOPPED, "snapshot_cancel", "ring after the error");
+    env.bus.write_ok(HOH_RING_CLEAR, HOH_RING_CLEAR_ERROR);
+
+    // an error response to the third snapshot burst
+    after_record();
+    env.memory.error_at[env.memory.burst_count + 3] = AXI_SLVERR;
+    request_snapshot(0);
+    wait_snapshot(2 * slot_cycles(), status);
+    expect_cancel("error on a snapshot burst", status);
+    bursts = env.memory.bursts.size();
+    service_slots(0.1);
+    void'(hoh_tb_log::check(env.memory.bursts.size() == bursts, "snapshot_cancel", "bursts after the snapshot error"));
+    env.bus.write_ok(HOH_RING_CLEAR, HOH_RING_CLEAR_ERROR);
+    hold_error = 1'b0;
+
+    // a disabled ring when the record is taken
+    after_record();
+    request_snapshot(0);
+    env.bus.write_ok(HOH_RING_CTRL, 0);
+    wait_snapshot(2 * slot_cycles(), status);
+    expect_cancel("ring disabled", status);
+    env.firmware.service_ring();
+    env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
+
+    // the cell dropped before its record
+    after_record();
+    request_snapshot(0);
+    env.firmware.cell_gen(0, gen, state);
+    env.firmware.command(0, HOH_CMD_DROP, gen, result, reason);
+    void'(hoh_tb_log::check(result == HOH_CMD_RESULT_ACCEPTED, "cell_drop", $sformatf("drop rejected, reason %0d", reason)));
+    wait_snapshot(2 * slot_cycles(), status);
+    expect_cancel("cell dropped", status);
+    service_slots(0.2);
+  endtask
+
+  // AXI4 backpressure on the record bursts and a ring read at every fourth record, so that it fills
+  task backpressure_phase(real slots);
+    int unsigned aw_ready;
+    int unsigned w_ready;
+    int unsigned b_delay;
+    aw_ready = env.memory.aw_ready_percent;
+    w_ready = env.memory.w_ready_percent;
+    b_delay = env.memory.b_delay_max;
+    env.memory.aw_ready_percent = 10;
+    env.memory.w_ready_percent = 20;
+    env.memory.b_delay_max = 2000;
+    ring_service_every = 4;
+    record_irqs = 0;
+    env.firmware.irq_seen.delete(1);
+    service_slots(slots);
+    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(1), "ring_full_irq", "the ring never filled under backpressure"));
+    env.memory.aw_ready_percent = aw_ready;
+    env.memory.w_ready_percent = w_ready;
+    env.memory.b_delay_max = b_delay;
+    ring_service_every = 1;
+    env.firmware.service_ring();
+  endtask
+endclass
+
+// Two record bursts get an error response (SLVERR, then DECERR). Each stops the ring until the
+// firmware clears it, and records released meanwhile are dropped. Then the ring is disabled for a
+// slot and enabled again, with both pointers at 0.
+class hoh_test_dma_error extends hoh_test_short;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    require_dma_error();
+    hoh_tb_log::require("record_drops");
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("model_frame_start");
+    bring_up_carriers();
+    seed_planted_cells();
+    dma_error_phase();
     service_slots(1.5);
     wind_down_now();
   endtask
@@ -371,48 +603,12 @@ class hoh_test_ring_full extends hoh_test_short;
   endfunction
 
   virtual task body();
-    logic [31:0] data;
-    hoh_tb_log::require("ring_full_status");
-    hoh_tb_log::require("ring_full_drops");
-    hoh_tb_log::require("ring_full_irq");
-    hoh_tb_log::require("ring_rd_range");
-    hoh_tb_log::require("ring_wrap");
-    hoh_tb_log::require("ring_contents");
+    require_ring_full();
     hoh_tb_log::require("record_drops");
     hoh_tb_log::require("record_latency");
     bring_up_carriers();
     seed_planted_cells();
-
-    // three records fill the four slots
-    hold_ring = 1'b1;
-    service(now() + 6 * slot_cycles(), 3);
-    expect_field(HOH_RING_WR, '1, 3, "ring_full_status", "RING_WR with three records");
-    expect_field(HOH_RING_STATUS, HOH_RING_STATUS_FULL, HOH_RING_STATUS_FULL, "ring_full_status", "three records unread");
-    env.firmware.irq_seen.delete(1);
-    service_slots(1.3);
-    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(1), "ring_full_irq", "no RING_FULL interrupt"));
-    void'(hoh_tb_log::check(env.memory.bursts.size() == 3, "ring_full_drops", "a burst into the full ring"));
-    expect_field(HOH_RING_FULL_DROPS, '1, 1, "ring_full_drops", "one record released into the full ring");
-
-    // a read pointer outside the ring is refused
-    env.bus.expect_write_slverr(HOH_RING_RD, 4);
-    expect_field(HOH_RING_RD, '1, 0, "ring_rd_range", "RING_RD after a refused write");
-
-    // one slot read, so the next record takes slot 3 and the pointer wraps to 0
-    env.scoreboard.consume(0);
-    env.firmware.ring_rd = 1;
-    env.bus.write_ok(HOH_RING_RD, 1);
-    expect_field(HOH_RING_STATUS, HOH_RING_STATUS_FULL, 0, "ring_full_status", "one slot free");
-    service(now() + 2 * slot_cycles(), 4);
-    expect_field(HOH_RING_WR, '1, 0, "ring_wrap", "RING_WR after slot 3");
-    void'(hoh_tb_log::check(env.memory.bursts.size() == 4 && env.memory.bursts[3].address == env.firmware.ring_base + 3 * 64,
-                            "ring_wrap", "the record after the read did not go to slot 3"));
-    service_slots(1.2);
-    expect_field(HOH_RING_FULL_DROPS, '1, 2, "ring_full_drops", "the ring full again");
-
-    // normal service for the rest
-    hold_ring = 1'b0;
-    env.firmware.service_ring();
+    ring_full_phase();
     service_slots(2.2);
     void'(hoh_tb_log::check(env.memory.bursts.size() >= 6, "ring_full_status", "no records after the ring was read"));
     wind_down_now();
@@ -421,8 +617,6 @@ endclass
 
 // Snapshots of the tracked cell checked tap by tap against the model, and each cancellation case.
 class hoh_test_snapshot extends hoh_test_short;
-  longint unsigned snap_address = 40'h00_8000_0000;
-
   function new(hoh_env env);
     super.new(env);
   endfunction
@@ -431,135 +625,61 @@ class hoh_test_snapshot extends hoh_test_short;
     env.firmware.ring_size = 4;
   endfunction
 
-  // a request runs to DONE or CANCELLED and raises the interrupt either way
-  task wait_snapshot(longint limit, output logic [31:0] status);
-    longint deadline;
-    deadline = now() + limit;
-    env.firmware.irq_seen.delete(3);
-    while (now() < deadline && !env.firmware.irq_seen.exists(3)) service(now() + 256);
-    read(HOH_SNAP_STATUS, status);
-    void'(hoh_tb_log::check(env.firmware.irq_seen.exists(3), "snapshot_irq",
-                            $sformatf("no SNAPSHOT interrupt by cycle %0d, SNAP_STATUS 0x%x", now(), status)));
-  endtask
-
-  task request(int unsigned cell_number);
-    env.firmware.request_snapshot(cell_number, snap_address);
-  endtask
-
-  // A request right after a record burst captures the next slot, whose record is the next burst.
-  task after_record();
-    int unsigned bursts;
-    bursts = env.memory.bursts.size();
-    service(now() + 2 * slot_cycles(), bursts + 1);
-  endtask
-
-  task expect_cancel(string what, logic [31:0] status);
-    void'(hoh_tb_log::check(status == HOH_SNAP_STATUS_CANCELLED, "snapshot_cancel",
-                            $sformatf("%s: SNAP_STATUS 0x%x", what, status)));
-    env.scoreboard.snap_armed = 1'b0;
-  endtask
-
   virtual task body();
-    logic [31:0] status;
-    int unsigned bursts;
-    int unsigned gen;
-    int unsigned state;
-    int unsigned result;
-    int unsigned reason;
-    hoh_tb_log::require("snapshot_taps");
-    hoh_tb_log::require("snapshot_header");
-    hoh_tb_log::require("snapshot_after_record");
-    hoh_tb_log::require("snapshot_dropped_record");
-    hoh_tb_log::require("snapshot_done");
-    hoh_tb_log::require("snapshot_busy_slverr");
-    hoh_tb_log::require("snapshot_cancel");
-    hoh_tb_log::require("snapshot_irq");
+    require_snapshot();
     hoh_tb_log::require("record_drops");
-    env.scoreboard.snapshots = new();
-    if (!env.scoreboard.snapshots.load({env.folder, "/snapshots_c0.txt"})) return;
-
-    env.firmware.identify();
-    env.firmware.wait_replicas();
-    env.firmware.load_sync_tables();
-    env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
-    env.firmware.setup_irq();
-
-    // a carrier that is not active cancels at once
-    request(0);
-    wait_snapshot(1000, status);
-    expect_cancel("carrier not active", status);
+    if (!load_snapshots()) return;
+    setup_before_start();
+    snapshot_inactive();
     start_carriers();
     seed_planted_cells();
-
-    // the next measured slot, in order after its record
-    service_slots(1.2);
-    after_record();
-    request(0);
-    env.bus.expect_write_slverr(HOH_SNAP_ADDR_LO, 32'h9000_0000);
-    env.bus.expect_write_slverr(HOH_SNAP_CTRL, 1);
-    env.bus.expect_write_slverr(HOH_SNAP_REQ, HOH_SNAP_REQ_REQUEST);
-    void'(hoh_tb_log::check(hoh_tb_log::count("axil_slverr") >= 3, "snapshot_busy_slverr", "writes while busy accepted"));
-    wait_snapshot(2 * slot_cycles(), status);
-    void'(hoh_tb_log::check(status == HOH_SNAP_STATUS_DONE && !env.scoreboard.snap_armed && env.scoreboard.snapshots_checked == 1,
-                            "snapshot_done", $sformatf("SNAP_STATUS 0x%x, %0d parts", status, env.scoreboard.snap_bursts)));
-
-    // a full ring drops the record but not its snapshot
-    hold_ring = 1'b1;
-    env.firmware.service_ring();
-    bursts = env.memory.bursts.size();
-    service(now() + 5 * slot_cycles(), bursts + env.firmware.ring_size - 1);
-    request(0);
-    env.scoreboard.snap_record_dropped = 1'b1;
-    wait_snapshot(2 * slot_cycles(), status);
-    void'(hoh_tb_log::check(status == HOH_SNAP_STATUS_DONE && env.scoreboard.snapshots_checked == 2, "snapshot_done",
-                            $sformatf("with the ring full: SNAP_STATUS 0x%x", status)));
-    hold_ring = 1'b0;
-    env.firmware.service_ring();
-
-    // an error response to the record's burst cancels and stops the ring
-    after_record();
-    env.memory.error_at[env.memory.burst_count] = AXI_SLVERR;
-    hold_error = 1'b1;
-    request(0);
-    wait_snapshot(2 * slot_cycles(), status);
-    expect_cancel("error on the record", status);
-    expect_field(HOH_RING_STATUS, HOH_RING_STATUS_STOPPED, HOH_RING_STATUS_STOPPED, "snapshot_cancel", "ring after the error");
-    env.bus.write_ok(HOH_RING_CLEAR, HOH_RING_CLEAR_ERROR);
-
-    // an error response to the third snapshot burst
-    after_record();
-    env.memory.error_at[env.memory.burst_count + 3] = AXI_SLVERR;
-    request(0);
-    wait_snapshot(2 * slot_cycles(), status);
-    expect_cancel("error on a snapshot burst", status);
-    bursts = env.memory.bursts.size();
-    service_slots(0.1);
-    void'(hoh_tb_log::check(env.memory.bursts.size() == bursts, "snapshot_cancel", "bursts after the snapshot error"));
-    env.bus.write_ok(HOH_RING_CLEAR, HOH_RING_CLEAR_ERROR);
-    hold_error = 1'b0;
-
-    // a disabled ring when the record is taken
-    after_record();
-    request(0);
-    env.bus.write_ok(HOH_RING_CTRL, 0);
-    wait_snapshot(2 * slot_cycles(), status);
-    expect_cancel("ring disabled", status);
-    env.firmware.service_ring();
-    env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
-
-    // the cell dropped before its record
-    after_record();
-    request(0);
-    env.firmware.cell_gen(0, gen, state);
-    env.firmware.command(0, HOH_CMD_DROP, gen, result, reason);
-    void'(hoh_tb_log::check(result == HOH_CMD_RESULT_ACCEPTED, "cell_drop", $sformatf("drop rejected, reason %0d", reason)));
-    wait_snapshot(2 * slot_cycles(), status);
-    expect_cancel("cell dropped", status);
-    service_slots(0.2);
+    snapshot_phase();
     wind_down_now();
   endtask
 endclass
 
+
+// The DMA and ring cases in one run of three frames on a ring of four: error responses, ring full
+// and wrap, AXI4 backpressure, then the snapshots, whose last case drops the cell.
+class hoh_scn_dma_ring extends hoh_scn_short;
+  constraint c_frames { frames == 3; }
+endclass
+
+class hoh_test_dma_ring extends hoh_test_short;
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_dma_ring scenario;
+    scenario = new();
+    return scenario;
+  endfunction
+
+  virtual function void configure();
+    env.firmware.ring_size = 4;
+  endfunction
+
+  virtual task body();
+    require_dma_error();
+    require_ring_full();
+    require_snapshot();
+    hoh_tb_log::require("ring_unread_slot");
+    hoh_tb_log::require("record_drops");
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("model_frame_start");
+    if (!load_snapshots()) return;
+    setup_before_start();
+    snapshot_inactive();
+    start_carriers();
+    seed_planted_cells();
+    dma_error_phase();
+    ring_full_phase();
+    backpressure_phase(6.0);
+    snapshot_phase();
+    wind_down_now();
+  endtask
+endclass
 
 // every interrupt source that a seeded scanner can raise, masked and enabled, with W1C
 class hoh_scn_irq extends hoh_scn_short;
@@ -804,7 +924,12 @@ function automatic hoh_top_test hoh_make_test_dma(string name, hoh_env env);
   hoh_test_snapshot snapshot;
   hoh_test_irq irq;
   hoh_test_soft_reset_each soft_reset;
+  hoh_test_dma_ring dma_ring;
   case (name)
+    "top_dma_ring": begin
+      dma_ring = new(env);
+      return dma_ring;
+    end
     "top_irq": begin
       irq = new(env);
       return irq;

@@ -17,6 +17,7 @@ sim_tool = $(or $(SIMULATOR),$(SIMULATOR_$(patsubst %_scenario,%,$(1))),$(if $(f
 # main simulator under TOP_SIMULATOR=verilator
 SIMULATOR_top_load_spread ?= main
 SIMULATOR_top_soft_reset_load ?= main
+SIMULATOR_top_load_reset ?= main
 SIMULATOR_top_rx_seeded ?= main
 SIM_TIMEOUT ?= 3600
 SIM_RANDOM_START ?=

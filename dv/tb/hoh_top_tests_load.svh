@@ -208,13 +208,7 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
   endfunction
 
   virtual task body();
-    logic [31:0] value;
-    hoh_axi_resp_e resp;
-    longint slot_cycles;
     longint reset_cycle;
-    longint restart_cycle;
-    longint response_cycle;
-    int unsigned records_before;
     hoh_tb_log::require("record_latency");
     hoh_tb_log::require("model_exact");
     hoh_tb_log::require("load_deadline_drops");
@@ -223,22 +217,38 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
     hoh_tb_log::require("reset_tracks_again");
     bring_up();
     seed_load_cells();
-    slot_cycles = longint'(bw_slot_samples(BW_20M)) * bw_cycles_per_sample(BW_20M);
 
     // mid-traffic: after records of both carriers, in the middle of a slot's jobs
-    env.firmware.serve(env.pins.cb.cycle + 2 * slot_cycles + bw_record_latency(BW_20M));
+    env.firmware.serve(env.pins.cb.cycle + 2 * slot_cycles() + bw_record_latency(BW_20M));
+    reset_carrier1(disable_only, reset_cycle);
+    check_deadlines();
+    stop_run();
+    check_unmodelled();
+    check_other_carrier(reset_cycle, env.pins.cb.cycle, disable_only);
+  endtask
+
+  function longint slot_cycles();
+    return longint'(bw_slot_samples(BW_20M)) * bw_cycles_per_sample(BW_20M);
+  endfunction
+
+  // Carrier 1 soft reset or disabled, then started again with its first sample beat and a register
+  // read in the first cycle after the write, and seeded for the frame that follows.
+  task reset_carrier1(bit disable_carrier, output longint reset_cycle);
+    logic [31:0] value;
+    hoh_axi_resp_e resp;
+    longint restart_cycle;
+    longint response_cycle;
     env.scoreboard.process();
-    records_before = env.scoreboard.records.size();
     // A beat presented must stay until taken, so the source stops first and leaves no beat to be
     // taken by the restarted carrier.
     env.drivers[2].stop();
     env.drivers[3].stop();
     while (!env.drivers[2].done() || !env.drivers[3].done()) @(env.pins.cb);
     reset_cycle = env.pins.cb.cycle;
-    if (disable_only) env.firmware.set_ctrl(2'b01, 2'b00);
+    if (disable_carrier) env.firmware.set_ctrl(2'b01, 2'b00);
     else env.firmware.set_ctrl(2'b11, 2'b10);
-    hoh_tb_log::note($sformatf("cycle %0d: carrier 1 %s", reset_cycle, disable_only ? "disabled" : "in soft reset"));
-    env.firmware.serve(env.pins.cb.cycle + slot_cycles / 2);
+    hoh_tb_log::note($sformatf("cycle %0d: carrier 1 %s", reset_cycle, disable_carrier ? "disabled" : "in soft reset"));
+    env.firmware.serve(env.pins.cb.cycle + slot_cycles() / 2);
     env.scoreboard.process();
 
     // carrier 1 again: sample 0 offered and a register read issued in the cycle after the write
@@ -270,11 +280,7 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
 
     // the carrier tracks its cells again from seeds
     restart_seeds();
-    env.firmware.serve(env.pins.cb.cycle + ((slots > 0) ? slots : 3) * slot_cycles + bw_record_latency(BW_20M));
-    check_deadlines();
-    stop_run();
-    check_unmodelled();
-    check_other_carrier(reset_cycle);
+    env.firmware.serve(env.pins.cb.cycle + ((slots > 0) ? slots : 3) * slot_cycles() + bw_record_latency(BW_20M));
   endtask
 
   // seeds of carrier 1 after the restart, for the frame that follows in the replayed waveform
@@ -291,8 +297,8 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
     end
   endtask
 
-  // carrier 0 wrote one record per cell and slot throughout, and carrier 1 records again
-  function void check_other_carrier(longint reset_cycle);
+  // carrier 0 wrote one record per cell and slot throughout, and carrier 1 records again before until_cycle
+  function void check_other_carrier(longint reset_cycle, longint until_cycle, bit disable_carrier);
     int last_slot[int unsigned];
     int unsigned missing;
     int unsigned again;
@@ -302,7 +308,9 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
       hoh_record record;
       record = env.scoreboard.records[n];
       if (record.fields.w0.carrier == 1) begin
-        if (record.aw_first_cycle > reset_cycle + 4 * bw_record_latency(BW_20M) && record.flag(REC_FLAG_TIMING_VALID)) again++;
+        if (record.aw_first_cycle > reset_cycle + 4 * bw_record_latency(BW_20M) && record.aw_first_cycle < until_cycle
+            && record.flag(REC_FLAG_TIMING_VALID))
+          again++;
         continue;
       end
       if (last_slot.exists(record.fields.w0.cell_id) && (last_slot[record.fields.w0.cell_id] + 1) % 20 != record.fields.w0.slot)
@@ -313,7 +321,7 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
                             $sformatf("carrier 0: %0d slots missing from its cells' records", missing)));
     void'(hoh_tb_log::check(again >= 8, "reset_tracks_again",
                             $sformatf("carrier 1: %0d measured records after the restart", again)));
-    hoh_figure($sformatf("%s of one carrier at full load", disable_only ? "disable" : "soft reset"),
+    hoh_figure($sformatf("%s of one carrier at full load", disable_carrier ? "disable" : "soft reset"),
                $sformatf("%0d slots missing on the other carrier, %0d measured records after the restart", missing, again),
                "other carrier undisturbed, the reset carrier tracks again", missing == 0 && again >= 8);
   endfunction
@@ -419,6 +427,51 @@ class hoh_test_late_command extends hoh_test_full_load;
   endtask
 endclass
 
+// Full load with a one-slot occupancy window until every cell has tracked for +slots slots, then
+// carrier 1 soft reset and later disabled, each in mid-traffic, with carrier 0 undisturbed.
+class hoh_test_load_reset extends hoh_test_carrier_reset;
+  function new(hoh_env env);
+    super.new(env, 1'b1);
+  endfunction
+
+  virtual task body();
+    logic [31:0] peak;
+    longint soft_reset_cycle;
+    longint disable_cycle;
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("model_exact");
+    hoh_tb_log::require("load_deadline_drops");
+    hoh_tb_log::require("load_all_tracking");
+    hoh_tb_log::require("load_records");
+    hoh_tb_log::require("reset_other_carrier");
+    hoh_tb_log::require("reset_first_cycle");
+    hoh_tb_log::require("reset_tracks_again");
+    bring_up();
+    if (occupancy_window > 0) env.bus.write_ok(HOH_FFT_WINDOW, occupancy_window);
+    seed_load_cells();
+    fork
+      watch_occupancy();
+    join_none
+    wait_tracking(env.pins.cb.cycle + env.run_cycles());
+    env.firmware.serve(env.pins.cb.cycle + longint'((slots > 0) ? slots : 3) * slot_cycles() + bw_record_latency(BW_20M));
+    check_deadlines();
+    check_load_records();
+    env.bus.read_ok(HOH_FFT_BUSY_PEAK, peak);
+    hoh_figure("full load, spread cells, FFT occupancy",
+               $sformatf("mean %.1f %%, peak %.1f %% over %0d windows (FFT_BUSY_PEAK %0d)",
+                         (busy_windows > 0) ? busy_sum / busy_windows : 0.0, busy_peak, busy_windows, peak),
+               "reported, architecture budget 48.5 %", busy_windows > 0);
+
+    reset_carrier1(1'b0, soft_reset_cycle);
+    reset_carrier1(1'b1, disable_cycle);
+    check_deadlines();
+    stop_run();
+    check_unmodelled();
+    check_other_carrier(soft_reset_cycle, disable_cycle, 1'b0);
+    check_other_carrier(disable_cycle, env.pins.cb.cycle, 1'b1);
+  endtask
+endclass
+
 function automatic hoh_top_test hoh_make_scanner_test(string name, hoh_env env);
   hoh_test_bandwidth bandwidth;
   hoh_test_half_offset half;
@@ -429,7 +482,12 @@ function automatic hoh_top_test hoh_make_scanner_test(string name, hoh_env env);
   hoh_test_same_root same_root;
   hoh_test_mixed_carriers mixed;
   hoh_test_late_command late;
+  hoh_test_load_reset load_reset;
   case (name)
+    "top_load_reset": begin
+      load_reset = new(env);
+      return load_reset;
+    end
     "top_bw_1m4_3m": begin
       bandwidth = new(env, BW_1M4, BW_3M);
       return bandwidth;

@@ -468,10 +468,185 @@ class hoh_test_target_cold extends hoh_top_test_sized;
   endtask
 endclass
 
+// Cold search with an acquisition trial on carrier 0 and a false-cell run on carrier 1, whose
+// PENDING entries are left unanswered. The trial's PENDING entry is answered only after the next
+// peak list of its carrier has been walked, so that list's peak of the cell meets the entry while
+// it is PENDING. The run ends once the trial is judged, the noise has run 20 ms and carrier 0 has
+// no confirmation left. At 0 dB the record SINR straddles the reset LOCK_SINR, so the cell is not
+// waited for to lock.
+class hoh_test_cold_search extends hoh_test_target_cold;
+  longint answer_margin = 337_920;
+  int held_entry = -1;
+  int unsigned held_half_frames;
+  longint answer_cycle = -1;
+  logic [31:0] pending_map_at_answer;
+  int unsigned answered = 0;
+
+  int unsigned confirming = 1;
+
+  function new(hoh_env env);
+    super.new(env);
+  endfunction
+
+  function int unsigned half_frames(logic [31:0] status);
+    return (status >> HOH_CAR_STATUS_HALF_FRAMES_SHIFT) & HOH_CAR_STATUS_HALF_FRAMES_MASK;
+  endfunction
+
+  // The trial's entry is held at PENDING, noise entries are noted as false cells and left alone.
+  task note_pending();
+    logic [31:0] map;
+    logic [31:0] status;
+    hoh_truth_cell planted;
+    env.bus.read_ok(HOH_CELL_PENDING_MAP, map);
+    planted = planted_cell(0);
+    for (int unsigned number = 0; number < 16; number++) begin
+      int unsigned cell_id;
+      if (!map[number]) continue;
+      env.bus.read_ok(env.firmware.cell_reg(number, HOH_CELL_STATUS), status);
+      if ((status & HOH_CELL_STATUS_STATE_MASK) != HOH_CELL_PENDING) continue;
+      cell_id = (status >> HOH_CELL_STATUS_CELL_ID_SHIFT) & HOH_CELL_STATUS_CELL_ID_MASK;
+      if (number / 8 == 1) begin
+        env.firmware.note_unanswered(number);
+        continue;
+      end
+      if (held_entry >= 0 || cell_id != planted.cell_id) continue;
+      held_entry = int'(number);
+      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CAR_STATUS), status);
+      held_half_frames = half_frames(status);
+      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CONFIRM_STARTS), status);
+      hoh_tb_log::note($sformatf("cycle %0d: entry %0d pending with identity %0d, %.2f ms after the first sample, %0d confirmations, held",
+                                 env.pins.cb.cycle, number, cell_id,
+                                 real'(env.pins.cb.cycle - first_sample_cycle(0)) / 337_920.0, status));
+    end
+  endtask
+
+  // A drop of the half-frame count ends the search cycle, and its list is walked well within the margin.
+  task watch_held();
+    logic [31:0] status;
+    logic [31:0] starts;
+    int unsigned result;
+    int unsigned reason;
+    hoh_truth_cell planted;
+    if (answered > 0) begin
+      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CAR_STATUS), status);
+      confirming = (status >> HOH_CAR_STATUS_CONFIRMING_SHIFT) & HOH_CAR_STATUS_CONFIRMING_MASK;
+      return;
+    end
+    if (held_entry < 0) return;
+    if (answer_cycle < 0) begin
+      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CAR_STATUS), status);
+      if (half_frames(status) < held_half_frames) answer_cycle = env.pins.cb.cycle + answer_margin;
+      else held_half_frames = half_frames(status);
+      return;
+    end
+    if (env.pins.cb.cycle < answer_cycle) return;
+    planted = planted_cell(0);
+    env.bus.read_ok(HOH_CELL_PENDING_MAP, pending_map_at_answer);
+    env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CONFIRM_STARTS), starts);
+    env.bus.read_ok(env.firmware.cell_reg(held_entry, HOH_CELL_STATUS), status);
+    env.firmware.load_pilots(held_entry, 0, planted.cell_id);
+    env.firmware.command(held_entry, HOH_CMD_TABLE_READY, (status >> HOH_CELL_STATUS_GEN_SHIFT) & HOH_CELL_STATUS_GEN_MASK,
+                         result, reason);
+    hoh_tb_log::note($sformatf("cycle %0d: entry %0d table-ready after the next search cycle, result %0d reason %0d, %0d confirmations",
+                               env.pins.cb.cycle, held_entry, result, reason, starts));
+    if (result == HOH_CMD_RESULT_ACCEPTED) begin
+      env.scoreboard.entry_cell_id[held_entry] = planted.cell_id;
+      answered++;
+    end
+  endtask
+
+  function bit done();
+    return finished() && answered > 0 && confirming == 0;
+  endfunction
+
+  task serve_search(longint until_cycle);
+    logic [31:0] status;
+    while (env.pins.cb.cycle < until_cycle) begin
+      @(env.pins.cb);
+      if (env.pins.cb.cycle % 20_000 == 0) begin
+        env.scoreboard.process();
+        if (!success[0]) judge(0);
+        watch_held();
+        if (done()) break;
+      end
+      if (env.pins.cb.cycle % 1_000_000 == 0)
+        hoh_tb_log::note($sformatf("cycle %0d: %0d records", env.pins.cb.cycle, env.scoreboard.records.size()));
+      if (!env.pins.cb.irq) continue;
+      env.bus.read_ok(HOH_IRQ_STATUS, status);
+      env.bus.write_ok(HOH_IRQ_STATUS, status);
+      if (status & (HOH_IRQ_RECORD | HOH_IRQ_RING_FULL)) env.firmware.service_ring();
+      if (status & HOH_IRQ_CELL_PENDING) note_pending();
+    end
+    env.scoreboard.process();
+  endtask
+
+  // exactly one entry of carrier 0 holds the planted identity, and the held entry was the only PENDING one
+  task check_single_entry();
+    logic [31:0] status;
+    int unsigned holders;
+    hoh_truth_cell planted;
+    planted = planted_cell(0);
+    holders = 0;
+    for (int unsigned entry = 0; entry < 8; entry++) begin
+      env.bus.read_ok(env.firmware.cell_reg(entry, HOH_CELL_STATUS), status);
+      if ((status & HOH_CELL_STATUS_STATE_MASK) != HOH_CELL_FREE
+          && ((status >> HOH_CELL_STATUS_CELL_ID_SHIFT) & HOH_CELL_STATUS_CELL_ID_MASK) == planted.cell_id)
+        holders++;
+    end
+    void'(hoh_tb_log::check(holders == 1 && answered == 1, "pending_single_entry",
+                            $sformatf("%0d entries hold identity %0d, %0d answered", holders, planted.cell_id, answered)));
+    void'(hoh_tb_log::check($countones(pending_map_at_answer[7:0]) == 1, "pending_one_entry",
+                            $sformatf("CELL_PENDING_MAP 0x%04x after the next search cycle", pending_map_at_answer)));
+  endtask
+
+  virtual task body();
+    hoh_tb_log::require("record_latency");
+    hoh_tb_log::require("truth_identity");
+    hoh_tb_log::require("lock_rule");
+    hoh_tb_log::require("pending_single_entry");
+    hoh_tb_log::require("pending_one_entry");
+    hoh_tb_log::require("target_acquisition");
+    hoh_tb_log::require("target_false_cells");
+    if (!hoh_tb_log::check(trial[0] && !trial[1], "target_acquisition", "+kinds must be TN")) return;
+
+    env.firmware.identify();
+    env.firmware.wait_replicas();
+    env.firmware.load_sync_tables();
+    env.firmware.setup_ring(env.firmware.ring_base, env.firmware.ring_size);
+    env.firmware.setup_irq();
+    for (int c = 0; c < 2; c++) env.start_carrier(c, 1'b1, 2'((1 << (c + 1)) - 1));
+    while (env.sync[0].grid == null || env.sync[1].grid == null) @(env.pins.cb);
+    serve_search(env.pins.cb.cycle + env.run_cycles());
+    check_single_entry();
+    stop_run();
+
+    judge(0);
+    foreach (env.firmware.unanswered[n])
+      if (env.firmware.unanswered[n].cell_number / 8 == 1
+          && env.firmware.unanswered[n].cycle <= first_sample_cycle(1) + NOISE_RUN_CYCLES) begin
+        false_cells[1]++;
+        identities[1] = {identities[1], $sformatf(" %0d", env.firmware.unanswered[n].cell_id)};
+      end
+    hoh_target_figure($sformatf("acquisition trial, 1.4 MHz, %0d dB, seed %0d carrier 0", snr_db, env.scenario.seed),
+                      outcome[0], $sformatf("correct identity and frame timing within 25 ms in %0d of %0d trials",
+                                            ACQUISITION_GOOD, ACQUISITION_TRIALS));
+    void'(hoh_tb_log::check(success[0], "target_acquisition", outcome[0]));
+    void'(hoh_tb_log::check(env.pins.cb.cycle > first_sample_cycle(1) + NOISE_RUN_CYCLES, "target_false_cells",
+                            $sformatf("the run ended in cycle %0d, before 20 ms of noise", env.pins.cb.cycle)));
+    void'(hoh_tb_log::check(false_cells[1] <= FALSE_CELLS_ALLOWED, "target_false_cells",
+                            $sformatf("carrier 1: %0d cells confirmed on noise:%s", false_cells[1], identities[1])));
+    hoh_target_figure($sformatf("false cells, 1.4 MHz noise, seed %0d carrier 1, 20 ms", env.scenario.seed),
+                      $sformatf("%0d confirmed%s", false_cells[1],
+                                (false_cells[1] > 0) ? {" (identities", identities[1], ")"} : ""),
+                      $sformatf("at most %0d over %0d runs of 20 ms", FALSE_CELLS_ALLOWED, FALSE_CELL_RUNS));
+  endtask
+endclass
+
 function automatic hoh_top_test hoh_make_targets_test(string name, hoh_env env);
   hoh_test_target_timing timing;
   hoh_test_target_freq frequency;
   hoh_test_target_cold cold;
+  hoh_test_cold_search cold_search;
   case (name)
     "top_target_timing": begin
       timing = new(env);
@@ -484,6 +659,10 @@ function automatic hoh_top_test hoh_make_targets_test(string name, hoh_env env);
     "top_target_cold": begin
       cold = new(env);
       return cold;
+    end
+    "top_cold_search": begin
+      cold_search = new(env);
+      return cold_search;
     end
     default: return null;
   endcase

@@ -20,15 +20,17 @@ $(1)-$(2): $(TARGETS)/$(2)/truth.txt
 	$$(call sim_run,$(2),tb_scanner,dv/tb/tb_scanner.f,$(4),+test=$(3) +run=$(TARGETS)/$(2) +seed=$(4) +max_cycles=$(5) +frames=$(6) $(7))
 endef
 
-# Per landing: the first records after lock of the measured scenarios and one trial pair. The timing
-# run holds the single path on carrier 0 and the three paths on carrier 1. The noise pair runs in
-# make measure, because carrier 1 of top_smoke_1m4 is a false-cell run per landing.
-TARGET_TESTS := top_target_timing top_target_freq top_target_acquisition
+# Per landing: the first records after lock of the measured scenarios, and one cold-search run
+# with the trial of seed 1 on carrier 0, answered after the next search cycle, and a noise run on
+# carrier 1. The timing run holds the single path on carrier 0 and the three paths on carrier 1.
+# The trial pair and the noise pair run in make measure, in measure-target_cold.
+TARGET_TESTS := top_target_timing top_target_freq top_cold_search
 TESTS += $(TARGET_TESTS)
 MEASURES += test-top_target_false_cells
 
 $(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=6 +spread1=3.3))
 $(eval $(call target_run,test,top_target_freq,top_target_freq,2,6000000,3,+after_lock=6 +offset0=563 +offset1=-563))
+$(eval $(call target_run,test,top_cold_search,top_cold_search,1,11000000,3,+kinds=TN))
 $(eval $(call target_run,test,top_target_acquisition,top_target_cold,1,10000000,3,+kinds=TT +good_wanted=2))
 $(eval $(call target_run,test,top_target_false_cells,top_target_cold,1,7000000,2,+kinds=NN))
 

@@ -1,12 +1,12 @@
 TOPTEST_NAMES := top_smoke_1m4 top_seeded_track top_pending_delay top_reset_traffic top_backpressure
-TOPTEST_ALONE := top_seeded_track top_pending_delay top_backpressure
+TOPTEST_ALONE := top_seeded_track top_pending_delay top_smoke_1m4 top_backpressure
 TESTS += $(filter-out $(TOPTEST_ALONE),$(TOPTEST_NAMES))
 
 # Each test stops once its case is shown (hoh_top_tests_basic.svh). The same tests over the whole
-# waveform run outside CI. Per landing, top_smoke_1m4 holds its answer for a search cycle, so that
-# it also shows the case of top_pending_delay, top_dma_ring holds the backpressure of
-# top_backpressure, and carrier 1 of top_target_freq tracks a seeded 1.4 MHz cell to lock with the
-# checks of top_seeded_track. These run alone outside CI.
+# waveform run outside CI. Per landing, top_cold_search holds the cases of top_smoke_1m4 and
+# top_pending_delay, top_dma_ring the backpressure of top_backpressure, and carrier 1 of
+# top_target_freq tracks a seeded 1.4 MHz cell to lock with the checks of top_seeded_track. These
+# run alone outside CI.
 MEASURES += $(addprefix test-,$(TOPTEST_ALONE)) $(addprefix test-,$(addsuffix _full,$(TOPTEST_NAMES)))
 
 TOPTEST = $(BUILD)/toptest

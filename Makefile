@@ -68,8 +68,7 @@ lint-build-%: rtl/hoh_%.f
 # folder, from an earlier make test, ranks it. Without one, a run of TEST_FIRST counts as 1,200 s
 # less its place in the list, another top-level run as 600 s, the mutants as 300 s and a unit test
 # as none.
-TEST_FIRST := top_smoke_1m4 top_sectors_1m4 top_pending_delay top_target_acquisition top_target_false_cells \
-              top_target_timing top_target_multipath top_target_freq
+TEST_FIRST := top_cold_search top_dma_ring top_target_timing top_target_freq top_load_reset
 TEST_ORDER = $(shell for test in $(TESTS); do \
     dir=$(SIM_DIR)/$$test; first=$$(printf '%s\n' $(TEST_FIRST) | grep -nx "$$test" | cut -d: -f1); \
     if [ -f $$dir/verdict ] && [ -f $$dir/sim_started ]; then \

@@ -80,7 +80,9 @@ already checks the same rule it is named beside it.
        PENDING after that search cycle, and one entry holds the identity.
        The cell is then tracked with ``LOCK_SLOTS`` at its reset value until it has two
        ``LOCKED`` records, in a six-frame waveform. Carrier 1 has no cell
-       and is searched as a false-cell run (``+noise_carrier``).
+       and is searched as a false-cell run (``+noise_carrier``). Under
+       ``make measure``, because ``top_cold_search`` (Targets) makes the same
+       checks at 0 dB in ``make test``.
      - 11,728,075
      - 2,637 (machine loaded)
      - passes, no false cell
@@ -111,7 +113,9 @@ already checks the same rule it is named beside it.
    * - ``top_backpressure``
      - As ``top_seeded_track`` with AW and W ready 10 % and 20 % of cycles,
        B delayed up to 2,000 cycles, a ring of 4 slots read every fourth
-       record, so that the ring fills and records are dropped.
+       record, so that the ring fills and records are dropped. Under ``make
+       measure``, because ``top_dma_ring`` holds six slots of the same
+       backpressure in ``make test``.
      - 6,847,000
      - 717
      - passes
@@ -181,6 +185,20 @@ loaded about five times over.
      - Cycles
      - Wall (s)
      - Result
+   * - ``top_dma_ring``
+     - The cases of ``top_dma_error``, ``top_ring_full`` and
+       ``top_snapshot`` in one run of a three-frame waveform on a ring of four
+       slots, each phase counting its bursts and drops from its own start. The
+       inactive-carrier snapshot request comes before the carrier starts, then
+       the error responses, ring full and wrap (the ring enabled again with
+       both pointers at 0 by the error phase), six slots of the AXI4
+       backpressure of ``top_backpressure`` with the ring read at every fourth
+       record until it fills, and the snapshot cases, the last of which drops
+       the cell.
+     - 5,759,000
+     - 2,148
+     - passes: 23 records, 2 snapshots with taps 52.8 dB inside the error
+       limit. The run took 1,034 CPU seconds, scenario pass included.
    * - ``top_dma_error``
      - SLVERR to the second record burst, left stopped over two releases:
        ``RING_STATUS`` (``STOPPED``, ``BRESP``, not ``BUSY``), ``RING_WR``
@@ -244,7 +262,10 @@ loaded about five times over.
      - 1,007
      - passes
 
-The hard reset in mid-traffic is ``top_reset_traffic`` above. ``DEADLINE_DROP``
+Per landing, ``make test`` runs ``top_dma_ring``, ``top_irq`` and
+``top_soft_reset_each``, and the three runs that ``top_dma_ring`` holds are
+runs of ``make measure``. The hard reset in mid-traffic is
+``top_reset_traffic`` above. ``DEADLINE_DROP``
 and ``CELL_PENDING`` are not raised by these tests, because one seeded cell
 misses no deadline and a seed raises no interrupt, so their bits are checked
 only at the unit level (``ctrl_irq``). A ``RING_RD`` write in the cycle of the
@@ -777,6 +798,18 @@ start and with ``NO_MEAS``.
      - 3,955,000
      - 708
      - passes
+   * - ``top_load_reset``
+     - The cases of ``top_load_spread``, ``top_soft_reset_load`` and
+       ``top_disable_load`` in one run: three slots after all 16 cells are
+       in TRACK with the one-slot occupancy window, then carrier 1 soft reset
+       and restarted, three slots, then carrier 1 disabled and enabled again,
+       three slots, each restart checked as in ``top_soft_reset_load``.
+     - 2,151,055
+     - 1,501
+     - passes. No deadline drop, no slot missing on carrier 0, and 11
+       measured records of carrier 1 after each restart. ``FFT_BUSY``
+       48.5 % in the one-slot windows with every cell tracking. The run took
+       688 CPU seconds, scenario pass included.
    * - ``top_load_spread``
      - Two 20 MHz carriers, eight seeded FDD cells each at -6 dB, one eighth
        of a slot apart, three slots after all 16 are in TRACK. No
@@ -817,8 +850,8 @@ start and with ``NO_MEAS``.
 
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
-processes on its 8 cores. The ten tests add about 15 million simulated
-cycles to ``make test``. ``top_wrap_pps`` ends four slots after its records
+processes on its 8 cores. ``make test`` runs ``top_load_reset`` in place of
+the three runs it holds, which are runs of ``make measure``. ``top_wrap_pps`` ends four slots after its records
 stop.
 
 In the load runs (``+no_deadline_drop``), ``hoh_deadline_checker`` also
@@ -1139,15 +1172,14 @@ because the model leaves out the last slots of the waveform. All runs are in
    * - Acquisition, 1.4 MHz, 0 dB, one trial per carrier
      - Right identity and a frame start within half a sample in a record
        written within 25 ms of the first sample, in at least 7 of 8 trials
-     - ``top_target_acquisition``, two trials, ends when both succeed
-       (6,320,006, or 8,476,164 when a trial misses)
-     - ``measure-target_cold``: ``test-top_target_acquisition``,
-       ``test-top_target_false_cells`` and six more runs of one trial and
-       one noise carrier each
+     - carrier 0 of ``top_cold_search``, the trial of seed 1
+     - ``measure-target_cold``: ``test-top_target_acquisition`` (two
+       trials), ``test-top_target_false_cells`` and six more runs of one
+       trial and one noise carrier each
    * - False cells, 20 ms of noise on a carrier
      - At most one cell confirmed over eight runs
-     - carrier 1 of ``top_smoke_1m4``, which leaves PENDING entries
-       unanswered (11,728,075 with carrier 0)
+     - carrier 1 of ``top_cold_search``, which leaves PENDING entries
+       unanswered
      - ``measure-target_cold``, with ``test-top_target_false_cells`` (two
        noise carriers, 6,780,006)
    * - Delay spread sweep, s = 1.7 to 6.5 samples
@@ -1156,10 +1188,30 @@ because the model leaves out the last slots of the waveform. All runs are in
      - ``measure-target_spread_short``, ``-spread_middle``, ``-spread_long``
 
 The short runs hold the scenario of each target and its threshold, over
-fewer records, about 23.4 million cycles in all. The cold runs cannot be made
-shorter without losing their case: a noise run is 20 ms (6,758,400 cycles) by
-definition, and an acquisition trial takes two search cycles and a
-confirmation, about 19 ms.
+fewer records. The cold run cannot be made shorter without losing its case:
+a noise run is 20 ms (6,758,400 cycles) by definition, and an acquisition
+trial takes two search cycles and a confirmation, about 19 ms.
+
+``top_cold_search`` runs the scenario of ``measure-target_cold_1`` (seed 1,
+``+kinds=TN``) with the checks of ``top_smoke_1m4`` that hold at 0 dB.
+Carrier 0 holds the acquisition trial and carrier 1 noise alone, whose
+PENDING entries are left unanswered and counted as false cells when they come
+within 20 ms of its first sample. The trial's PENDING entry is answered only
+once the half-frame count of ``CAR_STATUS`` has dropped, which ends the next
+search cycle, and 1 ms later, so that its list's peak of the cell meets the
+entry while it is PENDING. At that answer ``CELL_PENDING_MAP`` must hold one
+entry of carrier 0, and at the end exactly one entry holds the planted
+identity. The answer still comes within 25 ms when PENDING comes before the
+second peak list, as on seed 1. The run ends once the trial is judged, the
+noise run has lasted 20 ms and carrier 0 has no confirmation left. Every
+record is checked for its lock state, but the run does not wait for
+``LOCKED``: at 0 dB the record SINR lies about the reset ``LOCK_SINR`` of
+0 dB, and in a first version of the run that waited for two ``LOCKED``
+records with ``LOCK_SLOTS`` 4 none came within the three-frame waveform
+(10,220,184 cycles), while every other check passed. Lock and the frame start
+and offset after lock against the planted cell are checked in ``make test``
+on the seeded target runs, and for a cell found by search in ``make
+test-top_smoke_1m4`` at 30 dB.
 
 .. list-table::
    :header-rows: 1
@@ -1233,7 +1285,7 @@ have not completed on any design yet.
      - ``top_eq_evm``
      - ``measure-eq``
 
-The load target has a short run in ``make test`` (``top_load_spread``) and its
+The load target has a short run in ``make test`` (``top_load_reset``) and its
 full runs in ``make measure``.
 
 Measurement runs
@@ -1303,7 +1355,12 @@ does not pass.
      - Slots missing on the other carrier, measured records after the
        restart
    * - ``test-top_pending_delay``, ``test-top_seeded_track``,
-       ``test-top_target_false_cells``, ``test-top_sectors_1m4``
+       ``test-top_target_false_cells``, ``test-top_sectors_1m4``,
+       ``test-top_smoke_1m4``, ``test-top_target_acquisition``,
+       ``test-top_backpressure``, ``test-top_dma_error``,
+       ``test-top_ring_full``, ``test-top_snapshot``,
+       ``test-top_load_spread``, ``test-top_soft_reset_load``,
+       ``test-top_disable_load``
      - The tests that left ``make test`` (see Cost of make test), at their
        lengths there.
      - Their own checks
@@ -1348,235 +1405,201 @@ Cost of make test
 The whole CI run must end within 100 minutes on two cores, so ``make test`` is
 held to 150 CPU-minutes in all. The top-level tests take most of it, and
 their cost follows the clock cycles that their run pass simulates, because the
-simulator evaluates the whole design at every clock. The scenario pass, the
-waveform generator and the model add 10 to 70 CPU-seconds to a test. The
-rates below are cycles of a run pass per CPU-second in the main simulator,
-from the user and system time of whole make targets on a machine shared with
-other runs.
+simulator evaluates the whole design at every clock. Each top-level test also
+draws its scenario in a first pass of the simulator, and the waveform
+generator and the model run before it, so cases that can share a run share
+one. A test that does not test search starts from seeded cells, and every run
+stops once its case is shown.
+
+The table gives every top-level test of ``make test``, the cycles of its run
+pass as last recorded in this plan and its CPU seconds, those of the run and
+scenario passes that the summary of ``make test`` prints. "Full run"
+figures come from the last full ``make test`` on the 8-core machine loaded
+with other work, and "measured alone" figures from the test's own make target
+on the same machine, loaded about four times over (load average 20 to 47). The figure of
+``top_cold_search`` is scaled by its cycles from the run of its first form
+(Targets), which ran 10,220,184 cycles in 2,087 CPU seconds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
-
-   * - Kind of run
-     - Cycles per CPU-second
-     - Measured by
-   * - Cold search at 1.4 MHz on two carriers, one cell tracked
-     - 8,000 to 8,500
-     - ``test-top_smoke_1m4``, the seed-1 trial and noise run of
-       ``measure-target_cold_1``
-   * - Seeded cells, 1.4 to 20 MHz
-     - 5,400 to 7,800, 6,500 in the estimates
-     - ``test-top_bw_1m4_3m``, ``test-top_bw_15m_20m``,
-       ``test-top_reset_traffic``, ``test-top_backpressure``
-   * - Full load, 16 cells at 20 MHz
-     - 2,400
-     - ``test-top_load_spread``
-   * - Receiver
-     - 4,350
-     - ``test-top_rx_evm_qpsk_mrc_1m4``
-
-The table gives every top-level test of ``make test`` with the cycles of its
-run pass and its CPU time. A measured figure is that of its make target,
-made on the design before the last merge of pipeline stages into the
-estimator, scheduler, equalizer, CORDIC and CP correlator, except for
-``top_late_command``, which was measured after it. An estimated one takes the cycles of the test's last run in
-this plan, some of them on earlier designs, at the rate of its kind, and adds
-the model's share.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 28 16 12 12
+   :widths: 32 26 16 12 14
 
    * - Test
      - Kind
      - Cycles
      - CPU (s)
      - Figure
-   * - ``top_smoke_1m4``
-     - cold search, 1.4 MHz, two carriers
-     - 11,728,075
-     - 1,398
-     - measured
-   * - ``top_target_acquisition``
-     - cold search, 1.4 MHz, two carriers
-     - 8,476,164
-     - 1,077
-     - estimated
+   * - ``top_cold_search``
+     - cold search, 1.4 MHz
+     - 8,800,000
+     - 1,800
+     - estimated from its first form
    * - ``top_target_timing``
      - seeded, 20 MHz
      - 5,741,190
-     - 953
-     - estimated
+     - 1,283
+     - full run, 6 records after lock
    * - ``top_target_freq``
      - seeded, 20 and 1.4 MHz
      - 4,521,188
-     - 766
-     - estimated
-   * - ``top_reset_traffic``
-     - seeded, 1.4 and 3 MHz
-     - 3,145,133
-     - 438
-     - measured
-   * - ``top_backpressure``
+     - 985
+     - full run, 6 records after lock
+   * - ``top_dma_ring``
      - seeded, 1.4 MHz
-     - 3,794,686
-     - 485
-     - measured
-   * - ``top_bw_1m4_3m``
-     - seeded, 1.4 and 3 MHz
-     - 1,421,186
-     - 274
-     - measured
-   * - ``top_bw_5m_10m``
-     - seeded, 5 and 10 MHz
-     - 1,420,919
-     - 264
-     - estimated
-   * - ``top_bw_15m_20m``
-     - seeded, 15 and 20 MHz
-     - 1,441,186
-     - 294
-     - measured
-   * - ``top_offset_half``
-     - seeded, 1.4 MHz
-     - 1,420,919
-     - 231
-     - estimated
-   * - ``top_gap_window``
-     - seeded, 1.4 MHz
-     - 1,760,916
-     - 283
-     - estimated
-   * - ``top_wrap_pps``
-     - seeded, 1.4 MHz
-     - 3,955,000
-     - 620
-     - estimated
-   * - ``top_load_spread``
-     - full load, 20 MHz
-     - 700,561
-     - 330
-     - measured
-   * - ``top_soft_reset_load``
-     - full load, 20 MHz
-     - 1,256,850
-     - 569
-     - estimated
-   * - ``top_disable_load``
-     - full load, 20 MHz
-     - 1,256,850
-     - 569
-     - estimated
-   * - ``top_late_command``
-     - full load, 20 MHz
-     - 889,613
-     - 373
-     - measured
-   * - ``top_dma_error``
-     - seeded, 1.4 MHz
-     - 1,703,000
-     - 282
-     - estimated
-   * - ``top_ring_full``
-     - seeded, 1.4 MHz
-     - 1,398,000
-     - 235
-     - estimated
-   * - ``top_snapshot``
-     - seeded, 1.4 MHz
-     - 2,379,000
-     - 386
-     - estimated
+     - 5,759,000
+     - 1,034
+     - measured alone
    * - ``top_irq``
      - seeded, 1.4 MHz
      - 3,473,000
-     - 554
-     - estimated
+     - 736
+     - full run
+   * - ``top_reset_traffic``
+     - seeded, 1.4 and 3 MHz
+     - 3,145,133
+     - 710
+     - full run
+   * - ``top_wrap_pps``
+     - seeded, 1.4 MHz
+     - 3,955,000
+     - 701
+     - full run
    * - ``top_soft_reset_each``
      - seeded, 1.4 MHz
      - 1,693,000
-     - 280
-     - estimated
-   * - ``top_rx_smoke``
-     - receiver
-     - 2,042,000
-     - 484
-     - estimated
-   * - ``top_rx_evm_qpsk_mrc_1m4``
-     - receiver
-     - 657,357
-     - 165
-     - measured
-   * - ``top_rx_evm_64qam_mmse_20m``
-     - receiver
-     - 657,552
-     - 181
-     - estimated
-   * - ``top_rx_seeded``
-     - receiver
-     - 1,164,000
-     - 283
-     - estimated
-   * - ``top_rx_backpressure``
-     - receiver
-     - 826,000
-     - 220
-     - estimated
+     - 498
+     - full run
+   * - ``top_bw_15m_20m``
+     - seeded, 15 and 20 MHz
+     - 1,441,186
+     - 405
+     - full run
+   * - ``top_gap_window``
+     - seeded, 1.4 MHz
+     - 1,760,916
+     - 391
+     - full run
+   * - ``top_bw_5m_10m``
+     - seeded, 5 and 10 MHz
+     - 1,420,919
+     - 338
+     - full run
+   * - ``top_offset_half``
+     - seeded, 1.4 MHz
+     - 1,420,919
+     - 327
+     - full run
+   * - ``top_bw_1m4_3m``
+     - seeded, 1.4 and 3 MHz
+     - 1,421,186
+     - 320
+     - full run
+   * - ``top_load_reset``
+     - full load, 20 MHz
+     - 2,151,055
+     - 688
+     - measured alone
+   * - ``top_late_command``
+     - full load, 20 MHz
+     - 889,613
+     - 317
+     - full run
    * - ``top_rx_tdd``
      - receiver
      - 2,178,000
-     - 516
-     - estimated
+     - 424
+     - full run
+   * - ``top_rx_smoke``
+     - receiver
+     - 2,042,000
+     - 303
+     - full run
+   * - ``top_rx_seeded``
+     - receiver
+     - 1,164,000
+     - 293
+     - full run
    * - ``top_rx_reset``
      - receiver
      - 1,253,000
-     - 303
-     - estimated
-   * - ``top_rx_irq``
-     - receiver
-     - 1,017,000
-     - 249
-     - estimated
+     - 283
+     - full run
    * - ``top_rx_lost``
      - receiver
      - 1,504,000
-     - 361
-     - estimated
+     - 278
+     - full run
+   * - ``top_rx_irq``
+     - receiver
+     - 1,017,000
+     - 230
+     - full run
    * - ``top_rx_evm_sinr_15m``
      - receiver
      - 2,000,000
-     - 490
-     - estimated
+     - 210
+     - full run
+   * - ``top_rx_evm_64qam_mmse_20m``
+     - receiver
+     - 657,552
+     - 210
+     - full run
+   * - ``top_rx_backpressure``
+     - receiver
+     - 826,000
+     - 208
+     - full run
+   * - ``top_rx_evm_qpsk_mrc_1m4``
+     - receiver
+     - 657,357
+     - 202
+     - full run
    * - ``top_smoke``
      - directed
      - -
-     - 62
-     - measured
+     - 76
+     - full run
    * - ``top_replica_reset``
      - directed
      - -
-     - 15
-     - measured
+     - 16
+     - full run
 
-The top-level tests come to 76,875,345 cycles and about 13,990 CPU-seconds.
-The unit tests took 833 CPU-seconds, one after another in an empty build
-folder, so that every vector file was generated. The mutants target runs each
-of its 26 named tests once on the unchanged tree and each of its 35 enabled
-rows once on a copy, about 600 CPU-seconds from the unit tests' times, and
-its three equivalence proofs took 9, 116 and 329 CPU-seconds. ``make test``
-therefore takes about 15,870 CPU-seconds (265 CPU-minutes). This is beyond
-the 150 allowed, and shortening the runs alone cannot reach it in this
-simulator.
+The top-level tests come to 60,892,214 cycles and 13,266 CPU-seconds,
+against 16,677 in the last full run, before the shares below. The unit tests
+took about 830 CPU-seconds and the mutants about 1,000 in that run, so ``make
+test`` takes about 15,096 CPU-seconds (251 CPU-minutes), still beyond the 150
+allowed.
 
-The cold-search cases share two runs. ``top_smoke_1m4`` holds the case of
-``top_pending_delay`` and, on its second carrier, a false-cell run of 20 ms,
-so ``top_pending_delay`` and the noise pair ``top_target_false_cells`` run in
-``make measure``. ``top_target_acquisition`` keeps its pair of trials, which
-holds the listed regression. ``top_seeded_track`` also runs in ``make
-measure``, because carrier 1 of ``top_target_freq`` tracks a seeded 1.4 MHz
-cell to lock with the same checks, and ``top_sectors_1m4`` runs there for its
-length. Each of them keeps its make target.
+The runs below left ``make test`` for a shared run that holds their checks.
+Each keeps its make target ``test-<name>`` and runs in ``make measure``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run in ``make measure``
+     - Its case in ``make test``
+   * - ``top_smoke_1m4``, ``top_pending_delay``
+     - ``top_cold_search``, at 0 dB and up to tracking
+   * - ``top_target_acquisition``
+     - ``top_cold_search``, carrier 0 (one trial of the pair)
+   * - ``top_target_false_cells``
+     - ``top_cold_search``, carrier 1 (one noise run of the pair)
+   * - ``top_dma_error``, ``top_ring_full``, ``top_snapshot``
+     - ``top_dma_ring``
+   * - ``top_backpressure``
+     - ``top_dma_ring``, six slots of backpressure
+   * - ``top_seeded_track``
+     - ``top_target_freq``, carrier 1
+   * - ``top_load_spread``, ``top_soft_reset_load``, ``top_disable_load``
+     - ``top_load_reset``
+   * - ``top_sectors_1m4``
+     - none, for its length
+
+The receiver runs, the two reset runs on seeded 1.4 MHz cells
+(``top_reset_traffic`` and ``top_soft_reset_each``), ``top_irq`` and the wrap
+run are not yet shared or shortened.
 
 Features in make test
 ---------------------
@@ -1594,10 +1617,15 @@ are named with them.
    * - Cold search at 1.4 MHz, confirmation, table-ready held for one search
        cycle with no second entry, tracking to ``LOCKED`` against the
        planted cell
-     - ``top_smoke_1m4``
+     - ``top_cold_search`` up to tracking, and ``top_target_freq`` and
+       ``top_target_timing`` for ``LOCKED`` against the planted cell
    * - Every confirmation ends in PENDING or a rejection
      - ``ctrl_confirm_expiry``, ``cp_invalid`` (unit), and the confirmations
-       of ``top_smoke_1m4`` and ``top_target_acquisition``
+       of ``top_cold_search``
+   * - Both carriers confirming at once
+     - ``ctrl_confirm_carriers``, ``ctrl_confirm_owed``, ``ctrl_cp_symbols``
+       (unit); the seed-1 acquisition pair is ``make
+       test-top_target_acquisition``
    * - Loop commands that come after their slot has begun, and slots
        measured on an earlier parameter set
      - ``top_late_command``, with ``sched_loop_cmd_late``,
@@ -1606,7 +1634,7 @@ are named with them.
      - ``top_target_freq`` (carrier 1 at 1.4 MHz, carrier 0 at 20 MHz),
        ``top_target_timing``
    * - Reset in mid-traffic, AXI4 backpressure on the records
-     - ``top_reset_traffic``, ``top_backpressure``
+     - ``top_reset_traffic``, ``top_dma_ring``
    * - One cell at every bandwidth
      - ``top_bw_1m4_3m``, ``top_bw_5m_10m``, ``top_bw_15m_20m``
    * - Offsets of exactly half a subcarrier, a gap and an overflow inside an
@@ -1614,11 +1642,10 @@ are named with them.
      - ``top_offset_half``, ``top_gap_window``, ``top_wrap_pps``
    * - Full load without a deadline drop, soft reset and disable of one
        carrier under it
-     - ``top_load_spread``, ``top_soft_reset_load``, ``top_disable_load``
+     - ``top_load_reset``
    * - DMA error, ring full, interrupts, a LOST cell measured again, CIR
        snapshot, each carrier's soft reset
-     - ``top_dma_error``, ``top_ring_full``, ``top_irq``, ``top_snapshot``,
-       ``top_soft_reset_each``
+     - ``top_dma_ring``, ``top_irq``, ``top_soft_reset_each``
    * - Receiver element stream, EVM and SINR, TDD, resets, interrupts,
        sink backpressure, neighbours, LOST serving cell
      - ``top_rx_smoke``, ``top_rx_evm_qpsk_mrc_1m4``,
@@ -1626,7 +1653,7 @@ are named with them.
        ``top_rx_irq``, ``top_rx_backpressure``, ``top_rx_seeded``,
        ``top_rx_evm_sinr_15m``, ``top_rx_lost``
    * - Acquisition and false-cell targets, short runs
-     - ``top_target_acquisition``, carrier 1 of ``top_smoke_1m4``
+     - ``top_cold_search`` (one trial and one noise run)
 
 Corner cases
 ------------
@@ -1702,7 +1729,8 @@ Interface tests
 ---------------
 
 ``top_ring_full``, ``top_dma_error``, ``top_snapshot`` and ``top_irq`` run as
-described above, and the other top-level tests are planned. The unit tests
+described above, the first three as phases of ``top_dma_ring`` in ``make
+test``, and the other top-level tests are planned. The unit tests
 beside them check the same rules at the ports of the control or front-end
 units.
 
@@ -1796,6 +1824,10 @@ Reset tests
      - ``top_soft_reset_each``
    * - ``top_disable_load``
      - As ``top_soft_reset_load`` with ``ENABLE`` cleared and set.
+     - none
+   * - ``top_load_reset``
+     - ``top_soft_reset_load`` and then ``top_disable_load`` in one run, the
+       form in ``make test``.
      - none
    * - ``top_disable_each`` (planned)
      - ``ENABLE`` cleared and set in mid-traffic, counters kept.

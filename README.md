@@ -44,10 +44,12 @@ compare every record in the host ring against the reference model and the plante
 the record latency at every record, and predict each cell's lock state from the settled error
 sums of the tracking-loop manual. What works at the top level:
 
-- cold search at 1.4 MHz: one FDD cell found by search, confirmed, answered by firmware only
-  after the next search cycle with no second entry for the cell, and tracked to LOCKED with
-  the reset `LOCK_SLOTS`, with frame start and frequency checked against the planted cell,
-  while the other carrier is searched on noise alone (`top_smoke_1m4`);
+- cold search at 1.4 MHz: one FDD cell at 0 dB found by search, confirmed, answered by
+  firmware only after the next search cycle with no second entry for the cell, and tracked,
+  its first record right within 25 ms as an acquisition trial, while the other carrier is
+  searched on noise alone for 20 ms (`top_cold_search`); the same at 30 dB, tracked to LOCKED
+  with the reset `LOCK_SLOTS` and checked after lock against the planted cell, is `make
+  test-top_smoke_1m4`;
 - every confirmation ends in PENDING or a rejection: a CP average ends at its last job placed
   and has no usable result when that job read an invalid sample, at most two CP averages run at
   once, SSS windows move to the next PSS occurrence when nearly overwritten, and a confirmation
@@ -63,7 +65,7 @@ sums of the tracking-loop manual. What works at the top level:
   occurrence to the other carrier is owed the next grant, with the waits bounded by a checker
   (`ctrl_confirm_carriers`, `ctrl_confirm_owed`, `ctrl_cp_symbols`); the seed-1 acquisition
   pair, which had failed on one carrier when both confirmed at once, gives both trials right
-  by 17.2 ms (`top_target_acquisition`);
+  by 17.2 ms (`make test-top_target_acquisition`);
 - the search sums two half-frames a cycle at reset with a detection threshold of 0x2000, set
   from the noise-only maxima of the reference model, and the peak list holds 24 candidates,
   drops a same-root peak within 128 positions of one more than four times larger, and hands
@@ -81,21 +83,21 @@ sums of the tracking-loop manual. What works at the top level:
   and is recorded with `EARLIER_SET` (`loop_late`, and under full load `top_late_command`);
 - seeded tracking to LOCKED against the model and the planted cell, reset in mid-traffic and
   random AXI4 backpressure on the records (`top_target_freq`, whose 1.4 MHz carrier is the
-  seeded case, `top_reset_traffic`, `top_backpressure`);
+  seeded case, `top_reset_traffic`, `top_dma_ring`);
 - one cell at every bandwidth from 1.4 to 20 MHz, 15 MHz through the 1536-point transform and
   the third-band stage (`top_bw_1m4_3m`, `top_bw_5m_10m`, `top_bw_15m_20m`);
 - planted offsets of exactly +0.5 and -0.5 subcarrier (`top_offset_half`), a gap and a
   converter overflow inside an FFT window (`top_gap_window`), and the 48-bit index wrap with
   PPS on the cycle a window closes (`top_wrap_pps`);
-- 16 seeded cells on two 20 MHz carriers for three slots with no deadline drop, a soft reset of one carrier and
-  the disabling of one carrier under that load, the other carrier's records going on with no
-  gap (`top_load_spread`, `top_soft_reset_load`, `top_disable_load`);
+- 16 seeded cells on two 20 MHz carriers for three slots with no deadline drop, then a soft
+  reset of one carrier and later its disabling under that load, the other carrier's records
+  going on with no gap (`top_load_reset`);
 - an error response to a record burst (the ring stops with its status and interrupt until
   cleared), ring full, interrupt status, enables and write-1-to-clear (`DEADLINE_DROP` in its
   unit test only), a LOST cell
   measured again, the CIR snapshot, and each carrier's soft reset alone in mid-traffic with an
-  access and a beat in the first cycle after it (`top_dma_error`, `top_ring_full`, `top_irq`,
-  `top_snapshot`, `top_soft_reset_each`);
+  access and a beat in the first cycle after it (`top_dma_ring`, `top_irq`,
+  `top_soft_reset_each`);
 - the receiver top: element stream, QPSK MRC and 64QAM MMSE element EVM and SINR against the
   model, TDD with the default subframe mask, hard and soft reset in mid-stream, interrupts,
   sink backpressure with whole-symbol drops, and three seeded neighbours (`top_rx_smoke`,
@@ -107,7 +109,11 @@ sums of the tracking-loop manual. What works at the top level:
   and resumes after it locks again (`top_rx_lost`).
 
 Outside CI, the held answer and one seeded cell also run alone (`make test-top_pending_delay`,
-`make test-top_seeded_track`, both passing when they last ran in `make test`), two same-root
+`make test-top_seeded_track`, both passing when they last ran in `make test`), as do the runs
+that `top_cold_search` and `top_dma_ring` replaced in `make test` (`top_smoke_1m4`,
+`top_target_acquisition`, `top_backpressure`, `top_dma_error`, `top_ring_full` and
+`top_snapshot`, each with its own make target) and `top_load_reset` (`top_load_spread`,
+`top_soft_reset_load`, `top_disable_load`), two same-root
 cells three samples apart at 20 MHz give the stronger cell's identity and no wrong or second
 entry (`make test-top_same_root_close`), the receiver's cold search
 locks within four frames (`make measure-rx-search`), and 16 spread seeded cells at 20 MHz ran
@@ -179,10 +185,10 @@ ran on where the design changed after them.
 | frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the design at the start of the last round of changes; the short run on the current design gives 0.1511 sample over 6 records | at most 1/4 sample | `make measure-target_multipath`, `make test-top_target_timing` |
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 6 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
 | frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00023 at -2.2 (1.4 MHz), 6 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
-| acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 17.16 ms (carrier 0, frame timing error 0.363 sample) and 16.31 ms (carrier 1, 0.109 sample); seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
+| acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 17.16 ms (carrier 0, frame timing error 0.363 sample) and 16.31 ms (carrier 1, 0.109 sample); seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier); the seed-1 trial of `measure-target_cold_1` with the answer held for a search cycle, right in a record at 22.16 ms (0.375 sample) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed), `make test-top_cold_search` (first form, test plan, Targets) |
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
-| FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread` |
+| FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread`, `make test-top_load_reset` |
 | search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.104 (20 MHz) against the reset `DETECT_THRESHOLD` of 0.125; smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.199 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 21 of 24 at 20 MHz FDD; two sites 3 dB apart at 20 MHz 16 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |
 | FFT latency | 2,116 cycles for every size and direction | fixed | `make test-fft_latency` |
@@ -191,7 +197,7 @@ ran on where the design changed after them.
 | cold search at 1.4 MHz, 30 dB | table-ready at 16.2 ms (cycle 5.48 M), locked with the reset `LOCK_SLOTS` of 20, 2 records after lock with timing RMS below 0.0001 sample and frequency RMS 0.00002 subcarrier, 29 records against the model | | `make test-top_smoke_1m4` |
 | offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
 | noise with a second path 46 samples late, 3 dB down, 10 MHz, 10 dB | mean noise 0.20 dB above the planted noise | within 1 dB | `make test-chanest_late_path` |
-| CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot` |
+| CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot`, `make test-top_dma_ring` |
 | equalized elements, 64QAM MMSE, 20 MHz, 30 dB | EVM -29.95 dB, model -29.95 dB, element SINR 0.04 dB from the model | within 0.5 dB | `make test-top_rx_evm_64qam_mmse_20m` |
 | equalized elements, QPSK MRC, 1.4 MHz, 10 dB | EVM -11.09 dB, model -11.09 dB | within 0.5 dB | `make test-top_rx_evm_qpsk_mrc_1m4` |
 | EVM sweep, QPSK to 64QAM, one and two layers, 1.4 and 20 MHz, 10 to 30 dB | 36 of 36 runs, every EVM within 0.01 dB and mean element SINR within 0.06 dB of the model, on the design before the element SINR window change | within 0.5 dB | `make measure-eq` |
@@ -245,9 +251,9 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
-| Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
+| Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
 | Coverage | `make coverage` fails while the core and both tops have no line counts, because the coverage run takes in only the unit tests, and it has not been run to the end on the current tree (the last figure, 97.4 % of lines and 92.7 % of branches over the unit tests with the checkers left out, spanned several changes to the tree); it is not in CI. The cover points are counted in every top-level run and listed by `make coverage-points` in CI, but the meeting-table rows and the 15 MHz pattern periods are not counted, and bins that no run reaches are not yet listed with reasons |
-| CI time | `make test` is estimated at about 265 CPU-minutes (test plan, Cost of make test) against the budget of 150, so `.ci/run` would take well over 100 minutes on two cores; the top-level runs are close to the fewest cycles that show each case, and Verilator runs them only 5 to 10 % faster than the main simulator after a build of about 9 CPU-minutes a top |
+| CI time | the last full `make test` took 19,376 CPU-seconds (323 CPU-minutes) against the budget of 150; with the DMA, full-load and cold-search cases now sharing three runs it is estimated at about 251 CPU-minutes (test plan, Cost of make test), so `.ci/run` would still take well over 100 minutes on two cores; the receiver runs, the seeded reset runs and the interrupt and wrap runs are not yet shared or shortened, and Verilator runs them only 5 to 10 % faster than the main simulator after a build of about 9 CPU-minutes a top |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command`, `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -28,7 +28,7 @@ TARGET_TESTS := top_target_timing top_target_freq top_cold_search
 TESTS += $(TARGET_TESTS)
 MEASURES += test-top_target_false_cells
 
-$(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=6 +spread1=3.3))
+$(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=3 +spread1=3.3))
 $(eval $(call target_run,test,top_target_freq,top_target_freq,2,6000000,3,+after_lock=6 +offset0=563 +offset1=-563))
 $(eval $(call target_run,test,top_cold_search,top_cold_search,1,11000000,3,+kinds=TN))
 $(eval $(call target_run,test,top_target_acquisition,top_target_cold,1,10000000,3,+kinds=TT +good_wanted=2))

@@ -1155,13 +1155,13 @@ because the model leaves out the last slots of the waveform. All runs are in
    * - Frame timing, 20 MHz, single path, 10 dB SNR per element, 60 records
        after lock
      - RMS error against the planted first path at most 1/16 sample
-     - ``top_target_timing``, carrier 0, 6 records after lock (5,741,190
+     - ``top_target_timing``, carrier 0, 3 records after lock (5,221,187
        with carrier 1)
      - ``measure-target_timing``, 30 records after lock on each carrier
    * - Frame timing, three paths at 0, s and 3s samples (-3, 0 and -6 dB),
        s = 3.3
      - RMS error at most 1/4 sample
-     - ``top_target_timing``, carrier 1, 6 records after lock
+     - ``top_target_timing``, carrier 1, 3 records after lock
      - ``measure-target_multipath``, 30 records after lock on each carrier
    * - Frequency, 5 dB, planted offsets of ±2.2 subcarriers (±563/256), and
        +1.5 and -0.5, 20 MHz on carrier 0 and 1.4 MHz on carrier 1
@@ -1203,8 +1203,13 @@ entry while it is PENDING. At that answer ``CELL_PENDING_MAP`` must hold one
 entry of carrier 0, and at the end exactly one entry holds the planted
 identity. The answer still comes within 25 ms when PENDING comes before the
 second peak list, as on seed 1. The run ends once the trial is judged, the
-noise run has lasted 20 ms and carrier 0 has no confirmation left. Every
-record is checked for its lock state, but the run does not wait for
+noise run has lasted 20 ms and carrier 0 has no confirmation left, or at the
+end of its waveform. On seed 1 it passes at the end of the waveform
+(10,220,196 cycles, 2,043 CPU seconds), because ``CAR_STATUS`` showed a
+confirmation on carrier 0 at every read after the answer. PENDING came at
+16.16 ms, the answer at 21.09 ms with four confirmations started, the trial
+was right in a record at 22.16 ms (0.375 sample), and no false cell came.
+Every record is checked for its lock state, but the run does not wait for
 ``LOCKED``: at 0 dB the record SINR lies about the reset ``LOCK_SINR`` of
 0 dB, and in a first version of the run that waited for two ``LOCKED``
 records with ``LOCK_SLOTS`` 4 none came within the three-frame waveform
@@ -1235,6 +1240,11 @@ test-top_smoke_1m4`` at 30 dB.
        lock each
      - 5,741,190
      - as above
+   * - ``test-top_target_timing``, seed 2
+     - 0.0039 sample single path, 0.1523 sample three paths, 3 records after
+       lock each
+     - 5,221,187
+     - the current design
    * - ``test-top_target_acquisition``, seed 1
      - two of two trials correct, in records at 17.16 ms (carrier 0) and
        16.31 ms (carrier 1)
@@ -1416,9 +1426,7 @@ pass as last recorded in this plan and its CPU seconds, those of the run and
 scenario passes that the summary of ``make test`` prints. "Full run"
 figures come from the last full ``make test`` on the 8-core machine loaded
 with other work, and "measured alone" figures from the test's own make target
-on the same machine, loaded about four times over (load average 20 to 47). The figure of
-``top_cold_search`` is scaled by its cycles from the run of its first form
-(Targets), which ran 10,220,184 cycles in 2,087 CPU seconds.
+on the same machine, loaded about four times over (load average 13 to 47).
 
 .. list-table::
    :header-rows: 1
@@ -1431,14 +1439,14 @@ on the same machine, loaded about four times over (load average 20 to 47). The f
      - Figure
    * - ``top_cold_search``
      - cold search, 1.4 MHz
-     - 8,800,000
-     - 1,800
-     - estimated from its first form
+     - 10,220,196
+     - 2,043
+     - measured alone
    * - ``top_target_timing``
      - seeded, 20 MHz
-     - 5,741,190
-     - 1,283
-     - full run, 6 records after lock
+     - 5,221,187
+     - 1,117
+     - measured alone
    * - ``top_target_freq``
      - seeded, 20 and 1.4 MHz
      - 4,521,188
@@ -1565,10 +1573,10 @@ on the same machine, loaded about four times over (load average 20 to 47). The f
      - 16
      - full run
 
-The top-level tests come to 60,892,214 cycles and 13,266 CPU-seconds,
+The top-level tests come to 61,792,407 cycles and 13,343 CPU-seconds,
 against 16,677 in the last full run, before the shares below. The unit tests
 took about 830 CPU-seconds and the mutants about 1,000 in that run, so ``make
-test`` takes about 15,096 CPU-seconds (251 CPU-minutes), still beyond the 150
+test`` takes about 15,173 CPU-seconds (252 CPU-minutes), still beyond the 150
 allowed.
 
 The runs below left ``make test`` for a shared run that holds their checks.

@@ -1166,7 +1166,7 @@ because the model leaves out the last slots of the waveform. All runs are in
    * - Frequency, 5 dB, planted offsets of ±2.2 subcarriers (±563/256), and
        +1.5 and -0.5, 20 MHz on carrier 0 and 1.4 MHz on carrier 1
      - Residual RMS at most 0.01 subcarrier per cell
-     - ``top_target_freq``, 6 records after lock (4,521,188)
+     - ``top_target_freq``, 3 records after lock (4,021,189)
      - ``measure-target_freq_ends``, ``-freq_swapped``, ``-freq_half``, 30
        records after lock
    * - Acquisition, 1.4 MHz, 0 dB, one trial per carrier
@@ -1449,9 +1449,9 @@ on the same machine, loaded about four times over (load average 13 to 47).
      - measured alone
    * - ``top_target_freq``
      - seeded, 20 and 1.4 MHz
-     - 4,521,188
-     - 985
-     - full run, 6 records after lock
+     - 4,021,189
+     - 823
+     - measured alone
    * - ``top_dma_ring``
      - seeded, 1.4 MHz
      - 5,759,000
@@ -1573,10 +1573,10 @@ on the same machine, loaded about four times over (load average 13 to 47).
      - 16
      - full run
 
-The top-level tests come to 61,792,407 cycles and 13,343 CPU-seconds,
+The top-level tests come to 61,292,408 cycles and 13,181 CPU-seconds,
 against 16,677 in the last full run, before the shares below. The unit tests
 took about 830 CPU-seconds and the mutants about 1,000 in that run, so ``make
-test`` takes about 15,173 CPU-seconds (252 CPU-minutes), still beyond the 150
+test`` takes about 15,011 CPU-seconds (250 CPU-minutes), still beyond the 150
 allowed.
 
 The runs below left ``make test`` for a shared run that holds their checks.

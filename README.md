@@ -184,7 +184,7 @@ ran on where the design changed after them.
 |---|---|---|---|
 | frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the design at the start of the last round of changes; the short run on the current design gives 0.1523 sample over 3 records | at most 1/4 sample | `make measure-target_multipath`, `make test-top_target_timing` |
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 3 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
-| frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00023 at -2.2 (1.4 MHz), 6 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
+| frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00014 at -2.2 (1.4 MHz), 3 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
 | acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 17.16 ms (carrier 0, frame timing error 0.363 sample) and 16.31 ms (carrier 1, 0.109 sample); seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier); the seed-1 trial of `measure-target_cold_1` with the answer held for a search cycle, right in a record at 22.16 ms (0.375 sample) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed), `make test-top_cold_search` |
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
@@ -253,7 +253,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
 | Coverage | `make coverage` fails while the core and both tops have no line counts, because the coverage run takes in only the unit tests, and it has not been run to the end on the current tree (the last figure, 97.4 % of lines and 92.7 % of branches over the unit tests with the checkers left out, spanned several changes to the tree); it is not in CI. The cover points are counted in every top-level run and listed by `make coverage-points` in CI, but the meeting-table rows and the 15 MHz pattern periods are not counted, and bins that no run reaches are not yet listed with reasons |
-| CI time | the last full `make test` took 19,376 CPU-seconds (323 CPU-minutes) against the budget of 150; with the DMA, full-load and cold-search cases now sharing three runs it is estimated at about 252 CPU-minutes (test plan, Cost of make test), so `.ci/run` would still take well over 100 minutes on two cores; the receiver runs, the seeded reset runs and the interrupt and wrap runs are not yet shared or shortened, and Verilator runs them only 5 to 10 % faster than the main simulator after a build of about 9 CPU-minutes a top |
+| CI time | the last full `make test` took 19,376 CPU-seconds (323 CPU-minutes) against the budget of 150; with the DMA, full-load and cold-search cases now sharing three runs it is estimated at about 250 CPU-minutes (test plan, Cost of make test), so `.ci/run` would still take well over 100 minutes on two cores; the receiver runs, the seeded reset runs and the interrupt and wrap runs are not yet shared or shortened, and Verilator runs them only 5 to 10 % faster than the main simulator after a build of about 9 CPU-minutes a top |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command`, `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -16,6 +16,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(CONFIG_DIR)macro_place.tcl
+# room for the pin escapes between a macro's pin edge and the rows
+export MACRO_ROWS_HALO_X = 4
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan

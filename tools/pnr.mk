@@ -1,7 +1,9 @@
 # layout of one unit at a time under OpenROAD-flow-scripts, with laypnr as its OpenROAD and the
 # unit's own gatesyn netlist in place of the flow's synthesis
 PNR_CONFIG = $(abspath syn/config.mk)
-PNR_CORES ?= 3
+PNR_CORES ?= 2
+# no to lay out the netlist of the last synthesis again
+PNR_SYNTH ?= yes
 PNR_EXE ?= $(shell command -v laypnr)
 # every unit of both builds, largest first
 PNR_UNITS ?= hoh_chan_est hoh_sss_detect hoh_pss_search hoh_fft hoh_cp_corr hoh_window_sched \
@@ -27,9 +29,14 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 ifneq ($(UNIT),)
 pnr-unit:
 	@test -x "$(PNR_EXE)" || { echo "laypnr is not on the path"; exit 1; }
-	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT)
+	@if [ "$(PNR_SYNTH)" = yes ]; then $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) || \
+	  grep -q '^timing: missed' $(BUILD)/synth/$(UNIT)/synth.log || exit 1; \
+	  { git rev-parse --short HEAD; git diff --quiet HEAD -- rtl || echo "+"; } | tr -d '\n' \
+	  > $(BUILD)/synth/$(UNIT)/rtl_commit; fi
+	@test -f $(PNR_NETLIST) || { echo "no netlist of $(UNIT)"; exit 1; }
 	@rm -rf $(PNR_HOME)
 	@mkdir -p $(PNR_RESULTS)
+	@cp $(BUILD)/synth/$(UNIT)/rtl_commit $(PNR_HOME)/rtl_commit 2>/dev/null || true
 	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "layout of $(UNIT), log in $(PNR_HOME)/flow.log"

@@ -12,6 +12,7 @@ PNR_HOME = $(abspath $(BUILD)/pnr/$(UNIT))
 PNR_RESULTS = $(PNR_HOME)/results/asap7/$(UNIT)/base
 PNR_NETLIST = $(abspath $(BUILD)/synth/$(UNIT)/$(UNIT).v)
 PNR_EQ = $(PNR_HOME)/eq
+PNR_STAGES = $(abspath $(BUILD)/synth/$(UNIT)/stages)
 PNR_EQ_WALL ?= 1800
 PNR_EQ_LIBS = $(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS),'$(lib)'))
 PNR_MACRO_BOXES = $(foreach model,$(shell cat rtl/macros/files.f),--blackbox $(basename $(notdir $(model))))
@@ -29,7 +30,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 ifneq ($(UNIT),)
 pnr-unit:
 	@test -x "$(PNR_EXE)" || { echo "laypnr is not on the path"; exit 1; }
-	@if [ "$(PNR_SYNTH)" = yes ]; then $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) || \
+	@if [ "$(PNR_SYNTH)" = yes ]; then rm -rf $(PNR_STAGES); \
+	  SYNTH_STAGES=$(PNR_STAGES) $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) || \
 	  grep -q '^timing: missed' $(BUILD)/synth/$(UNIT)/synth.log || exit 1; \
 	  { git rev-parse --short HEAD; git diff --quiet HEAD -- rtl || echo "+"; } | tr -d '\n' \
 	  > $(BUILD)/synth/$(UNIT)/rtl_commit; fi
@@ -47,15 +49,18 @@ pnr-unit:
 
 # The routed netlist against the reference of the unit's RTL, macros compared at their pins and
 # known only from the reference's boxes, because their Liberty views would shadow the boxes.
-# Register names are the layout's, with no hints from synthesis, so registers are not paired
-# and the claim is one way (mode replace). Where the reference holds an x, the netlist may
-# give any value there (golden_x dont_care).
+# Registers are not paired by name, so the claim is one way (mode replace), and the inner stages
+# of the unit's synthesis guide the search. The boxes are added to every stage, which names the
+# macros without defining them. Where the reference holds an x, the netlist may give
+# any value there (golden_x dont_care).
 pnr-equivalence:
 	@rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/net.v
+	@if [ -d $(PNR_STAGES) ]; then cp -r $(PNR_STAGES) $(PNR_EQ)/in/stages; fi
 	@gatesyn ref --top $(UNIT) -o $(PNR_EQ)/in/ref.v --findings $(PNR_EQ)/findings.txt \
 	  $(PNR_MACRO_BOXES) $(subst ',,$(shell cat $(BUILD)/synth/$(UNIT)/sources.f)) -f rtl/macros/files.f \
 	  > $(PNR_EQ)/ref.log 2>&1 || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
+	@for stage in $(PNR_EQ)/in/stages/*.v; do test -f $$stage && cat $(PNR_EQ)/in/ref.v.boxes >> $$stage; done; true
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -67,6 +72,7 @@ pnr-equivalence:
 	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_EQ)/findings.txt; then \
 	    echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	  echo "coarse_cells: true"; \
+	  if [ -d $(PNR_EQ)/in/stages ]; then echo "hints: ['in/stages']"; fi; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	  echo "log_file: 'eq.log'"; } > $(PNR_EQ)/job.yaml
 	@cd $(PNR_EQ) && eqcheck --config job.yaml > eqcheck.out 2>&1; \

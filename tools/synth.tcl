@@ -122,7 +122,13 @@ if {$synth_period ne "-"} {
   set clock_period $synth_period
 }
 read_sdc $sdc_file
-synthesize -effort $effort -goal speed
+
+# The inner stages guide the equivalence check of the unit's layout, and leave the netlist as it is.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stage_options [list -stages $::env(SYNTH_STAGES)]
+}
+synthesize -effort $effort -goal speed {*}$stage_options
 
 file mkdir $out_dir
 write_verilog $out_dir/$top.v

@@ -27,5 +27,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# The cell control has about 8,800 ports, more than every second track of its edges holds.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # slack at each corner and the unrouted nets, read by the results table
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)corners.tcl

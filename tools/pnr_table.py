@@ -92,7 +92,10 @@ def partial_row(unit, commit, logs, base, error):
     slack = [f"{setup:.1f}*", f"{hold:.1f}*"] if stage else ["-", "-"]
     equivalence = "-"
     if (base / "eq" / "eq.log").is_file():
-        equivalence = read_equivalence(base / "eq" / "eq.log")
+        try:
+            equivalence = read_equivalence(base / "eq" / "eq.log")
+        except ReportError:
+            equivalence = "no verdict"
     return [unit, commit, reached[-1], cells if cells is not None else "-",
             f"{area:.1f}" if area is not None else "-", macros if macros is not None else "-",
             *slack, "-", "-", "-", drc, equivalence, "fail"]

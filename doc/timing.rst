@@ -844,18 +844,38 @@ with its extracted parasitics. The routed netlist is proved equal to the
 unit's RTL, with the macros compared at their pins. The proof takes the
 registers free of each other rather than paired by name, and shows that every
 start state of the netlist acts as some start state of the RTL. Where the RTL
-leaves a value unknown, the netlist may give any value there.
+leaves a value unknown, the netlist may give any value there. The inner stages
+of the unit's synthesis guide the proof and are not trusted by it.
+
+Macro placement
+~~~~~~~~~~~~~~~
+
+Every macro pin of the ASAP7 RAM views lies on M4 along the macro's left edge,
+under an obstruction that covers the whole macro on M1 to M4. The macros are therefore placed by the
+layout's own script (``syn/macro_place.tcl``) rather than by the macro placer.
+The script stacks the macros in name order into columns as tall as the core
+and spreads the columns evenly across it, so that each pin edge faces a channel
+of standard cells of equal width. Every macro keeps orientation R0, because a
+mirror in y would put its pins half a track off the M4 grid, and each origin is
+raised to the next track of the macro's lowest pin. The rows stay 4 um clear of
+every macro for the pin escapes. The script stops the floorplan if a channel
+would be narrower than 10 um.
+
+Results
+~~~~~~~
 
 A unit passes when every net is routed, the router reports no DRC violation,
 no setup or hold slack is negative at either corner and the netlist is proved
 equal. ``make pnr`` prints one table over all units and fails if any unit
 fails or any report is missing or cannot be read. ``make pnr-table`` prints the
-table again from the last runs.
+table again from the last runs, with the RTL commit that each netlist was
+synthesized from and the last stage that each run reached.
 
 .. list-table:: ``make pnr-unit``, slack in ps at 2,959 ps
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells
      - Area (um2)
      - Macros
@@ -866,6 +886,7 @@ table again from the last runs.
      - DRC
      - Equivalence
    * - ``hoh_irq``
+     - not recorded
      - 232
      - 23.4
      - 0
@@ -876,6 +897,7 @@ table again from the last runs.
      - 0
      - proved
    * - ``hoh_report_dma``
+     - not recorded
      - 21,624
      - 3,789.6
      - 12
@@ -885,29 +907,72 @@ table again from the last runs.
      - 1.3
      - 0
      - proved
+   * - ``hoh_cp_corr``
+     - f2cbed4
+     - 158,120
+     - 47,870.7
+     - 84
+     - 491.2
+     - 58.5
+     - 1,576.9
+     - 14.2
+     - 0
+     - proved
+   * - ``hoh_window_sched``
+     - f2cbed4
+     - 124,858
+     - 17,986.0
+     - 2
+     - 631.5
+     - 44.2
+     - 1,074.1
+     - 13.8
+     - 0
+     - proved
+   * - ``hoh_cell_ctrl``
+     - f2cbed4
+     - 150,947
+     - 20,803.1
+     - 0
+     - 294.0
+     - 48.5
+     - 903.0
+     - 16.7
+     - 0
+     - proved
 
-Cells are standard cells without fill (tap, tie and buffer cells included),
-area includes the macros, and every net of both units is routed. The report
-DMA holds its record queue in twelve ``fakeregfile_32x46`` macros. Neither unit
-is in ``PNR_UNITS``.
+Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
+included), area includes the macros, and every net of the units above is
+routed. The report DMA holds its record queue in twelve ``fakeregfile_32x46``
+macros and was laid out with the macro placer, before the column placement.
+The CP correlator (72 ``fakeram7_256x32`` and 12 ``fakeregfile_128x64``) is
+placed in 12 columns with channels of 18.2 um in a core of 113,779 um2. Its
+netlist misses the clock by 79.7 ps in synthesis (``make synth-unit
+UNIT=hoh_cp_corr``, at the energy register of each of the three CP averages),
+and the routed layout, after its own repair, meets it by 491.2 ps. Its proof
+took about four minutes with the stages of synthesis as guides, and ran out of
+its 30 minutes with four compare points open without them. With the macro
+placer instead of the columns the router had left 1,018 violations on M4 at
+the macros' pin edges, and 817 with a 5 um halo.
 
-The CP correlator (``make pnr-unit UNIT=hoh_cp_corr``) does not route. It has
-131,887 cells and 84 macros (72 ``fakeram7_256x32`` and 12
-``fakeregfile_128x64``) in a core of 113,779 um2. After global routing it
-meets setup by 468.7 ps and hold by 2.8 ps at the slow corner, but the router
-leaves 1,018 violations, nearly all spacing faults and shorts on M4 at the
-pin edges of the macros, and the extraction of the final report refuses the
-shorts, so there are no routed slacks and no equivalence run. A macro halo of
-5 um instead of 2 um still left 817 violations of the same kinds. The other
-units of ``PNR_UNITS`` have not been laid out.
+The window scheduler was laid out before the ports were allowed on every track
+of the die edge. The window scheduler and the cell control were proved without
+the stages of synthesis, in about 14 and 5 minutes. The cell control has about
+8,800 ports, which need every track. After its clock tree the cell control
+missed hold by 250 ps at 1,114 endpoints. The worst path runs straight from an
+input port to a register of the peak list (``search_ctrl_peaks_i``), whose
+minimum input delay of 20 ps is measured against the ideal clock at the port
+while the register sees the clock after its tree. The hold repair after global
+routing inserted 9,066 buffers (4.3 % of the area) and met hold.
 
 What was not run
 ----------------
 
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
-both corners and the equivalence proof were run only on the two small units
-of the layout table, and no unit of ``PNR_UNITS`` has been routed clean.
+both corners and the equivalence proof were run only on the units of the
+layout table. The equalizer, the FFT, the SSS detector, the search and the
+channel estimator have not been laid out.
 No gate-level simulation of a synthesized netlist was run, neither the
 top-level test nor the run from unknown values through reset. The reset tree
 and its recovery timing are not covered.

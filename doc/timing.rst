@@ -965,14 +965,23 @@ minimum input delay of 20 ps is measured against the ideal clock at the port
 while the register sees the clock after its tree. The hold repair after global
 routing inserted 9,066 buffers (4.3 % of the area) and met hold.
 
+The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of f2cbed4) does not
+route. Its 174 ``fakeregfile_128x64`` macros, whose 210 pins lie 0.144 um apart
+along one edge, stand in 15 columns with channels of 18.2 um. After global
+routing it met setup by 54.7 ps and hold by 0.04 ps at the slow corner with
+234,066 cells, but the router stopped with 4,425 violations, mostly cut
+spacing on V4 and V5 and end-of-line rules on M4 and M5, and left nets
+unrouted. The router names the wires over the macros as the cause. Wider
+channels or fewer supply straps over the macros have not been tried.
+
 What was not run
 ----------------
 
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the units of the
-layout table. The equalizer, the FFT, the SSS detector, the search and the
-channel estimator have not been laid out.
+layout table. The FFT, the SSS detector, the search and the channel
+estimator have not been laid out, and the equalizer does not route.
 No gate-level simulation of a synthesized netlist was run, neither the
 top-level test nor the run from unknown values through reset. The reset tree
 and its recovery timing are not covered.

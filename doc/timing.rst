@@ -972,7 +972,12 @@ routing it met setup by 54.7 ps and hold by 0.04 ps at the slow corner with
 234,066 cells, but the router stopped with 4,425 violations, mostly cut
 spacing on V4 and V5 and end-of-line rules on M4 and M5, and left nets
 unrouted. The router names the wires over the macros as the cause. Wider
-channels or fewer supply straps over the macros have not been tried.
+channels or fewer supply straps over the macros have not been tried. The FFT
+(``make pnr-unit UNIT=hoh_fft``, RTL of f2cbed4, 70 ``fakeregfile_128x64`` and 4
+``fakeregfile_64x64`` in 9 columns with channels of 23.5 um) met setup by
+1,061.6 ps and hold by 10.7 ps after global routing with 166,227 cells, and
+the router stopped with 6,487 violations, mostly spacing faults and shorts on
+M4 at the macros' pin edges.
 
 What was not run
 ----------------
@@ -980,8 +985,8 @@ What was not run
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the units of the
-layout table. The FFT, the SSS detector, the search and the channel
-estimator have not been laid out, and the equalizer does not route.
+layout table. The SSS detector, the search and the channel estimator have
+not been laid out, and the equalizer and the FFT do not route.
 No gate-level simulation of a synthesized netlist was run, neither the
 top-level test nor the run from unknown values through reset. The reset tree
 and its recovery timing are not covered.

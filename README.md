@@ -206,7 +206,7 @@ ran on where the design changed after them.
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack -99.9 ps at eight endpoints in the cell control, total -392 ps; the run before, +18.1 ps (met) | met in two runs in a row | `make synth-build-scanner SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack -86.2 ps at one endpoint (equalizer reader's exp2 table, changed after the run and not yet timed); best run -62.9 ps | met in two runs in a row | `make synth-build-receiver SYNTH_EFFORT=medium` |
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | channel estimator +773.0 / +998.0 ps, FFT +67.8 / +367.8, equalizer +570.6 / +870.6, SSS detector +947.0 / +1,172.0, window reader +1,510.4 / +1,735.4, window scheduler +728.5 / +878.5, CP correlator -138.8 / +161.2; the other units were at +299.8 ps or better at 2,659 ps in the run at the start of the round and have not been rerun | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
-| layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2) and cell control, and `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the five) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three (`doc/timing.rst`, Layout); the equalizer (174 macros) leaves 4,425 router violations at its macro columns, and the FFT, SSS detector, search and channel estimator are not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_equalizer` |
+| layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2) and cell control, and `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the five) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three (`doc/timing.rst`, Layout); the equalizer (174 macros) and the FFT (74) leave 4,425 and 6,487 router violations at their macro columns, and the SSS detector, search and channel estimator are not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_equalizer`, `UNIT=hoh_fft` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
 | mutants | 34 rows over twelve unit groups: 30 killed, 2 proved equivalent, 2 waived (one row left the table when its line was rewritten) | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
@@ -237,7 +237,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
-| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control and two small units are laid out clean, the equalizer does not route and the FFT, SSS detector, search and channel estimator have not been laid out (the `pnr_` lines), and no gate-level run was made |
+| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control and two small units are laid out clean, the equalizer and the FFT do not route and the SSS detector, search and channel estimator have not been laid out (the `pnr_` lines), and no gate-level run was made |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start | with the reset `CP_SYMBOLS` of 4 one PSS occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) gives a frame start 1.234 samples late (`cp_frame_start`); eight symbols bring all 64 within one sample (`cp_frame_start_k8`), and the reset has not been changed |
 | SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |

@@ -16,6 +16,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(CONFIG_DIR)macro_place.tcl
+# room for the pin escapes between a macro's pin edge and the rows
+export MACRO_ROWS_HALO_X = 4
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
@@ -23,6 +26,9 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# The cell control has about 8,800 ports, more than every second track of its edges holds.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # slack at each corner and the unrouted nets, read by the results table
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)corners.tcl

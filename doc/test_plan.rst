@@ -1431,10 +1431,10 @@ stops once its case is shown.
 
 The table gives every top-level test of ``make test``, the cycles of its run
 pass as last recorded in this plan and its CPU seconds, those of the run and
-scenario passes that the summary of ``make test`` prints. "Full run"
-figures come from the last full ``make test`` on the 8-core machine loaded
-with other work, and "measured alone" figures from the test's own make target
-on the same machine, loaded about four times over (load average 13 to 47).
+scenario passes that the summary of ``make test`` prints, from the last full
+``make test``, run by ``.ci/run`` on a clean clone on an 8-core machine with
+no other work. A cycle count that the run's log does not print is the one
+last recorded in this plan.
 
 .. list-table::
    :header-rows: 1
@@ -1448,144 +1448,144 @@ on the same machine, loaded about four times over (load average 13 to 47).
    * - ``top_cold_search``
      - cold search, 1.4 MHz
      - 10,220,196
-     - 2,043
-     - measured alone
+     - 1,899
+     - full run
    * - ``top_target_timing``
      - seeded, 20 MHz
      - 5,221,187
-     - 1,117
-     - measured alone
+     - 1,077
+     - full run
    * - ``top_target_freq``
      - seeded, 20 and 1.4 MHz
      - 4,021,189
-     - 823
-     - measured alone
+     - 806
+     - full run
    * - ``top_dma_ring``
      - seeded, 1.4 MHz
      - 5,759,000
-     - 1,034
-     - measured alone
+     - 987
+     - full run
    * - ``top_irq``
      - seeded, 1.4 MHz
      - 3,473,000
-     - 736
+     - 637
      - full run
    * - ``top_reset_traffic``
      - seeded, 1.4 and 3 MHz
      - 3,145,133
-     - 710
+     - 589
      - full run
    * - ``top_wrap_pps``
      - seeded, 1.4 MHz
-     - 3,955,000
-     - 701
+     - 3,954,638
+     - 783
      - full run
    * - ``top_soft_reset_each``
      - seeded, 1.4 MHz
      - 1,693,000
-     - 498
+     - 486
      - full run
    * - ``top_bw_15m_20m``
      - seeded, 15 and 20 MHz
      - 1,441,186
-     - 405
+     - 399
      - full run
    * - ``top_gap_window``
      - seeded, 1.4 MHz
-     - 1,760,916
-     - 391
+     - 1,761,186
+     - 390
      - full run
    * - ``top_bw_5m_10m``
      - seeded, 5 and 10 MHz
-     - 1,420,919
-     - 338
+     - 1,421,186
+     - 375
      - full run
    * - ``top_offset_half``
      - seeded, 1.4 MHz
-     - 1,420,919
-     - 327
+     - 1,421,186
+     - 375
      - full run
    * - ``top_bw_1m4_3m``
      - seeded, 1.4 and 3 MHz
      - 1,421,186
-     - 320
+     - 367
      - full run
    * - ``top_load_reset``
      - full load, 20 MHz
      - 2,151,055
-     - 688
-     - measured alone
+     - 550
+     - full run
    * - ``top_late_command``
      - full load, 20 MHz
-     - 889,613
-     - 317
+     - 869,507
+     - 328
      - full run
    * - ``top_rx_tdd``
      - receiver
      - 2,178,000
-     - 424
+     - 287
      - full run
    * - ``top_rx_smoke``
      - receiver
      - 2,042,000
-     - 303
+     - 245
      - full run
    * - ``top_rx_seeded``
      - receiver
      - 1,164,000
-     - 293
+     - 180
      - full run
    * - ``top_rx_reset``
      - receiver
      - 1,253,000
-     - 283
+     - 188
      - full run
    * - ``top_rx_lost``
      - receiver
      - 1,504,000
-     - 278
+     - 212
      - full run
    * - ``top_rx_irq``
      - receiver
      - 1,017,000
-     - 230
+     - 153
      - full run
    * - ``top_rx_evm_sinr_15m``
      - receiver
      - 2,000,000
-     - 210
+     - 116
      - full run
    * - ``top_rx_evm_64qam_mmse_20m``
      - receiver
      - 657,552
-     - 210
+     - 133
      - full run
    * - ``top_rx_backpressure``
      - receiver
      - 826,000
-     - 208
+     - 167
      - full run
    * - ``top_rx_evm_qpsk_mrc_1m4``
      - receiver
      - 657,357
-     - 202
+     - 99
      - full run
    * - ``top_smoke``
      - directed
      - -
-     - 76
+     - 65
      - full run
    * - ``top_replica_reset``
      - directed
      - -
-     - 16
+     - 15
      - full run
 
-The top-level tests come to 61,292,408 cycles and 13,181 CPU-seconds,
-against 16,677 in the last full run, before the shares below. The unit tests
-took about 830 CPU-seconds and the mutants about 1,000 in that run, so ``make
-test`` takes about 15,011 CPU-seconds (250 CPU-minutes), still beyond the 150
-allowed.
+In that run the top-level tests took 11,908 CPU-seconds, the unit tests 661
+and the mutants 898, and ``make test`` took 14,272 CPU-seconds (237
+CPU-minutes) with the models and compiles, in 2,174 s on 8 cores. That is
+still beyond the 150 CPU-minutes allowed, and on two cores ``make test``
+alone would take about two hours.
 
 The runs below left ``make test`` for a shared run that holds their checks.
 Each keeps its make target ``test-<name>`` and runs in ``make measure``.
@@ -1905,9 +1905,10 @@ top-level tests to 600,000 cycles on benches built at ``-O1``.
      - Make target
    * - ``top_bw_1m4_3m`` and ``top_rx_evm_qpsk_mrc_1m4``, 100,000 cycles
        each, benches at ``-O0``
-     - 65.4 % (7,298 of 11,161)
-     - 53.7 % (1,644 of 3,064)
-     - 812 and 935 in two runs, of which 443 and 482 are the two builds
+     - 64.6 % (7,402 of 11,453)
+     - 53.6 % (1,656 of 3,092)
+     - 728 in the last ``.ci/run`` on an idle machine, 812 and 935 in two
+       earlier runs on a loaded one
      - ``make coverage``
    * - Every unit test and both top-level tests to 600,000 cycles
      - not run to the end

@@ -1,5 +1,6 @@
-// Rows of the interface manual's table of cell-table meetings. A command meets a hardware
-// transition when it waits in the cycle in which the transition enters the pipeline.
+// Cell-table transitions, firmware commands in every state and the rows of the interface
+// manual's table of cell-table meetings. A command meets a hardware transition when it waits in
+// the cycle in which the transition enters the pipeline.
 module hoh_cover_cell_table
   import hoh_pkg::*;
   import hoh_ctrl_pkg::*;
@@ -23,8 +24,37 @@ module hoh_cover_cell_table
     input hoh_hw_op_e                       internal_op,
     input logic                             op_valid,
     input logic                             op_firmware,
-    input hoh_cmd_status_t                  op_status
+    input hoh_cmd_op_e                      op_command,
+    input hoh_cell_state_e                  op_state,
+    input hoh_cmd_status_t                  op_status,
+    input hoh_entry_t      [ NUM_CELLS-1:0] entries
 );
+
+  localparam string TRANSITIONS[10] = '{
+      "free_to_confirm",
+      "confirm_to_free",
+      "confirm_to_pending",
+      "pending_to_free",
+      "pending_to_track",
+      "free_to_pending",
+      "track_to_lost",
+      "lost_to_track",
+      "track_to_free",
+      "lost_to_free"
+  };
+  localparam string COMMANDS[3] = '{"seed", "table_ready", "drop"};
+  localparam string STATES[5] = '{"free", "confirm", "pending", "track", "lost"};
+
+  function automatic string state_name(hoh_cell_state_e state);
+    case (state)
+      CELL_FREE: return "free";
+      CELL_CONFIRM: return "confirm";
+      CELL_PENDING: return "pending";
+      CELL_TRACK: return "track";
+      CELL_LOST: return "lost";
+      default: return "other";
+    endcase
+  endfunction
 
   localparam string ROWS[11] = '{
       "meet_drop_confirm_pass",
@@ -40,7 +70,54 @@ module hoh_cover_cell_table
       "hardware_ops_one_cycle"
   };
 
-  initial foreach (ROWS[row]) hoh_cover_pkg::declare(ROWS[row]);
+  initial begin
+    foreach (ROWS[row]) hoh_cover_pkg::declare(ROWS[row]);
+    foreach (TRANSITIONS[index]) hoh_cover_pkg::declare({"cell_", TRANSITIONS[index]});
+    foreach (COMMANDS[command]) begin
+      foreach (STATES[state])
+      hoh_cover_pkg::declare({"command_", COMMANDS[command], "_in_", STATES[state]});
+    end
+  end
+
+  covergroup command_cg with function sample (hoh_cmd_op_e command, hoh_cell_state_e state);
+    command_cp: coverpoint command {bins command[] = {OP_SEED, OP_TABLE_READY, OP_DROP};}
+    state_cp: coverpoint state {
+      bins state[] = {CELL_FREE, CELL_CONFIRM, CELL_PENDING, CELL_TRACK, CELL_LOST};
+    }
+    command_cross: cross command_cp, state_cp;
+  endgroup
+
+  command_cg command_cover = new();
+
+  // transitions, the entries walked only in a cycle in which some state changes
+  hoh_cell_state_e [NUM_CELLS-1:0] state_now;
+  hoh_cell_state_e [NUM_CELLS-1:0] state_q;
+
+  for (genvar index = 0; index < NUM_CELLS; index++) begin : g_state
+    assign state_now[index] = entries[index].state;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int index = 0; index < int'(NUM_CELLS); index++) state_q[index] <= CELL_FREE;
+    end else if (state_now != state_q) begin
+      for (int index = 0; index < int'(NUM_CELLS); index++) begin
+        state_q[index] <= state_now[index];
+        if (state_now[index] != state_q[index]) begin
+          hoh_cover_pkg::hit(
+              {"cell_", state_name(state_q[index]), "_to_", state_name(state_now[index])});
+        end
+      end
+    end
+  end
+
+  // firmware commands in every state
+  always @(posedge clk) begin
+    if (rst_n && op_valid && op_firmware && op_command != OP_NONE) begin
+      hoh_cover_pkg::hit({"command_", COMMANDS[int'(op_command)-1], "_in_", state_name(op_state)});
+      command_cover.sample(op_command, op_state);
+    end
+  end
 
   // the transition entering the pipeline this cycle
   logic hardware_valid;
@@ -111,5 +188,8 @@ bind hoh_cell_table hoh_cover_cell_table #(
     .internal_op     (internal_op),
     .op_valid        (op_q.valid),
     .op_firmware     (op_q.firmware),
-    .op_status       (fw_status)
+    .op_command      (op_q.fw.op),
+    .op_state        (op_entry_now.state),
+    .op_status       (fw_status),
+    .entries         (table_entries_o)
 );

@@ -8,3 +8,5 @@ rtl/est/hoh_cp_corr.sv
 -f rtl/lib/chk.f
 rtl/est/hoh_cp_corr_chk.sv
 dv/unit/cp/tb_cp_corr.sv
+dv/tb/hoh_cover_pkg.sv
+dv/tb/hoh_cover_cp.sv

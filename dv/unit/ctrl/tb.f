@@ -10,3 +10,6 @@ dv/unit/ctrl/tb_ctrl.sv
 dv/tb/hoh_cover_pkg.sv
 dv/tb/hoh_cover_cell_table.sv
 dv/tb/hoh_cover_regs.sv
+dv/tb/hoh_cover_regs_carrier.sv
+dv/tb/hoh_cover_records.sv
+dv/tb/hoh_cover_dma.sv

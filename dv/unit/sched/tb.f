@@ -8,3 +8,5 @@ rtl/pkg/hoh_pkg.sv
 dv/unit/sched/sched_ref_pkg.sv
 dv/unit/sched/tb_sched.sv
 dv/unit/sched/tb_rotator.sv
+dv/tb/hoh_cover_pkg.sv
+dv/tb/hoh_cover_sched.sv

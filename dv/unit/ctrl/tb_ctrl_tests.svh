@@ -2076,6 +2076,94 @@ task automatic test_seed_during_walk();
                                     seed_in_take));
 endtask
 
+hoh_lock_e cover_locks[2] = '{LOCK_LOST, LOCK_LOCKED};
+
+// test: every command in CONFIRM, TRACK and LOST, and a LOST entry locked again
+task automatic test_cover_states();
+  logic [31:0] status;
+  logic [31:0] data;
+  logic [31:0] drops_before;
+  logic [31:0] drops_during;
+  longint base;
+  longint pss;
+  int gen;
+  int confirmed;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  base = 48'h0000_0100_0000;
+  index_load[0] = base;
+  cycles(4);
+
+  // confirm
+  pss = base + 20000 + model_pss_in_frame(BW_1M4, 0, 0) + 4 * model_half_frame(BW_1M4);
+  send_peaks(0, '{make_peak(0, pss, 0)});
+  confirmed = 0;
+  for (int wait_cycles = 0; wait_cycles < 4000 && confirmed == 0; wait_cycles++) begin
+    @(negedge clk);
+    if (state_of(0, 0) == CELL_CONFIRM) confirmed = 1;
+  end
+  check(confirmed == 1, "peak confirmed");
+  gen = gen_of(0, 0);
+  seed_values(0, 0, 310, base + 50000, 0, 1'b0, 1'b0, 10'h3FF);
+  cell_command(0, 0, 1, gen, status);
+  check_equal(status, status_word(2, 1, 2), "seed in CONFIRM");
+  cell_command(0, 0, 2, gen, status);
+  check_equal(status, status_word(2, 2, 2), "table-ready in CONFIRM");
+  cell_command(0, 0, 3, gen, status);
+  check_equal(status, status_word(1, 3, 0), "drop in CONFIRM");
+  check(state_of(0, 0) == CELL_FREE, "entry free after the drop in CONFIRM");
+  cycles(100);
+
+  // track and lost
+  gen = gen_of(0, 3);
+  seed_to_track(0, 3, 311, base, 0);
+  cell_command(0, 3, 1, gen, status);
+  check_equal(status, status_word(2, 1, 2), "seed in TRACK");
+  cell_command(0, 3, 2, gen, status);
+  check_equal(status, status_word(2, 2, 2), "table-ready in TRACK");
+  foreach (cover_locks[step]) begin
+    @(negedge clk);
+    tb_track_valid = 1'b1;
+    tb_track_carrier = 0;
+    tb_track_entry = 3;
+    tb_track_gen = gen;
+    tb_track_lock = cover_locks[step];
+    @(negedge clk);
+    tb_track_valid = 1'b0;
+    cycles(4);
+    check(state_of(0, 3) == ((cover_locks[step] == LOCK_LOST) ? CELL_LOST : CELL_TRACK),
+          $sformatf("state after a result with lock %s", cover_locks[step].name()));
+    if (cover_locks[step] == LOCK_LOST && step == 0) begin
+      cell_command(0, 3, 1, gen, status);
+      check_equal(status, status_word(2, 1, 2), "seed in LOST");
+      cell_command(0, 3, 2, gen, status);
+      check_equal(status, status_word(2, 2, 2), "table-ready in LOST");
+    end
+  end
+  cell_command(0, 3, 3, gen, status);
+  check_equal(status, status_word(1, 3, 0), "drop in TRACK");
+  check(state_of(0, 3) == CELL_FREE, "entry free after the drop in TRACK");
+
+  // DEADLINE_DROPS read while it counts a drop every cycle
+  read_ok(car_reg(0, 16'h140), drops_before);
+  fork
+    begin
+      @(negedge clk);
+      tb_deadline_drop[0] = 1'b1;
+      cycles(40);
+      tb_deadline_drop[0] = 1'b0;
+    end
+    begin
+      cycles(4);
+      read_ok(car_reg(0, 16'h140), drops_during);
+    end
+  join
+  read_ok(car_reg(0, 16'h140), data);
+  check_equal(data, drops_before + 40, "DEADLINE_DROPS after 40 drops");
+  check(drops_during > drops_before && drops_during < drops_before + 40, "DEADLINE_DROPS read between the drops");
+endtask
+
 // test: confirmation jobs wait until the queue has room for all of them
 task automatic test_dr8_confirm_room();
   int first;
@@ -2916,6 +3004,7 @@ initial begin
     "ctrl_confirm_order": test_confirm_order();
     "ctrl_seed_during_walk": test_seed_during_walk();
     "ctrl_confirm_owed": test_confirm_owed();
+    "ctrl_cover_states": test_cover_states();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   cycles(10);

@@ -4,6 +4,7 @@ CTRL_CASES := regs shadow irq cmd_meet drop_meet \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame load_frame_tdd confirm_pair \
   confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order \
   seed_during_walk
+CTRL_CASES += cover_states
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -91,3 +92,6 @@ test-ctrl_confirm_order:
 
 test-ctrl_seed_during_walk:
 	$(call sim_run,ctrl_seed_during_walk,tb_ctrl,dv/unit/ctrl/tb.f,26,+test=ctrl_seed_during_walk)
+
+test-ctrl_cover_states:
+	$(call sim_run,ctrl_cover_states,tb_ctrl,dv/unit/ctrl/tb.f,27,+test=ctrl_cover_states)

@@ -66,4 +66,5 @@ package hoh_tb_pkg;
   `include "hoh_top_tests_sectors.svh"
   `include "hoh_top_tests_targets.svh"
   `include "hoh_top_tests_aligned.svh"
+  `include "hoh_top_tests_cover.svh"
 endpackage

@@ -2084,6 +2084,9 @@ task automatic test_cover_states();
   logic [31:0] data;
   logic [31:0] drops_before;
   logic [31:0] drops_during;
+  logic [31:0] pps_count;
+  logic [31:0] pps_index;
+  logic [31:0] pps_phase;
   longint base;
   longint pss;
   int gen;
@@ -2162,6 +2165,78 @@ task automatic test_cover_states();
   read_ok(car_reg(0, 16'h140), data);
   check_equal(data, drops_before + 40, "DEADLINE_DROPS after 40 drops");
   check(drops_during > drops_before && drops_during < drops_before + 40, "DEADLINE_DROPS read between the drops");
+
+  // PPS group read while a new capture shows every cycle
+  fork
+    for (int capture = 1; capture <= 40; capture++) begin
+      @(negedge clk);
+      tb_pps_valid[0] = 2'b01;
+      tb_pps_count[0] = capture;
+      tb_pps_index[0][0] = 48'(capture) * 1000;
+      tb_pps_phase[0][0] = 8'(3 * capture);
+    end
+    begin
+      cycles(4);
+      read_ok(car_reg(0, 16'h080), pps_count);
+      read_ok(car_reg(0, 16'h084), pps_index);
+      read_ok(car_reg(0, 16'h08C), pps_phase);
+    end
+  join
+  check(pps_count > 0 && pps_count < 40, "PPS_COUNT read between the captures");
+  check_equal(pps_index, pps_count * 1000, "PPS index of the capture counted");
+  check_equal(pps_phase, (3 * pps_count) & 8'hFF, "PPS phase of the capture counted");
+
+  // Pilot writes swept across the cycle in which a peak list takes entry 0, about 75 cycles after
+  // the list. The access is checked against the state before the transition, so a write can be
+  // refused only once CONFIRM shows. No AXI4-Lite stall is drawn, so that the sweep moves the
+  // access one cycle at a time.
+  axil_stall = 0;
+  for (int delay = 60; delay < 108; delay++) begin
+    logic [1:0] response;
+    hoh_cell_state_e state_at_write;
+    fork
+      send_peaks(0, '{make_peak(0, pss, 0)});
+      begin
+        cycles(delay);
+        state_at_write = state_of(0, 0);
+        axil_write(20'h10000, 32'h0000_0001, 4'hF, response);
+      end
+    join
+    if (state_at_write == CELL_FREE && response != 2'b00) begin
+      check(state_of(0, 0) == CELL_CONFIRM, $sformatf("pilot write %0d cycles after the list refused in FREE", delay));
+    end
+    confirmed = 0;
+    for (int wait_cycles = 0; wait_cycles < 4000 && confirmed == 0; wait_cycles++) begin
+      @(negedge clk);
+      if (state_of(0, 0) == CELL_CONFIRM) confirmed = 1;
+    end
+    check(confirmed == 1, $sformatf("pilot write %0d cycles after the list: peak confirmed", delay));
+    cell_command(0, 0, 3, gen_of(0, 0), status);
+    cycles(100);
+  end
+
+  axil_stall = 3;
+
+  // pilot writes swept across a PENDING timeout of one frame
+  tb_running[0] = 1'b0;
+  write_ok(car_reg(0, 16'h028), 32'h0100_0042);
+  tb_running[0] = 1'b1;
+  for (int delay = 0; delay < 16; delay++) begin
+    logic [1:0] response;
+    seed_values(0, 5, 320 + delay, base, 0, 1'b0, 1'b0, 10'h3FF);
+    cell_command(0, 5, 1, gen_of(0, 5), status);
+    check_equal(status, status_word(1, 1, 0), "seed ahead of the timeout");
+    fork
+      begin
+        cycles(delay);
+        wrap_request[0] = 1'b1;
+      end
+      axil_write(20'h15000, 32'h0000_0001, 4'hF, response);
+    join
+    cycles(8);
+    check(response == 2'b00, $sformatf("pilot write %0d cycles before the timeout wrap accepted", delay));
+    check(state_of(0, 5) == CELL_FREE, "entry freed by the pending timeout");
+  end
 endtask
 
 // test: confirmation jobs wait until the queue has room for all of them

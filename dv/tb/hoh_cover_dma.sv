@@ -1,23 +1,20 @@
-// Ring and snapshot events of the report DMA.
+// Ring events of the report DMA.
 module hoh_cover_dma (
     input logic clk,
     input logic rst_n,
     input logic ring_full_drop,
-    input logic dma_error,
-    input logic snapshot_cancel
+    input logic dma_error
 );
 
   initial begin
     hoh_cover_pkg::declare("ring_full_drop");
     hoh_cover_pkg::declare("dma_error");
-    hoh_cover_pkg::declare("snapshot_cancel");
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (ring_full_drop) hoh_cover_pkg::hit("ring_full_drop");
       if (dma_error) hoh_cover_pkg::hit("dma_error");
-      if (snapshot_cancel) hoh_cover_pkg::hit("snapshot_cancel");
     end
   end
 
@@ -26,9 +23,8 @@ module hoh_cover_dma (
 endmodule
 
 bind hoh_report_dma hoh_cover_dma cover_ring (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ring_full_drop (full_drop),
-    .dma_error      (dma_irq_error_o),
-    .snapshot_cancel(dma_snap_cancel_o)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ring_full_drop(full_drop),
+    .dma_error     (dma_irq_error_o)
 );

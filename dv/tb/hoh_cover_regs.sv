@@ -19,6 +19,7 @@ module hoh_cover_regs
     input logic       [            31:0] write_data,
     input logic       [       IRQ_W-1:0] irq_event,
     input logic       [  RING_PTR_W-1:0] ring_wr,
+    input logic                          snapshot_cancelled,
     input logic       [NUM_CARRIERS-1:0] soft_reset,
     input logic                          command_valid,
     input logic       [      CELL_W-1:0] command_target,
@@ -47,6 +48,7 @@ module hoh_cover_regs
       if (RECEIVER ? source != IRQ_PPS1 : source != IRQ_EQ_DROP)
         hoh_cover_pkg::declare({"irq_", IRQ_NAMES[source]});
     end
+    hoh_cover_pkg::declare("snapshot_cancel");
     hoh_cover_pkg::declare("meet_axil_read_write");
     hoh_cover_pkg::declare("meet_irq_clear_event");
     hoh_cover_pkg::declare("meet_irq_two_events");
@@ -63,6 +65,7 @@ module hoh_cover_regs
   event_cg event_cover = new();
 
   logic [RING_PTR_W-1:0] ring_wr_q;
+  logic snapshot_cancelled_q;
   logic pilot_access_q;
   int pilot_index_q;
   hoh_cell_state_e pilot_state_q;
@@ -72,6 +75,7 @@ module hoh_cover_regs
     pilot_index = ((int'(pilot_cell) >> ENTRY_W) << ENTRY_BITS) |
         (int'(pilot_cell) & (NUM_ENTRIES - 1));
     ring_wr_q <= ring_wr;
+    snapshot_cancelled_q <= snapshot_cancelled;
     pilot_access_q <= pilot_access && pilot_index < int'(NUM_CELLS);
     pilot_index_q <= pilot_index;
     if (pilot_index < int'(NUM_CELLS)) pilot_state_q <= entries[pilot_index].state;
@@ -82,6 +86,7 @@ module hoh_cover_regs
           event_cover.sample(source);
         end
       end
+      if (snapshot_cancelled && !snapshot_cancelled_q) hoh_cover_pkg::hit("snapshot_cancel");
       if (write_ready && read_ready) hoh_cover_pkg::hit("meet_axil_read_write");
       if (global_write && offset == 12'h020 && |(write_data[IRQ_W-1:0] & irq_event)) begin
         hoh_cover_pkg::hit("meet_irq_clear_event");
@@ -116,19 +121,20 @@ bind hoh_regs hoh_cover_regs #(
     .NUM_CARRIERS(NUM_CARRIERS),
     .NUM_ENTRIES (NUM_ENTRIES)
 ) cover_meetings (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .write_ready   (acc_state_q == ACC_IDLE && aw_valid_q && w_valid_q && !b_valid_q),
-    .read_ready    (ar_valid_q && !r_valid_q),
-    .global_write  (regs_global.global_write),
-    .offset        (regs_global.acc_offset_i),
-    .write_data    (regs_global.acc_wdata_i),
-    .irq_event     (regs_global.irq_event),
-    .ring_wr       (regs_global.dma_regs_status_i.wr),
-    .soft_reset    (regs_soft_reset_o),
-    .command_valid (regs_cmd_valid_o),
-    .command_target(regs_cmd_o.target),
-    .pilot_access  (table_access && in_pilot),
-    .pilot_cell    (cell_sel),
-    .entries       (table_entries_i)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .write_ready       (acc_state_q == ACC_IDLE && aw_valid_q && w_valid_q && !b_valid_q),
+    .read_ready        (ar_valid_q && !r_valid_q),
+    .global_write      (regs_global.global_write),
+    .offset            (regs_global.acc_offset_i),
+    .write_data        (regs_global.acc_wdata_i),
+    .irq_event         (regs_global.irq_event),
+    .ring_wr           (regs_global.dma_regs_status_i.wr),
+    .snapshot_cancelled(regs_global.snap_cancelled_q),
+    .soft_reset        (regs_soft_reset_o),
+    .command_valid     (regs_cmd_valid_o),
+    .command_target    (regs_cmd_o.target),
+    .pilot_access      (table_access && in_pilot),
+    .pilot_cell        (cell_sel),
+    .entries           (table_entries_i)
 );

@@ -2237,6 +2237,15 @@ task automatic test_cover_states();
     check(response == 2'b00, $sformatf("pilot write %0d cycles before the timeout wrap accepted", delay));
     check(state_of(0, 5) == CELL_FREE, "entry freed by the pending timeout");
   end
+
+  // a snapshot of a cell of the stopped carrier is cancelled at once
+  write_ok(20'h00140, 32'h0003_0000);
+  write_ok(20'h00144, 0);
+  write_ok(20'h00148, 9);
+  write_ok(20'h0014C, 1);
+  cycles(4);
+  read_ok(20'h00150, data);
+  check_equal(data, 4, "SNAP_STATUS.CANCELLED for a cell of a stopped carrier");
 endtask
 
 // test: confirmation jobs wait until the queue has room for all of them

@@ -769,6 +769,14 @@ start and with ``NO_MEAS``.
      - 1,420,919, 1,420,919 and 1,440,919
      - 1,203, 982 and 1,331
      - passes
+   * - ``top_cover_walk``
+     - Both carriers at every bandwidth in turn, four seeded cells each with
+       every prefix and duplex, up to the first window of each cell (see
+       Coverage). Every command result and every cell in TRACK are checked,
+       no record against the model.
+     - 363,100
+     - 372
+     - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the
@@ -1121,14 +1129,16 @@ and give its measured results.
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
-       ``ctrl_confirm_order``, ``ctrl_seed_during_walk``
+       ``ctrl_confirm_order``, ``ctrl_seed_during_walk``,
+       ``ctrl_cover_states``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once, the order in
        which a list's peaks take confirmations, a seed during a walk,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), ring, snapshot, reset during a burst,
-       frame of the initial load with and without a downlink mask
+       frame of the initial load with and without a downlink mask, every
+       command in every state and the meetings of the cover points
    * - Model and framework
      - ``model_selfcheck``, ``tb_framework_selftest``,
        ``tb_framework_speed``
@@ -1932,85 +1942,125 @@ seconds before they were stopped) put it well past the CI budget, and it was
 stopped before it ended.
 
 The functional cover points are counted by the cover modules of
-``dv/tb/hoh_cover.f``, each bound into the unit whose requests it watches:
-``hoh_cover_points`` into the core of both top-level testbenches,
-``hoh_cover_cell_table`` into the cell table and ``hoh_cover_regs`` into the
-register block (also in the cell-control unit bench), and
-``hoh_cover_timebase`` into the time base (also in the front-end unit bench).
+``dv/tb/hoh_cover.f``, each bound into the unit whose requests it watches.
 They count every bin themselves, because the simulators' coverage totals
-read zero, and print each bin as a ``COVER`` line at the end of a run.
-``make coverage-points`` sums those lines over every run of ``make test`` in
-the build folder, unit and top-level, so nothing is simulated again, and
-lists every bin by name as hit, as not hit with the reason given for it in
-``dv/coverage/unreached_bins.txt``, or as not hit with no reason listed.
+read zero, and print each bin as a ``COVER`` line at the end of a run. The
+unit benches of the cell control, the front end, the scheduler and the CP
+correlator compile the modules of their units, so that their tests count
+the same bins as the top-level runs. ``make coverage-points`` sums those
+lines over every run in the build folder, unit and top-level, so nothing is
+simulated again. It lists every bin by name as hit, with its count and the
+runs that hit it, as not hit with the reason given for it in
+``dv/coverage/unreached_bins.txt``, or as not hit with no reason listed, and
+it names the runs it read. The count therefore depends on which runs the
+build folder holds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 26 52
 
    * - Cover point
+     - Module, bound into
      - Bins
    * - Carrier configuration
-     - Carrier, bandwidth, prefix and duplex of every cell that enters TRACK,
-       crossed (``config_c<carrier>_<bandwidth>_<prefix>_<duplex>``).
+     - ``hoh_cover_points``, core
+     - Carrier, bandwidth, prefix and duplex, crossed
+       (``config_c<carrier>_<bandwidth>_<prefix>_<duplex>``). A cell counts
+       once the window reader starts its first ``JOB_TRACK`` or ``JOB_DATA``
+       window after it entered TRACK, so that the carrier ran at that
+       bandwidth with a cell of that prefix and duplex.
    * - Cell table
+     - ``hoh_cover_cell_table``, cell table
      - Every transition between the cell states of the interface manual
        (``cell_<from>_to_<to>``, ten bins) and every firmware command in
        every state (``command_<command>_in_<state>``, fifteen bins). A
        transition outside the ten is counted as a bin of its own.
    * - Cell-table meetings
+     - ``hoh_cover_cell_table``, cell table
      - One bin a row of the interface manual's table of commands meeting
-       hardware transitions: a drop meeting confirmation success, failure,
-       PENDING timeout and TRACK to LOST, a seed meeting FREE to CONFIRM of
-       the same entry, a seed meeting a confirmation of the same identity on
-       another entry, a table-ready meeting a PENDING timeout, a seed of an
-       entry not FREE, a table-ready outside PENDING, a command to a stopped
-       carrier, and hardware transitions of different entries in one cycle.
-       A command meets a transition when it waits in the cycle in which the
-       transition enters the command pipeline.
+       hardware transitions. A command meets a transition when it waits in
+       the cycle in which the transition enters the command pipeline.
    * - Register meetings
-     - Rows of the table of meeting requests: an AXI4-Lite write and read
-       ready in one cycle, a W1C clear and an event on one bit, two
-       interrupt events in one cycle, and a ``RING_RD`` write in the cycle
-       in which ``RING_WR`` advances.
+     - ``hoh_cover_regs``, register block, and ``hoh_cover_regs_carrier``,
+       carrier registers
+     - An AXI4-Lite write and read ready in one cycle, a W1C clear and an
+       event on one bit, two interrupt events in one cycle, a ``RING_RD``
+       write in the cycle in which ``RING_WR`` advances, a pilot table access
+       in the cycle before FREE to CONFIRM or PENDING to FREE of its entry,
+       a command to a carrier held in soft reset, a ``RW/S`` write in the
+       cycle of a frame wrap, a counter read in the cycle of its increment,
+       and the first word of a ``PPS`` group read in the cycle a new capture
+       shows.
+   * - Other meetings
+     - ``hoh_cover_records``, record assembly, ``hoh_cover_cp``, CP
+       correlator, and ``hoh_cover_points``, core
+     - Records of several cells due in one cycle, a drop applied in the
+       release cycle of its entry's record, a change of the ``CP_CFG``
+       fields while a ``JOB_CP`` job runs, and a sample beat accepted in the
+       cycle in which a ``CTRL`` write clears the carrier's ``ENABLE`` or in
+       the two cycles after it.
    * - 15 MHz tick pattern
+     - ``hoh_cover_timebase``, time base
      - Each of the three periods of the 15, 15, 14 pattern at an accepted
        beat and at a captured PPS edge, the edge counted in the period that
        the capture assigns it to (``pattern_15m_period<n>_beat``,
        ``pattern_15m_period<n>_pps``).
    * - Interrupts and ring
+     - ``hoh_cover_regs``, register block, and ``hoh_cover_dma``, report DMA
      - Every interrupt source of the build (``irq_<source>``), a record
-       dropped on a full ring, a DMA error response and a snapshot cancel.
+       dropped on a full ring, a DMA error response and a snapshot cancel
+       of any cause (``SNAP_STATUS.CANCELLED`` set).
    * - Queue and reservations
+     - ``hoh_cover_sched``, window scheduler
      - EDF queue occupancy of 32 places or more and of all 64 places, all
        eight grids busy, all four PDP buffers busy.
-   * - Equalizer (receiver)
-     - Elements sent in MMSE and in MRC mode, a dropped symbol.
    * - Index wrap
+     - ``hoh_cover_sched``, window scheduler
      - A capture window whose samples cross the 48-bit index wrap.
+   * - Equalizer (receiver)
+     - ``hoh_cover_points``, core
+     - Elements sent in MMSE and in MRC mode, a dropped symbol.
 
-These rows of the table of meeting requests have no bin: a ``RW/S`` write
-in the cycle of a frame wrap, a ``CP_CFG`` write during a ``JOB_CP`` job, a
-counter read in the cycle of its increment, a PPS capture meeting a read of
-a ``PPS`` group, a pilot table access in the cycle of FREE to CONFIRM or
-PENDING to FREE, a drop in the cycle of its entry's record release, a soft
-reset meeting a command in flight, a ``CTRL`` write that stops a carrier
-meeting its sample beats, and records of several cells released in one
-cycle. The two rows that cannot meet (pilot table access and hardware read,
-SSS or sign table access and detection) have none by design.
+Every row of the table of meeting requests that can occur has a bin. The two
+rows that cannot meet (pilot table access and hardware read, SSS or sign
+table access and detection) have none.
 
-Over the 25 cell-control unit tests, ``ctrl_drop_meet`` among them, and the
-nine front-end ones, run in the main simulator, 16 of the 21 meeting and
-pattern bins were hit, every 15 MHz pattern bin among them. The five others are listed with their reasons:
-a drop meeting a confirmation's pass or failure, a seed meeting FREE to
-CONFIRM of its entry or a confirmation of its identity on another entry,
-which no bench aligns with the confirmation sequencer, and a ``RING_RD``
-write in the cycle of a ``RING_WR`` advance. ``ctrl_drop_meet`` was added
-for a drop meeting a PENDING timeout. The bins of ``hoh_cover_points`` and
-the meeting bins in the top-level runs come from ``make test``, which was
-not run in full with the new bins, so which of them no run reaches is not
-known yet, and ``make coverage-points`` lists each such bin as not hit with
-no reason listed.
+Two tests were written for the bins. ``top_cover_walk`` starts both carriers
+at each bandwidth in turn, seeds four cells on each with every prefix and
+duplex and runs until the first window of each cell has been read. Slot 1 of
+every cell starts half a symbol after the carrier start, so that no window
+of the first measured slot reads a sample from before it. At 20 MHz the
+window of carrier 0 crosses the index wrap. Between bandwidths every cell is
+dropped, the channel estimator is given 4 N + 2,000 cycles to finish its
+jobs, and the carriers are soft reset, then disabled, because a quicker or
+plain stop failed the estimator's checkers at the next bandwidth (known issue
+``carrier_restart_estimator``). At the end carrier 1
+is stopped 22 times, each stop written one cycle later after a beat, for a
+stop meeting a beat. The run plays the scenario's 1.4 MHz waveform at every
+bandwidth and compares no record with the model. It checks the result of
+every command and that every seeded cell is in TRACK before its drop.
+``ctrl_cover_states`` issues every command in CONFIRM, TRACK and LOST and
+brings a LOST entry back to TRACK. It reads ``DEADLINE_DROPS`` while the
+counter counts a drop every cycle and a ``PPS`` group while a capture
+arrives every cycle, sweeps pilot writes one cycle at a time across the
+cycle in which a peak list takes an entry and across a PENDING timeout, and
+requests a snapshot for a cell of a stopped carrier.
+
+The last count was made with ``make coverage-points`` over the unit tests of
+the cell control, the front end, the scheduler and the CP correlator, and
+``top_cover_walk``, ``top_rx_smoke``, ``top_rx_evm_qpsk_mrc_1m4`` and
+``top_rx_backpressure``, all in one build folder, not over a whole ``make
+test``. It counted 120 of 127 bins hit over 73 runs, and seven not hit, each
+listed with a reason.
+They are legal cases that no test aligns or loads enough to reach: all four
+PDP buffers busy, a drop meeting a confirmation's pass or failure, a drop in
+the release cycle of its entry's record, a seed meeting the sequencer's take
+of its entry or a confirmation of its identity on another entry, and a
+``RING_RD`` write in the cycle of a ``RING_WR`` advance.
+
+``top_cover_walk`` runs 363,000 cycles. On a shared machine at a load
+average of 21 to 25 on 8 cores, its run pass took 194 CPU seconds and its
+scenario pass one. ``ctrl_cover_states`` took about one CPU second.
 
 Formal
 ------

@@ -2044,19 +2044,19 @@ brings a LOST entry back to TRACK. It reads ``DEADLINE_DROPS`` while the
 counter counts a drop every cycle and a ``PPS`` group while a capture
 arrives every cycle, sweeps pilot writes one cycle at a time across the
 cycle in which a peak list takes an entry and across a PENDING timeout, and
+``RING_RD`` writes across the cycle in which a record's write completes, and
 requests a snapshot for a cell of a stopped carrier.
 
 The last count was made with ``make coverage-points`` over the unit tests of
 the cell control, the front end, the scheduler and the CP correlator, and
 ``top_cover_walk``, ``top_rx_smoke``, ``top_rx_evm_qpsk_mrc_1m4`` and
 ``top_rx_backpressure``, all in one build folder, not over a whole ``make
-test``. It counted 120 of 127 bins hit over 73 runs, and seven not hit, each
-listed with a reason.
+test``. It counted 121 of 127 bins hit over 73 runs, and six not hit, each listed
+with a reason.
 They are legal cases that no test aligns or loads enough to reach: all four
 PDP buffers busy, a drop meeting a confirmation's pass or failure, a drop in
-the release cycle of its entry's record, a seed meeting the sequencer's take
-of its entry or a confirmation of its identity on another entry, and a
-``RING_RD`` write in the cycle of a ``RING_WR`` advance.
+the release cycle of its entry's record, and a seed meeting the sequencer's
+take of its entry or a confirmation of its identity on another entry.
 
 ``top_cover_walk`` runs 363,000 cycles. On a shared machine at a load
 average of 21 to 25 on 8 cores, its run pass took 194 CPU seconds and its

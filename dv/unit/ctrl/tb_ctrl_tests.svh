@@ -2246,6 +2246,30 @@ task automatic test_cover_states();
   cycles(4);
   read_ok(20'h00150, data);
   check_equal(data, 4, "SNAP_STATUS.CANCELLED for a cell of a stopped carrier");
+
+  // RING_RD writes swept across the cycle in which a record's write completes
+  aw_stall = 0;
+  w_stall  = 0;
+  b_stall  = 0;
+  axil_stall = 0;
+  ring_setup(8, 40'h00_0002_0000);
+  for (int delay = 0; delay < 128; delay++) begin
+    logic [31:0] wr_before;
+    logic [31:0] rd_after;
+    read_ok(20'h0010C, wr_before);
+    fork
+      inject(make_record(100 + delay, 1'b0));
+      begin
+        cycles(delay);
+        write_ok(20'h00110, wr_before);
+      end
+    join
+    cycles(60);
+    read_ok(20'h0010C, data);
+    read_ok(20'h00110, rd_after);
+    check_equal(data, (wr_before + 1) % 8, $sformatf("RING_WR after a RING_RD write %0d cycles after the record", delay));
+    check_equal(rd_after, wr_before, $sformatf("RING_RD written %0d cycles after the record", delay));
+  end
 endtask
 
 // test: confirmation jobs wait until the queue has room for all of them

@@ -2042,10 +2042,10 @@ every command and that every seeded cell is in TRACK before its drop.
 ``ctrl_cover_states`` issues every command in CONFIRM, TRACK and LOST and
 brings a LOST entry back to TRACK. It reads ``DEADLINE_DROPS`` while the
 counter counts a drop every cycle and a ``PPS`` group while a capture
-arrives every cycle, sweeps pilot writes one cycle at a time across the
+arrives every cycle. It sweeps pilot writes one cycle at a time across the
 cycle in which a peak list takes an entry and across a PENDING timeout, and
-``RING_RD`` writes across the cycle in which a record's write completes, and
-requests a snapshot for a cell of a stopped carrier.
+``RING_RD`` writes across the cycle in which a record's write completes.
+Last, it requests a snapshot for a cell of a stopped carrier.
 
 The last count was made with ``make coverage-points`` over the unit tests of
 the cell control, the front end, the scheduler and the CP correlator, and

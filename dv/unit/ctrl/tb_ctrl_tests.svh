@@ -2087,6 +2087,8 @@ task automatic test_cover_states();
   logic [31:0] pps_count;
   logic [31:0] pps_index;
   logic [31:0] pps_phase;
+  int lead;
+  bit drop_met;
   longint base;
   longint pss;
   int gen;
@@ -2270,6 +2272,45 @@ task automatic test_cover_states();
     check_equal(data, (wr_before + 1) % 8, $sformatf("RING_WR after a RING_RD write %0d cycles after the record", delay));
     check_equal(rd_after, wr_before, $sformatf("RING_RD written %0d cycles after the record", delay));
   end
+
+  // A drop aimed at the release cycle of the entry's first record, ASM_LEAD + 2 cycles after its
+  // selection is due. Each attempt moves the drop by the distance the one before missed by,
+  // because the command's latency is not known here.
+  lead = 12;
+  for (int attempt = 0; attempt < 4 && !drop_met; attempt++) begin
+    longint release_at;
+    longint applied_at;
+    int released_before;
+    int released_after;
+    seed_to_track(0, 6, 410 + attempt, base, 1'b0);
+    gen = gen_of(0, 6);
+    while (!cell_ctrl.record_asm.rel_pending_q[6]) @(negedge clk);
+    released_before = 0;
+    foreach (records_seen[index]) if (records_seen[index].record.w0.entry == 6) released_before++;
+    release_at = now + longint'(cell_ctrl.record_asm.rel_cycle_q[6] - cell_ctrl.record_asm.now_q) + ASM_LEAD + 2;
+    cycles(int'(release_at - now) - lead);
+    fork
+      cell_command(0, 6, 3, gen, status);
+      begin
+        while (state_of(0, 6) != CELL_FREE) @(negedge clk);
+        applied_at = now - 1;
+      end
+      begin
+        while (!(cell_ctrl.record_asm.out_valid_q[ASM_LEAD-5] && cell_ctrl.record_asm.release_cell == 6))
+          @(negedge clk);
+        release_at = now;
+      end
+    join
+    check_equal(status, status_word(1, 3, 0), "drop aimed at a record release");
+    cycles(200);
+    released_after = 0;
+    foreach (records_seen[index]) if (records_seen[index].record.w0.entry == 6) released_after++;
+    check_equal(released_after - released_before, (applied_at >= release_at) ? 1 : 0,
+                $sformatf("record released with a drop %0d cycles from its release", applied_at - release_at));
+    drop_met = applied_at == release_at;
+    lead += int'(applied_at - release_at);
+  end
+  check(drop_met, "a drop applied in the release cycle of its entry's record");
 endtask
 
 // test: confirmation jobs wait until the queue has room for all of them

@@ -4,6 +4,7 @@
 // from its start, so no record is compared with the model.
 class hoh_test_cover_walk extends hoh_top_test;
   localparam int unsigned CELLS = 4;
+  localparam int unsigned SEED_CYCLES = 3000;
   localparam longint unsigned INDEX_SPAN = 64'd1 << INDEX_W;
 
   function new(hoh_env env);
@@ -118,13 +119,12 @@ class hoh_test_cover_walk extends hoh_top_test;
       longint unsigned preload[2];
       longint unsigned slot_start[2];
       int unsigned lead;
-      int unsigned symbol;
       bw = order[step];
-      symbol = bw_fft_points(bw) + bw_cp_other(bw);
-      lead = symbol / 2;
+      lead = (SEED_CYCLES + bw_cycles_per_sample(bw) - 1) / bw_cycles_per_sample(bw);
 
-      // Slot 1 of every cell starts half a symbol after the carrier start, so that slot 0 is passed
-      // and no window of the first measured slot reads a sample from before the start.
+      // Slot 1 of every cell starts SEED_CYCLES after the carrier start, which leaves time to seed
+      // the cells, so that slot 0 is passed and no window of the first measured slot reads a sample
+      // from before the start.
       for (int c = 0; c < 2; c++) begin
         preload[c] = 64'h10_0000_0000 * (step + 1) + 64'h1_0000_0000 * c;
         if (step == 5 && c == 0) preload[c] = INDEX_SPAN - lead - bw_cp_first(bw) - bw_fft_points(bw) / 2;

@@ -774,8 +774,8 @@ start and with ``NO_MEAS``.
        every prefix and duplex, up to the first window of each cell (see
        Coverage). Every command result and every cell in TRACK are checked,
        no record against the model.
-     - 363,100
-     - 372
+     - 308,880
+     - 202
      - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
@@ -2028,39 +2028,43 @@ table access and detection) have none.
 Two tests were written for the bins. ``top_cover_walk`` starts both carriers
 at each bandwidth in turn, seeds four cells on each with every prefix and
 duplex and runs until the first window of each cell has been read. Slot 1 of
-every cell starts half a symbol after the carrier start, so that no window
-of the first measured slot reads a sample from before it. At 20 MHz the
-window of carrier 0 crosses the index wrap. Between bandwidths every cell is
-dropped, the channel estimator is given 4 N + 2,000 cycles to finish its
-jobs, and the carriers are soft reset, then disabled, because a quicker or
-plain stop failed the estimator's checkers at the next bandwidth (known issue
-``carrier_restart_estimator``). At the end carrier 1
-is stopped 22 times, each stop written one cycle later after a beat, for a
-stop meeting a beat. The run plays the scenario's 1.4 MHz waveform at every
-bandwidth and compares no record with the model. It checks the result of
-every command and that every seeded cell is in TRACK before its drop.
+every cell starts 3,000 cycles after the carrier start, so that no window of
+the first measured slot reads a sample from before it (known issue
+``seed_before_start``). At 20 MHz the window of carrier 0 crosses the index
+wrap. Between bandwidths every cell is dropped, the channel estimator is
+given 4 N + 2,000 cycles to finish its jobs, and the carriers are soft reset,
+then disabled, because a quicker or plain stop failed the estimator's
+checkers at the next bandwidth (known issue ``carrier_restart_estimator``).
+At the end carrier 1 is stopped 22 times, each stop written one cycle later
+after a beat than the one before, for a stop meeting a beat. The run plays
+the scenario's 1.4 MHz waveform at every bandwidth and compares no record
+with the model. It checks the result of every command and that every seeded
+cell is in TRACK before its drop.
 ``ctrl_cover_states`` issues every command in CONFIRM, TRACK and LOST and
 brings a LOST entry back to TRACK. It reads ``DEADLINE_DROPS`` while the
 counter counts a drop every cycle and a ``PPS`` group while a capture
 arrives every cycle. It sweeps pilot writes one cycle at a time across the
 cycle in which a peak list takes an entry and across a PENDING timeout, and
-``RING_RD`` writes across the cycle in which a record's write completes.
-Last, it requests a snapshot for a cell of a stopped carrier.
+``RING_RD`` writes across the cycle in which a record's write completes. It
+requests a snapshot for a cell of a stopped carrier, and last it aims a drop
+at the release cycle of a record of the entry, moving it by the distance
+each attempt missed by, and checks that a record released at or before the
+drop's cycle is written.
 
 The last count was made with ``make coverage-points`` over the unit tests of
 the cell control, the front end, the scheduler and the CP correlator, and
 ``top_cover_walk``, ``top_rx_smoke``, ``top_rx_evm_qpsk_mrc_1m4`` and
 ``top_rx_backpressure``, all in one build folder, not over a whole ``make
-test``. It counted 121 of 127 bins hit over 73 runs, and six not hit, each listed
+test``. It counted 122 of 127 bins hit over 73 runs, and five not hit, each listed
 with a reason.
 They are legal cases that no test aligns or loads enough to reach: all four
-PDP buffers busy, a drop meeting a confirmation's pass or failure, a drop in
-the release cycle of its entry's record, and a seed meeting the sequencer's
-take of its entry or a confirmation of its identity on another entry.
+PDP buffers busy, a drop meeting a confirmation's pass or failure, and a seed
+meeting the sequencer's take of its entry or a confirmation of its identity
+on another entry.
 
-``top_cover_walk`` runs 363,000 cycles. On a shared machine at a load
-average of 21 to 25 on 8 cores, its run pass took 194 CPU seconds and its
-scenario pass one. ``ctrl_cover_states`` took about one CPU second.
+``top_cover_walk`` runs 308,880 cycles. On a shared machine at a load
+average of 24 to 27 on 8 cores, its run pass took 165 CPU seconds and its
+scenario pass one. ``ctrl_cover_states`` took 9 CPU seconds.
 
 Formal
 ------

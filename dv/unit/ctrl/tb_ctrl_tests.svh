@@ -2089,6 +2089,8 @@ task automatic test_cover_states();
   logic [31:0] pps_phase;
   int lead;
   bit drop_met;
+  bit seed_met;
+  bit pilot_met;
   longint base;
   longint pss;
   int gen;
@@ -2217,28 +2219,78 @@ task automatic test_cover_states();
     cycles(100);
   end
 
-  axil_stall = 3;
+  // Seeds of entry 0 swept across the same cycle. A seed that meets the take is rejected on the
+  // state and leaves the entry in CONFIRM.
+  for (int delay = 60; delay < 108 && !seed_met; delay++) begin
+    int seed_gen;
+    seed_gen = gen_of(0, 0);
+    seed_values(0, 0, 330, base + 50000, 0, 1'b0, 1'b0, 10'h3FF);
+    fork
+      send_peaks(0, '{make_peak(0, pss, 0)});
+      begin
+        cycles(delay);
+        cell_command(0, 0, 1, seed_gen, status);
+      end
+      begin
+        for (int wait_cycles = 0; wait_cycles < 200 && !seed_met; wait_cycles++) begin
+          @(posedge clk);
+          seed_met = cell_ctrl.cell_table.regs_cmd_valid_i && !cell_ctrl.cell_table.table_cmd_ready_o &&
+              cell_ctrl.cell_table.confirm_hw_valid_i && cell_ctrl.cell_table.table_hw_ready_o &&
+              cell_ctrl.cell_table.confirm_hw_i.op == HW_TAKE && cell_ctrl.cell_table.confirm_hw_i.target == 0 &&
+              cell_ctrl.cell_table.regs_cmd_i.target == 0;
+        end
+      end
+    join
+    if (seed_met) begin
+      check_equal(status, status_word(2, 1, 2), "seed meeting FREE to CONFIRM of its entry");
+      check(state_of(0, 0) == CELL_CONFIRM, "entry in CONFIRM after the seed meeting its take");
+    end
+    cycles(4000);
+    for (int entry = 0; entry < 8; entry++) begin
+      if (state_of(0, entry) != CELL_FREE) cell_command(0, entry, 3, gen_of(0, entry), status);
+    end
+    cycles(100);
+  end
+  check(seed_met, "a seed met FREE to CONFIRM of its entry");
 
-  // pilot writes swept across a PENDING timeout of one frame
+  // Pilot writes swept across a PENDING timeout of one frame, still without stalls, the wrap
+  // first for a positive shift and the write first for a negative one.
   tb_running[0] = 1'b0;
   write_ok(car_reg(0, 16'h028), 32'h0100_0042);
   tb_running[0] = 1'b1;
-  for (int delay = 0; delay < 16; delay++) begin
+  for (int shift = -12; shift < 16 && !pilot_met; shift++) begin
     logic [1:0] response;
-    seed_values(0, 5, 320 + delay, base, 0, 1'b0, 1'b0, 10'h3FF);
+    seed_values(0, 5, 340 + shift, base, 0, 1'b0, 1'b0, 10'h3FF);
     cell_command(0, 5, 1, gen_of(0, 5), status);
     check_equal(status, status_word(1, 1, 0), "seed ahead of the timeout");
     fork
       begin
-        cycles(delay);
+        if (shift > 0) cycles(shift);
         wrap_request[0] = 1'b1;
       end
-      axil_write(20'h15000, 32'h0000_0001, 4'hF, response);
+      begin
+        if (shift < 0) cycles(-shift);
+        axil_write(20'h15000, 32'h0000_0001, 4'hF, response);
+      end
+      begin
+        bit access_before;
+        hoh_cell_state_e state_before;
+        access_before = 1'b0;
+        state_before = CELL_FREE;
+        for (int wait_cycles = 0; wait_cycles < 40 && !pilot_met; wait_cycles++) begin
+          @(posedge clk);
+          pilot_met = access_before && state_before == CELL_PENDING && state_of(0, 5) == CELL_FREE;
+          access_before = regs.table_access && regs.in_pilot;
+          state_before = state_of(0, 5);
+        end
+      end
     join
     cycles(8);
-    check(response == 2'b00, $sformatf("pilot write %0d cycles before the timeout wrap accepted", delay));
+    check(response == 2'b00, $sformatf("pilot write %0d cycles from the timeout wrap accepted", shift));
     check(state_of(0, 5) == CELL_FREE, "entry freed by the pending timeout");
   end
+  check(pilot_met, "a pilot write met PENDING to FREE of its entry");
+  axil_stall = 3;
 
   // a snapshot of a cell of the stopped carrier is cancelled at once
   write_ok(20'h00140, 32'h0003_0000);

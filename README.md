@@ -269,7 +269,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
-| Coverage | `make coverage` reaches 64.6 % of lines and 53.6 % of branches in the last `.ci/run` against the goal of 90 %, because the CI budget lets it run only the shortest scanner and receiver tests, stopped at 100,000 cycles, and no unit test; it is reported as KNOWN (`coverage`). `make coverage-full`, with every unit test, has not been run to the end. The cover points are counted in the unit and top-level runs and listed by `make coverage-points`, every row of the table of meeting requests with a bin. Over the cell-control, front-end, scheduler and CP-correlator unit tests, `top_cover_walk` and three receiver tests, 122 of 127 bins were hit in the last count and the five others, legal cases that no test aligns or loads enough to reach, are listed with their reasons (test plan, Coverage) |
+| Coverage | `make coverage` reaches 64.6 % of lines and 53.6 % of branches in the last `.ci/run` against the goal of 90 %, because the CI budget lets it run only the shortest scanner and receiver tests, stopped at 100,000 cycles, and no unit test; it is reported as KNOWN (`coverage`). `make coverage-full`, with every unit test, has not been run to the end. The cover points are counted in the unit and top-level runs and listed by `make coverage-points`, every row of the table of meeting requests with a bin. Over the cell-control, front-end, scheduler and CP-correlator unit tests, `top_cover_walk` and three receiver tests, 123 of 127 bins were hit in the last count and the four others, legal cases that no test aligns or loads enough to reach, are listed with their reasons (test plan, Coverage) |
 | CI time | the last `.ci/run` on a clean clone took 2,743 s on 8 cores, `make test` 2,174 s of it and 14,272 CPU-seconds (237 CPU-minutes) against the budget of 150, so on two cores `make test` alone would take about two hours and `.ci/run` would pass CI's limit; the DMA, full-load and cold-search cases now share three runs and the assertion checkers cost less, but the receiver runs, the two seeded reset runs, the interrupt run and the wrap run are not yet shared or shortened, and the bound checkers' assertions take about two thirds of a top-level run in the main simulator (test plan, Cost of make test and Simulator speed) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command`, `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |

@@ -5,7 +5,7 @@ import sys
 
 import numpy as np
 
-from . import decim, equalizer, ingress, lte, receiver, search, snapshot, track, waveform
+from . import equalizer, ingress, lte, receiver, snapshot, track, waveform
 
 
 def load_scenario(text):
@@ -35,7 +35,13 @@ def command_waveform(args):
     print(f"waveform: {len(streams)} streams, {sum(len(c['cells']) for c in truth['carriers'])} cells in {args.out}")
 
 
+# Search and the decimator are imported where they are used, because SciPy takes longer to import
+# than a short run takes to model.
 def command_search(args):
+    from . import decim, search
+
+    half_frames = search.HALF_FRAMES_RESET if args.half_frames is None else args.half_frames
+    threshold = search.DETECT_THRESHOLD_RESET if args.threshold is None else args.threshold
     truth, streams = load_run(args.run)
     info, captures = carrier_captures(truth, streams, args.carrier)
     samples = np.stack([capture.samples for capture in captures])
@@ -46,7 +52,7 @@ def command_search(args):
         first = search.first_cycle_column(int(positions[0]))
     else:
         first = args.first_index // factor - int(positions[0])
-    peaks, _ = search.search(decimated, spoiled, first, args.half_frames, args.threshold, int(positions[0]),
+    peaks, _ = search.search(decimated, spoiled, first, half_frames, threshold, int(positions[0]),
                              info["bandwidth"])
     for peak in peaks:
         peak["index"] = int(peak.pop("search_index")) * factor
@@ -171,6 +177,8 @@ def command_fft(args):
 
 
 def command_decim(args):
+    from . import decim
+
     num = lte.Numerology(args.bandwidth)
     figures = decim.response_figures(decim.stages(args.bandwidth), num.fs)
     taps = [{"factor": factor, "taps": coefficients.tolist()} for factor, coefficients in decim.stages(args.bandwidth)]
@@ -192,8 +200,8 @@ def main(argv=None):
     sub = commands.add_parser("search", help="expected peak list of one carrier")
     sub.add_argument("run")
     sub.add_argument("--carrier", type=int, default=0)
-    sub.add_argument("--half-frames", type=int, default=search.HALF_FRAMES_RESET)
-    sub.add_argument("--threshold", type=float, default=search.DETECT_THRESHOLD_RESET)
+    sub.add_argument("--half-frames", type=int, help="half-frames summed, the reset value if not given")
+    sub.add_argument("--threshold", type=float, help="detection threshold, the reset value if not given")
     sub.add_argument("--first-index", type=int, help="native index of the cycle's first window")
     sub.set_defaults(handler=command_search)
 

@@ -50,10 +50,13 @@ def ls_pilots(spectrum, num, cell_id, slot, symbol, port, codes):
     return k, values
 
 
-def interpolate(num, k_known, values, k_wanted):
+def interpolation_points(num, k_known, k_wanted):
     order = np.argsort(k_known)
-    x = k_to_re(num, np.asarray(k_known)[order])
-    target = k_to_re(num, k_wanted)
+    return order, k_to_re(num, np.asarray(k_known)[order]), k_to_re(num, k_wanted)
+
+
+def interpolate(num, k_known, values, k_wanted, points=None):
+    order, x, target = interpolation_points(num, k_known, k_wanted) if points is None else points
     values = np.asarray(values)[order]
     return np.interp(target, x, values.real) + 1j * np.interp(target, x, values.imag)
 
@@ -76,11 +79,12 @@ def tap_noise_gain(bw, extended_cp, cell_mod6, port):
     k_known = np.concatenate([lte.crs_positions(num, cell_mod6, symbol, port)
                               for symbol in num.reference_symbols()])
     q, k, occupied = grid_subcarriers(num)
+    points = interpolation_points(num, k_known, k[occupied])
     weights = np.zeros((occupied.sum(), k_known.size))
     for column in range(k_known.size):
         unit = np.zeros(k_known.size)
         unit[column] = 1.0
-        weights[:, column] = interpolate(num, k_known, unit, k[occupied]).real
+        weights[:, column] = interpolate(num, k_known, unit, k[occupied], points).real
     taps = np.arange(num.cir_points)
     transform = np.exp(2j * np.pi * np.outer(taps, q[occupied]) / num.cir_points) / num.cir_points
     return np.sum(np.abs(transform @ weights) ** 2, axis=1)
@@ -127,6 +131,18 @@ def cir(num, k_known, values):
     return np.fft.ifft(np.fft.ifftshift(grid))
 
 
+def single_path_cirs(num, delays):
+    """cir() of a noise-free single path at each delay, port 0 pilots of both reference symbols"""
+    k_known = np.concatenate([lte.crs_positions(num, 0, symbol, 0) for symbol in num.reference_symbols()])
+    _, k, occupied = grid_subcarriers(num)
+    points = interpolation_points(num, k_known, k[occupied])
+    grid = np.zeros((len(delays), num.cir_points), dtype=complex)
+    for row, delay in enumerate(delays):
+        grid[row, occupied] = interpolate(num, k_known, np.exp(-2j * np.pi * k_known * delay / num.n_fft), k[occupied],
+                                          points)
+    return np.fft.ifft(np.fft.ifftshift(grid, axes=1), axis=1)
+
+
 def signed_tap(t, points):
     return np.where(t >= points // 2, t - points, t)
 
@@ -143,14 +159,8 @@ def three_tap_offset(pdp, centre):
 @functools.lru_cache(maxsize=None)
 def bias_table(bw, entries=65):
     """correction to add to the raw three-tap offset, sampled on raw offsets -0.5..0.5"""
-    num = lte.Numerology(bw)
-    k_known = np.concatenate([lte.crs_positions(num, 0, symbol, 0) for symbol in num.reference_symbols()])
     true = np.linspace(-0.5, 0.5, 401)
-    raw = []
-    for delay in true:
-        taps = cir(num, k_known, np.exp(-2j * np.pi * k_known * delay / num.n_fft))
-        raw.append(three_tap_offset(np.abs(taps) ** 2, 0))
-    raw = np.array(raw)
+    raw = np.array([three_tap_offset(np.abs(taps) ** 2, 0) for taps in single_path_cirs(lte.Numerology(bw), true)])
     grid = np.linspace(-0.5, 0.5, entries)
     return grid, np.interp(grid, raw, true) - grid
 
@@ -167,12 +177,10 @@ def lead_table(bw):
     Entry i holds the offset for a ratio of i x LEAD_STEP_DB, made from a noise-free single path
     through the same interpolation and CIR as the bias table.
     """
-    num = lte.Numerology(bw)
-    k_known = np.concatenate([lte.crs_positions(num, 0, symbol, 0) for symbol in num.reference_symbols()])
     true = np.linspace(-0.5, 0.5, 401)
     ratio = []
-    for delay in true:
-        pdp = np.abs(cir(num, k_known, np.exp(-2j * np.pi * k_known * delay / num.n_fft))) ** 2
+    for taps in single_path_cirs(lte.Numerology(bw), true):
+        pdp = np.abs(taps) ** 2
         ratio.append(10 * np.log10(pdp[0] / pdp[-1]))
     grid = np.arange(LEAD_ENTRIES) * LEAD_STEP_DB
     return grid, np.interp(grid, np.array(ratio), true)

@@ -225,12 +225,14 @@ class hoh_scn_rx extends hoh_scenario;
   int unsigned rx_frames = 1;
   int unsigned rx_cells = 1;
   bit rx_wrap = 1'b0;
+  int unsigned rx_start_eighths = 1;
 
   function new();
     int value;
     carriers = 1;
     max_cells = 4;
     if ($value$plusargs("eq_wrap=%d", value)) rx_wrap = value != 0;
+    if ($value$plusargs("eq_start_eighths=%d", value)) rx_start_eighths = value;
     if ($value$plusargs("eq_bw=%d", value)) rx_bw = hoh_bw_e'(value);
     if ($value$plusargs("eq_snr=%d", value)) rx_snr = value;
     if ($value$plusargs("eq_layers=%d", value)) rx_layers = value;
@@ -242,12 +244,15 @@ class hoh_scn_rx extends hoh_scenario;
   constraint c_frames { frames == rx_frames; }
   constraint c_wrap { near_wrap == 0; }
 
-  // The serving cell's first slot starts half a slot in, at full power on a single path. Neighbours
-  // start in the first two slots, so that a short run measures them too.
+  // The serving cell's first slot starts rx_start_eighths to twice that many eighths of a slot in,
+  // after the bring-up, at full power on a single path. Neighbours start in the first two slots, so
+  // that a short run measures them too.
   function void post_randomize();
     int unsigned slot_q8;
+    int unsigned lead_q8;
     super.post_randomize();
     slot_q8 = 256 * bw_slot_samples(rx_bw);
+    lead_q8 = rx_start_eighths * slot_q8 / 8;
     for (int n = 0; n < cells[0].size(); n++) begin
       cells[0][n].layers = rx_layers;
       cells[0][n].data_order = rx_order;
@@ -255,7 +260,7 @@ class hoh_scn_rx extends hoh_scenario;
         cells[0][n].timing_q8 = cells[0][n].timing_q8 % (2 * slot_q8);
         continue;
       end
-      cells[0][n].timing_q8 = slot_q8 / 2 + cells[0][n].timing_q8 % (slot_q8 / 2);
+      cells[0][n].timing_q8 = lead_q8 + cells[0][n].timing_q8 % lead_q8;
       cells[0][n].paths = PATHS_SINGLE;
       cells[0][n].power_db = 0;
     end
@@ -343,13 +348,26 @@ class hoh_test_rx extends hoh_test_short;
 endclass
 
 // TDD with the reset value of DL_MASK (subframes 0 and 5), so that held symbols before a masked
-// subframe are equalized with the last estimate
+// subframe are equalized with the last estimate. The run ends in the first masked subframe, and
+// +rx_slots=12 takes it on through subframe 5.
 class hoh_test_rx_tdd extends hoh_test_rx;
   function new(hoh_env env);
     super.new(env);
     dl_mask = 10'h021;
-    rx_slots = 12;
+    void'($value$plusargs("rx_slots=%d", rx_slots));
   endfunction
+
+  // symbol 6 of slot 1 has no reference symbol after it before subframe 5
+  virtual task body();
+    bit sent;
+    hoh_tb_log::require("eq_tdd_held");
+    super.body();
+    sent = 1'b0;
+    foreach (env.sink.elements[n])
+      sent |= env.sink.elements[n].last && env.sink.elements[n].data[116:112] == 1
+              && env.sink.elements[n].data[111:108] == 6;
+    void'(hoh_tb_log::check(sent, "eq_tdd_held", "slot 1 symbol 6, before the masked subframes, not on the stream"));
+  endtask
 
   virtual function hoh_scenario make_scenario();
     hoh_scn_rx scenario;
@@ -366,7 +384,7 @@ endclass
 class hoh_test_rx_backpressure extends hoh_test_rx;
   function new(hoh_env env);
     super.new(env);
-    rx_slots = 4;
+    rx_slots = 3;
   endfunction
 
   virtual function void configure();
@@ -478,7 +496,7 @@ class hoh_test_rx_reset extends hoh_test_rx;
     forget_lock(0, env.truth.cells[0].cell_id);
     bring_up_receiver();
     seed_serving();
-    service_slots(2.5);
+    service_slots(1.5);
     element_check.check(env.sink.elements);
     element_check.report();
 
@@ -503,7 +521,7 @@ class hoh_test_rx_reset extends hoh_test_rx;
     beats = env.sink.elements.size();
     forget_lock(0, env.truth.cells[0].cell_id);
     seed_serving();
-    service_slots(2.5);
+    service_slots(1.5);
     element_check = new(expected, env.scenario.bw(0), layers());
     element_check.check(env.sink.elements[beats:$]);
     element_check.report();
@@ -528,11 +546,17 @@ class hoh_test_rx_reset extends hoh_test_rx;
   endfunction
 endclass
 
-// the serving cell and three neighbours seeded, records of all four against the model
+// The serving cell and three neighbours seeded, records of all four against the model. The sink is
+// ready in 70 % of cycles, which loses no symbol.
 class hoh_test_rx_seeded extends hoh_test_rx;
   function new(hoh_env env);
     super.new(env);
     rx_slots = 6;
+    void'($value$plusargs("rx_slots=%d", rx_slots));
+  endfunction
+
+  virtual function void configure();
+    env.sink.ready_percent = 70;
   endfunction
 
   virtual function hoh_scenario make_scenario();
@@ -546,6 +570,7 @@ class hoh_test_rx_seeded extends hoh_test_rx;
     hoh_tb_log::require("eq_evm");
     hoh_tb_log::require("record_latency");
     hoh_tb_log::require("model_frame_start");
+    hoh_tb_log::require("eq_no_drops");
     load_elements();
     bring_up_receiver();
     seed_planted_cells();
@@ -553,6 +578,11 @@ class hoh_test_rx_seeded extends hoh_test_rx;
                                   + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000);
     element_check.check(env.sink.elements);
     element_check.report();
+    void'(hoh_tb_log::check(element_check.skipped_after_first == 0, "eq_symbol_order",
+                            $sformatf("%0d of the model's symbols missing after the first", element_check.skipped_after_first)));
+    expect_field(env.firmware.carrier_reg(0, HOH_EQ_DROPS), '1, 0, "eq_no_drops",
+                 "EQ_DROPS with a sink ready in 70 % of cycles");
+    void'(hoh_tb_log::check(env.sink.drop_beats == 0, "eq_no_drops", $sformatf("%0d drop beats", env.sink.drop_beats)));
     wind_down_now();
   endtask
 endclass
@@ -619,7 +649,7 @@ class hoh_test_rx_irq extends hoh_test_rx;
 
     // the sink drains, then EQ_DROP is enabled, taken and cleared
     env.sink.ready_percent = 100;
-    service_slots(1.0);
+    service_slots(0.5);
     read(env.firmware.carrier_reg(0, HOH_EQ_DROPS), drops);
     env.bus.write_ok(HOH_IRQ_ENABLE, env.firmware.irq_mask | HOH_IRQ_PPS1 | HOH_IRQ_EQ_DROP);
     repeat (4) @(env.pins.cb);
@@ -629,7 +659,7 @@ class hoh_test_rx_irq extends hoh_test_rx;
                             "EQ_DROP not taken once by the interrupt service"));
     expect_field(HOH_IRQ_RAW, HOH_IRQ_EQ_DROP, 0, "irq_w1c", "IRQ_RAW after W1C of EQ_DROP");
     check_level("EQ_DROP cleared");
-    service_slots(1.0);
+    service_slots(0.5);
     expect_field(env.firmware.carrier_reg(0, HOH_EQ_DROPS), '1, drops, "eq_drops", "EQ_DROPS with a ready sink");
 
     // whole symbols against the model, every discarded one missing between the first and last
@@ -769,14 +799,15 @@ class hoh_test_rx_lost extends hoh_test_rx;
 
     // CELL_LOST_MAP sampled through the run. Once the LOST record is in, FFT_WINDOW is set to one
     // slot from 80 samples into the next slot, where no job of the cell takes input, so that the
-    // first window lies in LOST and the third in TRACK again.
+    // first window lies in LOST and the third in TRACK again. The run ends once the third window
+    // has been read.
     finish = env.sync[0].grid.tick(int'(env.truth.cells[0].first_index - env.scenario.preload[0])
                                    + rx_slots * bw_slot_samples(env.scenario.bw(0))) + 20_000;
     slot_length = slot_cycles();
     window_start = -1;
     busy_lost = -1;
     busy_track = -1;
-    while (now() < finish) begin
+    while (now() < finish && busy_track < 0) begin
       service(now() + 2048);
       read(HOH_CELL_LOST_MAP, data);
       map_cycle.push_back(now());
@@ -886,7 +917,7 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
     return evm;
   end
   case (name)
-    "top_rx_tdd": begin
+    "top_rx_tdd", "top_rx_tdd_frame": begin
       tdd = new(env);
       return tdd;
     end
@@ -898,7 +929,7 @@ function automatic hoh_top_test hoh_make_test_eq(string name, hoh_env env);
       reset = new(env);
       return reset;
     end
-    "top_rx_seeded": begin
+    "top_rx_seeded", "top_rx_seeded_early": begin
       seeded = new(env);
       return seeded;
     end

@@ -1,10 +1,9 @@
+# A measure run, whose sink and element stream top_rx_seeded shows in make test. It stops twelve
+# slots after the seed, which still gives more than the 50 symbols the test asks for, and the run
+# over the whole frame is a measure run too.
 RXTOP_NAMES := top_rx_smoke
-TESTS += $(RXTOP_NAMES)
-
-# The per-landing run stops twelve slots after the seed, which still gives more than the 50 symbols
-# the test asks for. The run over the whole frame is a measure run.
 RXTOP_MEASURES := top_rx_smoke_frame
-MEASURES += $(addprefix test-,$(RXTOP_MEASURES))
+MEASURES += $(addprefix test-,$(RXTOP_NAMES) $(RXTOP_MEASURES))
 
 RXTOP_SEED_top_rx_smoke = 1
 RXTOP_SEED_top_rx_smoke_frame = 1

@@ -127,8 +127,9 @@ already checks the same rule it is named beside it.
        discard, and the data estimates of valid windows within -15 dB EVM
        of the nearest 16QAM point and within 1 dB of unit mean power. A
        symbol cut by the stop at the end of the stream is left out. The
-       same test over the whole frame is ``top_rx_smoke_frame``, a run of
-       ``make measure``.
+       same test over the whole frame is ``top_rx_smoke_frame``. Both are
+       runs of ``make measure``, because ``top_rx_seeded`` shows the same
+       sink and the stream against the model in ``make test``.
      - 2,042,000
      - 486
      - passes: 75 symbols, EVM to the grid -18.9 dB, mean power 0.05 dB
@@ -276,9 +277,10 @@ Receiver tests
 ~~~~~~~~~~~~~~
 
 The receiver tests run on ``hoh_receiver_top`` from ``dv/unit/topeq/test.mk``,
-and those that have run on it are in ``make test`` (``TOPEQ_CI``).
+and six of them are in ``make test`` (``TOPEQ_CI``).
 The serving cell is seeded as cell 0, alone unless named, at full power on a
-single path. The model (``python3 -m hoh_model receiver``) equalizes every
+single path, with its first slot starting an eighth to a quarter of a slot
+into the waveform, just after the bring-up. The model (``python3 -m hoh_model receiver``) equalizes every
 downlink symbol with the rules of the interface manual and writes each element
 with the values sent on it. The testbench splits the stream into symbols at
 ``tlast`` and matches each with the model's symbol of the same slot and symbol
@@ -288,8 +290,8 @@ reserved bits and ``tlast``, and the EVM of the design over the data elements
 within 0.5 dB of the model's EVM over the same elements. The mean element SINR
 must lie within 1 dB of the model's, and its mean over each symbol within
 0.2 dB, because a noise variance taken from another record moves one symbol
-and hardly the mean of the run. The design's own error reaches 0.12 dB in a
-symbol (``top_rx_tdd``).
+and hardly the mean of the run. The design's own error reaches 0.13 dB in a
+symbol (``top_rx_lost``, ``top_rx_reset``).
 
 .. list-table::
    :header-rows: 1
@@ -299,31 +301,44 @@ symbol (``top_rx_tdd``).
      - Case
      - Result
    * - ``top_rx_evm_qpsk_mrc_1m4``
-     - QPSK, one layer (MRC), 1.4 MHz, 10 dB, three slots.
-     - passes: EVM -11.09 dB against the model's -11.09 dB over 19
-       symbols, SINR 0.02 dB from the model's (657,000 cycles, 451 s)
+     - QPSK, one layer (MRC), 1.4 MHz, 10 dB, three slots. Under ``make
+       measure``, because ``top_rx_irq`` runs the same planted case in
+       ``make test``.
+     - passes: EVM -11.68 dB against the model's -11.68 dB over 19
+       symbols, SINR 0.01 dB from the model's (573,000 cycles, 131 CPU
+       seconds)
    * - ``top_rx_evm_64qam_mmse_20m``
-     - 64QAM, two layers (MMSE), 20 MHz, 30 dB, three slots.
+     - 64QAM, two layers (MMSE), 20 MHz, 30 dB, three slots. Under ``make
+       measure``, because ``top_rx_backpressure`` runs the same planted case
+       in ``make test``.
      - passes: EVM -29.95 dB against the model's -29.95 dB over 19
        symbols, element SINR 0.04 dB from the model's (657,000 cycles, 341 s)
    * - ``top_rx_tdd``
      - 16QAM, two layers, TDD with the reset value of ``DL_MASK``
        (subframes 0 and 5), so that the symbols before a masked subframe use
-       the last estimate, 12 slots.
-     - passes: 24 symbols, EVM -12.97 dB against the model's -12.97 dB,
-       SINR 0.06 dB from the model's, 12 records against the model
-       (2,178,000 cycles, 834 s)
+       the last estimate, three slots, which end in the first masked
+       subframe, and symbol 6 of slot 1 must be on the stream. The same run
+       on through subframe 5 (12 slots) is ``top_rx_tdd_frame``, a run of
+       ``make measure``.
+     - passes: 10 symbols, slot 1 symbol 6 among them, EVM -13.12 dB
+       against the model's -13.13 dB, SINR 0.04 dB from the model's, 3
+       records against the model (573,000 cycles, 113 CPU seconds). The
+       12-slot run gave 24 symbols, EVM -12.97 dB against -12.97 dB and 12
+       records before the serving cell started earlier in the waveform.
    * - ``top_rx_backpressure``
-     - 20 MHz, sink ready 60 % of cycles with stalls of 40,000 cycles
+     - The case of ``top_rx_evm_64qam_mmse_20m`` (64QAM, two layers, 20 MHz,
+       30 dB) over three slots, so that its EVM target is checked on the
+       symbols the sink keeps. Sink ready 60 % of cycles with stalls of 40,000 cycles
        starting with a chance of 1 in 10,000 per cycle, from the first whole
        symbol to a slot before the end, and always ready outside that span,
        so that ``EQ_DROPS`` also counts no symbol lost before the first
        received or after the last: every symbol on the stream whole,
        ``EQ_DROPS`` equal to the model's symbols missing from the stream,
        ``IRQ.EQ_DROP``, no deadline drop and every record on time.
-     - passes: every symbol on the stream whole, EVM -19.90 dB against the
-       model's -19.90 dB over 17 symbols, SINR 0.02 dB from the model's,
-       ``EQ_DROPS`` 9 with 9 symbols missing (826,000 cycles, 464 s)
+     - passes: every symbol on the stream whole, EVM -30.02 dB against the
+       model's -30.02 dB over 11 symbols, SINR 0.04 dB from the model's,
+       ``EQ_DROPS`` 8 with 8 symbols missing (573,000 cycles, 109 CPU
+       seconds)
    * - ``top_rx_reset``
      - ``rst_n`` inside a symbol on the stream, the element stream quiet in
        reset, an access and a beat in the first cycle after it, the run again
@@ -333,29 +348,31 @@ symbol (``top_rx_tdd``).
        that response, then nothing for a slot. The soft reset ends with a
        sample beat and a ``CTRL`` read offered in the first cycle after the
        write, and the serving cell is seeded again and its elements checked
-       against the model.
-     - passes: 12 symbols against the model after each reset, EVM -19.89 dB
-       against the model's -19.89 dB (1,253,000 cycles, 716 s)
+       against the model. Each run after a reset lasts one and a half slots.
+     - passes: 8 symbols against the model after each reset, EVM -19.60 dB
+       against the model's -19.60 dB (842,000 cycles, 161 CPU seconds)
    * - ``top_rx_irq``
-     - QPSK, one layer, 1.4 MHz, 20 dB. Every ``IRQ_ENABLE`` bit written
+     - The case of ``top_rx_evm_qpsk_mrc_1m4`` (QPSK, one layer, 1.4 MHz,
+       10 dB), so that its EVM target is checked on the symbols the sink
+       keeps. Every ``IRQ_ENABLE`` bit written
        and read back, ``REPLICA_READY`` raw with every enable clear, W1C.
        The sink stalls until ``EQ_DROP`` is raised while masked, then drains,
        and the bit is seen at ``irq_o`` once enabled and cleared by W1C.
        ``EQ_DROPS`` must equal the model's symbols missing from the stream,
        a PPS edge sets ``PPS0`` alone with ``PPS1`` enabled, no other source
        is raised and ``RING_RD`` reads back as the firmware wrote it.
-     - passes: ``EQ_DROPS`` 6 with 6 symbols missing, EVM -21.24 dB
-       against the model's -21.23 dB over 30 symbols (1,017,000 cycles,
-       482 s)
+     - passes: ``EQ_DROPS`` 6 with 6 symbols missing, EVM -11.73 dB
+       against the model's -11.73 dB over 23 symbols, SINR 0.01 dB from the
+       model's (764,000 cycles, 116 CPU seconds)
    * - ``top_rx_evm_sinr_15m``
      - 16QAM, two layers, 15 MHz, 20 dB, six slots (``dv/unit/topsinr``).
        At 15 MHz a record is released about 120 samples after the window
        of a symbol 0 closes, and before the symbols that take their noise
        variance from that window are equalized, so the record must not
        apply to them.
-     - passes: EVM -18.74 dB against the model's -18.74 dB over 19
-       symbols, element SINR of a symbol at most 0.083 dB from the model's
-       (2,000,000 cycles, 173 s). An equalizer that takes the SINR when its
+     - passes: EVM -18.76 dB against the model's -18.76 dB over 19
+       symbols, element SINR of a symbol at most 0.043 dB from the model's
+       (573,000 cycles, 145 CPU seconds). An equalizer that takes the SINR when its
        job starts puts six symbols 0.23 to 9.9 dB off and fails.
    * - ``top_rx_evm_sinr_wrap_20m``
      - As ``top_rx_evm_sinr_15m`` at 20 MHz, with the index preloaded so that
@@ -377,15 +394,21 @@ symbol (``top_rx_tdd``).
      - The serving cell and three neighbours seeded, the neighbours' first
        frames starting in the first two slots so that all four are measured,
        records of all four and the serving cell's elements against the model,
-       six slots.
+       six slots, with the serving cell's first slot half a slot or more into
+       the waveform. The sink is ready in 70 % of cycles, as in
+       ``top_rx_smoke``, and ``EQ_DROPS`` must stay 0 with no drop beat and
+       no symbol missing. ``top_rx_seeded_early``, a run of ``make measure``,
+       starts the serving cell where the other receiver tests do, over four
+       slots, and fails its EVM (known issues).
      - passes: 23 of 25 records against the model, each neighbour measured
        in at least one slot, elements EVM 0.72 dB against the model's 1.22 dB
        with the neighbours as interference, at the edge of the 0.5 dB
-       tolerance (1,164,000 cycles, 612 s)
+       tolerance (1,164,000 cycles, 204 CPU seconds), with the same figures
+       since the sink is ready 70 % of cycles
    * - ``top_rx_lost``
      - 16QAM, two layers, 1.4 MHz, 20 dB, ``LOCK_SLOTS`` 2 and
        ``UNLOCK_SLOTS`` 1, 16 missing beats on antenna 0 inside the symbol-4
-       window of slot 3, eight slots. The serving cell must go LOST in the
+       window of slot 3, at most eight slots. The serving cell must go LOST in the
        slot of the gap (``INVALID`` and ``NO_MEAS``) and LOCKED two slots
        later, with ``IRQ.CELL_LOST``, one record per slot throughout and
        ``CELL_LOST_MAP`` bit 0, read every 2,048 cycles, set from the release
@@ -395,7 +418,8 @@ symbol (``top_rx_tdd``).
        the gap, where no job of the cell takes input, and ``FFT_BUSY`` of
        that window (in LOST) must be at least the four reference windows
        (256 cycles) and exactly the ten data windows (640 cycles) below that
-       of the third window (in TRACK). The stream
+       of the third window (in TRACK), and the run ends once that window is
+       read. The stream
        must leave out one unbroken run of the model's symbols, which starts
        at symbol 1 to 5 of the lost slot (symbols 1 to 4 are sent when the
        invalid symbol 4 has been read, which may come after the loss) and
@@ -407,8 +431,8 @@ symbol (``top_rx_tdd``).
        cell starts later than its record budget after the cell left TRACK.
      - passes: LOST in slot 3, LOCKED in slot 5, ``FFT_BUSY`` 512 in LOST
        and 1,152 in TRACK, 19 of the model's symbols left out from slot 3
-       symbol 2, 35 symbols against the model, EVM -19.77 dB against the
-       model's -19.77 dB (1,504,000 cycles, 462 s)
+       symbol 2, 28 symbols against the model, EVM -19.85 dB against the
+       model's -19.85 dB (1,246,000 cycles, 196 CPU seconds)
 
 The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 1.4 and 20 MHz, 10, 20 and 30 dB, 36 runs named
@@ -1520,56 +1544,41 @@ last recorded in this plan.
      - 869,507
      - 328
      - full run
-   * - ``top_rx_tdd``
-     - receiver
-     - 2,178,000
-     - 287
-     - full run
-   * - ``top_rx_smoke``
-     - receiver
-     - 2,042,000
-     - 245
-     - full run
    * - ``top_rx_seeded``
      - receiver
-     - 1,164,000
-     - 180
-     - full run
-   * - ``top_rx_reset``
-     - receiver
-     - 1,253,000
-     - 188
-     - full run
+     - 1,164,345
+     - 204
+     - single run
    * - ``top_rx_lost``
      - receiver
-     - 1,504,000
-     - 212
-     - full run
-   * - ``top_rx_irq``
+     - 1,245,514
+     - 196
+     - single run
+   * - ``top_rx_reset``
      - receiver
-     - 1,017,000
-     - 153
-     - full run
+     - 842,396
+     - 161
+     - single run
    * - ``top_rx_evm_sinr_15m``
      - receiver
-     - 2,000,000
-     - 116
-     - full run
-   * - ``top_rx_evm_64qam_mmse_20m``
+     - 573,209
+     - 145
+     - single run
+   * - ``top_rx_irq``
      - receiver
-     - 657,552
-     - 133
-     - full run
+     - 763,595
+     - 116
+     - single run
+   * - ``top_rx_tdd``
+     - receiver
+     - 573,095
+     - 113
+     - single run
    * - ``top_rx_backpressure``
      - receiver
-     - 826,000
-     - 167
-     - full run
-   * - ``top_rx_evm_qpsk_mrc_1m4``
-     - receiver
-     - 657,357
-     - 99
-     - full run
+     - 573,226
+     - 109
+     - single run
    * - ``top_smoke``
      - directed
      - -
@@ -1586,6 +1595,13 @@ and the mutants 898, and ``make test`` took 14,272 CPU-seconds (237
 CPU-minutes) with the models and compiles, in 2,174 s on 8 cores. That is
 still beyond the 150 CPU-minutes allowed, and on two cores ``make test``
 alone would take about two hours.
+
+The receiver rows come from single runs (``make test-<name>``, two at a
+time) made after the receiver's ten runs became seven shorter ones, on a
+machine that ran about four times as many jobs as it has cores, where the
+unchanged ``top_rx_seeded`` took 204 CPU-seconds against 180 in the full
+run. The seven take 5.7 million cycles and 1,044 CPU-seconds there, where
+the ten took about 12 million cycles and 1,780 CPU-seconds in the full run.
 
 The runs below left ``make test`` for a shared run that holds their checks.
 Each keeps its make target ``test-<name>`` and runs in ``make measure``.
@@ -1610,12 +1626,32 @@ Each keeps its make target ``test-<name>`` and runs in ``make measure``.
      - ``top_target_freq``, carrier 1
    * - ``top_load_spread``, ``top_soft_reset_load``, ``top_disable_load``
      - ``top_load_reset``
+   * - ``top_rx_smoke``
+     - ``top_rx_seeded``, with the sink ready 70 % of cycles and the stream
+       against the model
+   * - ``top_rx_evm_qpsk_mrc_1m4``
+     - ``top_rx_irq``, on the same planted case
+   * - ``top_rx_evm_64qam_mmse_20m``
+     - ``top_rx_backpressure``, on the same planted case
+   * - ``top_rx_tdd_frame``
+     - ``top_rx_tdd``, up to the first masked subframe
    * - ``top_sectors_1m4``
      - none, for its length
 
-The receiver runs, the two reset runs on seeded 1.4 MHz cells
-(``top_reset_traffic`` and ``top_soft_reset_each``), ``top_irq`` and the wrap
-run are not yet shared or shortened.
+The two reset runs on seeded 1.4 MHz cells (``top_reset_traffic`` and
+``top_soft_reset_each``), ``top_irq`` and the wrap run are not yet shared or
+shortened.
+
+Around its run pass every top-level test pays for a scenario pass (about 1.2
+CPU-seconds), the waveform generator, one model run per carrier and the truth
+table (0.2). The model imports SciPy only for search and the decimator, which
+alone need it, and writes the sample files without ``savetxt``, so the
+waveform and model of a 1.4 MHz receiver test take about 3.3 CPU-seconds
+where they took 10.5, and those of a two-carrier scanner test 3.5 where they
+took 10.8. Their output files are bitwise the same as before on four
+scenarios (two receiver tests, ``top_bw_1m4_3m`` and the 16 cells of
+``top_soft_reset_load``), and so are the channel estimator's tables at every
+bandwidth.
 
 Features in make test
 ---------------------
@@ -1664,9 +1700,9 @@ are named with them.
      - ``top_dma_ring``, ``top_irq``, ``top_soft_reset_each``
    * - Receiver element stream, EVM and SINR, TDD, resets, interrupts,
        sink backpressure, neighbours, LOST serving cell
-     - ``top_rx_smoke``, ``top_rx_evm_qpsk_mrc_1m4``,
-       ``top_rx_evm_64qam_mmse_20m``, ``top_rx_tdd``, ``top_rx_reset``,
-       ``top_rx_irq``, ``top_rx_backpressure``, ``top_rx_seeded``,
+     - ``top_rx_seeded`` (stream and neighbours), ``top_rx_irq`` (QPSK MRC
+       EVM and interrupts), ``top_rx_backpressure`` (64QAM MMSE EVM and
+       backpressure), ``top_rx_tdd``, ``top_rx_reset``,
        ``top_rx_evm_sinr_15m``, ``top_rx_lost``
    * - Acquisition and false-cell targets, short runs
      - ``top_cold_search`` (one trial and one noise run)

@@ -109,9 +109,9 @@ sums of the tracking-loop manual. What works at the top level:
   `top_soft_reset_each`);
 - the receiver top: element stream, QPSK MRC and 64QAM MMSE element EVM and SINR against the
   model, TDD with the default subframe mask, hard and soft reset in mid-stream, interrupts,
-  sink backpressure with whole-symbol drops, and three seeded neighbours (`top_rx_smoke`,
-  `top_rx_evm_qpsk_mrc_1m4`, `top_rx_evm_64qam_mmse_20m`, `top_rx_tdd`, `top_rx_reset`,
-  `top_rx_irq`, `top_rx_backpressure`, `top_rx_seeded`); each equalized symbol's SINR taken
+  sink backpressure with whole-symbol drops, and three seeded neighbours (`top_rx_seeded`, also
+  with a sink ready 70 % of cycles, `top_rx_irq` with the MRC case, `top_rx_backpressure` with
+  the 64QAM MMSE case, `top_rx_tdd`, `top_rx_reset`); each equalized symbol's SINR taken
   from the last measured record released by the end of the reference window that gives its
   noise, within 0.2 dB of the model per symbol (`top_rx_evm_sinr_15m`); a serving cell LOST at
   an input gap, which gets its reference windows only while LOST and whose element stream stops
@@ -122,7 +122,9 @@ Outside CI, the held answer and one seeded cell also run alone (`make test-top_p
 that `top_cold_search` and `top_dma_ring` replaced in `make test` (`top_smoke_1m4`,
 `top_target_acquisition`, `top_backpressure`, `top_dma_error`, `top_ring_full` and
 `top_snapshot`, each with its own make target) and `top_load_reset` (`top_load_spread`,
-`top_soft_reset_load`, `top_disable_load`), two same-root
+`top_soft_reset_load`, `top_disable_load`), the receiver runs that shared runs replaced
+(`top_rx_smoke`, `top_rx_evm_qpsk_mrc_1m4` and `top_rx_evm_64qam_mmse_20m`) and
+`top_rx_tdd_frame`, which takes `top_rx_tdd` on through subframe 5, two same-root
 cells three samples apart at 20 MHz give the stronger cell's identity and no wrong or second
 entry (`make test-top_same_root_close`), an extended-prefix TDD cell at 20 MHz and a
 normal-prefix FDD cell at 15 MHz are found by search and confirmed at once on the two carriers,
@@ -215,10 +217,10 @@ ran on where the design changed after them.
 | offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
 | noise with a second path 46 samples late, 3 dB down, 10 MHz, 10 dB | mean noise 0.20 dB above the planted noise | within 1 dB | `make test-chanest_late_path` |
 | CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot`, `make test-top_dma_ring` |
-| equalized elements, 64QAM MMSE, 20 MHz, 30 dB | EVM -29.95 dB, model -29.95 dB, element SINR 0.04 dB from the model | within 0.5 dB | `make test-top_rx_evm_64qam_mmse_20m` |
-| equalized elements, QPSK MRC, 1.4 MHz, 10 dB | EVM -11.09 dB, model -11.09 dB | within 0.5 dB | `make test-top_rx_evm_qpsk_mrc_1m4` |
+| equalized elements, 64QAM MMSE, 20 MHz, 30 dB | EVM -30.02 dB, model -30.02 dB, over the 11 symbols that the sink under backpressure kept, element SINR 0.04 dB from the model | within 0.5 dB | `make test-top_rx_backpressure` (the case alone: `make test-top_rx_evm_64qam_mmse_20m`) |
+| equalized elements, QPSK MRC, 1.4 MHz, 10 dB | EVM -11.73 dB, model -11.73 dB, over the 23 symbols that the stalled sink kept | within 0.5 dB | `make test-top_rx_irq` (the case alone: `make test-top_rx_evm_qpsk_mrc_1m4`) |
 | EVM sweep, QPSK to 64QAM, one and two layers, 1.4 and 20 MHz, 10 to 30 dB | 36 of 36 runs, every EVM within 0.01 dB and mean element SINR within 0.06 dB of the model, on the design before the element SINR window change | within 0.5 dB | `make measure-eq` |
-| element SINR per symbol against the model | at most 0.083 dB at 15 MHz, 0.123 dB over the receiver tests (test tolerance 0.2 dB) | | `make test-top_rx_evm_sinr_15m` |
+| element SINR per symbol against the model | at most 0.043 dB at 15 MHz, 0.130 dB over the receiver tests of `make test` (test tolerance 0.2 dB) | | `make test-top_rx_evm_sinr_15m`, `make test-top_rx_lost` |
 | receiver cold search, 1.4 MHz | right identity in all 48 records over four frames, 30 records after lock with timing RMS 0.0286 sample and frequency RMS 0.00015 subcarrier (`LOCK_SLOTS` 8), on the design before confirmations were bounded | | `make measure-rx-search` |
 | largest record power, full-scale pilots | 100.6 dB at 1.4 MHz, design equal to the model, below the +128 dB end of the code | | `make test-chanest_full_scale_1m4` |
 | equalizer against NumPy | fixed-point error 60 to 78 dB below the signal | | `make test-eq_mmse` and the other `eq_*` tests |
@@ -267,10 +269,11 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
+| Receiver EVM beside strong neighbours (`make measure`) | with the serving cell's first slot 0.22 slot into the waveform and three neighbours at -6 to -9 dB, the element EVM is 1.11 dB against the model's 2.76 dB over four slots, beyond the 0.5 dB tolerance, while the element SINR agrees within 0.11 dB per symbol; `top_rx_seeded` keeps the serving cell half a slot in, where it passes at 0.72 dB against 1.22 dB (`top_rx_seeded_early`) |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
 | Coverage | `make coverage` reaches 64.6 % of lines and 53.6 % of branches in the last `.ci/run` against the goal of 90 %, because the CI budget lets it run only the shortest scanner and receiver tests, stopped at 100,000 cycles, and no unit test; it is reported as KNOWN (`coverage`). `make coverage-full`, with every unit test, has not been run to the end. The cover points are counted in every run of `make test` and listed by `make coverage-points` in CI, with the cell-table and register meeting rows and the 15 MHz pattern periods among them; nine rows of the table of meeting requests have no bin, and the bins that no run reaches are not yet all listed with reasons (test plan, Coverage) |
-| CI time | the last `.ci/run` on a clean clone took 2,743 s on 8 cores, `make test` 2,174 s of it and 14,272 CPU-seconds (237 CPU-minutes) against the budget of 150, so on two cores `make test` alone would take about two hours and `.ci/run` would pass CI's limit; the DMA, full-load and cold-search cases now share three runs and the assertion checkers cost less, but the receiver runs, the two seeded reset runs, the interrupt run and the wrap run are not yet shared or shortened, and the bound checkers' assertions take about two thirds of a top-level run in the main simulator (test plan, Cost of make test and Simulator speed) |
+| CI time | the last `.ci/run` on a clean clone took 2,743 s on 8 cores, `make test` 2,174 s of it and 14,272 CPU-seconds (237 CPU-minutes) against the budget of 150, so on two cores `make test` alone would take about two hours and `.ci/run` would pass CI's limit; the DMA, full-load and cold-search cases now share three runs and the assertion checkers cost less, the receiver's ten runs are seven shorter ones, but the two seeded reset runs, the interrupt run and the wrap run are not yet shared or shortened, and the bound checkers' assertions take about two thirds of a top-level run in the main simulator (test plan, Cost of make test and Simulator speed) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command`, `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -311,8 +311,9 @@ symbol (``top_rx_lost``, ``top_rx_reset``).
      - 64QAM, two layers (MMSE), 20 MHz, 30 dB, three slots. Under ``make
        measure``, because ``top_rx_backpressure`` runs the same planted case
        in ``make test``.
-     - passes: EVM -29.95 dB against the model's -29.95 dB over 19
-       symbols, element SINR 0.04 dB from the model's (657,000 cycles, 341 s)
+     - passes: EVM -29.99 dB against the model's -29.99 dB over 19
+       symbols, element SINR 0.03 dB from the model's (573,000 cycles, 110
+       CPU seconds)
    * - ``top_rx_tdd``
      - 16QAM, two layers, TDD with the reset value of ``DL_MASK``
        (subframes 0 and 5), so that the symbols before a masked subframe use
@@ -408,7 +409,7 @@ symbol (``top_rx_lost``, ``top_rx_reset``).
    * - ``top_rx_lost``
      - 16QAM, two layers, 1.4 MHz, 20 dB, ``LOCK_SLOTS`` 2 and
        ``UNLOCK_SLOTS`` 1, 16 missing beats on antenna 0 inside the symbol-4
-       window of slot 3, at most eight slots. The serving cell must go LOST in the
+       window of slot 2, at most eight slots. The serving cell must go LOST in the
        slot of the gap (``INVALID`` and ``NO_MEAS``) and LOCKED two slots
        later, with ``IRQ.CELL_LOST``, one record per slot throughout and
        ``CELL_LOST_MAP`` bit 0, read every 2,048 cycles, set from the release
@@ -429,10 +430,10 @@ symbol (``top_rx_lost``, ``top_rx_reset``).
        412 samples after it, so symbols 5 and 6 are still held at each
        transition. The core's checker fails the run if a data window of the
        cell starts later than its record budget after the cell left TRACK.
-     - passes: LOST in slot 3, LOCKED in slot 5, ``FFT_BUSY`` 512 in LOST
-       and 1,152 in TRACK, 19 of the model's symbols left out from slot 3
-       symbol 2, 28 symbols against the model, EVM -19.85 dB against the
-       model's -19.85 dB (1,246,000 cycles, 196 CPU seconds)
+     - passes: LOST in slot 2, LOCKED in slot 4, ``FFT_BUSY`` 512 in LOST
+       and 1,152 in TRACK, 19 of the model's symbols left out from slot 2
+       symbol 2, 21 symbols against the model, EVM -19.90 dB against the
+       model's -19.90 dB (1,077,000 cycles, 172 CPU seconds)
 
 The EVM sweep of the requirements (QPSK, 16QAM and 64QAM, one and two layers,
 1.4 and 20 MHz, 10, 20 and 30 dB, 36 runs named
@@ -1551,8 +1552,8 @@ last recorded in this plan.
      - single run
    * - ``top_rx_lost``
      - receiver
-     - 1,245,514
-     - 196
+     - 1,076,521
+     - 172
      - single run
    * - ``top_rx_reset``
      - receiver
@@ -1600,7 +1601,7 @@ The receiver rows come from single runs (``make test-<name>``, two at a
 time) made after the receiver's ten runs became seven shorter ones, on a
 machine that ran about four times as many jobs as it has cores, where the
 unchanged ``top_rx_seeded`` took 204 CPU-seconds against 180 in the full
-run. The seven take 5.7 million cycles and 1,044 CPU-seconds there, where
+run. The seven take 5.6 million cycles and 1,020 CPU-seconds there, where
 the ten took about 12 million cycles and 1,780 CPU-seconds in the full run.
 
 The runs below left ``make test`` for a shared run that holds their checks.

@@ -708,7 +708,7 @@ endclass
 // the serving cell at 1.4 MHz with a gap on antenna 0 inside the symbol 4 window (samples 558 to
 // 685 of the slot) of one slot
 class hoh_scn_rx_lost extends hoh_scn_rx;
-  int unsigned gap_slot = 3;
+  int unsigned gap_slot = 2;
 
   function void post_randomize();
     hoh_fault_span_t span;

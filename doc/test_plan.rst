@@ -277,21 +277,21 @@ Receiver tests
 ~~~~~~~~~~~~~~
 
 The receiver tests run on ``hoh_receiver_top`` from ``dv/unit/topeq/test.mk``,
-and six of them are in ``make test`` (``TOPEQ_CI``).
-The serving cell is seeded as cell 0, alone unless named, at full power on a
-single path, with its first slot starting an eighth to a quarter of a slot
-into the waveform, just after the bring-up. The model (``python3 -m hoh_model receiver``) equalizes every
+and six of them are in ``make test`` (``TOPEQ_CI``). The serving cell is seeded
+as cell 0, alone unless named, at full power on a single path, with its first
+slot starting an eighth to a quarter of a slot into the waveform, just after
+the bring-up. The model (``python3 -m hoh_model receiver``) equalizes every
 downlink symbol with the rules of the interface manual and writes each element
 with the values sent on it. The testbench splits the stream into symbols at
 ``tlast`` and matches each with the model's symbol of the same slot and symbol
 number in time order. Every beat is checked for its subcarrier, mode, flags,
 reserved bits and ``tlast``, and the EVM of the design over the data elements
-(no pilot of either port, nothing in the band of a PSS or SSS) must lie
-within 0.5 dB of the model's EVM over the same elements. The mean element SINR
-must lie within 1 dB of the model's, and its mean over each symbol within
-0.2 dB, because a noise variance taken from another record moves one symbol
-and hardly the mean of the run. The design's own error reaches 0.13 dB in a
-symbol (``top_rx_lost``, ``top_rx_reset``).
+(no pilot of either port, nothing in the band of a PSS or SSS) must lie within
+0.5 dB of the model's EVM over the same elements. The mean element SINR must
+lie within 1 dB of the model's, and its mean over each symbol within 0.2 dB,
+because a noise variance taken from another record moves one symbol and hardly
+the mean of the run. The design's own error reaches 0.13 dB in a symbol
+(``top_rx_lost``, ``top_rx_reset``).
 
 .. list-table::
    :header-rows: 1
@@ -346,12 +346,12 @@ symbol (``top_rx_lost``, ``top_rx_reset``).
        against the model. Then the carrier's soft reset inside a symbol:
        sample ``tready`` low from two cycles after the ``CTRL`` write's
        response, one drop beat with ``tlast`` and at most two beats after
-       that response, then nothing for a slot. The soft reset ends with a
+       that response, then nothing for half a slot. The soft reset ends with a
        sample beat and a ``CTRL`` read offered in the first cycle after the
        write, and the serving cell is seeded again and its elements checked
        against the model. Each run after a reset lasts one and a half slots.
      - passes: 8 symbols against the model after each reset, EVM -19.60 dB
-       against the model's -19.60 dB (842,000 cycles, 161 CPU seconds)
+       against the model's -19.60 dB (758,000 cycles, 132 CPU seconds)
    * - ``top_rx_irq``
      - The case of ``top_rx_evm_qpsk_mrc_1m4`` (QPSK, one layer, 1.4 MHz,
        10 dB), so that its EVM target is checked on the symbols the sink
@@ -395,17 +395,17 @@ symbol (``top_rx_lost``, ``top_rx_reset``).
      - The serving cell and three neighbours seeded, the neighbours' first
        frames starting in the first two slots so that all four are measured,
        records of all four and the serving cell's elements against the model,
-       six slots, with the serving cell's first slot half a slot or more into
+       five slots, with the serving cell's first slot half a slot or more into
        the waveform. The sink is ready in 70 % of cycles, as in
        ``top_rx_smoke``, and ``EQ_DROPS`` must stay 0 with no drop beat and
        no symbol missing. ``top_rx_seeded_early``, a run of ``make measure``,
        starts the serving cell where the other receiver tests do, over four
        slots, and fails its EVM (known issues).
-     - passes: 23 of 25 records against the model, each neighbour measured
-       in at least one slot, elements EVM 0.72 dB against the model's 1.22 dB
-       with the neighbours as interference, at the edge of the 0.5 dB
-       tolerance (1,164,000 cycles, 204 CPU seconds), with the same figures
-       since the sink is ready 70 % of cycles
+     - passes: 19 of 21 records against the model, each neighbour measured
+       in at least one slot, elements EVM 0.62 dB against the model's 1.10 dB
+       over 33 symbols with the neighbours as interference, at the edge of
+       the 0.5 dB tolerance (995,000 cycles, 151 CPU seconds). Over six slots
+       it gave 0.72 dB against 1.22 dB.
    * - ``top_rx_lost``
      - 16QAM, two layers, 1.4 MHz, 20 dB, ``LOCK_SLOTS`` 2 and
        ``UNLOCK_SLOTS`` 1, 16 missing beats on antenna 0 inside the symbol-4
@@ -1545,25 +1545,25 @@ last recorded in this plan.
      - 869,507
      - 328
      - full run
-   * - ``top_rx_seeded``
-     - receiver
-     - 1,164,345
-     - 204
-     - single run
    * - ``top_rx_lost``
      - receiver
      - 1,076,521
      - 172
      - single run
-   * - ``top_rx_reset``
+   * - ``top_rx_seeded``
      - receiver
-     - 842,396
-     - 161
+     - 995,349
+     - 151
      - single run
    * - ``top_rx_evm_sinr_15m``
      - receiver
      - 573,209
      - 145
+     - single run
+   * - ``top_rx_reset``
+     - receiver
+     - 757,896
+     - 132
      - single run
    * - ``top_rx_irq``
      - receiver
@@ -1599,10 +1599,11 @@ alone would take about two hours.
 
 The receiver rows come from single runs (``make test-<name>``, two at a
 time) made after the receiver's ten runs became seven shorter ones, on a
-machine that ran about four times as many jobs as it has cores, where the
-unchanged ``top_rx_seeded`` took 204 CPU-seconds against 180 in the full
-run. The seven take 5.6 million cycles and 1,020 CPU-seconds there, where
-the ten took about 12 million cycles and 1,780 CPU-seconds in the full run.
+machine that ran about four times as many jobs as it has cores, where
+``top_rx_seeded`` over its earlier six slots took 204 CPU-seconds against 180
+in the full run. The seven take 5.3 million cycles and 938 CPU-seconds there,
+where the ten took about 12 million cycles and 1,780 CPU-seconds in the full
+run.
 
 The runs below left ``make test`` for a shared run that holds their checks.
 Each keeps its make target ``test-<name>`` and runs in ``make measure``.

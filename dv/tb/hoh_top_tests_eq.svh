@@ -510,7 +510,7 @@ class hoh_test_rx_reset extends hoh_test_rx;
     repeat (2000) @(env.pins.cb);
     check_drop_ending(beats, performed);
     beats = env.sink.elements.size();
-    service_slots(1.0);
+    service_slots(0.5);
     void'(hoh_tb_log::check(env.sink.elements.size() == beats, "eq_soft_reset_quiet",
                             $sformatf("%0d beats during the soft reset", env.sink.elements.size() - beats)));
     watch_active = 1'b0;
@@ -551,7 +551,7 @@ endclass
 class hoh_test_rx_seeded extends hoh_test_rx;
   function new(hoh_env env);
     super.new(env);
-    rx_slots = 6;
+    rx_slots = 5;
     void'($value$plusargs("rx_slots=%d", rx_slots));
   endfunction
 

@@ -1647,11 +1647,14 @@ shortened.
 Around its run pass every top-level test pays for a scenario pass (about 1.2
 CPU-seconds), the waveform generator, one model run per carrier and the truth
 table (0.2). The model imports SciPy only for search and the decimator, which
-alone need it, and writes the sample files without ``savetxt``, so the
+alone need it, writes the sample files without ``savetxt`` and builds the
+channel estimator's single-path tables in one batched transform, so the
 waveform and model of a 1.4 MHz receiver test take about 3.3 CPU-seconds
 where they took 10.5, and those of a two-carrier scanner test 3.5 where they
-took 10.8. Their output files are bitwise the same as before on four
-scenarios (two receiver tests, ``top_bw_1m4_3m`` and the 16 cells of
+took 10.8. The 16-cell waveform of the full-load tests still takes about 14,
+most of it in the channel of each cell and the compressed copy of the
+streams. The output files are bitwise the same as before on four scenarios
+(two receiver tests, ``top_bw_1m4_3m`` and the 16 cells of
 ``top_soft_reset_load``), and so are the channel estimator's tables at every
 bandwidth.
 

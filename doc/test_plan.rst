@@ -800,7 +800,7 @@ start and with ``NO_MEAS``.
        Coverage). Every command result and every cell in TRACK are checked,
        no record against the model.
      - 308,880
-     - 202
+     - 127
      - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
@@ -2104,7 +2104,7 @@ PDP buffers busy, a drop meeting a confirmation's pass or failure, and a seed
 meeting a confirmation of its identity on another entry.
 
 ``top_cover_walk`` runs 308,880 cycles. On a shared machine at a load
-average of 24 to 27 on 8 cores, its run pass took 165 CPU seconds and its
+average of 15 to 21 on 8 cores, its run pass took 139 CPU seconds and its
 scenario pass one. ``ctrl_cover_states`` took 9 CPU seconds.
 
 Formal

@@ -2081,27 +2081,27 @@ after a beat than the one before, for a stop meeting a beat. The run plays
 the scenario's 1.4 MHz waveform at every bandwidth and compares no record
 with the model. It checks the result of every command and that every seeded
 cell is in TRACK before its drop.
+
 ``ctrl_cover_states`` issues every command in CONFIRM, TRACK and LOST and
 brings a LOST entry back to TRACK. It reads ``DEADLINE_DROPS`` while the
 counter counts a drop every cycle and a ``PPS`` group while a capture
 arrives every cycle. It sweeps pilot writes and seeds one cycle at a time
 across the cycle in which a peak list takes an entry, pilot writes across a
 PENDING timeout, and ``RING_RD`` writes across the cycle in which a record's
-write completes. It
-requests a snapshot for a cell of a stopped carrier, and last it aims a drop
-at the release cycle of a record of the entry, moving it by the distance
-each attempt missed by, and checks that a record released at or before the
-drop's cycle is written.
+write completes. It requests a snapshot for a cell of a stopped carrier, and
+last it aims a drop at the release cycle of a record of the entry, moving it
+by the distance each attempt missed by, and checks that a record released at
+or before the drop's cycle is written.
 
 The last count was made with ``make coverage-points`` over the unit tests of
 the cell control, the front end, the scheduler and the CP correlator, and
 ``top_cover_walk``, ``top_rx_smoke``, ``top_rx_evm_qpsk_mrc_1m4`` and
 ``top_rx_backpressure``, all in one build folder, not over a whole ``make
-test``. It counted 123 of 127 bins hit over 73 runs, and four not hit, each listed
-with a reason.
-They are legal cases that no test aligns or loads enough to reach: all four
-PDP buffers busy, a drop meeting a confirmation's pass or failure, and a seed
-meeting a confirmation of its identity on another entry.
+test``. It counted 123 of 127 bins hit over 73 runs, and four not hit, each
+listed with a reason. They are legal cases that no test aligns or loads
+enough to reach: all four PDP buffers busy, a drop meeting a confirmation's
+pass or failure, and a seed meeting a confirmation of its identity on
+another entry.
 
 ``top_cover_walk`` runs 308,880 cycles. On a shared machine at a load
 average of 15 to 21 on 8 cores, its run pass took 139 CPU seconds and its

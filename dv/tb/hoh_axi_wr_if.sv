@@ -42,11 +42,12 @@ interface hoh_axi_wr_if (
   endclocking
 
   assert_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    awvalid && !awready |=> awvalid && $stable(awaddr) && $stable(awlen) && $stable(awburst));
+  assert property (@(posedge clk) rst_n && awvalid && !awready |=>
+      !rst_n || (awvalid && $stable(awaddr) && $stable(awlen) && $stable(awburst)));
   assert_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wlast) && $stable(wstrb));
+  assert property (@(posedge clk) rst_n && wvalid && !wready |=>
+      !rst_n || (wvalid && $stable(wdata) && $stable(wlast) && $stable(wstrb)));
   assert_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp));
+  assert property (@(posedge clk) rst_n && bvalid && !bready |=>
+      !rst_n || (bvalid && $stable(bresp)));
 endinterface

@@ -41,15 +41,18 @@ interface hoh_axil_if (
 
   // handshake rules on both sides
   assert_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(awaddr));
+  assert property (@(posedge clk) rst_n && awvalid && !awready |=>
+      !rst_n || (awvalid && $stable(awaddr)));
   assert_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb));
+  assert property (@(posedge clk) rst_n && wvalid && !wready |=>
+      !rst_n || (wvalid && $stable(wdata) && $stable(wstrb)));
   assert_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(araddr));
+  assert property (@(posedge clk) rst_n && arvalid && !arready |=>
+      !rst_n || (arvalid && $stable(araddr)));
   assert_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp));
+  assert property (@(posedge clk) rst_n && bvalid && !bready |=>
+      !rst_n || (bvalid && $stable(bresp)));
   assert_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp));
+  assert property (@(posedge clk) rst_n && rvalid && !rready |=>
+      !rst_n || (rvalid && $stable(rdata) && $stable(rresp)));
 endinterface

@@ -25,6 +25,6 @@ interface hoh_eq_if (
   endclocking
 
   assert_element_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid && !tready |=> tvalid && $stable(tdata) && $stable(tuser) && $stable(tlast));
+  assert property (@(posedge clk) rst_n && tvalid && !tready |=>
+      !rst_n || (tvalid && $stable(tdata) && $stable(tuser) && $stable(tlast)));
 endinterface

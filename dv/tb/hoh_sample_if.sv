@@ -23,6 +23,6 @@ interface hoh_sample_if (
 
   // a presented beat holds until taken
   assert_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid && !tready |=> tvalid && $stable(tdata) && $stable(tuser));
+  assert property (@(posedge clk) rst_n && tvalid && !tready |=>
+      !rst_n || (tvalid && $stable(tdata) && $stable(tuser)));
 endinterface

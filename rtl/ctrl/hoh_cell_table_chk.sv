@@ -42,18 +42,17 @@ module hoh_cell_table_chk
 
   // the pipeline applies one operation per cycle, to one entry
   one_operation_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !stopping_q |-> $onehot0(changed));
+  assert property (@(posedge clk) rst_n && !stopping_q |-> $onehot0(changed));
 
   // a firmware command waits while a hardware transition is offered
   hardware_first_a :
-  assert property (@(posedge clk) disable iff (!rst_n) confirm_hw_valid_i |-> !table_cmd_ready_o);
+  assert property (@(posedge clk) rst_n && confirm_hw_valid_i |-> !table_cmd_ready_o);
 
   // the generation of an entry moves only when it is freed
   for (genvar index = 0; index < NUM_CELLS; index++) begin : g_gen
     gen_on_free_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     entry_q[index].gen != entry_prev_q[index].gen |->
-                     entry_q[index].state == CELL_FREE);
+    assert property (@(posedge clk) rst_n && entry_q[index].gen != entry_prev_q[index].gen |->
+        entry_q[index].state == CELL_FREE);
   end
 
 endmodule

@@ -70,8 +70,8 @@ module hoh_confirm_seq_chk
   end
 
   a_cp_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      engine_start && phase_q[cell_q] == PH_PLAN_CP |-> grant_legal_q[cell_q]);
+  assert property (@(posedge clk) rst_n && engine_start && phase_q[cell_q] == PH_PLAN_CP |->
+      grant_legal_q[cell_q]);
 
   // waits of each carrier for a cp context and for the detector
   int unsigned cp_wait_q [NUM_CARRIERS];
@@ -95,10 +95,10 @@ module hoh_confirm_seq_chk
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
     a_cp_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) cp_wait_q[carrier] < CP_WAIT_LIMIT);
+    assert property (@(posedge clk) rst_n |-> cp_wait_q[carrier] < CP_WAIT_LIMIT);
 
     a_sss_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) sss_wait_q[carrier] < SSS_WAIT_LIMIT);
+    assert property (@(posedge clk) rst_n |-> sss_wait_q[carrier] < SSS_WAIT_LIMIT);
   end
 
 endmodule

@@ -13,15 +13,15 @@ module hoh_irq_chk
 
   // every event of a present source is recorded, whatever a clear in the same cycle
   event_recorded_a :
-  assert property (@(posedge clk) disable iff (!rst_n) |(irq_event_i & SOURCE_MASK) |=> (($past(
+  assert property (@(posedge clk) rst_n && |(irq_event_i & SOURCE_MASK) |=> !rst_n || (($past(
       irq_event_i
   ) & SOURCE_MASK) & ~irq_raw_o) == '0);
 
   absent_never_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (irq_raw_o & ~SOURCE_MASK) == '0);
+  assert property (@(posedge clk) rst_n |-> (irq_raw_o & ~SOURCE_MASK) == '0);
 
   level_a :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_o == |(irq_raw_o & irq_enable_o));
+  assert property (@(posedge clk) rst_n |-> irq_o == |(irq_raw_o & irq_enable_o));
 
 endmodule
 

@@ -28,22 +28,30 @@ module hoh_record_asm_chk
   // every slot end found sets its release D after the cycle of its tick, two cycles before
   for (genvar index = 0; index < NUM_CELLS; index++) begin : g_cell
     release_cycle_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     fire[index] |=>
-                     rel_pending_q[index] && rel_cycle_q[index] ==
-                     $past(
+    assert property (@(posedge clk) rst_n && fire[index] |=>
+        !rst_n || (rel_pending_q[index] && rel_cycle_q[index] == $past(
         now_q
     ) + bw_record_latency(
         $past(carrier_bw_i[index>>ENTRY_BITS])
-    ) - (ASM_LEAD + 2));
+    ) - (ASM_LEAD + 2)));
   end
 
   // the release cycle: a record selected at its due cycle leaves exactly ASM_LEAD later, which
   // makes the record valid exactly D after the tick
+  // Due selections are delayed here rather than by ##ASM_LEAD, and the reset clears those in
+  // flight. A disable clause costs the simulator far more than the delay line.
+  logic [ASM_LEAD-1:0] lead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_q <= '0;
+    end else begin
+      lead_q <= ASM_LEAD'({lead_q, select_valid && due[select_cell]});
+    end
+  end
+
   release_exact_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   select_valid && due[select_cell] |-> ##ASM_LEAD
-                   release_cell == $past(
+  assert property (@(posedge clk) rst_n && lead_q[ASM_LEAD-1] |-> release_cell == $past(
       select_cell, ASM_LEAD
   ));
 

@@ -20,9 +20,7 @@ module hoh_record_slots_chk
   // an exact slot end is found two cycles after its tick
   for (genvar index = 0; index < NUM_CELLS; index++) begin : g_cell
     fire_after_tick_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     fire[index] && cmp2_exact_q[index] |->
-                     $past(
+    assert property (@(posedge clk) rst_n && fire[index] && cmp2_exact_q[index] |-> $past(
         timebase_tick_i[index>>ENTRY_BITS], 2
     ));
   end

@@ -38,19 +38,18 @@ module hoh_regs_chk
 
   // responses hold until taken
   b_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+  assert property (@(posedge clk) rst_n && s_axil_bvalid && !s_axil_bready |=>
+      !rst_n || (s_axil_bvalid && $stable(
       s_axil_bresp
-  ));
+  )));
 
   r_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s_axil_rvalid && !s_axil_rready |=>
-                   s_axil_rvalid && $stable(
+  assert property (@(posedge clk) rst_n && s_axil_rvalid && !s_axil_rready |=>
+      !rst_n || (s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
-  ));
+  )));
 
   // one response per request, one request of each kind in flight
   logic [1:0] writes_q;
@@ -79,29 +78,28 @@ module hoh_regs_chk
   end
 
   write_in_flight_a :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_q <= 2'd2);
+  assert property (@(posedge clk) rst_n |-> writes_q <= 2'd2);
 
   write_response_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> writes_q != 2'd0);
+  assert property (@(posedge clk) rst_n && s_axil_bvalid |-> writes_q != 2'd0);
 
   read_in_flight_a :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_q <= 2'd2);
+  assert property (@(posedge clk) rst_n |-> reads_q <= 2'd2);
 
   read_response_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> reads_q != 2'd0);
+  assert property (@(posedge clk) rst_n && s_axil_rvalid |-> reads_q != 2'd0);
 
   // the registered choice of the next access matches the channels
   write_choice_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   write_sel_q == (aw_valid_q && w_valid_q && !b_valid_q));
+  assert property (@(posedge clk) rst_n |-> write_sel_q == (aw_valid_q && w_valid_q && !b_valid_q));
 
   access_address_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   acc_addr_q[AXIL_ADDR_W-1:2] == (write_sel_q ? aw_addr_q[AXIL_ADDR_W-1:2] :
-                                                   ar_addr_q[AXIL_ADDR_W-1:2]));
+  assert property (@(posedge clk) rst_n |->
+      acc_addr_q[AXIL_ADDR_W-1:2] == (write_sel_q ? aw_addr_q[AXIL_ADDR_W-1:2]
+                                                  : ar_addr_q[AXIL_ADDR_W-1:2]));
 
   one_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(do_write && do_read));
+  assert property (@(posedge clk) rst_n |-> !(do_write && do_read));
 
 endmodule
 

@@ -39,25 +39,24 @@ module hoh_report_dma_chk
 
   // valid held with a stable payload until ready
   aw_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+  assert property (@(posedge clk) rst_n && m_axi_awvalid && !m_axi_awready |=>
+      !rst_n || (m_axi_awvalid && $stable(
       m_axi_awaddr
-  ));
+  )));
 
   w_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_wvalid && !m_axi_wready |=>
-                   m_axi_wvalid && $stable(
+  assert property (@(posedge clk) rst_n && m_axi_wvalid && !m_axi_wready |=>
+      !rst_n || (m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
       m_axi_wlast
-  ));
+  )));
 
   // bursts of eight beats, 64-byte aligned
   burst_shape_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_awvalid |-> m_axi_awlen == 8'd7 && m_axi_awsize == 3'd3 &&
-                   m_axi_awburst == 2'b01 && m_axi_awaddr[5:0] == 6'd0);
+  assert property (@(posedge clk) rst_n && m_axi_awvalid |->
+      m_axi_awlen == 8'd7 && m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01 &&
+      m_axi_awaddr[5:0] == 6'd0);
 
   nothing_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
@@ -81,27 +80,25 @@ module hoh_report_dma_chk
   end
 
   single_burst_a :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> !outstanding_q);
+  assert property (@(posedge clk) rst_n && m_axi_awvalid |-> !outstanding_q);
 
   w_after_aw_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_wvalid |-> outstanding_q && beats_q < 4'd8);
+  assert property (@(posedge clk) rst_n && m_axi_wvalid |-> outstanding_q && beats_q < 4'd8);
 
   wlast_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_wvalid |-> m_axi_wlast == (beats_q == 4'd7));
+  assert property (@(posedge clk) rst_n && m_axi_wvalid |-> m_axi_wlast == (beats_q == 4'd7));
 
   // ring: the pointer moves once per okay response and only then
   pointer_moves_on_okay_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !regs_dma_start_i && !(record_b && m_axi_bresp == 2'b00) |=> $stable(
+  assert property (@(posedge clk) rst_n && !regs_dma_start_i &&
+      !(record_b && m_axi_bresp == 2'b00) |=>
+      !rst_n || $stable(
       wr_q
   ));
 
   pointer_advance_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !regs_dma_start_i && record_b && m_axi_bresp == 2'b00 |=>
-                   wr_q == $past(
+  assert property (@(posedge clk) rst_n && !regs_dma_start_i && record_b && m_axi_bresp == 2'b00 |=>
+      !rst_n || wr_q == $past(
       wr_next_q
   ));
 
@@ -111,9 +108,9 @@ module hoh_report_dma_chk
   localparam logic [3:0] STATE_W = 4'd3;
 
   record_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_awvalid && state_q inside {STATE_IDLE, STATE_AW} |->
-                   m_axi_awaddr[AXI_ADDR_W-1:6] == regs_dma_cfg_i.base + (AXI_ADDR_W - 6)'(wr_q));
+  assert property (@(posedge clk) rst_n && m_axi_awvalid &&
+      state_q inside {STATE_IDLE, STATE_AW} |->
+      m_axi_awaddr[AXI_ADDR_W-1:6] == regs_dma_cfg_i.base + (AXI_ADDR_W - 6)'(wr_q));
 
   // records leave the queue in release order, each taken once, and a taken record is written
   // once or counted as dropped
@@ -149,29 +146,27 @@ module hoh_report_dma_chk
   end
 
   release_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   take && state_q == STATE_IDLE |->
-                   released_q != taken_q || enqueued);
+  assert property (@(posedge clk) rst_n && take && state_q == STATE_IDLE |->
+      released_q != taken_q || enqueued);
 
   release_order_seq_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   take && state_q == STATE_IDLE |-> head.record.w0.seq_number == expected_seq);
+  assert property (@(posedge clk) rst_n && take && state_q == STATE_IDLE |->
+      head.record.w0.seq_number == expected_seq);
 
   taken_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) take && state_q == STATE_IDLE |-> $onehot(
+  assert property (@(posedge clk) rst_n && take && state_q == STATE_IDLE |-> $onehot(
       {record_aw, full_drop, stop_drop}
   ));
 
   written_record_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_wvalid && state_q == STATE_W && beat_q == '0 |->
-                   m_axi_wdata[15:0] == taken_seq_q);
+  assert property (@(posedge clk) rst_n && m_axi_wvalid && state_q == STATE_W && beat_q == '0 |->
+      m_axi_wdata[15:0] == taken_seq_q);
 
   // a record burst never starts into a full ring, so no unread slot is overwritten
   never_past_rd_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   record_aw && take |-> wr_next_q != regs_dma_cfg_i.rd &&
-                   wr_next_q == ((wr_q + 1'b1 == regs_dma_cfg_i.size) ? '0 : wr_q + 1'b1));
+  assert property (@(posedge clk) rst_n && record_aw && take |->
+      wr_next_q != regs_dma_cfg_i.rd &&
+      wr_next_q == ((wr_q + 1'b1 == regs_dma_cfg_i.size) ? '0 : wr_q + 1'b1));
 
 endmodule
 

@@ -22,28 +22,27 @@ module hoh_eq_capture_chk
 
   // six buffers and three pilot stores suffice at the specified symbol rate
   a_buffer_free :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      new_symbol && !beat_dropped |-> free_buffer_found);
+  assert property (@(posedge clk) rst_n && !clear && new_symbol && !beat_dropped |->
+      free_buffer_found);
 
   a_pilot_store_free :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      new_symbol && !beat_dropped && beat_reference |-> free_pbuf_found);
+  assert property (@(posedge clk) rst_n && !clear && new_symbol && !beat_dropped &&
+      beat_reference |->
+      free_pbuf_found);
 
   // queue and held list within their sizes
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= 4'd8);
+  assert property (@(posedge clk) rst_n |-> queue_count_q <= 4'd8);
 
   a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) held_count_q <= 3'd3);
+  assert property (@(posedge clk) rst_n |-> held_count_q <= 3'd3);
 
   // a reference symbol never completes while a flush is still issuing jobs
   a_no_event_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      flush_active_q |-> !power_db_valid);
+  assert property (@(posedge clk) rst_n && !clear && flush_active_q |-> !power_db_valid);
 
   a_job_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) job_ready_i && queue_count_q == '0 |->
-      !job_valid_o);
+  assert property (@(posedge clk) rst_n && job_ready_i && queue_count_q == '0 |-> !job_valid_o);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

@@ -22,30 +22,33 @@ module hoh_equalizer_chk
   assert property (@(posedge clk) !rst_n |-> !m_axis_eq_tvalid);
 
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_eq_tvalid && !m_axis_eq_tready |=> m_axis_eq_tvalid &&
-      $stable({m_axis_eq_tdata, m_axis_eq_tuser, m_axis_eq_tlast}));
+  assert property (@(posedge clk) rst_n && m_axis_eq_tvalid && !m_axis_eq_tready |=>
+      !rst_n || (m_axis_eq_tvalid && $stable(
+      {m_axis_eq_tdata, m_axis_eq_tuser, m_axis_eq_tlast}
+  )));
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({m_axis_eq_tvalid, elem_valid, result_valid}));
+  assert property (@(posedge clk) rst_n |-> !$isunknown(
+      {m_axis_eq_tvalid, elem_valid, result_valid}
+  ));
 
   a_beat_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_eq_tvalid |-> !$isunknown({m_axis_eq_tdata, m_axis_eq_tuser, m_axis_eq_tlast}));
+  assert property (@(posedge clk) rst_n && m_axis_eq_tvalid |-> !$isunknown(
+      {m_axis_eq_tdata, m_axis_eq_tuser, m_axis_eq_tlast}
+  ));
 
   a_reserved_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_eq_tvalid |-> m_axis_eq_tdata[TDATA_W-1:118] == '0);
+  assert property (@(posedge clk) rst_n && m_axis_eq_tvalid |->
+      m_axis_eq_tdata[TDATA_W-1:118] == '0);
 
   // a drop beat only ends a symbol cut by a soft reset
   a_drop_beat_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_eq_tvalid && m_axis_eq_tuser[0] |-> m_axis_eq_tlast && m_axis_eq_tdata[95:0] == '0);
+  assert property (@(posedge clk) rst_n && m_axis_eq_tvalid && m_axis_eq_tuser[0] |->
+      m_axis_eq_tlast && m_axis_eq_tdata[95:0] == '0);
 
   // an admitted symbol always fits
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_in_valid |-> fifo_in_ready);
+  assert property (@(posedge clk) rst_n && fifo_in_valid |-> fifo_in_ready);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

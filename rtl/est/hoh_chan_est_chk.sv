@@ -85,14 +85,12 @@ module hoh_chan_est_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chest_grid_release_valid_o |-> held_q[chest_grid_release_grid_o] ||
-          orphan_q[chest_grid_release_grid_o])
+  assert property (@(posedge clk) rst_n && chest_grid_release_valid_o |->
+      held_q[chest_grid_release_grid_o] || orphan_q[chest_grid_release_grid_o])
   else $error("hoh_chan_est: grid %0d released without being held", chest_grid_release_grid_o);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grid_arrives |-> !held_q[post_elem_beat_i.tag.grid] &&
-          !held_q[post_elem_beat_i.tag.grid | GRID_W'(1)])
+  assert property (@(posedge clk) rst_n && grid_arrives |->
+      !held_q[post_elem_beat_i.tag.grid] && !held_q[post_elem_beat_i.tag.grid | GRID_W'(1)])
   else $error("hoh_chan_est: grid pair handed over twice");
 
   // one measurement per cell and slot
@@ -125,10 +123,9 @@ module hoh_chan_est_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chest_meas_valid_o |-> !(seen_q[meas_cell] && last_slot_q[meas_cell] == chest_meas_o.slot &&
-                               last_gen_q[meas_cell] == chest_meas_o.gen &&
-                               age_q[meas_cell] < 17'(SLOT_GAP)))
+  assert property (@(posedge clk) rst_n && chest_meas_valid_o |->
+      !(seen_q[meas_cell] && last_slot_q[meas_cell] == chest_meas_o.slot &&
+      last_gen_q[meas_cell] == chest_meas_o.gen && age_q[meas_cell] < 17'(SLOT_GAP)))
   else
     $error("hoh_chan_est: second measurement of cell %0d slot %0d", meas_cell, chest_meas_o.slot);
 
@@ -142,19 +139,18 @@ module hoh_chan_est_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) pdp_in_range)
+  assert property (@(posedge clk) rst_n |-> pdp_in_range)
   else $error("hoh_chan_est: more than four cirs in one pdp buffer");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(store_overflow || grid_overflow || slot_overflow))
+  assert property (@(posedge clk) rst_n |-> !(store_overflow || grid_overflow || slot_overflow))
   else $error("hoh_chan_est: internal queue overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_overwrite)
+  assert property (@(posedge clk) rst_n |-> !slot_overwrite)
   else $error("hoh_chan_est: unfinished slot overwritten");
 
   // firmware and hardware never meet on a pilot table
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (regs_pilot_wr_valid_i || regs_pilot_rd_valid_i) |-> !ls_table_read[regs_pilot_cell_i])
+  assert property (@(posedge clk) rst_n && (regs_pilot_wr_valid_i || regs_pilot_rd_valid_i) |->
+      !ls_table_read[regs_pilot_cell_i])
   else $error("hoh_chan_est: pilot table access while the hardware reads it");
 
   // handshakes
@@ -193,21 +189,31 @@ module hoh_chan_est_chk
   assign snap_changed = snap_stall_q && !(chest_snap_valid_o && chest_snap_data_o == snap_held_q &&
       chest_snap_last_o == snap_last_held_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !job_changed || job_stale)
+  assert property (@(posedge clk) rst_n |-> (!job_changed || job_stale))
   else $error("hoh_chan_est: cir job withdrawn or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !snap_changed)
+  assert property (@(posedge clk) rst_n |-> !snap_changed)
   else $error("hoh_chan_est: snapshot word withdrawn or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sched_chest_start_i |-> chest_ready_o)
+  assert property (@(posedge clk) rst_n && sched_chest_start_i |-> chest_ready_o)
   else $error("hoh_chan_est: staging reader started while busy");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chest_fft_valid_o && !chest_fft_o.last |=> chest_fft_valid_o && !chest_fft_o.first)
+  assert property (@(posedge clk) rst_n && chest_fft_valid_o && !chest_fft_o.last |=>
+      !rst_n || (chest_fft_valid_o && !chest_fft_o.first))
   else $error("hoh_chan_est: gap in the fft input of a cir job");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_chest_start_i |-> ##16 chest_fft_valid_o && chest_fft_o.first)
+  logic [15:0] start_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_delay_q <= '0;
+    end else begin
+      start_delay_q <= {start_delay_q[14:0], sched_chest_start_i};
+    end
+  end
+
+  assert property (@(posedge clk) rst_n && start_delay_q[15] |->
+      chest_fft_valid_o && chest_fft_o.first)
   else $error("hoh_chan_est: first fft beat not 16 cycles after the start pulse");
 
 endmodule

@@ -15,15 +15,14 @@ module hoh_chan_noise_chk
 
   // every port with pilots wrapped from the band top to its bottom once
   a_wrapped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    closing == 3'd4 |-> (count[0] != 2'd2 || wrapped[0]) && (count[1] != 2'd2 || wrapped[1]))
+  assert property (@(posedge clk) rst_n && closing == 3'd4 |->
+      (count[0] != 2'd2 || wrapped[0]) && (count[1] != 2'd2 || wrapped[1]))
   else $error("a port's pilots never wrapped to the lowest subcarrier");
 
   // a job gives exactly 2 N_RB - 2 triples per port, none across the band edge
   a_triples :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    closing == 3'd4 && wrapped == 2'b11 && !clear_i |=>
-      triples == (PILOT_W + 2)'(2 * (32'(pilots) - 2)))
+  assert property (@(posedge clk) rst_n && closing == 3'd4 && wrapped == 2'b11 && !clear_i |=>
+      !rst_n || triples == (PILOT_W + 2)'(2 * (32'(pilots) - 2)))
   else $error("%0d noise triples in a job of %0d pilots per port", triples, pilots);
 
 endmodule

@@ -34,8 +34,8 @@ module hoh_chan_slot_chk
 
   // every window of a slot was rotated with one parameter set
   a_one_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    apply && summary && !fresh && known_q[context_index] |-> param_set == set_q[context_index])
+  assert property (@(posedge clk) rst_n && apply && summary && !fresh && known_q[context_index] |->
+      param_set == set_q[context_index])
   else $error("a window of set %0d in a slot begun on set %0d", param_set, set_q[context_index]);
 
 endmodule

@@ -37,39 +37,34 @@ module hoh_cp_corr_chk
   end
 
   a_pair_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cp_pair_valid_i));
+  assert property (@(posedge clk) rst_n |-> !$isunknown(cp_pair_valid_i));
 
   a_pair_job_type :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cp_pair_valid_i |-> cp_pair_i.tag.job_type == JOB_CP);
+  assert property (@(posedge clk) rst_n && cp_pair_valid_i |-> cp_pair_i.tag.job_type == JOB_CP);
 
   a_pair_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cp_pair_valid_i |-> cp_pair_i.first == !in_job_q);
+  assert property (@(posedge clk) rst_n && cp_pair_valid_i |-> cp_pair_i.first == !in_job_q);
 
   a_pair_same_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cp_pair_valid_i && !cp_pair_i.first |->
+  assert property (@(posedge clk) rst_n && cp_pair_valid_i && !cp_pair_i.first |->
       cp_pair_i.tag.carrier == first_tag_q.carrier && cp_pair_i.tag.entry == first_tag_q.entry &&
-      cp_pair_i.tag.gen == first_tag_q.gen && cp_pair_i.tag.start_index == first_tag_q.start_index &&
+      cp_pair_i.tag.gen == first_tag_q.gen &&
+      cp_pair_i.tag.start_index == first_tag_q.start_index &&
       cp_pair_i.tag.size == first_tag_q.size);
 
   a_pair_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cp_pair_valid_i && cp_pair_i.last |->
+  assert property (@(posedge clk) rst_n && cp_pair_valid_i && cp_pair_i.last |->
       (cp_pair_i.first ? 1 : pairs_q + 1) == fft_size_points(
       cp_pair_i.tag.size
   ) * 3 / 2);
 
   // one result per average, at the last job placed, with no more symbols than the job's K
   a_complete_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      complete |-> 32'(complete_count) <
-      ((complete_target == 0) ? 1 : 32'(complete_target)));
+  assert property (@(posedge clk) rst_n && complete |->
+      32'(complete_count) < ((complete_target == 0) ? 1 : 32'(complete_target)));
   a_complete_last_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      complete |-> 32'(complete_symbol) + 1 >=
-      ((complete_target == 0) ? 1 : 32'(complete_target)));
+  assert property (@(posedge clk) rst_n && complete |->
+      32'(complete_symbol) + 1 >= ((complete_target == 0) ? 1 : 32'(complete_target)));
 
   int unsigned owed_q;
   int unsigned age_q;
@@ -85,20 +80,19 @@ module hoh_cp_corr_chk
   end
 
   a_result_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cp_result_valid_o || result_dropped |-> owed_q == 1);
+  assert property (@(posedge clk) rst_n && (cp_result_valid_o || result_dropped) |-> owed_q == 1);
 
   a_one_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) owed_q <= 1);
+  assert property (@(posedge clk) rst_n |-> owed_q <= 1);
 
   a_result_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) age_q < RESULT_WITHIN);
+  assert property (@(posedge clk) rst_n |-> age_q < RESULT_WITHIN);
 
   // a job never reads the bank it writes, and jobs do not meet on one bank
   for (genvar prefix = 0; prefix < CP_HYPOTHESES; prefix++) begin : g_prefix
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       a_bank_one_access :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) rst_n |->
           !(bank_read[prefix][bank] && bank_write[prefix][bank]));
     end
   end

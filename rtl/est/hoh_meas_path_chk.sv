@@ -5,14 +5,14 @@ module hoh_meas_path_chk
     parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
     parameter int unsigned NUM_ENTRIES  = ENTRIES_PER_CARRIER_MAX
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            meas_valid_i,
-    input logic                                            meas_ready_o,
-    input hoh_meas_t                                       meas_i,
-    input logic                                            meas_pop,
-    input hoh_meas_t                                       meas_head,
-    input logic                                            serving,
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             meas_valid_i,
+    input logic                                             meas_ready_o,
+    input hoh_meas_t                                        meas_i,
+    input logic                                             meas_pop,
+    input hoh_meas_t                                        meas_head,
+    input logic                                             serving,
     input logic      [$clog2(NUM_CARRIERS*NUM_ENTRIES)-1:0] serving_cell
 );
 
@@ -38,8 +38,11 @@ module hoh_meas_path_chk
   // The queue has one place a cell, so a measurement that finds none of its own cell waiting or
   // in the sequencer can never be refused.
   a_one_measurement_a_cell :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      meas_valid_i |-> !queued_q[cell_of(meas_i)] && !(serving && serving_cell == cell_of(meas_i)));
+  assert property (@(posedge clk) rst_n && meas_valid_i |-> !queued_q[cell_of(
+      meas_i
+  )] && !(serving && serving_cell == cell_of(
+      meas_i
+  )));
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

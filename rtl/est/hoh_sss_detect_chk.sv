@@ -29,34 +29,34 @@ module hoh_sss_detect_chk
 
   // one detection at a time, tables only while idle
   a_request_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid_i && req_ready_o |-> !busy_o);
+  assert property (@(posedge clk) rst_n && req_valid_i && req_ready_o |-> !busy_o);
 
   a_table_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_valid_i && tbl_ready_o |-> !busy_o);
+  assert property (@(posedge clk) rst_n && tbl_valid_i && tbl_ready_o |-> !busy_o);
 
   a_one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_read && table_read));
+  assert property (@(posedge clk) rst_n |-> !(sweep_read && table_read));
 
   // a z set is never written while the sweep reads it
   a_z_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) rst_n |->
       !(z_write && sweep_term && z_write_set == sweep_term_set));
 
   // The shift pass reads a bound of the check sums that is registered two cycles ahead, so the
   // sums and exponents must be still from the cycle before the pass starts.
   a_shift_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) shift_start |-> $past(!check_busy));
+  assert property (@(posedge clk) rst_n && shift_start |-> $past(!check_busy));
 
   a_shift_no_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) shift_busy |-> !pss_beat);
+  assert property (@(posedge clk) rst_n && shift_busy |-> !pss_beat);
 
   // results
   a_result_from_step :
-  assert property (@(posedge clk) disable iff (!rst_n) sss_result_valid_o |-> $past(result_step));
+  assert property (@(posedge clk) rst_n && sss_result_valid_o |-> $past(result_step));
 
   a_group_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sss_result_valid_o && sss_result_o.valid |-> sss_result_o.group < 8'd168);
+  assert property (@(posedge clk) rst_n && sss_result_valid_o && sss_result_o.valid |->
+      sss_result_o.group < 8'd168);
 
   // bounded latency from the last element to the result
   int unsigned age_q;
@@ -77,7 +77,7 @@ module hoh_sss_detect_chk
   end
 
   a_result_within :
-  assert property (@(posedge clk) disable iff (!rst_n) age_q < RESULT_WITHIN);
+  assert property (@(posedge clk) rst_n |-> age_q < RESULT_WITHIN);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

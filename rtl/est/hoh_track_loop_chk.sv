@@ -36,45 +36,44 @@ module hoh_track_loop_chk
 
   // one result per accepted measurement
   a_result_follows_measurement :
-  assert property (@(posedge clk) disable iff (!rst_n) track_valid_o |-> armed_q);
+  assert property (@(posedge clk) rst_n && track_valid_o |-> armed_q);
 
   a_one_measurement_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) meas_accept |-> sequence_idle);
+  assert property (@(posedge clk) rst_n && meas_accept |-> sequence_idle);
 
   a_result_once :
-  assert property (@(posedge clk) disable iff (!rst_n) track_valid_o |=> !track_valid_o);
+  assert property (@(posedge clk) rst_n && track_valid_o |=> !rst_n || !track_valid_o);
 
   // command hold-over until accepted
   a_command_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      loop_cmd_valid_o && !loop_cmd_ready_i |=> loop_cmd_valid_o && $stable(
+  assert property (@(posedge clk) rst_n && loop_cmd_valid_o && !loop_cmd_ready_i |=>
+      !rst_n || (loop_cmd_valid_o && $stable(
       loop_cmd_o
-  ));
+  )));
 
   a_command_sets :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      loop_cmd_valid_o |-> loop_cmd_o.set_timing && loop_cmd_o.set_freq);
+  assert property (@(posedge clk) rst_n && loop_cmd_valid_o |->
+      loop_cmd_o.set_timing && loop_cmd_o.set_freq);
 
   // loads only between measurements
   a_load_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid_i && load_ready_o |-> sequence_idle);
+  assert property (@(posedge clk) rst_n && load_valid_i && load_ready_o |-> sequence_idle);
 
   // ranges
   a_step_range :
-  assert property (@(posedge clk) disable iff (!rst_n) step <= STEP_LAST);
+  assert property (@(posedge clk) rst_n |-> step <= STEP_LAST);
 
   a_frequency_needs_timing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid_o && track_freq_valid_o |-> track_timing_valid_o);
+  assert property (@(posedge clk) rst_n && track_valid_o && track_freq_valid_o |->
+      track_timing_valid_o);
 
   a_holdover_unmeasured :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid_o && track_lock_o == LOCK_HOLDOVER |-> !track_timing_valid_o);
+  assert property (@(posedge clk) rst_n && track_valid_o && track_lock_o == LOCK_HOLDOVER |->
+      !track_timing_valid_o);
 
   a_locked_measured :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid_o && track_lock_o == LOCK_LOCKED |-> track_timing_valid_o);
+  assert property (@(posedge clk) rst_n && track_valid_o && track_lock_o == LOCK_LOCKED |->
+      track_timing_valid_o);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

@@ -38,20 +38,17 @@ module hoh_fft_chk
   end
 
   a_in_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) in_job_q |-> fft_in_valid_i);
+  assert property (@(posedge clk) rst_n && in_job_q |-> fft_in_valid_i);
 
   a_in_first_outside_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_in_valid_i |-> fft_in_i.first == !in_job_q);
+  assert property (@(posedge clk) rst_n && fft_in_valid_i |-> fft_in_i.first == !in_job_q);
 
   a_in_last_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_in_valid_i && !fft_in_i.first |->
+  assert property (@(posedge clk) rst_n && fft_in_valid_i && !fft_in_i.first |->
       fft_in_i.last == (in_beats_q + 1 == in_expected_q));
 
   a_in_first_not_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_in_valid_i && fft_in_i.first |-> !fft_in_i.last);
+  assert property (@(posedge clk) rst_n && fft_in_valid_i && fft_in_i.first |-> !fft_in_i.last);
 
   // output job framing
   logic        out_job_q;
@@ -73,20 +70,17 @@ module hoh_fft_chk
   end
 
   a_out_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) out_job_q |-> fft_out_valid_o);
+  assert property (@(posedge clk) rst_n && out_job_q |-> fft_out_valid_o);
 
   a_out_first_outside_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_out_valid_o |-> fft_out_o.first == !out_job_q);
+  assert property (@(posedge clk) rst_n && fft_out_valid_o |-> fft_out_o.first == !out_job_q);
 
   a_out_last_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_out_valid_o && !fft_out_o.first |->
+  assert property (@(posedge clk) rst_n && fft_out_valid_o && !fft_out_o.first |->
       fft_out_o.last == (out_beats_q + 1 == out_expected_q));
 
   a_out_job_constant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_out_valid_o && !fft_out_o.first |->
+  assert property (@(posedge clk) rst_n && fft_out_valid_o && !fft_out_o.first |->
       fft_out_o.tag == $past(
       fft_out_o.tag
   ) && fft_out_o.exponent == $past(
@@ -94,20 +88,34 @@ module hoh_fft_chk
   ));
 
   // one latency for every size and direction
+  // first and last input beats, delayed by the latency and cleared by the reset
+  logic [LATENCY-1:0] first_delay_q;
+  logic [LATENCY-1:0] last_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_delay_q <= '0;
+      last_delay_q  <= '0;
+    end else begin
+      first_delay_q <= LATENCY'({first_delay_q, fft_in_valid_i && fft_in_i.first});
+      last_delay_q  <= LATENCY'({last_delay_q, fft_in_valid_i && fft_in_i.last});
+    end
+  end
+
   a_latency_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_in_valid_i && fft_in_i.first |-> ##LATENCY fft_out_valid_o && fft_out_o.first);
+  assert property (@(posedge clk) rst_n && first_delay_q[LATENCY-1] |->
+      fft_out_valid_o && fft_out_o.first);
 
   a_latency_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_in_valid_i && fft_in_i.last |-> ##LATENCY fft_out_valid_o && fft_out_o.last);
+  assert property (@(posedge clk) rst_n && last_delay_q[LATENCY-1] |->
+      fft_out_valid_o && fft_out_o.last);
 
   a_busy_input :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_busy_o == $past(fft_in_valid_i));
+  assert property (@(posedge clk) rst_n |-> fft_busy_o == $past(fft_in_valid_i));
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fft_in_valid_i && fft_in_i.last ##1 fft_in_valid_i && fft_in_i.first
+  cover property (@(posedge clk)
+      rst_n && fft_in_valid_i && fft_in_i.last ##1 rst_n && fft_in_valid_i && fft_in_i.first
       && fft_in_i.tag.size != $past(
       fft_in_i.tag.size
   ));

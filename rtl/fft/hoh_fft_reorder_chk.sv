@@ -70,10 +70,10 @@ module hoh_fft_reorder_chk #(
   end
 
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) !overwrite);
+  assert property (@(posedge clk) rst_n |-> !overwrite);
 
   a_no_early_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !early_read);
+  assert property (@(posedge clk) rst_n |-> !early_read);
 
   // job table
   localparam int unsigned JOB_SLOTS = 2 ** JOB_PTR_W;
@@ -83,11 +83,11 @@ module hoh_fft_reorder_chk #(
   assign job_count = job_write_ptr_q - job_read_ptr_q;
 
   a_jobs_in_table :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(job_count) <= JOB_SLOTS);
+  assert property (@(posedge clk) rst_n |-> 32'(job_count) <= JOB_SLOTS);
 
   // split jobs
   c_split_read :
-  cover property (@(posedge clk) disable iff (!rst_n) read_active_q && read_split);
+  cover property (@(posedge clk) rst_n && read_active_q && read_split);
 
 endmodule
 

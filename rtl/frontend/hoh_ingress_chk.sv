@@ -33,19 +33,19 @@ module hoh_ingress_chk
 
   // axi4-stream source rules
   a_tvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i);
+  assert property (@(posedge clk) rst_n && s_axis_tvalid_i && !s_axis_tready_o |=>
+      !rst_n || s_axis_tvalid_i);
 
   a_tdata_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axis_tvalid_i && !s_axis_tready_o |=> $stable(
+  assert property (@(posedge clk) rst_n && s_axis_tvalid_i && !s_axis_tready_o |=>
+      !rst_n || ($stable(
       s_axis_tdata_i
   ) && $stable(
       s_axis_tuser_i
-  ));
+  )));
 
   a_tdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid_i |-> !$isunknown(
+  assert property (@(posedge clk) rst_n && s_axis_tvalid_i |-> !$isunknown(
       {s_axis_tdata_i, s_axis_tuser_i}
   ));
 
@@ -55,18 +55,18 @@ module hoh_ingress_chk
 
   // one sample per tick period, index steps by one
   a_one_per_period :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_sample_valid_o == $past(
+  assert property (@(posedge clk) rst_n |-> ingress_sample_valid_o == $past(
       timebase_tick_i && !soft_reset_i
   ));
 
   a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i)
-    ingress_sample_valid_o && last_valid_q |->
+  assert property (@(posedge clk) rst_n && !soft_reset_i && ingress_sample_valid_o &&
+      last_valid_q |->
       ingress_sample_index_o == last_index_q + INDEX_W'(1));
 
   a_value_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_sample_valid_o && !ingress_sample_word_o.invalid |->
+  assert property (@(posedge clk) rst_n && ingress_sample_valid_o &&
+      !ingress_sample_word_o.invalid |->
       !$isunknown(
       ingress_sample_word_o.value
   ));

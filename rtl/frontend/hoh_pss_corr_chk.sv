@@ -8,8 +8,7 @@ module hoh_pss_corr_chk (
 
   // a sample may not arrive while the previous window is still being read
   a_sample_after_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      search_sample_valid_i |-> !sweep_q);
+  assert property (@(posedge clk) rst_n && !clear_i && search_sample_valid_i |-> !sweep_q);
 
 endmodule
 

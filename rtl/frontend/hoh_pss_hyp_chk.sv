@@ -10,16 +10,29 @@ module hoh_pss_hyp_chk (
 
   // partials are read in place, so a new window may not finish before the last root is loaded
   a_window_after_hypotheses :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) corr_valid_i |-> !run_q);
+  assert property (@(posedge clk) rst_n && !clear_i && corr_valid_i |-> !run_q);
+
+  // roots before the last, delayed ten cycles and dropped by a clear
+  logic [9:0] next_root_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_root_due_q <= '0;
+    end else if (clear_i) begin
+      next_root_due_q <= '0;
+    end else begin
+      next_root_due_q <= {next_root_due_q[8:0], hyp_valid_o && hyp_root_o != 2'd2};
+    end
+  end
 
   a_root_order :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      hyp_valid_o && hyp_root_o != 2'd2 |-> ##10 hyp_valid_o && hyp_root_o == $past(
+  assert property (@(posedge clk) rst_n && !clear_i && next_root_due_q[9] |->
+      hyp_valid_o && hyp_root_o == $past(
       hyp_root_o, 10
   ) + 1'b1);
 
   a_root_range :
-  assert property (@(posedge clk) disable iff (!rst_n) hyp_valid_o |-> hyp_root_o != 2'd3);
+  assert property (@(posedge clk) rst_n && hyp_valid_o |-> hyp_root_o != 2'd3);
 
 endmodule
 

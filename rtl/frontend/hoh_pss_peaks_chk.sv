@@ -25,21 +25,21 @@ module hoh_pss_peaks_chk
   // sorted, contiguous and above the threshold
   for (genvar i = 0; i + 1 < LIST_HELD; i++) begin : g_sorted
     a_contiguous :
-    assert property (@(posedge clk) disable iff (!rst_n) list_valid_q[i+1] |-> list_valid_q[i]);
+    assert property (@(posedge clk) rst_n && list_valid_q[i+1] |-> list_valid_q[i]);
 
     a_sorted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        list_valid_q[i+1] |-> list_q[i].metric >= list_q[i+1].metric);
+    assert property (@(posedge clk) rst_n && list_valid_q[i+1] |->
+        list_q[i].metric >= list_q[i+1].metric);
   end
 
   for (genvar i = 0; i < LIST_HELD; i++) begin : g_entry
     a_above_threshold :
-    assert property (@(posedge clk) disable iff (!rst_n || clear_i) list_valid_q[i] && $stable(
+    assert property (@(posedge clk) rst_n && !clear_i && list_valid_q[i] && $stable(
         threshold_i
     ) |-> list_q[i].metric >= threshold_i);
 
     a_hypothesis_range :
-    assert property (@(posedge clk) disable iff (!rst_n) list_valid_q[i] |-> $signed(
+    assert property (@(posedge clk) rst_n && list_valid_q[i] |-> $signed(
         list_q[i].hypothesis
     ) >= -4 && $signed(
         list_q[i].hypothesis
@@ -80,28 +80,28 @@ module hoh_pss_peaks_chk
   end
 
   a_side_peaks_removed :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !side_peak_left);
+  assert property (@(posedge clk) rst_n && !busy |-> !side_peak_left);
 
   // feeds and the hand-over are spaced so that every candidate is settled first
   a_feed_settled :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) shift |-> !busy);
+  assert property (@(posedge clk) rst_n && !clear_i && shift |-> !busy);
 
   a_emit_settled :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) emit_q |-> !busy);
+  assert property (@(posedge clk) rst_n && !clear_i && emit_q |-> !busy);
 
   a_insert_not_checking :
-  assert property (@(posedge clk) disable iff (!rst_n) insert |-> !check_q);
+  assert property (@(posedge clk) rst_n && insert |-> !check_q);
 
   a_feed_not_flushing :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) acc_feed_valid_i |-> !flush_q);
+  assert property (@(posedge clk) rst_n && !clear_i && acc_feed_valid_i |-> !flush_q);
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) peaks_valid_o |-> peaks_count_o <= ($clog2(
+  assert property (@(posedge clk) rst_n && peaks_valid_o |-> peaks_count_o <= ($clog2(
       PEAK_LIST_LEN + 1
   ))'(PEAK_LIST_LEN));
 
   a_valid_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) peaks_valid_o |=> !peaks_valid_o);
+  assert property (@(posedge clk) rst_n && peaks_valid_o |=> !rst_n || !peaks_valid_o);
 
 endmodule
 

@@ -16,22 +16,21 @@ module hoh_pss_search_chk
 
   // both antennas of a carrier arrive together with one index
   a_antennas_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decim_sample_valid_i[0] == decim_sample_valid_i[1]);
+  assert property (@(posedge clk) rst_n |-> decim_sample_valid_i[0] == decim_sample_valid_i[1]);
 
   a_antennas_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decim_sample_valid_i[0] |-> decim_sample_index_i[0] == decim_sample_index_i[1]);
+  assert property (@(posedge clk) rst_n && decim_sample_valid_i[0] |->
+      decim_sample_index_i[0] == decim_sample_index_i[1]);
 
   a_run_needs_replicas :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> gen_search_replica_ready_i);
+  assert property (@(posedge clk) rst_n && running_q |-> gen_search_replica_ready_i);
 
   // accumulation ram: one port, read three cycles ahead of the write at the same position
   a_single_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(read_q && write_q));
+  assert property (@(posedge clk) rst_n |-> !(read_q && write_q));
 
   a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) write_q |-> $past(
+  assert property (@(posedge clk) rst_n && !clear && write_q |-> $past(
       read_q, 3
   ) && $past(
       position, 3
@@ -54,13 +53,13 @@ module hoh_pss_search_chk
   end
 
   a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      write_q && seen_q |-> position == ((last_position_q == SEARCH_POS_W'(SEARCH_HALF_FRAME - 1))
-      ? '0 : last_position_q + 1'b1));
+  assert property (@(posedge clk) rst_n && !clear && write_q && seen_q |->
+      position == ((last_position_q == SEARCH_POS_W'(SEARCH_HALF_FRAME - 1))
+                   ? '0 : last_position_q + 1'b1));
 
   a_first_write_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      write_q && !seen_q |-> position == '0 && first);
+  assert property (@(posedge clk) rst_n && !clear && write_q && !seen_q |-> position == '0 &&
+      first);
 
 endmodule
 

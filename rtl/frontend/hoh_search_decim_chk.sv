@@ -11,20 +11,32 @@ module hoh_search_decim_chk
 );
 
   a_bw_known :
-  assert property (@(posedge clk) disable iff (!rst_n) bw_i inside {BW_1M4, BW_3M, BW_5M, BW_10M, BW_15M, BW_20M});
+  assert property (@(posedge clk) rst_n |->
+      bw_i inside {BW_1M4, BW_3M, BW_5M, BW_10M, BW_15M, BW_20M});
 
   // bandwidth changes only under soft reset
   a_bw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !soft_reset_i && !$past(
-      soft_reset_i
-  ) |-> $stable(
-      bw_i
-  ));
+  assert property (@(posedge clk) rst_n && !soft_reset_i && !$past(soft_reset_i) |-> $stable(bw_i));
 
   // one search sample per 176 cycles at most
+  // cycles since the last output, 151 once none lies within the spacing or after a soft reset
+  logic [7:0] since_output_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_output_q <= 8'd151;
+    end else if (soft_reset_i) begin
+      since_output_q <= 8'd151;
+    end else if (decim_sample_valid_o) begin
+      since_output_q <= 8'd1;
+    end else if (since_output_q < 8'd151) begin
+      since_output_q <= since_output_q + 8'd1;
+    end
+  end
+
   a_output_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i)
-      decim_sample_valid_o |=> !decim_sample_valid_o [* 150]);
+  assert property (@(posedge clk) rst_n && !soft_reset_i && decim_sample_valid_o |->
+      since_output_q == 8'd151);
 
   // labels advance by the decimation factor
   logic [INDEX_W-1:0] last_index_q;
@@ -43,8 +55,7 @@ module hoh_search_decim_chk
   end
 
   a_label_step :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i)
-      decim_sample_valid_o && seen_q |->
+  assert property (@(posedge clk) rst_n && !soft_reset_i && decim_sample_valid_o && seen_q |->
       decim_sample_index_o - last_index_q == INDEX_W'(bw_fft_points(
       bw_i
   ) >> 7));

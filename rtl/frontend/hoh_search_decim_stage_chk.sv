@@ -15,11 +15,11 @@ module hoh_search_decim_stage_chk
 
   // the delay line must hold still while its taps are read
   a_no_shift_while_reading :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      in_valid_i && run_q |-> step_q == STEP_W'(STEPS - 1));
+  assert property (@(posedge clk) rst_n && !clear_i && in_valid_i && run_q |->
+      step_q == STEP_W'(STEPS - 1));
 
   a_output_single_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |=> !out_valid_o);
+  assert property (@(posedge clk) rst_n && out_valid_o |=> !rst_n || !out_valid_o);
 
 endmodule
 

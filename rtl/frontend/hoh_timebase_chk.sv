@@ -56,42 +56,39 @@ module hoh_timebase_chk
 
   // tick spacing
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i)
-    tick_q && seen_q |-> since_q == expected_length)
+  assert property (@(posedge clk) rst_n && !soft_reset_i && tick_q && seen_q |->
+      since_q == expected_length)
   else $error("tick after %0d cycles, expected %0d", since_q, expected_length);
 
   a_tick_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i)
-    running_q && !tick_q && seen_q |-> since_q < expected_length);
+  assert property (@(posedge clk) rst_n && !soft_reset_i && running_q && !tick_q && seen_q |->
+      since_q < expected_length);
 
   a_tick_running :
-  assert property (@(posedge clk) disable iff (!rst_n) tick_q |-> $past(running_q));
+  assert property (@(posedge clk) rst_n && tick_q |-> $past(running_q));
 
   // index steps by one at every tick
   a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i) tick_q |-> index_q == $past(
+  assert property (@(posedge clk) rst_n && !soft_reset_i && tick_q |-> index_q == $past(
       index_q
   ) + INDEX_W'(1));
 
   a_index_still :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i)
-    running_q && !tick_q && $past(
+  assert property (@(posedge clk) rst_n && !soft_reset_i && running_q && !tick_q && $past(
       running_q
   ) |-> index_q == $past(
       index_q
   ));
 
   a_phase_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) tick_q |-> phase_q == '0);
+  assert property (@(posedge clk) rst_n && tick_q |-> phase_q == '0);
 
   // frame wrap with its tick only
   a_frame_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    frame_wrap_q |-> tick_q && frame_pos_q == '0);
+  assert property (@(posedge clk) rst_n && frame_wrap_q |-> tick_q && frame_pos_q == '0);
 
   a_pps_count :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset_i)
-    pps_q |-> pps_count_q == $past(
+  assert property (@(posedge clk) rst_n && !soft_reset_i && pps_q |-> pps_count_q == $past(
       pps_count_q
   ) + 32'd1);
 

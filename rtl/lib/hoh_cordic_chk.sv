@@ -21,10 +21,10 @@ module hoh_cordic_chk #(
 
   // valid pipeline
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid_i));
+  assert property (@(posedge clk) rst_n |-> !$isunknown(in_valid_i));
 
   a_input_known :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> !$isunknown(
+  assert property (@(posedge clk) rst_n && in_valid_i |-> !$isunknown(
       {in_vector_i, in_x_i, in_y_i, in_angle_i, in_tag_i}
   ));
 
@@ -49,14 +49,13 @@ module hoh_cordic_chk #(
   end
 
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o == expect_valid_q[LATENCY-1]);
+  assert property (@(posedge clk) rst_n |-> out_valid_o == expect_valid_q[LATENCY-1]);
 
   a_tag_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid_o |-> out_tag_o == expect_tag_q[LATENCY-1]);
+  assert property (@(posedge clk) rst_n && out_valid_o |-> out_tag_o == expect_tag_q[LATENCY-1]);
 
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> !$isunknown(
+  assert property (@(posedge clk) rst_n && out_valid_o |-> !$isunknown(
       {out_x_o, out_y_o, out_angle_o, out_tag_o}
   ));
 

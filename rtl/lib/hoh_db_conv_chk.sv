@@ -13,23 +13,32 @@ module hoh_db_conv_chk #(
 
   // valid pipeline
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid_i));
+  assert property (@(posedge clk) rst_n |-> !$isunknown(in_valid_i));
 
   a_input_known :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> !$isunknown(
-      {in_value_i, in_exponent_i}
-  ));
+  assert property (@(posedge clk) rst_n && in_valid_i |-> !$isunknown({in_value_i, in_exponent_i}));
+
+  // inputs delayed by the latency, cleared by the reset
+  logic [LATENCY-1:0] in_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_delay_q <= '0;
+    end else begin
+      in_delay_q <= LATENCY'({in_delay_q, in_valid_i});
+    end
+  end
 
   a_valid_arrives :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> ##LATENCY out_valid_o);
+  assert property (@(posedge clk) rst_n && in_delay_q[LATENCY-1] |-> out_valid_o);
 
   a_valid_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> $past(in_valid_i, LATENCY));
+  assert property (@(posedge clk) rst_n && out_valid_o |-> $past(in_valid_i, LATENCY));
 
   // zero gives the most negative code and nothing else does
   a_zero_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid_i |-> ##LATENCY (out_db_o == 16'sh8000) == ($past(
+  assert property (@(posedge clk) rst_n && in_delay_q[LATENCY-1] |->
+      (out_db_o == 16'sh8000) == ($past(
       in_value_i, LATENCY
   ) == '0));
 

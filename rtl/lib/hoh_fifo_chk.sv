@@ -44,10 +44,10 @@ module hoh_fifo_chk #(
 
   // level
   a_level_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(level_o) <= DEPTH);
+  assert property (@(posedge clk) rst_n |-> 32'(level_o) <= DEPTH);
 
   a_level_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear_i |=> level_o == $past(
+  assert property (@(posedge clk) rst_n && !clear_i |=> !rst_n || level_o == $past(
       level_o
   ) + LEVEL_W'($past(
       push
@@ -56,14 +56,14 @@ module hoh_fifo_chk #(
   )));
 
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_i |=> level_o == '0);
+  assert property (@(posedge clk) rst_n && clear_i |=> !rst_n || level_o == '0);
 
   // no write when full, no read when empty
   a_full_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(level_o) == DEPTH |-> !in_ready_o);
+  assert property (@(posedge clk) rst_n && 32'(level_o) == DEPTH |-> !in_ready_o);
 
   a_empty_not_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) level_o == '0 |-> !out_valid_o);
+  assert property (@(posedge clk) rst_n && level_o == '0 |-> !out_valid_o);
 
   a_reset_not_ready :
   assert property (@(posedge clk) !rst_n |-> !in_ready_o && !out_valid_o);
@@ -91,7 +91,7 @@ module hoh_fifo_chk #(
   assign stall_changed = stall_q && !(out_valid_o && out_data_o == stall_data_q);
 
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) !stall_changed);
+  assert property (@(posedge clk) rst_n && !clear_i |-> !stall_changed);
 
   // data order
   // One word at a time is followed from push to pop, so the check needs no copy of the storage.
@@ -119,17 +119,16 @@ module hoh_fifo_chk #(
   end
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      track_hit |-> out_data_o == track_data_q);
+  assert property (@(posedge clk) rst_n && !clear_i && track_hit |-> out_data_o == track_data_q);
 
   c_tracked_pop :
-  cover property (@(posedge clk) disable iff (!rst_n) track_hit);
+  cover property (@(posedge clk) rst_n && track_hit);
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(level_o) == DEPTH);
+  cover property (@(posedge clk) rst_n && 32'(level_o) == DEPTH);
 
   c_push_pop_full :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(level_o) == DEPTH && pop ##1 push);
+  cover property (@(posedge clk) rst_n && 32'(level_o) == DEPTH && pop ##1 rst_n && push);
 
 endmodule
 

@@ -13,7 +13,7 @@ module hoh_sync_2ff_chk #(
 
   // two-cycle delay once out of reset
   a_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) rst_n && $past(
       rst_n, 1
   ) && $past(
       rst_n, 2

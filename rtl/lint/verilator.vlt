@@ -12,7 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*_pkg.sv"
 lint_off -rule MULTITOP
 
 // bound checkers
-// A checker's disable iff reads the reset outside a flop, which is counted as synchronous use of
+// A checker's assertions read the reset outside a flop, which is counted as synchronous use of
 // the asynchronous reset. The pass over every file names it hierarchically (hoh_x.rst_n).
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n_async_i'"

@@ -43,26 +43,23 @@ module hoh_post_fft_chk
   end
 
   a_in_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fft_post_valid_i));
+  assert property (@(posedge clk) rst_n |-> !$isunknown(fft_post_valid_i));
 
   a_in_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_post_valid_i |-> fft_post_beat_i.first == !in_job_q);
+  assert property (@(posedge clk) rst_n && fft_post_valid_i |-> fft_post_beat_i.first == !in_job_q);
 
   a_in_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_post_valid_i && !fft_post_beat_i.last |=> fft_post_valid_i);
+  assert property (@(posedge clk) rst_n && fft_post_valid_i && !fft_post_beat_i.last |=>
+      !rst_n || fft_post_valid_i);
 
   a_in_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_post_valid_i && fft_post_beat_i.last |->
+  assert property (@(posedge clk) rst_n && fft_post_valid_i && fft_post_beat_i.last |->
       (fft_post_beat_i.first ? 1 : in_beats_q + 1) == fft_size_points(
       fft_post_beat_i.tag.size
   ) / 2);
 
   a_in_exponent_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fft_post_valid_i && !fft_post_beat_i.tag.inverse |->
+  assert property (@(posedge clk) rst_n && fft_post_valid_i && !fft_post_beat_i.tag.inverse |->
       fft_post_beat_i.exponent != EXP_W'(2 ** (EXP_W - 1) - 1));
 
   // element bus
@@ -86,40 +83,36 @@ module hoh_post_fft_chk
   end
 
   a_out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(post_elem_valid_o));
+  assert property (@(posedge clk) rst_n |-> !$isunknown(post_elem_valid_o));
 
   a_out_lanes_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !post_elem_valid_o |-> post_elem_beat_o.lane_valid == '0);
+  assert property (@(posedge clk) rst_n && !post_elem_valid_o |->
+      post_elem_beat_o.lane_valid == '0);
 
   a_out_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      post_elem_valid_o |-> post_elem_beat_o.first == !out_job_q);
+  assert property (@(posedge clk) rst_n && post_elem_valid_o |->
+      post_elem_beat_o.first == !out_job_q);
 
   a_out_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      post_elem_valid_o && !post_elem_beat_o.last |=> post_elem_valid_o);
+  assert property (@(posedge clk) rst_n && post_elem_valid_o && !post_elem_beat_o.last |=>
+      !rst_n || post_elem_valid_o);
 
   a_out_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      post_elem_valid_o && post_elem_beat_o.last |->
+  assert property (@(posedge clk) rst_n && post_elem_valid_o && post_elem_beat_o.last |->
       (post_elem_beat_o.first ? 1 : out_beats_q + 1) == fft_size_points(
       post_elem_beat_o.tag.size
   ) / 2);
 
   a_out_element_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      post_elem_valid_o && post_elem_beat_o.last |->
-      (post_elem_beat_o.first ? 0 : out_elements_q) + beat_elements ==
-      expected_elements(
+  assert property (@(posedge clk) rst_n && post_elem_valid_o && post_elem_beat_o.last |->
+      (post_elem_beat_o.first ? 0 : out_elements_q) + beat_elements == expected_elements(
       post_elem_beat_o.tag
   ));
 
   a_out_kind_matches_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      post_elem_valid_o && post_elem_beat_o.lane_valid[0] |->
-      (post_elem_beat_o.tag.inverse ? post_elem_beat_o.elem0.kind == ELEM_TAP :
-       post_elem_beat_o.elem0.kind != ELEM_TAP));
+  assert property (@(posedge clk) rst_n && post_elem_valid_o && post_elem_beat_o.lane_valid[0] |->
+      (post_elem_beat_o.tag.inverse ? post_elem_beat_o.elem0.kind == ELEM_TAP
+                                    : post_elem_beat_o.elem0.kind != ELEM_TAP));
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

@@ -27,18 +27,18 @@ module hoh_edf_queue_chk
 
   // queue
   no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_valid_i |-> free_any);
+  assert property (@(posedge clk) rst_n && enq_valid_i |-> free_any);
 
   start_before_deadline_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   start_valid_o |-> !start_left[CYCLE_W-1] && start_left != '0);
+  assert property (@(posedge clk) rst_n && start_valid_o |->
+      !start_left[CYCLE_W-1] && start_left != '0);
 
   start_occupied_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start_valid_o |-> slot_valid_q[winner_slot]);
+  assert property (@(posedge clk) rst_n && start_valid_o |-> slot_valid_q[winner_slot]);
 
   remove_not_started_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   start_valid_o && remove_any |-> remove_slot != winner_slot);
+  assert property (@(posedge clk) rst_n && start_valid_o && remove_any |->
+      remove_slot != winner_slot);
 
   // progress: a place that stays eligible is started or removed within a bound
   localparam int unsigned PROGRESS_BOUND = 16;
@@ -60,7 +60,7 @@ module hoh_edf_queue_chk
 
   for (genvar index = 0; index < QUEUE_DEPTH; index++) begin : g_progress
     progress_a :
-    assert property (@(posedge clk) disable iff (!rst_n) waiting_q[index] < 5'(PROGRESS_BOUND));
+    assert property (@(posedge clk) rst_n |-> waiting_q[index] < 5'(PROGRESS_BOUND));
   end
 
 endmodule

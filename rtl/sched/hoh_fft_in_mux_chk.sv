@@ -13,7 +13,7 @@ module hoh_fft_in_mux_chk
 
   // the scheduler keeps executor beats apart, so the or never merges two beats
   one_source_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_valid_i));
+  assert property (@(posedge clk) rst_n |-> $onehot0(in_valid_i));
 
 endmodule
 

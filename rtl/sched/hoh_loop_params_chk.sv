@@ -51,9 +51,8 @@ module hoh_loop_params_chk
   end
 
   named_index_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   cmd_state_q == STATE_MULTIPLY |->
-                   cmd_index_q == (cmd_armed_q ? placed_q : cmd_q.effective_index));
+  assert property (@(posedge clk) rst_n && cmd_state_q == STATE_MULTIPLY |->
+      cmd_index_q == (cmd_armed_q ? placed_q : cmd_q.effective_index));
 
   // the written set and the set before it
   logic write_q;
@@ -92,19 +91,19 @@ module hoh_loop_params_chk
   assign phase_before = before_q.freq_new * index_q[PHASE_W-1:0] + before_q.offset_new;
 
   word_at_index_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   write_q |-> written.freq_new == word_q && written.effective_index == index_q);
+  assert property (@(posedge clk) rst_n && write_q |->
+      written.freq_new == word_q && written.effective_index == index_q);
 
   first_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   write_q && initial_q |-> written.freq_old == word_q &&
-                   written.offset_old == offset_q && written.offset_new == offset_q);
+  assert property (@(posedge clk) rst_n && write_q && initial_q |->
+      written.freq_old == word_q && written.offset_old == offset_q &&
+      written.offset_new == offset_q);
 
   // the new word takes over at its index with the phase the old word had reached there
   phase_continues_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   write_q && !initial_q |-> written.freq_old == before_q.freq_new &&
-                   written.offset_old == before_q.offset_new && phase_new == phase_before);
+  assert property (@(posedge clk) rst_n && write_q && !initial_q |->
+      written.freq_old == before_q.freq_new && written.offset_old == before_q.offset_new &&
+      phase_new == phase_before);
 
 endmodule
 

@@ -63,22 +63,22 @@ module hoh_reservations_chk
 
   for (genvar grid = 0; grid < NUM_GRIDS; grid++) begin : g_grid
     release_by_owner_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     grid_busy_q[grid] && !take_valid_i ##1 !grid_busy_q[grid] |->
-                     $past(
+    assert property (@(posedge clk)
+        rst_n && grid_busy_q[grid] && !take_valid_i ##1 rst_n && !grid_busy_q[grid] |->
+        $past(
         owner_release[grid]
     ));
   end
 
   pdp_single_owner_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pdp_unique);
+  assert property (@(posedge clk) rst_n |-> pdp_unique);
 
   pair_single_owner_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_consistent);
+  assert property (@(posedge clk) rst_n |-> pair_consistent);
 
   take_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   take_valid_i |-> pair_free_any_o && (!take_pdp_new_i || pdp_free_any_o));
+  assert property (@(posedge clk) rst_n && take_valid_i |->
+      pair_free_any_o && (!take_pdp_new_i || pdp_free_any_o));
 
 endmodule
 

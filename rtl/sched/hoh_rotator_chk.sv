@@ -118,16 +118,16 @@ module hoh_rotator_chk
 
   // a job's first beat finds its start phase ready
   first_after_setup_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid_i != '0 && in_first_i |-> armed_q || r3_valid_q);
+  assert property (@(posedge clk) rst_n && in_valid_i != '0 && in_first_i |-> armed_q ||
+      r3_valid_q);
 
   // old set before m, new set from m on, exact phase on every lane of every beat, in every read
   // order
   lane0_phase_a :
-  assert property (@(posedge clk) disable iff (!rst_n) check_q[0] |-> s0_phase_q[0] == expected_q[0]);
+  assert property (@(posedge clk) rst_n && check_q[0] |-> s0_phase_q[0] == expected_q[0]);
 
   lane1_phase_a :
-  assert property (@(posedge clk) disable iff (!rst_n) check_q[1] |-> s0_phase_q[1] == expected_q[1]);
+  assert property (@(posedge clk) rst_n && check_q[1] |-> s0_phase_q[1] == expected_q[1]);
 
 endmodule
 

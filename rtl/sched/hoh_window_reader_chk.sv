@@ -50,28 +50,27 @@ module hoh_window_reader_chk
   end
 
   first_on_time_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fft_start_q[FFT_SRC_LATENCY-1] |-> fft_in_valid_o && fft_in_o.first);
+  assert property (@(posedge clk) rst_n && fft_start_q[FFT_SRC_LATENCY-1] |->
+      fft_in_valid_o && fft_in_o.first);
 
   first_only_on_time_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fft_in_valid_o && fft_in_o.first |-> fft_start_q[FFT_SRC_LATENCY-1]);
+  assert property (@(posedge clk) rst_n && fft_in_valid_o && fft_in_o.first |->
+      fft_start_q[FFT_SRC_LATENCY-1]);
 
   contiguous_a :
-  assert property (@(posedge clk) disable iff (!rst_n) in_job_q |-> fft_in_valid_o);
+  assert property (@(posedge clk) rst_n && in_job_q |-> fft_in_valid_o);
 
   beat_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   in_job_q && fft_in_valid_o && fft_in_o.last |-> beats_q + 1'b1 == expected_q);
+  assert property (@(posedge clk) rst_n && in_job_q && fft_in_valid_o && fft_in_o.last |->
+      beats_q + 1'b1 == expected_q);
 
   one_pending_start_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start_valid_i |-> !next_valid_q);
+  assert property (@(posedge clk) rst_n && start_valid_i |-> !next_valid_q);
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
     distinct_banks_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     capture_rd_en_o[stream] == 2'b11 |->
-                     capture_rd_addr_o[stream][0][1:0] != capture_rd_addr_o[stream][1][1:0]);
+    assert property (@(posedge clk) rst_n && capture_rd_en_o[stream] == 2'b11 |->
+        capture_rd_addr_o[stream][0][1:0] != capture_rd_addr_o[stream][1][1:0]);
   end
 
 endmodule

@@ -49,11 +49,11 @@ module hoh_window_sched_chk
   end
 
   fft_input_apart_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   start_valid && start_job.job_type != JOB_CP |-> fft_left_q == '0);
+  assert property (@(posedge clk) rst_n && start_valid && start_job.job_type != JOB_CP |->
+      fft_left_q == '0);
 
   one_start_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) rst_n |-> $onehot0(
       {sched_reader_start_o, sched_chest_start_o, sched_pssgen_start_o}
   ));
 
@@ -62,7 +62,7 @@ module hoh_window_sched_chk
   assign grid_base = {sched_reader_job_o.grid[GRID_W-1:1], 1'b0};
 
   grid_job_reserved_a :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_reader_start_o && is_grid_job(
+  assert property (@(posedge clk) rst_n && sched_reader_start_o && is_grid_job(
       sched_reader_job_o.job_type, sched_reader_job_o.extended_cp, sched_reader_job_o.symbol
   ) |-> sched_reader_job_o.grid_valid && sched_reader_job_o.pdp_valid && grid_busy[grid_base] &&
       grid_busy[grid_base+1] && pdp_busy[sched_reader_job_o.pdp] &&
@@ -71,27 +71,27 @@ module hoh_window_sched_chk
   ));
 
   drop_interrupt_a :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_drop_valid_o |-> sched_irq_drop_o);
+  assert property (@(posedge clk) rst_n && sched_drop_valid_o |-> sched_irq_drop_o);
 
   queue_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (QUEUE_SLOT_W + 1)'(QUEUE_DEPTH));
+  assert property (@(posedge clk) rst_n |-> occupancy <= (QUEUE_SLOT_W + 1)'(QUEUE_DEPTH));
 
   // sources hold a request until it is taken
   chest_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   chest_job_valid_i && !chest_job_ready_o |=> chest_job_valid_i);
+  assert property (@(posedge clk) rst_n && chest_job_valid_i && !chest_job_ready_o |=>
+      !rst_n || chest_job_valid_i);
 
   pssgen_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   pssgen_job_valid_i && !pssgen_job_ready_o |=> pssgen_job_valid_i);
+  assert property (@(posedge clk) rst_n && pssgen_job_valid_i && !pssgen_job_ready_o |=>
+      !rst_n || pssgen_job_valid_i);
 
   ctrl_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ctrl_job_valid_i && !ctrl_job_ready_o |=> ctrl_job_valid_i);
+  assert property (@(posedge clk) rst_n && ctrl_job_valid_i && !ctrl_job_ready_o |=>
+      !rst_n || ctrl_job_valid_i);
 
   loop_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   loop_cmd_valid_i && !loop_cmd_ready_o |=> loop_cmd_valid_i);
+  assert property (@(posedge clk) rst_n && loop_cmd_valid_i && !loop_cmd_ready_o |=>
+      !rst_n || loop_cmd_valid_i);
 
   // A new set takes effect exactly at its index, so no window made before the set is written may
   // read a sample at or after that index.
@@ -131,7 +131,7 @@ module hoh_window_sched_chk
   end
 
   set_at_index_a :
-  assert property (@(posedge clk) disable iff (!rst_n) set_after_window == '0);
+  assert property (@(posedge clk) rst_n |-> set_after_window == '0);
 
 endmodule
 

@@ -39,16 +39,15 @@ module hoh_core_windows_chk
 
   // no data window of a serving cell outside TRACK
   a_data_only_in_track :
-  assert property (disable iff (!core_rst_n)
-      sched_reader_start && sched_reader_job.job_type == JOB_DATA |->
-      away_q[sched_reader_job.carrier * ENTRIES_PER_CARRIER + 32'(sched_reader_job.entry)] <=
-      hoh_sched_pkg::sched_record_budget(timebase_bw[sched_reader_job.carrier]) + TABLE_LAG);
+  assert property (core_rst_n && sched_reader_start && sched_reader_job.job_type == JOB_DATA |->
+      away_q[sched_reader_job.carrier*ENTRIES_PER_CARRIER+32'(sched_reader_job.entry)] <=
+      hoh_sched_pkg::sched_record_budget(
+      timebase_bw[sched_reader_job.carrier]
+  ) + TABLE_LAG);
 
 endmodule
 
 bind hoh_core_windows hoh_core_windows_chk #(
     .NUM_CARRIERS       (NUM_CARRIERS),
     .ENTRIES_PER_CARRIER(ENTRIES_PER_CARRIER)
-) u_chk (
-    .*
-);
+) u_chk (.*);

@@ -61,24 +61,24 @@ module hoh_ofdmrx_core_chk
     localparam int unsigned CARRIER = stream / NUM_ANTENNAS;
 
     a_ready_stopped :
-    assert property (disable iff (!core_rst_n)
-        (regs_soft_reset[CARRIER] || !regs_enable[CARRIER]) ##1
-        (regs_soft_reset[CARRIER] || !regs_enable[CARRIER]) |-> !s_axis_tready_o[stream]);
+    assert property (core_rst_n && (regs_soft_reset[CARRIER] || !regs_enable[CARRIER]) ##1
+        core_rst_n && (regs_soft_reset[CARRIER] || !regs_enable[CARRIER]) |->
+        !s_axis_tready_o[stream]);
 
     // one index per tick period, published in the cycle after the tick that closes it
     a_publish_after_tick :
-    assert property (disable iff (!core_rst_n || regs_soft_reset[CARRIER])
-        timebase_tick[CARRIER] && timebase_running[CARRIER] |=> ingress_sample_valid[stream]);
+    assert property (core_rst_n && !regs_soft_reset[CARRIER] && timebase_tick[CARRIER] &&
+        timebase_running[CARRIER] |=>
+        !core_rst_n || regs_soft_reset[CARRIER] || ingress_sample_valid[stream]);
 
     a_publish_only_after_tick :
-    assert property (disable iff (!core_rst_n || regs_soft_reset[CARRIER])
-        ingress_sample_valid[stream] |-> $past(
+    assert property (core_rst_n && !regs_soft_reset[CARRIER] && ingress_sample_valid[stream] |->
+        $past(
         timebase_tick[CARRIER]
     ));
 
     a_publish_closed_index :
-    assert property (disable iff (!core_rst_n || regs_soft_reset[CARRIER])
-        ingress_sample_valid[stream] |->
+    assert property (core_rst_n && !regs_soft_reset[CARRIER] && ingress_sample_valid[stream] |->
         ingress_sample_index[stream] == $past(
         timebase_index[CARRIER]
     ) - 1'b1);
@@ -86,7 +86,7 @@ module hoh_ofdmrx_core_chk
 
   // the fft input is never driven by two executors at once
   a_one_fft_source :
-  assert property (disable iff (!core_rst_n) $onehot0(fft_src_valid));
+  assert property (core_rst_n |-> $onehot0(fft_src_valid));
 
   // The dma counts the 136 snapshot beats itself, so the estimator's last flag must fall on the
   // beat that the count ends with.
@@ -104,14 +104,12 @@ module hoh_ofdmrx_core_chk
   end
 
   a_snap_last :
-  assert property (disable iff (!core_rst_n)
-      snap_take |-> chest_snap_last == (snap_beat_q == SNAP_LAST));
+  assert property (core_rst_n && snap_take |-> chest_snap_last == (snap_beat_q == SNAP_LAST));
 
   // Deadlines are formed and compared in different units, each with its own cycle counter. The
   // counters agree only because they leave the same reset in the same cycle.
   a_cycle_counters :
-  assert property (disable iff (!core_rst_n)
-      sched_now == now_q && chest_now == now_q && asm_now == now_q);
+  assert property (core_rst_n |-> sched_now == now_q && chest_now == now_q && asm_now == now_q);
 
   // released records are either written, dropped or still held by the dma
   logic [COUNT_W-1:0] released_q;
@@ -141,20 +139,20 @@ module hoh_ofdmrx_core_chk
   end
 
   a_records_balance :
-  assert property (disable iff (!core_rst_n) (released_q - settled_q) <= OUTSTANDING_MAX);
+  assert property (core_rst_n |-> (released_q - settled_q) <= OUTSTANDING_MAX);
 
   a_records_settled_released :
-  assert property (disable iff (!core_rst_n) settled_q <= released_q);
+  assert property (core_rst_n |-> settled_q <= released_q);
 
 endmodule
 
 bind hoh_ofdmrx_core hoh_ofdmrx_core_chk #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_chk (
-    .sched_now(u_windows.u_sched.now_q),
-    .fft_src_valid(u_windows.fft_src_valid),
-    .chest_now(u_measure.u_chan_est.now_q),
-    .asm_now  (u_control.u_cell_ctrl.record_asm.now_q),
+    .sched_now           (u_windows.u_sched.now_q),
+    .fft_src_valid       (u_windows.fft_src_valid),
+    .chest_now           (u_measure.u_chan_est.now_q),
+    .asm_now             (u_control.u_cell_ctrl.record_asm.now_q),
     .asm_dma_rec_valid   (u_control.asm_dma_rec_valid),
     .dma_irq_record      (u_control.dma_irq_record),
     .dma_regs_full_drops (u_control.dma_regs_full_drops),

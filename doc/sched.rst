@@ -18,6 +18,9 @@ delivered to the FFT or, for ``JOB_CP``, to the CP correlator.
        start pulses, drops and counters.
    * - ``hoh_job_gen``
      - Walks the cell table and makes ``JOB_TRACK`` and ``JOB_DATA`` jobs.
+   * - ``hoh_job_entries``
+     - The generator's write-back stage and the cursor, timing and state of
+       every entry.
    * - ``hoh_edf_queue``
      - 64 places, comparator tree, eligibility, deadline and stale removal.
    * - ``hoh_reservations``
@@ -126,6 +129,13 @@ an entry is visited every 16 cycles in the scanner and every 8 in the
 receiver, and one visit finishes before the next visit of the same entry
 begins. Each entry keeps a cursor: the FFT start index of its next symbol,
 with slot, symbol and the antenna still owed.
+
+A visit passes through four pipeline stages in ``hoh_job_gen`` and is written
+back in the fifth, in ``hoh_job_entries``. Only the visit kind moves every
+cycle. The fields of a visit load into a stage only behind a visit that is not
+idle, and each stage holds only the fields that it or a later stage reads, so
+the record narrows from the entry's whole state at the first stage to the
+write-back fields at the last.
 
 .. list-table::
    :header-rows: 1

@@ -135,7 +135,9 @@ back in the fifth, in ``hoh_job_entries``. Only the visit kind moves every
 cycle. The fields of a visit load into a stage only behind a visit that is not
 idle, and each stage holds only the fields that it or a later stage reads, so
 the record narrows from the entry's whole state at the first stage to the
-write-back fields at the last.
+write-back fields at the last. Synthesized alone at 2,659 ps (``make
+synth-unit UNIT=hoh_job_gen SYNTH_EFFORT=medium SYNTH_PERIOD=2659``), the
+generator with its entry table has 957.9 ps of slack in 26,982 cells.
 
 .. list-table::
    :header-rows: 1

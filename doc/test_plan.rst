@@ -2199,9 +2199,10 @@ CPU-seconds.
 Simulator speed
 ---------------
 
-A top-level run in the main simulator spends most of its time in the bound
-checkers' concurrent assertions, not in the design or the testbench. The
-first table compares runs of the first 120,000 to 300,000 cycles of
+A top-level run in the main simulator spent most of its time in the bound
+checkers' concurrent assertions, and within them in their disable clauses,
+not in the design or the testbench. The first table, taken while every
+checker but the RAM checkers still had a disable clause, compares runs of the first 120,000 to 300,000 cycles of
 ``top_bw_1m4_3m`` (seed 1, the plusargs of ``make test-top_bw_1m4_3m`` with
 ``SIM_PLUSARGS=+max_cycles=N``) on copies of the tree from which a part was
 left out. These copies were made by hand for the measurement and are not in
@@ -2279,20 +2280,46 @@ a third from one pair to the next, so only the figures within a pair compare.
      - 90.3
      - under 10 %
 
-The shares do not add up. Leaving out any one large group of checkers saves
-far more than its own assertions would cost alone, and folding the 565
-assertions of the RAM checkers into 121 saved nothing. The cost therefore
-does not follow the number of assertions, and a few forms cost much more
-than the rest. The FIFO checker's ``$stable`` of the whole output word was
-one, at about a tenth of the run, as much as the rest of that checker
-(120,000 cycles, 75.7 CPU-seconds without that assertion against 85.2
-without another of the same checker, in one pair). A registered copy
-compared inside the assertion did not help, so the FIFO and estimator
-checkers now compare a stalled word with its registered copy in a
-continuous assignment, and the assertion reads the one-bit result. The
-checkers' other ``$stable`` and ``$past`` terms on wide words (loop command,
-record DMA write data, element stream, and those of the testbench's
-interfaces) have the same form and were not measured one by one.
+The shares do not add up, and folding the 565 assertions of the RAM checkers
+into 121 saved nothing. The RAM checkers were the only ones without a
+disable clause, and every other assertion read ``disable iff (!rst_n)`` or a
+wider condition. With the clause taken out of every checker and nothing else
+changed, 120,000 cycles of ``top_bw_1m4_3m`` took 30.9 CPU-seconds against
+57.4 in one pair, and with the clause turned into a term of the antecedent,
+29.0 against 66.0 in another. Forms tried one checker at a time showed
+nothing of that size. Leaving out the PSS peak list checker (about 70
+assertions in each of its two instances) saved 8 % and 24 % in two pairs,
+and folding its per-entry assertions into four vector assertions saved 7 %,
+within the spread of a pair.
+
+The checkers therefore have no disable clause. The reset, and the clear
+where the unit has one, is the first term of the antecedent, and a
+consequent one cycle later also holds when that term has fallen:
+
+.. code-block:: systemverilog
+
+   assert property (@(posedge clk) rst_n && valid && !ready |=>
+       !rst_n || (valid && $stable(data)));
+
+A fixed delay (``##N``) became a delay line of the antecedent that the reset
+or clear empties, and a repetition (``[*N]``) became a count of the cycles
+since the last event, which the reset or clear sets to its idle value. The
+two forms differ in one place. The clause reads the present value of its
+condition and the gate reads the value sampled at the clock edge, like every
+other operand, so an assertion is now off at the edge where reset or clear
+ends, at which the clause still checked the values sampled during reset.
+The PSS generator's checker also fails on a first beat inside a 64-beat
+block at that beat, where the sequence failed at the end of the block.
+
+The FIFO checker's ``$stable`` of the whole output word cost about a tenth
+of a run before the clauses went (120,000 cycles, 75.7 CPU-seconds without
+that assertion against 85.2 without another of the same checker, in one
+pair), so the FIFO and estimator checkers compare a stalled word with its
+registered copy in a continuous assignment, and the assertion reads the
+one-bit result. The checkers' other ``$stable`` and ``$past`` terms on wide
+words (loop command, record DMA write data, element stream, and those of the
+testbench's interfaces) and the checkers that step a counter of every entry
+each cycle were not measured once the clauses were gone.
 
 The testbench itself is cheap. The framework alone ran at 166,000 to
 185,000 cycles per second in the last table of this section, a few percent
@@ -2382,12 +2409,13 @@ already made for the pair of ``top_bw_1m4_3m`` runs.
 
 An earlier pair of ``top_bw_1m4_3m``, with the stalled words compared
 inside the assertions, took 421.2 CPU-seconds for the run pass against
-395.4 before, so that form was given up. The scanner run is about 5 %
-and the receiver run about 30 % faster a cycle, and the remaining time of a
-run still lies mostly in the checkers' assertions.
+395.4 before, so that form was given up. These changes made the scanner
+run about 5 % and the receiver run about 30 % faster a cycle. Both pairs
+predate the removal of the disable clauses, which the end of this section
+measures.
 
 The comparison with Verilator below was measured on an earlier version of
-the design and has not been repeated. Every test runs in the main simulator
+the design, with the checkers' disable clauses, and has not been repeated. Every test runs in the main simulator
 by default. Verilator runs the same top-level benches (``tb_scanner``, ``tb_receiver``) with their concurrent
 assertions, 1.3 to 1.4 times as fast per CPU second over the first 300,000
 cycles of a test, but only 5 to 10 % faster over the whole tests in the
@@ -2535,3 +2563,44 @@ simulator. One seed per target therefore stays in ``make test``, and the full se
 (eight acquisition trials, eight noise runs, 60 records after lock for the
 timing and frequency targets, two frames of full load) run in parallel under
 ``make measure``, outside the per-landing test.
+
+The last table gives whole runs of the two measured tests with the disable
+clauses (before) and without them (after), each pair of runs at the same
+time on the machine shared with other jobs. The run before is the run pass of
+the same plusargs on a copy of the tree without the change, and the run
+after is the make target. All four runs passed. The tree after also has the
+job generator's narrowed visit record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 14 14 30
+
+   * - Test
+     - Cycles
+     - Run pass, CPU s
+     - Cycles per CPU second
+     - Make target
+   * - ``top_bw_1m4_3m``, before
+     - 1,441,304
+     - 399.8
+     - 3,600
+     - run pass of ``test-top_bw_1m4_3m``
+   * - ``top_bw_1m4_3m``, after
+     - 1,441,304
+     - 107.1
+     - 13,460
+     - ``test-top_bw_1m4_3m``
+   * - ``top_rx_evm_qpsk_mrc_1m4``, before
+     - 657,436
+     - 113.5
+     - 5,790
+     - run pass of ``test-top_rx_evm_qpsk_mrc_1m4``
+   * - ``top_rx_evm_qpsk_mrc_1m4``, after
+     - 657,436
+     - 63.6
+     - 10,340
+     - ``test-top_rx_evm_qpsk_mrc_1m4``
+
+Without the disable clauses a cycle of the scanner run ``top_bw_1m4_3m``
+costs 73 % fewer CPU-seconds, and a cycle of the receiver run
+``top_rx_evm_qpsk_mrc_1m4`` 44 % fewer.

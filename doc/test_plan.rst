@@ -2286,11 +2286,11 @@ disable clause, and every other assertion read ``disable iff (!rst_n)`` or a
 wider condition. With the clause taken out of every checker and nothing else
 changed, 120,000 cycles of ``top_bw_1m4_3m`` took 30.9 CPU-seconds against
 57.4 in one pair, and with the clause turned into a term of the antecedent,
-29.0 against 66.0 in another. Forms tried one checker at a time showed
-nothing of that size. Leaving out the PSS peak list checker (about 70
-assertions in each of its two instances) saved 8 % and 24 % in two pairs,
-and folding its per-entry assertions into four vector assertions saved 7 %,
-within the spread of a pair.
+29.0 against 66.0 in another. Changes to one checker at a time could not
+be told apart from the spread of the pairs. Leaving out the PSS peak list
+checker (about 70 assertions in each of its two instances) saved 24 % in one
+pair and 8 % in another, and folding its per-entry assertions into four
+vector assertions saved 7 %.
 
 The checkers therefore have no disable clause. The reset, and the clear
 where the unit has one, is the first term of the antecedent, and a

@@ -176,7 +176,11 @@ Command line
      - ``elements_c0.txt``, the serving cell's equalized symbols (a line per
        symbol with slot count, slot, symbol, invalid flag, mode and element
        count, then a line per element with k, a data flag, the values sent on
-       ports 0 and 1, the model's two layer estimates and SINR codes).
+       ports 0 and 1, the model's two layer estimates and SINR codes). The
+       estimates are written as the stream carries them, rounded and
+       saturated at 16 bits. A near-singular channel can put a few elements
+       far outside that range, and unsaturated values would then dominate
+       the model's EVM.
        ``--mode mmse`` or ``mrc``, ``--slots`` and ``--mask``.
    * - ``python3 -m hoh_model fft DIR``
      - Random full-scale blocks with their NumPy transforms.

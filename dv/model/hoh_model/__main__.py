@@ -148,12 +148,14 @@ def command_receiver(args):
         grid = sent[result["count"] // lte.SLOTS_PER_FRAME, result["slot"], result["symbol"]]
         data = receiver.data_mask(num, cell_truth["cell_id"], cell_truth["tdd"], result["slot"], result["symbol"],
                                   result["k"])
+        # the estimates as the stream carries them, rounded and saturated at 16 bits
         re, im, codes = equalizer.output_codes(result["estimates"], result["sinr"])
         lines.append(f"symbol {result['count']} {result['slot']} {result['symbol']} {int(result['invalid'])} "
                      f"{mode} {len(result['k'])}")
         for n, k in enumerate(result["k"]):
             values = [grid[port, k + half] if port < layers else 0j for port in range(2)]
-            estimates = [result["estimates"][layer][n] if layer < layers else 0j for layer in range(2)]
+            estimates = [complex(re[layer][n], im[layer][n]) / equalizer.UNIT if layer < layers else 0j
+                         for layer in range(2)]
             sinr = [int(codes[layer][n]) if layer < layers else 0 for layer in range(2)]
             lines.append(f"{k} {int(data[n])} {values[0].real:.6f} {values[0].imag:.6f} {values[1].real:.6f} "
                          f"{values[1].imag:.6f} {estimates[0].real:.6f} {estimates[0].imag:.6f} "

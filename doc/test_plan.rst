@@ -400,12 +400,16 @@ the mean of the run. The design's own error reaches 0.13 dB in a symbol
        ``top_rx_smoke``, and ``EQ_DROPS`` must stay 0 with no drop beat and
        no symbol missing. ``top_rx_seeded_early``, a run of ``make measure``,
        starts the serving cell where the other receiver tests do, over four
-       slots, and fails its EVM (known issues).
+       slots.
      - passes: 19 of 21 records against the model, each neighbour measured
-       in at least one slot, elements EVM 0.62 dB against the model's 1.10 dB
-       over 33 symbols with the neighbours as interference, at the edge of
-       the 0.5 dB tolerance (995,000 cycles, 151 CPU seconds). Over six slots
-       it gave 0.72 dB against 1.22 dB.
+       in at least one slot, elements EVM 0.62 dB against the model's
+       0.61 dB over 33 symbols with the neighbours as interference
+       (995,000 cycles, 156 CPU seconds). ``top_rx_seeded_early`` passes
+       with 1.11 dB against 1.10 dB over 26 symbols (105 CPU seconds).
+       Before the model saturated its estimates at the stream's 16-bit
+       range, the neighbours' interference with the 30 dB noise term of the
+       first slot pushed a few elements past 4.0 and the model read 1.10 dB
+       and 2.76 dB.
    * - ``top_rx_lost``
      - 16QAM, two layers, 1.4 MHz, 20 dB, ``LOCK_SLOTS`` 2 and
        ``UNLOCK_SLOTS`` 1, 16 missing beats on antenna 0 inside the symbol-4

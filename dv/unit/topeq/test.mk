@@ -48,7 +48,7 @@ TOPEQ_ELEMENT_SLOTS_top_rx_tdd_frame = $(TOPEQ_ELEMENT_SLOTS_top_rx_tdd)
 TOPEQ_CYCLES_top_rx_tdd_frame = 4000000
 
 # The neighbours' case with the serving cell's first slot an eighth to a quarter of a slot in, as
-# in the other receiver tests, over four slots. It fails (dv/known_issues.txt).
+# in the other receiver tests, over four slots.
 TOPEQ_ARGS_top_rx_seeded_early = +eq_bw=0 +eq_snr=20 +eq_layers=2 +eq_order=16 +rx_slots=4
 TOPEQ_CYCLES_top_rx_seeded_early = 3000000
 

@@ -269,7 +269,6 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
-| Receiver EVM beside strong neighbours (`make measure`) | with the serving cell's first slot 0.22 slot into the waveform and three neighbours at -6 to -9 dB, the element EVM is 1.11 dB against the model's 2.76 dB over four slots, beyond the 0.5 dB tolerance, while the element SINR agrees within 0.11 dB per symbol; the differences lie in symbols where both EVMs are above 0 dB; `top_rx_seeded` keeps the serving cell half a slot in, where it passes at 0.62 dB against 1.10 dB (`top_rx_seeded_early`) |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
 | Coverage | `make coverage` reaches 64.6 % of lines and 53.6 % of branches in the last `.ci/run` against the goal of 90 %, because the CI budget lets it run only the shortest scanner and receiver tests, stopped at 100,000 cycles, and no unit test; it is reported as KNOWN (`coverage`). `make coverage-full`, with every unit test, has not been run to the end. The cover points are counted in every run of `make test` and listed by `make coverage-points` in CI, with the cell-table and register meeting rows and the 15 MHz pattern periods among them; nine rows of the table of meeting requests have no bin, and the bins that no run reaches are not yet all listed with reasons (test plan, Coverage) |

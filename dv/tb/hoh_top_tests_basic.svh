@@ -224,6 +224,19 @@ class hoh_test_backpressure extends hoh_test_basic;
   endtask
 endclass
 
+// Cells early in the waveform, so that the first record burst comes within two slots. One frame
+// covers the stopped run and two the whole-waveform run.
+class hoh_scn_reset_early extends hoh_scn_reset;
+  int unsigned run_frames = 2;
+
+  constraint c_frames { frames == run_frames; }
+
+  function void post_randomize();
+    super.post_randomize();
+    hoh_early_cells(this);
+  endfunction
+endclass
+
 // reset in mid-traffic, then a register access and a sample beat in the first cycle after it
 class hoh_test_reset_traffic extends hoh_test_basic;
   function new(hoh_env env, int unsigned wanted = 0);
@@ -232,8 +245,9 @@ class hoh_test_reset_traffic extends hoh_test_basic;
   endfunction
 
   virtual function hoh_scenario make_scenario();
-    hoh_scn_reset scenario;
+    hoh_scn_reset_early scenario;
     scenario = new();
+    scenario.run_frames = (slots > 0) ? 1 : 2;
     return scenario;
   endfunction
 

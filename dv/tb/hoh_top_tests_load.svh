@@ -31,6 +31,20 @@ class hoh_scn_full_load extends hoh_scenario;
   endfunction
 endclass
 
+// The loop command a test holds at the scheduler, read by the probe in tb_scanner. The command of
+// the planned cell whose index lies after after_index and at or before until_index is held until
+// the generator has made the first window of the slot it names.
+class hoh_late_plan;
+  static bit armed = 1'b0;
+  static int unsigned carrier;
+  static int unsigned entry;
+  static int unsigned slot;
+  static longint unsigned after_index;
+  static longint unsigned until_index;
+  static longint held_cycle = -1;
+  static longint released_cycle = -1;
+endclass
+
 // No FFT deadline missed at full load: DEADLINE_DROPS of both carriers, the DEADLINE flag of every
 // record and the interrupt. FFT_BUSY is read at every completed occupancy window.
 class hoh_test_full_load extends hoh_top_test_sized;
@@ -43,6 +57,10 @@ class hoh_test_full_load extends hoh_top_test_sized;
   int unsigned busy_windows = 0;
   int unsigned deadline_records = 0;
   longint tracking_cycle = -1;
+  int late_carrier = -1;
+  int unsigned late_entry = 3;
+  int unsigned late_count = 1;
+  longint unsigned late_last_index;
 
   function new(hoh_env env, bit aligned, bit with_search);
     super.new(env);
@@ -55,11 +73,85 @@ class hoh_test_full_load extends hoh_top_test_sized;
 
   virtual function hoh_scenario make_scenario();
     hoh_scn_full_load scenario;
+    if (late_carrier >= 0) write_late_plan();
     scenario = new();
     scenario.aligned = aligned;
     scenario.with_search = with_search;
     scenario.run_frames = frames;
     return scenario;
+  endfunction
+
+  // both passes write the same file, the scenario pass before the model runs
+  function void write_late_plan();
+    int handle;
+    handle = $fopen({env.folder, "/late.json"}, "w");
+    if (handle == 0) begin
+      hoh_tb_log::fail("scenario", $sformatf("cannot write %s/late.json", env.folder));
+      return;
+    end
+    $fdisplay(handle, "[[%0d, %0d, %0d]]", late_carrier, late_entry, late_count);
+    $fclose(handle);
+  endfunction
+
+  // the late slot and the one before it among the model's records of the cell, by last_index
+  function bit plan_hold();
+    int unsigned cell_id;
+    int unsigned entry;
+    longint unsigned last[$];
+    hoh_record slot_record[longint unsigned];
+    entry = 0;
+    cell_id = 0;
+    foreach (env.truth.cells[n])
+      if (env.truth.cells[n].carrier == late_carrier) begin
+        if (entry == late_entry) cell_id = env.truth.cells[n].cell_id;
+        entry++;
+      end
+    foreach (env.expected.by_key[key]) begin
+      hoh_record record;
+      record = env.expected.by_key[key];
+      if (record.fields.w0.carrier == late_carrier && record.fields.w0.cell_id == cell_id) begin
+        last.push_back(record.fields.w7.last_index);
+        slot_record[record.fields.w7.last_index] = record;
+      end
+    end
+    last.sort();
+    if (last.size() <= late_count || late_count == 0) return 1'b0;
+    late_last_index = last[late_count];
+    hoh_late_plan::carrier = late_carrier;
+    hoh_late_plan::entry = late_entry;
+    hoh_late_plan::slot = slot_record[late_last_index].fields.w0.slot;
+    hoh_late_plan::after_index = last[late_count-1];
+    hoh_late_plan::until_index = late_last_index;
+    hoh_late_plan::armed = 1'b1;
+    return 1'b1;
+  endfunction
+
+  function void require_late();
+    hoh_tb_log::require("late_hold");
+    hoh_tb_log::require("late_record");
+    void'(hoh_tb_log::check(plan_hold(), "late_hold", "no model record for the late slot"));
+  endfunction
+
+  function void check_late();
+    bit found;
+    void'(hoh_tb_log::check(hoh_late_plan::held_cycle >= 0 && hoh_late_plan::released_cycle >= 0, "late_hold",
+                            $sformatf("command held in cycle %0d, released in cycle %0d", hoh_late_plan::held_cycle,
+                                      hoh_late_plan::released_cycle)));
+    found = 1'b0;
+    foreach (env.scoreboard.records[n]) begin
+      hoh_record record;
+      record = env.scoreboard.records[n];
+      if (record.fields.w0.carrier == late_carrier && record.fields.w0.entry == late_entry
+          && record.fields.w7.last_index == late_last_index) begin
+        found = 1'b1;
+        void'(hoh_tb_log::check(record.flag(REC_FLAG_EARLIER_SET) && record.flag(REC_FLAG_TIMING_VALID), "late_record",
+                                {"late slot without EARLIER_SET and TIMING_VALID: ", record.describe()}));
+      end
+    end
+    void'(hoh_tb_log::check(found, "late_record", $sformatf("no record of the late slot (last index %0d)",
+                                                             late_last_index)));
+    hoh_tb_log::note($sformatf("command held from cycle %0d to %0d", hoh_late_plan::held_cycle,
+                               hoh_late_plan::released_cycle));
   endfunction
 
   // The seven seeded cells add their energy to every search window, so the searched cell's metric
@@ -327,111 +419,31 @@ class hoh_test_carrier_reset extends hoh_test_full_load;
   endfunction
 endclass
 
-// The loop command a test holds at the scheduler, read by the probe in tb_scanner. The command of
-// the planned cell whose index lies after after_index and at or before until_index is held until
-// the generator has made the first window of the slot it names.
-class hoh_late_plan;
-  static bit armed = 1'b0;
-  static int unsigned carrier;
-  static int unsigned entry;
-  static int unsigned slot;
-  static longint unsigned after_index;
-  static longint unsigned until_index;
-  static longint held_cycle = -1;
-  static longint released_cycle = -1;
-endclass
-
-// One cell of the spread full load gets its loop command for slot late_count after that slot's
-// first window, so the slot is made on the earlier set. The model takes the same slot as late
-// from late.json, and the scoreboard compares the record's EARLIER_SET and errors with it.
+// One cell of the spread full load, carrier 1 entry 3, gets its loop command for its slot 1 after
+// that slot's first window, so the slot is made on the earlier set. The model takes the same slot
+// as late from late.json, and the scoreboard compares the record's EARLIER_SET and errors with it.
 class hoh_test_late_command extends hoh_test_full_load;
-  int unsigned late_carrier = 1;
-  int unsigned late_entry = 3;
-  int unsigned late_count = 1;
-  longint unsigned late_last_index;
-
   function new(hoh_env env);
     super.new(env, 1'b0, 1'b0);
-  endfunction
-
-  // both passes write the same file, the scenario pass before the model runs
-  virtual function hoh_scenario make_scenario();
-    int handle;
-    handle = $fopen({env.folder, "/late.json"}, "w");
-    if (handle == 0) begin
-      hoh_tb_log::fail("scenario", $sformatf("cannot write %s/late.json", env.folder));
-    end else begin
-      $fdisplay(handle, "[[%0d, %0d, %0d]]", late_carrier, late_entry, late_count);
-      $fclose(handle);
-    end
-    return super.make_scenario();
-  endfunction
-
-  // the late slot and the one before it among the model's records of the cell, by last_index
-  function bit plan_hold();
-    int unsigned cell_id;
-    int unsigned entry;
-    longint unsigned last[$];
-    hoh_record slot_record[longint unsigned];
-    entry = 0;
-    cell_id = 0;
-    foreach (env.truth.cells[n])
-      if (env.truth.cells[n].carrier == late_carrier) begin
-        if (entry == late_entry) cell_id = env.truth.cells[n].cell_id;
-        entry++;
-      end
-    foreach (env.expected.by_key[key]) begin
-      hoh_record record;
-      record = env.expected.by_key[key];
-      if (record.fields.w0.carrier == late_carrier && record.fields.w0.cell_id == cell_id) begin
-        last.push_back(record.fields.w7.last_index);
-        slot_record[record.fields.w7.last_index] = record;
-      end
-    end
-    last.sort();
-    if (last.size() <= late_count || late_count == 0) return 1'b0;
-    late_last_index = last[late_count];
-    hoh_late_plan::carrier = late_carrier;
-    hoh_late_plan::entry = late_entry;
-    hoh_late_plan::slot = slot_record[late_last_index].fields.w0.slot;
-    hoh_late_plan::after_index = last[late_count-1];
-    hoh_late_plan::until_index = late_last_index;
-    hoh_late_plan::armed = 1'b1;
-    return 1'b1;
+    late_carrier = 1;
   endfunction
 
   virtual task body();
-    bit found;
-    hoh_tb_log::require("late_hold");
-    hoh_tb_log::require("late_record");
-    void'(hoh_tb_log::check(plan_hold(), "late_hold", "no model record for the late slot"));
+    require_late();
     super.body();
-    void'(hoh_tb_log::check(hoh_late_plan::held_cycle >= 0 && hoh_late_plan::released_cycle >= 0, "late_hold",
-                            $sformatf("command held in cycle %0d, released in cycle %0d", hoh_late_plan::held_cycle,
-                                      hoh_late_plan::released_cycle)));
-    found = 1'b0;
-    foreach (env.scoreboard.records[n]) begin
-      hoh_record record;
-      record = env.scoreboard.records[n];
-      if (record.fields.w0.carrier == late_carrier && record.fields.w0.entry == late_entry
-          && record.fields.w7.last_index == late_last_index) begin
-        found = 1'b1;
-        void'(hoh_tb_log::check(record.flag(REC_FLAG_EARLIER_SET) && record.flag(REC_FLAG_TIMING_VALID), "late_record",
-                                {"late slot without EARLIER_SET and TIMING_VALID: ", record.describe()}));
-      end
-    end
-    void'(hoh_tb_log::check(found, "late_record", $sformatf("no record of the late slot (last index %0d)",
-                                                             late_last_index)));
-    hoh_tb_log::note($sformatf("command held from cycle %0d to %0d", hoh_late_plan::held_cycle,
-                               hoh_late_plan::released_cycle));
+    check_late();
   endtask
 endclass
 
 // Full load with a one-slot occupancy window until every cell has tracked for +slots slots, then
-// carrier 1 soft reset and later disabled, each in mid-traffic, with carrier 0 undisturbed.
+// carrier 1 soft reset and later disabled, each in mid-traffic, with carrier 0 undisturbed. With
+// +late_command the loop command of carrier 0 entry 3 for its slot 1 is held as in
+// top_late_command. Carrier 1 replays its slots after each restart, so the late slot is not put
+// there.
 class hoh_test_load_reset extends hoh_test_carrier_reset;
   function new(hoh_env env);
     super.new(env, 1'b1);
+    if ($test$plusargs("late_command")) late_carrier = 0;
   endfunction
 
   virtual task body();
@@ -446,6 +458,7 @@ class hoh_test_load_reset extends hoh_test_carrier_reset;
     hoh_tb_log::require("reset_other_carrier");
     hoh_tb_log::require("reset_first_cycle");
     hoh_tb_log::require("reset_tracks_again");
+    if (late_carrier >= 0) require_late();
     bring_up();
     if (occupancy_window > 0) env.bus.write_ok(HOH_FFT_WINDOW, occupancy_window);
     seed_load_cells();
@@ -454,6 +467,7 @@ class hoh_test_load_reset extends hoh_test_carrier_reset;
     join_none
     wait_tracking(env.pins.cb.cycle + env.run_cycles());
     env.firmware.serve(env.pins.cb.cycle + longint'((slots > 0) ? slots : 3) * slot_cycles() + bw_record_latency(BW_20M));
+    if (late_carrier >= 0) check_late();
     check_deadlines();
     check_load_records();
     env.bus.read_ok(HOH_FFT_BUSY_PEAK, peak);

@@ -24,12 +24,13 @@ endef
 
 # per landing: one seed, the fewest slots that show each case
 TOPTEST2_TESTS := top_bw_1m4_3m top_bw_5m_10m top_bw_15m_20m top_offset_half top_gap_window top_wrap_pps
-TOPTEST2_TESTS += top_load_reset top_late_command
+TOPTEST2_TESTS += top_load_reset
 TESTS += $(TOPTEST2_TESTS)
 
-# The full load of top_load_spread, then the soft reset of top_soft_reset_load and the disable of
-# top_disable_load, share top_load_reset per landing. The separate runs are kept outside CI.
-MEASURES += test-top_load_spread test-top_soft_reset_load test-top_disable_load
+# The full load of top_load_spread with the late loop command of top_late_command, then the soft
+# reset of top_soft_reset_load and the disable of top_disable_load, share top_load_reset per
+# landing. The separate runs are kept outside CI.
+MEASURES += test-top_load_spread test-top_soft_reset_load test-top_disable_load test-top_late_command
 
 $(eval $(call toptest2_run,test,top_bw_1m4_3m,top_bw_1m4_3m,1,3000000,40,+frames=1 +slots=8))
 $(eval $(call toptest2_run,test,top_bw_5m_10m,top_bw_5m_10m,1,3000000,40,+frames=1 +slots=8))
@@ -44,8 +45,9 @@ $(eval $(call toptest2_run,test,top_load_spread,top_load_spread,1,2000000,20,+fr
 # full load with one loop command held past the first window of its slot, up to that slot's record
 $(eval $(call toptest2_run,test,top_late_command,top_late_command,1,1200000,20,+frames=1 +no_deadline_drop +slots=4))
 
-# full load for three slots after every cell tracks, then one carrier soft reset and later disabled
-$(eval $(call toptest2_run,test,top_load_reset,top_load_reset,1,4000000,20,+frames=1 +no_deadline_drop +slots=3 +fft_window=168960))
+# full load for three slots after every cell tracks, with one loop command of carrier 0 held late,
+# then carrier 1 soft reset and later disabled
+$(eval $(call toptest2_run,test,top_load_reset,top_load_reset,1,4000000,20,+frames=1 +no_deadline_drop +slots=3 +fft_window=168960 +late_command))
 
 # one carrier soft reset or disabled under full load
 $(eval $(call toptest2_run,test,top_soft_reset_load,top_soft_reset_load,1,2500000,20,+frames=1 +no_deadline_drop))

@@ -76,6 +76,8 @@ class hoh_scenario;
   longint unsigned preload[2];
   // RMS of the whole record below full scale, dB
   int unsigned backoff_db[2] = '{12, 12};
+  // a carrier's SNR below snr_db, dB
+  int unsigned snr_below_db[2] = '{0, 0};
   hoh_cell_spec cells[2][$];
   hoh_fault_span_t gap_list[2][$];
   hoh_fault_span_t overflow_list[2][$];
@@ -157,7 +159,7 @@ class hoh_scenario;
                          "\"overflow\": %s, %s\"cells\": ["},
                         bw(c), ((c == 0) ? extended_cp0 : extended_cp1) ? "true" : "false",
                         ((c == 0) ? tdd0 : tdd1) ? "true" : "false", (c == 0) ? tdd_config0 : tdd_config1,
-                        frames, preload[c], snr_db, list_json(gap_list[c]), list_json(overflow_list[c]),
+                        frames, preload[c], snr_db - int'(snr_below_db[c]), list_json(gap_list[c]), list_json(overflow_list[c]),
                         (backoff_db[c] != 12) ? $sformatf("\"backoff_db\": %0d.0, ", backoff_db[c]) : "")};
       for (int n = 0; n < cells[c].size(); n++) text = {text, (n > 0) ? ", " : "", cells[c][n].json()};
       text = {text, "]}"};

@@ -39,7 +39,7 @@ class hoh_scn_target extends hoh_scenario;
   int unsigned planted0 = 1;
   int unsigned planted1 = 1;
   bit early = 1'b1;
-  bit fixed_offset = 1'b0;
+  bit fixed_offset[2] = '{1'b0, 1'b0};
   int offset_q8[2] = '{0, 0};
   real spread[2] = '{0.0, 0.0};
 
@@ -59,7 +59,7 @@ class hoh_scn_target extends hoh_scenario;
         target.take(cells[c][n]);
         target.paths = (spread[c] > 0.0) ? PATHS_THREE : PATHS_SINGLE;
         target.spread_samples = spread[c];
-        if (fixed_offset) target.freq_q8 = offset_q8[c];
+        if (fixed_offset[c]) target.freq_q8 = offset_q8[c];
         cells[c][n] = target;
       end
   endfunction
@@ -72,8 +72,9 @@ class hoh_test_target_tracking extends hoh_top_test_sized;
   int snr_db;
   int unsigned after_lock = 60;
   real spread[2] = '{0.0, 0.0};
-  bit fixed_offset = 1'b0;
+  bit fixed_offset[2] = '{1'b0, 1'b0};
   int offset_q8[2] = '{0, 0};
+  int unsigned snr_below_db[2] = '{0, 0};
 
   function new(hoh_env env, hoh_bw_e bw0, hoh_bw_e bw1, int snr_db);
     real value;
@@ -83,8 +84,8 @@ class hoh_test_target_tracking extends hoh_top_test_sized;
     if (!$value$plusargs("after_lock=%d", after_lock)) after_lock = 60;
     if ($value$plusargs("spread0=%f", value)) spread[0] = value;
     if ($value$plusargs("spread1=%f", value)) spread[1] = value;
-    if ($value$plusargs("offset0=%d", offset_q8[0])) fixed_offset = 1'b1;
-    if ($value$plusargs("offset1=%d", offset_q8[1])) fixed_offset = 1'b1;
+    if ($value$plusargs("offset0=%d", offset_q8[0])) fixed_offset[0] = 1'b1;
+    if ($value$plusargs("offset1=%d", offset_q8[1])) fixed_offset[1] = 1'b1;
   endfunction
 
   virtual function hoh_scenario make_scenario();
@@ -97,6 +98,7 @@ class hoh_test_target_tracking extends hoh_top_test_sized;
     scenario.spread = spread;
     scenario.fixed_offset = fixed_offset;
     scenario.offset_q8 = offset_q8;
+    scenario.snr_below_db = snr_below_db;
     return scenario;
   endfunction
 
@@ -171,11 +173,23 @@ class hoh_test_target_tracking extends hoh_top_test_sized;
   endfunction
 
   function string cell_name(hoh_truth_cell planted);
-    return $sformatf("%s, %0d dB, carrier %0d, identity %0d", hoh_bw_name(env.truth.bw[planted.carrier]), snr_db,
-                     planted.carrier, planted.cell_id);
+    return $sformatf("%s, %0d dB, carrier %0d, identity %0d", hoh_bw_name(env.truth.bw[planted.carrier]),
+                     snr_db - int'(snr_below_db[planted.carrier]), planted.carrier, planted.cell_id);
   endfunction
 
   virtual function void check_cell(hoh_truth_cell planted, real timing[$], real frequency[$]);
+  endfunction
+
+  function void check_frequency(hoh_truth_cell planted, real frequency[$]);
+    real value;
+    value = rms(frequency);
+    void'(hoh_tb_log::check(frequency.size() >= after_lock && value <= TARGET_FREQ_RMS, "target_freq",
+                            $sformatf("%s: frequency RMS %.5f subcarrier over %0d records after lock", cell_name(planted),
+                                      value, frequency.size())));
+    hoh_target_figure($sformatf("residual offset RMS, planted %s%.3f subcarrier, %s", planted.freq_offset < 0 ? "" : "+", planted.freq_offset,
+                                cell_name(planted)),
+                      $sformatf("%.5f subcarrier over %0d records after lock", value, frequency.size()),
+                      $sformatf("at most %.2f subcarrier", TARGET_FREQ_RMS));
   endfunction
 
   virtual task body();
@@ -206,6 +220,7 @@ endclass
 // and a run with two spreads gives one figure each.
 class hoh_test_target_timing extends hoh_test_target_tracking;
   bit reported_only;
+  bit timed[2] = '{1'b1, 1'b1};
   real carrier_errors[2][$];
 
   function new(hoh_env env);
@@ -231,8 +246,9 @@ class hoh_test_target_timing extends hoh_test_target_tracking;
     real value;
     int unsigned cells;
     cells = 0;
-    foreach (env.truth.cells[n]) if (spread[env.truth.cells[n].carrier] == spread_samples) cells++;
-    for (int c = 0; c < 2; c++) if (spread[c] == spread_samples) pooled = {pooled, carrier_errors[c]};
+    foreach (env.truth.cells[n])
+      if (timed[env.truth.cells[n].carrier] && spread[env.truth.cells[n].carrier] == spread_samples) cells++;
+    for (int c = 0; c < 2; c++) if (timed[c] && spread[c] == spread_samples) pooled = {pooled, carrier_errors[c]};
     target = (spread_samples > 0.0) ? TARGET_TIMING_RMS_MULTIPATH : TARGET_TIMING_RMS_SINGLE;
     value = rms(pooled);
     if (!reported_only)
@@ -251,7 +267,7 @@ class hoh_test_target_timing extends hoh_test_target_tracking;
     if (!reported_only) hoh_tb_log::require("target_timing");
     super.body();
     check_spread(spread[0]);
-    if (spread[1] != spread[0]) check_spread(spread[1]);
+    if (timed[1] && spread[1] != spread[0]) check_spread(spread[1]);
   endtask
 endclass
 
@@ -262,16 +278,29 @@ class hoh_test_target_freq extends hoh_test_target_tracking;
   endfunction
 
   virtual function void check_cell(hoh_truth_cell planted, real timing[$], real frequency[$]);
-    real value;
-    value = rms(frequency);
-    void'(hoh_tb_log::check(frequency.size() >= after_lock && value <= TARGET_FREQ_RMS, "target_freq",
-                            $sformatf("%s: frequency RMS %.5f subcarrier over %0d records after lock", cell_name(planted),
-                                      value, frequency.size())));
-    hoh_target_figure($sformatf("residual offset RMS, planted %s%.3f subcarrier, %s", planted.freq_offset < 0 ? "" : "+", planted.freq_offset,
-                                cell_name(planted)),
-                      $sformatf("%.5f subcarrier over %0d records after lock", value, frequency.size()),
-                      $sformatf("at most %.2f subcarrier", TARGET_FREQ_RMS));
+    check_frequency(planted, frequency);
   endfunction
+endclass
+
+// The single-path timing target on carrier 0 (20 MHz, 10 dB) and the frequency target on carrier 1
+// (1.4 MHz, 5 dB), each checked on its own carrier only.
+class hoh_test_target_pair extends hoh_test_target_timing;
+  function new(hoh_env env);
+    super.new(env);
+    choice[1] = BW_1M4;
+    snr_below_db = '{0, 5};
+    timed = '{1'b1, 1'b0};
+  endfunction
+
+  virtual function void check_cell(hoh_truth_cell planted, real timing[$], real frequency[$]);
+    if (planted.carrier == 0) super.check_cell(planted, timing, frequency);
+    else check_frequency(planted, frequency);
+  endfunction
+
+  virtual task body();
+    hoh_tb_log::require("target_freq");
+    super.body();
+  endtask
 endclass
 
 // Cold search on both carriers at 1.4 MHz with two half-frames a search cycle, as firmware would
@@ -645,6 +674,7 @@ endclass
 function automatic hoh_top_test hoh_make_targets_test(string name, hoh_env env);
   hoh_test_target_timing timing;
   hoh_test_target_freq frequency;
+  hoh_test_target_pair pair;
   hoh_test_target_cold cold;
   hoh_test_cold_search cold_search;
   case (name)
@@ -655,6 +685,10 @@ function automatic hoh_top_test hoh_make_targets_test(string name, hoh_env env);
     "top_target_freq": begin
       frequency = new(env);
       return frequency;
+    end
+    "top_target_pair": begin
+      pair = new(env);
+      return pair;
     end
     "top_target_cold": begin
       cold = new(env);

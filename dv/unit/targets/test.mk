@@ -30,6 +30,12 @@ MEASURES += test-top_target_false_cells
 
 $(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=3 +spread1=3.3))
 $(eval $(call target_run,test,top_target_freq,top_target_freq,2,6000000,3,+after_lock=3 +offset0=563 +offset1=-563))
+
+# The single-path timing cell on carrier 0 and the 1.4 MHz frequency cell on carrier 1, each at
+# the SNR of its own target, in one run that could stand for the two above.
+MEASURES += test-top_target_pair
+$(eval $(call target_run,test,top_target_pair,top_target_pair,2,7000000,2,+after_lock=3 +offset1=-563))
+
 $(eval $(call target_run,test,top_cold_search,top_cold_search,1,11000000,3,+kinds=TN))
 $(eval $(call target_run,test,top_target_acquisition,top_target_cold,1,10000000,3,+kinds=TT +good_wanted=2))
 $(eval $(call target_run,test,top_target_false_cells,top_target_cold,1,7000000,2,+kinds=NN))

@@ -26,6 +26,53 @@ endclass
 // The integer part of a record's offset is the total less the rotator's share (freq_word). It must
 // be a whole number of subcarriers, the same in every record and one of the two next to the
 // planted offset, while the total stays within the frequency target.
+function automatic void hoh_check_half_offset(hoh_env env, hoh_truth_cell planted);
+  int first_part;
+  int records;
+  int measured;
+  int toggles;
+  real square;
+  real rms;
+  first_part = 0;
+  records = 0;
+  measured = 0;
+  toggles = 0;
+  square = 0.0;
+  foreach (env.scoreboard.records[n]) begin
+    hoh_record record;
+    real total;
+    real rotator_share;
+    real integer_part;
+    int part;
+    record = env.scoreboard.records[n];
+    if (record.fields.w0.carrier != planted.carrier || record.fields.w0.cell_id != planted.cell_id) continue;
+    total = real'($signed(record.fields.w4.freq_offset)) / 65536.0;
+    rotator_share = -real'($signed(record.fields.w4.freq_word)) * bw_fft_points(record.fields.w0.bw) / 4294967296.0;
+    integer_part = total - rotator_share;
+    part = int'($floor(integer_part + 0.5));
+    void'(hoh_tb_log::check(integer_part - part < 0.01 && part - integer_part < 0.01, "half_integer_part",
+                            $sformatf("%s: integer part %.4f is not whole", record.describe(), integer_part)));
+    void'(hoh_tb_log::check(part == $floor(planted.freq_offset) || part == $ceil(planted.freq_offset), "half_integer_part",
+                            $sformatf("%s: integer part %0d for a planted %.3f", record.describe(), part, planted.freq_offset)));
+    if (records == 0) first_part = part;
+    else if (part != first_part) toggles++;
+    records++;
+    if (record.flag(REC_FLAG_NO_MEAS)) continue;
+    measured++;
+    square += (total - planted.freq_offset) * (total - planted.freq_offset);
+  end
+  void'(hoh_tb_log::check(toggles == 0, "half_integer_part",
+                          $sformatf("carrier %0d: integer part left %0d in %0d of %0d records", planted.carrier, first_part,
+                                    toggles, records)));
+  rms = (measured > 0) ? $sqrt(square / measured) : 1.0;
+  void'(hoh_tb_log::check(measured >= 4 && rms <= TARGET_FREQ_RMS, "half_freq_rms",
+                          $sformatf("carrier %0d: frequency RMS %.5f subcarrier over %0d records", planted.carrier, rms,
+                                    measured)));
+  hoh_figure($sformatf("offset %s%.1f subcarrier, integer part and frequency RMS", (planted.freq_offset > 0.0) ? "+" : "", planted.freq_offset),
+             $sformatf("%0d in all %0d records, toggles %0d, RMS %.5f over %0d", first_part, records, toggles, rms, measured),
+             "one integer part, RMS at most 0.01", toggles == 0 && measured >= 4 && rms <= TARGET_FREQ_RMS);
+endfunction
+
 class hoh_test_half_offset extends hoh_top_test_sized;
   int offset_q8[2];
 
@@ -51,61 +98,16 @@ class hoh_test_half_offset extends hoh_top_test_sized;
     seed_planted_cells();
     serve_slots();
     stop_run();
-    foreach (env.truth.cells[n]) check_cell(env.truth.cells[n]);
+    foreach (env.truth.cells[n]) hoh_check_half_offset(env, env.truth.cells[n]);
   endtask
-
-  function void check_cell(hoh_truth_cell planted);
-    int first_part;
-    int records;
-    int measured;
-    int toggles;
-    real square;
-    real rms;
-    first_part = 0;
-    records = 0;
-    measured = 0;
-    toggles = 0;
-    square = 0.0;
-    foreach (env.scoreboard.records[n]) begin
-      hoh_record record;
-      real total;
-      real rotator_share;
-      real integer_part;
-      int part;
-      record = env.scoreboard.records[n];
-      if (record.fields.w0.carrier != planted.carrier || record.fields.w0.cell_id != planted.cell_id) continue;
-      total = real'($signed(record.fields.w4.freq_offset)) / 65536.0;
-      rotator_share = -real'($signed(record.fields.w4.freq_word)) * bw_fft_points(record.fields.w0.bw) / 4294967296.0;
-      integer_part = total - rotator_share;
-      part = int'($floor(integer_part + 0.5));
-      void'(hoh_tb_log::check(integer_part - part < 0.01 && part - integer_part < 0.01, "half_integer_part",
-                              $sformatf("%s: integer part %.4f is not whole", record.describe(), integer_part)));
-      void'(hoh_tb_log::check(part == $floor(planted.freq_offset) || part == $ceil(planted.freq_offset), "half_integer_part",
-                              $sformatf("%s: integer part %0d for a planted %.3f", record.describe(), part, planted.freq_offset)));
-      if (records == 0) first_part = part;
-      else if (part != first_part) toggles++;
-      records++;
-      if (record.flag(REC_FLAG_NO_MEAS)) continue;
-      measured++;
-      square += (total - planted.freq_offset) * (total - planted.freq_offset);
-    end
-    void'(hoh_tb_log::check(toggles == 0, "half_integer_part",
-                            $sformatf("carrier %0d: integer part left %0d in %0d of %0d records", planted.carrier, first_part,
-                                      toggles, records)));
-    rms = (measured > 0) ? $sqrt(square / measured) : 1.0;
-    void'(hoh_tb_log::check(measured >= 4 && rms <= TARGET_FREQ_RMS, "half_freq_rms",
-                            $sformatf("carrier %0d: frequency RMS %.5f subcarrier over %0d records", planted.carrier, rms,
-                                      measured)));
-    hoh_figure($sformatf("offset %s%.1f subcarrier, integer part and frequency RMS", (planted.freq_offset > 0.0) ? "+" : "", planted.freq_offset),
-               $sformatf("%0d in all %0d records, toggles %0d, RMS %.5f over %0d", first_part, records, toggles, rms, measured),
-               "one integer part, RMS at most 0.01", toggles == 0 && measured >= 4 && rms <= TARGET_FREQ_RMS);
-  endfunction
 endclass
 
 // A gap on carrier 0 and a converter overflow on carrier 1, each inside a reference window of the
-// chosen slot, and a second gap between reference windows that must invalidate nothing.
+// chosen slot, and a second gap between reference windows that must invalidate nothing. With
+// half_offsets the cells are planted at +0.5 and -0.5 subcarrier.
 class hoh_scn_window_faults extends hoh_scn_corner_pair;
   int unsigned fault_slot = 3;
+  bit half_offsets = 1'b0;
   int unsigned gap_slot[2];
   int unsigned overflow_slot;
   int unsigned clean_slot;
@@ -127,21 +129,28 @@ class hoh_scn_window_faults extends hoh_scn_corner_pair;
     gap_list[0].push_back(span);
     span = '{antenna: 1, offset: cell_sample(1, overflow_slot, 10 + 64), count: 2};
     overflow_list[1].push_back(span);
+    if (half_offsets) begin
+      cells[0][0].freq_q8 = 128;
+      cells[1][0].freq_q8 = -128;
+    end
   endfunction
 endclass
 
 class hoh_test_window_faults extends hoh_top_test_sized;
   int unsigned fault_slot = 3;
+  bit half_offsets;
 
   function new(hoh_env env);
     super.new(env);
     if (!$value$plusargs("fault_slot=%d", fault_slot)) fault_slot = 3;
+    half_offsets = $test$plusargs("half_offsets");
   endfunction
 
   virtual function hoh_scenario make_scenario();
     hoh_scn_window_faults scenario;
     scenario = new();
     scenario.fault_slot = fault_slot;
+    scenario.half_offsets = half_offsets;
     scenario.run_frames = frames;
     return scenario;
   endfunction
@@ -154,6 +163,11 @@ class hoh_test_window_faults extends hoh_top_test_sized;
     hoh_tb_log::require("fault_flagged");
     hoh_tb_log::require("fault_tracking_on");
     hoh_tb_log::require("stream_counters");
+    if (half_offsets) begin
+      hoh_tb_log::require("model_freq_offset");
+      hoh_tb_log::require("half_integer_part");
+      hoh_tb_log::require("half_freq_rms");
+    end
     bring_up();
     seed_planted_cells();
     serve_slots();
@@ -161,6 +175,7 @@ class hoh_test_window_faults extends hoh_top_test_sized;
     check_carrier(0, fault_slot, "gap");
     check_carrier(1, fault_slot + 1, "overflow");
     check_unmodelled();
+    if (half_offsets) foreach (env.truth.cells[n]) hoh_check_half_offset(env, env.truth.cells[n]);
   endtask
 
   // slot counts from the cell's first frame start, which lies in the first two slots of the file

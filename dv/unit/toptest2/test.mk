@@ -23,9 +23,13 @@ $(1)-$(2): $(TOPTEST2)/$(2)/truth.txt
 endef
 
 # per landing: one seed, the fewest slots that show each case
-TOPTEST2_TESTS := top_bw_1m4_3m top_bw_5m_10m top_bw_15m_20m top_offset_half top_gap_window top_wrap_pps
+TOPTEST2_TESTS := top_bw_1m4_3m top_bw_5m_10m top_bw_15m_20m top_gap_window top_wrap_pps
 TOPTEST2_TESTS += top_load_reset
 TESTS += $(TOPTEST2_TESTS)
+
+# The cells of top_gap_window are planted at +0.5 and -0.5 subcarrier per landing, with the checks
+# of top_offset_half, which is kept outside CI.
+MEASURES += test-top_offset_half
 
 # The full load of top_load_spread with the late loop command of top_late_command, then the soft
 # reset of top_soft_reset_load and the disable of top_disable_load, share top_load_reset per
@@ -36,7 +40,7 @@ $(eval $(call toptest2_run,test,top_bw_1m4_3m,top_bw_1m4_3m,1,3000000,40,+frames
 $(eval $(call toptest2_run,test,top_bw_5m_10m,top_bw_5m_10m,1,3000000,40,+frames=1 +slots=8))
 $(eval $(call toptest2_run,test,top_bw_15m_20m,top_bw_15m_20m,1,3000000,40,+frames=1 +slots=8))
 $(eval $(call toptest2_run,test,top_offset_half,top_offset_half,1,3000000,40,+frames=1 +slots=8))
-$(eval $(call toptest2_run,test,top_gap_window,top_gap_window,1,3500000,40,+frames=1 +slots=10))
+$(eval $(call toptest2_run,test,top_gap_window,top_gap_window,1,3500000,40,+frames=1 +fault_slot=1 +half_offsets +slots=7))
 $(eval $(call toptest2_run,test,top_wrap_pps,top_wrap_pps,1,5000000,40,+frames=2 +slots=23))
 
 # full load for three slots after every cell tracks, with an occupancy window of one slot

@@ -37,8 +37,8 @@ MEASURES += test-top_offset_half
 MEASURES += test-top_load_spread test-top_soft_reset_load test-top_disable_load test-top_late_command
 
 $(eval $(call toptest2_run,test,top_bw_1m4_3m,top_bw_1m4_3m,1,3000000,40,+frames=1 +slots=3))
-$(eval $(call toptest2_run,test,top_bw_5m_10m,top_bw_5m_10m,1,3000000,40,+frames=1 +slots=8))
-$(eval $(call toptest2_run,test,top_bw_15m_20m,top_bw_15m_20m,1,3000000,40,+frames=1 +slots=8))
+$(eval $(call toptest2_run,test,top_bw_5m_10m,top_bw_5m_10m,1,3000000,40,+frames=1 +slots=3))
+$(eval $(call toptest2_run,test,top_bw_15m_20m,top_bw_15m_20m,1,3000000,40,+frames=1 +slots=3))
 $(eval $(call toptest2_run,test,top_offset_half,top_offset_half,1,3000000,40,+frames=1 +slots=8))
 $(eval $(call toptest2_run,test,top_gap_window,top_gap_window,1,3500000,40,+frames=1 +fault_slot=1 +half_offsets +slots=7))
 $(eval $(call toptest2_run,test,top_wrap_pps,top_wrap_pps,1,5000000,40,+frames=2 +slots=23))

@@ -76,7 +76,7 @@ lint-build-%: rtl/hoh_%.f
 # folder, from an earlier make test, ranks it. Without one, a run of TEST_FIRST counts as 1,200 s
 # less its place in the list, another top-level run as 600 s, the mutants as 300 s and a unit test
 # as none.
-TEST_FIRST := top_cold_search top_dma_ring top_target_timing top_target_freq top_load_reset
+TEST_FIRST := top_cold_search top_target_timing top_dma_ring top_target_freq top_wrap_pps top_load_reset
 TEST_ORDER = $(shell for test in $(TESTS); do \
     dir=$(SIM_DIR)/$$test; first=$$(printf '%s\n' $(TEST_FIRST) | grep -nx "$$test" | cut -d: -f1); \
     if [ -f $$dir/verdict ] && [ -f $$dir/sim_started ]; then \

@@ -103,12 +103,13 @@ already checks the same rule it is named beside it.
      - 1,727
      - passes
    * - ``top_reset_traffic``
-     - A seeded cell on each carrier, ``rst_n`` asserted while a record
-       burst is in its data beats and register accesses and sample beats
-       flow, then an access and a beat in the first cycle after reset, and
-       the run again.
-     - 7,078,000
-     - 518
+     - A seeded cell on each carrier in the first two slots of a one-frame
+       waveform, ``rst_n`` asserted while a record burst is in its data
+       beats and register accesses and sample beats flow, then an access and
+       a beat in the first cycle after reset, and the run again up to two
+       records of each cell.
+     - 805,109
+     - 480
      - passes
    * - ``top_backpressure``
      - As ``top_seeded_track`` with AW and W ready 10 % and 20 % of cycles,
@@ -764,31 +765,37 @@ start and with ``NO_MEAS``.
    * - ``top_bw_1m4_3m``, ``top_bw_5m_10m``, ``top_bw_15m_20m``
      - One seeded FDD cell on each carrier, at 1.4 and 3 MHz, at 5 and 10 MHz,
        or at 15 and 20 MHz (1536-point transform and third-band stage), with
-       random timing, offset, power and path profile at 15 to 25 dB, eight
+       random timing, offset, power and path profile at 15 to 25 dB, three
        records each.
-     - 1,420,919, 1,420,919 and 1,440,919
-     - 1,203, 982 and 1,331
+     - 581,182, 581,182 and 601,182
+     - 593, 428 and 380
      - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the
        share of ``freq_word``) is whole, the same in every record and next to
        the planted offset, and the frequency RMS against the truth is at most
-       0.01 subcarrier.
+       0.01 subcarrier. Under ``make measure``, because ``top_gap_window``
+       plants its cells at the same offsets with the same checks in ``make
+       test``.
      - 1,420,919
      - 732
      - passes: integer part 1 at +0.5 and 0 at -0.5, RMS 0.00015 and
        0.00021 subcarrier
    * - ``top_gap_window``
      - 1.4 MHz, a seeded cell on each carrier. Three missing beats inside the
-       symbol-4 window of slot 3 on carrier 0, two overflow beats inside the
-       symbol-0 window of slot 4 on carrier 1, and a gap between reference
-       windows of slot 5. Only the slot holding a fault is flagged
-       ``INVALID`` and ``NO_MEAS``, later indices agree with the model and at
-       least three later slots are measured. Stream counters are checked.
-     - 1,760,916
-     - 446
-     - passes
+       symbol-4 window of slot N on carrier 0 (``+fault_slot=N``, 1 in
+       ``make test``), two overflow beats inside the symbol-0 window of slot
+       N + 1 on carrier 1, and a gap between reference windows of slot N + 2.
+       Only the slot holding a fault is flagged ``INVALID`` and ``NO_MEAS``,
+       later indices agree with the model and at least three later slots are
+       measured. Stream counters are checked. With ``+half_offsets``, as in
+       ``make test``, the cells are planted at +0.5 and -0.5 subcarrier and
+       the checks of ``top_offset_half`` are made as well.
+     - 1,261,183
+     - 907
+     - passes, with the offsets: integer part 1 at +0.5 and 0 at -0.5 in all
+       seven records, RMS 0.00014 and 0.00034 subcarrier
    * - ``top_wrap_pps``
      - 1.4 MHz, preload 2^48 - 6,746, so that the symbol-4 window of slot 6
        ends on index 2^48 - 1. PPS edges before the first frame start and in
@@ -799,17 +806,24 @@ start and with ``NO_MEAS``.
      - 708
      - passes
    * - ``top_load_reset``
-     - The cases of ``top_load_spread``, ``top_soft_reset_load`` and
-       ``top_disable_load`` in one run: three slots after all 16 cells are
-       in TRACK with the one-slot occupancy window, then carrier 1 soft reset
-       and restarted, three slots, then carrier 1 disabled and enabled again,
-       three slots, each restart checked as in ``top_soft_reset_load``.
+     - The cases of ``top_load_spread``, ``top_soft_reset_load``,
+       ``top_disable_load`` and ``top_late_command`` in one run: three slots
+       after all 16 cells are in TRACK with the one-slot occupancy window,
+       then carrier 1 soft reset and restarted, three slots, then carrier 1
+       disabled and enabled again, three slots, each restart checked as in
+       ``top_soft_reset_load``. With ``+late_command``, as in ``make test``,
+       the loop command of carrier 0 entry 3 for its slot 1 is held as in
+       ``top_late_command``. Carrier 1 replays its slots after each restart,
+       which the one late slot of the model does not allow, so the late cell
+       is on carrier 0.
      - 2,151,055
-     - 1,501
+     - 2,318
      - passes. No deadline drop, no slot missing on carrier 0, and 11
-       measured records of carrier 1 after each restart. ``FFT_BUSY``
-       48.5 % in the one-slot windows with every cell tracking. The run took
-       688 CPU seconds, scenario pass included.
+       measured records of carrier 1 after each restart. The late command
+       was held from cycle 418,830 to 483,330, and its record and the 116
+       other records against the model agree. ``FFT_BUSY`` 48.5 % in the
+       one-slot windows with every cell tracking. The run took 776 CPU
+       seconds, scenario pass included, on the loaded machine.
    * - ``top_load_spread``
      - Two 20 MHz carriers, eight seeded FDD cells each at -6 dB, one eighth
        of a slot apart, three slots after all 16 are in TRACK. No
@@ -841,7 +855,9 @@ start and with ``NO_MEAS``.
        generator has made that slot's first window, and the model makes the
        slot on the earlier set (``late.json``). The slot's record must have
        ``EARLIER_SET`` and ``TIMING_VALID`` and agree with the model, and
-       every other record of the run must match the model's flags.
+       every other record of the run must match the model's flags. Under
+       ``make measure``, because ``top_load_reset`` holds the same case on
+       carrier 0 in ``make test``.
      - 889,613
      - 643
      - passes. The command was held from cycle 420,530 to 484,426, and all
@@ -851,7 +867,8 @@ start and with ``NO_MEAS``.
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
 processes on its 8 cores. ``make test`` runs ``top_load_reset`` in place of
-the three runs it holds, which are runs of ``make measure``. ``top_wrap_pps`` ends four slots after its records
+the four runs it holds and ``top_gap_window`` in place of
+``top_offset_half``, which are runs of ``make measure``. ``top_wrap_pps`` ends four slots after its records
 stop.
 
 In the load runs (``+no_deadline_drop``), ``hoh_deadline_checker`` also
@@ -1196,9 +1213,19 @@ because the model leaves out the last slots of the waveform. All runs are in
      - ``measure-target_spread_short``, ``-spread_middle``, ``-spread_long``
 
 The short runs hold the scenario of each target and its threshold, over
-fewer records. The cold run cannot be made shorter without losing its case:
-a noise run is 20 ms (6,758,400 cycles) by definition, and an acquisition
-trial takes two search cycles and a confirmation, about 19 ms.
+fewer records. ``test-top_target_pair``, a run of ``make measure``, holds
+the single-path timing cell on carrier 0 at 10 dB and the 1.4 MHz frequency
+cell on carrier 1 at 5 dB, each carrier at the SNR of its own target
+(``snr_below_db`` of the scenario), so that one run could show both targets
+in place of the two runs of ``make test``, whose three-path cell and 20 MHz
+frequency cell would then run only in ``make measure``. Its one run so far
+was stopped by the simulator's wall-clock limit at 4,001,150 cycles, with
+46 records and no check failed, on a machine running about 30 other
+simulations, and it has not yet run to its end. The
+cold run cannot be made shorter without losing its case: a noise run is
+20 ms (6,758,400 cycles) by definition, and an acquisition trial takes two
+search cycles and a confirmation, about 19 ms, and one more search cycle
+with the held answer.
 
 ``top_cold_search`` runs the scenario of ``measure-target_cold_1`` (seed 1,
 ``+kinds=TN``) with the checks of ``top_smoke_1m4`` that hold at 0 dB.
@@ -1434,7 +1461,11 @@ pass as last recorded in this plan and its CPU seconds, those of the run and
 scenario passes that the summary of ``make test`` prints, from the last full
 ``make test``, run by ``.ci/run`` on a clean clone on an 8-core machine with
 no other work. A cycle count that the run's log does not print is the one
-last recorded in this plan.
+last recorded in this plan. Rows marked "one run, loaded" changed after that
+run and give one ``make test-<name>`` on the same kind of machine while about
+30 other simulations shared its cores. ``top_load_reset`` simulated the same
+cycles there as in the full run and took 776 CPU seconds against 550, so a
+loaded run costs about 1.4 times the CPU of a full run per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1455,30 +1486,30 @@ last recorded in this plan.
      - 5,221,187
      - 1,077
      - full run
-   * - ``top_target_freq``
-     - seeded, 20 and 1.4 MHz
-     - 4,021,189
-     - 806
-     - full run
    * - ``top_dma_ring``
      - seeded, 1.4 MHz
      - 5,759,000
      - 987
      - full run
-   * - ``top_irq``
-     - seeded, 1.4 MHz
-     - 3,473,000
-     - 637
-     - full run
-   * - ``top_reset_traffic``
-     - seeded, 1.4 and 3 MHz
-     - 3,145,133
-     - 589
+   * - ``top_target_freq``
+     - seeded, 20 and 1.4 MHz
+     - 4,021,189
+     - 806
      - full run
    * - ``top_wrap_pps``
      - seeded, 1.4 MHz
      - 3,954,638
      - 783
+     - full run
+   * - ``top_load_reset``
+     - full load, 20 MHz
+     - 2,151,055
+     - 776
+     - one run, loaded
+   * - ``top_irq``
+     - seeded, 1.4 MHz
+     - 3,473,000
+     - 637
      - full run
    * - ``top_soft_reset_each``
      - seeded, 1.4 MHz
@@ -1487,39 +1518,29 @@ last recorded in this plan.
      - full run
    * - ``top_bw_15m_20m``
      - seeded, 15 and 20 MHz
-     - 1,441,186
-     - 399
-     - full run
-   * - ``top_gap_window``
-     - seeded, 1.4 MHz
-     - 1,761,186
-     - 390
-     - full run
+     - 601,182
+     - 240
+     - one run, loaded
    * - ``top_bw_5m_10m``
      - seeded, 5 and 10 MHz
-     - 1,421,186
-     - 375
-     - full run
-   * - ``top_offset_half``
+     - 581,182
+     - 243
+     - one run, loaded
+   * - ``top_gap_window``
      - seeded, 1.4 MHz
-     - 1,421,186
-     - 375
-     - full run
+     - 1,261,183
+     - 358
+     - one run, loaded
+   * - ``top_reset_traffic``
+     - seeded, 1.4 and 3 MHz
+     - 805,109
+     - 269
+     - one run, loaded
    * - ``top_bw_1m4_3m``
      - seeded, 1.4 and 3 MHz
-     - 1,421,186
-     - 367
-     - full run
-   * - ``top_load_reset``
-     - full load, 20 MHz
-     - 2,151,055
-     - 550
-     - full run
-   * - ``top_late_command``
-     - full load, 20 MHz
-     - 869,507
-     - 328
-     - full run
+     - 581,182
+     - 235
+     - one run, loaded
    * - ``top_rx_tdd``
      - receiver
      - 2,178,000
@@ -1608,14 +1629,37 @@ Each keeps its make target ``test-<name>`` and runs in ``make measure``.
      - ``top_dma_ring``, six slots of backpressure
    * - ``top_seeded_track``
      - ``top_target_freq``, carrier 1
-   * - ``top_load_spread``, ``top_soft_reset_load``, ``top_disable_load``
+   * - ``top_load_spread``, ``top_soft_reset_load``, ``top_disable_load``,
+       ``top_late_command``
      - ``top_load_reset``
+   * - ``top_offset_half``
+     - ``top_gap_window``, whose cells are planted at +0.5 and -0.5
+       subcarrier
    * - ``top_sectors_1m4``
      - none, for its length
 
-The receiver runs, the two reset runs on seeded 1.4 MHz cells
-(``top_reset_traffic`` and ``top_soft_reset_each``), ``top_irq`` and the wrap
-run are not yet shared or shortened.
+Since that run the scanner's runs of ``make test`` went from 17 runs of
+48.0 million cycles (10,128 CPU seconds) to 15 runs of 40.3 million cycles,
+about 8,270 CPU seconds at the cost per cycle of the full run (the loaded
+figures above divided by 1.4). That is still above the 5,000 CPU seconds
+that the scanner's share of the 150 CPU-minutes allows. The receiver runs
+are handled apart. What remains for the scanner:
+
+- ``top_cold_search`` waits after the answer until ``CAR_STATUS`` shows no
+  confirmation on carrier 0, which side peaks and noise never allow, so it
+  runs out its waveform. Stopping at the trial's first right record, once
+  the noise has run 20 ms, would end it near 22.2 ms (about 7.5 million
+  cycles). The change was tried, but its run did not end within the
+  simulator's wall-clock limit on the loaded machine.
+- ``test-top_target_pair`` could stand for ``top_target_timing`` and
+  ``top_target_freq`` (Targets above).
+- ``top_irq`` needs the first frame wrap and ``top_wrap_pps`` the records of
+  the frame after the index wrap, about 21 slots each, so they gain only by
+  sharing one run. The wrap cell would then be on carrier 1 of the interrupt
+  run, which turns off the comparison of the model's loop fields for its
+  lock settings, and the scoreboard has one such switch for both carriers.
+- ``top_dma_ring`` and ``top_soft_reset_each`` run at one record a slot, and
+  their phases wait for records.
 
 Features in make test
 ---------------------
@@ -1644,7 +1688,7 @@ are named with them.
        test-top_target_acquisition``
    * - Loop commands that come after their slot has begun, and slots
        measured on an earlier parameter set
-     - ``top_late_command``, with ``sched_loop_cmd_late``,
+     - ``top_load_reset``, with ``sched_loop_cmd_late``,
        ``sched_loop_cmd_behind`` and ``loop_late`` (unit)
    * - Seeded tracking to ``LOCKED`` against the model and the planted cell
      - ``top_target_freq`` (carrier 1 at 1.4 MHz, carrier 0 at 20 MHz),
@@ -1655,7 +1699,7 @@ are named with them.
      - ``top_bw_1m4_3m``, ``top_bw_5m_10m``, ``top_bw_15m_20m``
    * - Offsets of exactly half a subcarrier, a gap and an overflow inside an
        FFT window, index wrap with PPS in the cycle a window closes
-     - ``top_offset_half``, ``top_gap_window``, ``top_wrap_pps``
+     - ``top_gap_window`` (the offsets and the faults), ``top_wrap_pps``
    * - Full load without a deadline drop, soft reset and disable of one
        carrier under it
      - ``top_load_reset``
@@ -1670,6 +1714,8 @@ are named with them.
        ``top_rx_evm_sinr_15m``, ``top_rx_lost``
    * - Acquisition and false-cell targets, short runs
      - ``top_cold_search`` (one trial and one noise run)
+   * - Timing and frequency targets, short runs
+     - ``top_target_timing``, ``top_target_freq``
 
 Corner cases
 ------------
@@ -1682,7 +1728,7 @@ Corner cases
      - Top-level test
      - Unit tests
    * - Offset exactly half a subcarrier
-     - ``top_offset_half``
+     - ``top_gap_window``, ``top_offset_half``
      - ``cp_half``, ``post_half``
    * - Two cells on one root, three samples apart, 6 dB apart
      - ``top_same_root_close``

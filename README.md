@@ -89,18 +89,18 @@ sums of the tracking-loop manual. What works at the top level:
   no window made before a set reads a sample at or after its index (`sched_loop_cmd_late`,
   `sched_loop_cmd_behind`); every window carries the number of the set that rotated it, and a
   slot measured on the set before the loops' latest has its errors referred to the latest set
-  and is recorded with `EARLIER_SET` (`loop_late`, and under full load `top_late_command`);
+  and is recorded with `EARLIER_SET` (`loop_late`, and under full load `top_load_reset`);
 - seeded tracking to LOCKED against the model and the planted cell, reset in mid-traffic and
   random AXI4 backpressure on the records (`top_target_freq`, whose 1.4 MHz carrier is the
   seeded case, `top_reset_traffic`, `top_dma_ring`);
 - one cell at every bandwidth from 1.4 to 20 MHz, 15 MHz through the 1536-point transform and
   the third-band stage (`top_bw_1m4_3m`, `top_bw_5m_10m`, `top_bw_15m_20m`);
-- planted offsets of exactly +0.5 and -0.5 subcarrier (`top_offset_half`), a gap and a
-  converter overflow inside an FFT window (`top_gap_window`), and the 48-bit index wrap with
-  PPS on the cycle a window closes (`top_wrap_pps`);
-- 16 seeded cells on two 20 MHz carriers for three slots with no deadline drop, then a soft
-  reset of one carrier and later its disabling under that load, the other carrier's records
-  going on with no gap (`top_load_reset`);
+- a gap and a converter overflow inside an FFT window, on cells planted at exactly +0.5 and
+  -0.5 subcarrier (`top_gap_window`), and the 48-bit index wrap with PPS on the cycle a window
+  closes (`top_wrap_pps`);
+- 16 seeded cells on two 20 MHz carriers for three slots with no deadline drop and one loop
+  command held late, then a soft reset of one carrier and later its disabling under that load,
+  the other carrier's records going on with no gap (`top_load_reset`);
 - an error response to a record burst (the ring stops with its status and interrupt until
   cleared), ring full, interrupt status, enables and write-1-to-clear (`DEADLINE_DROP` in its
   unit test only), a LOST cell
@@ -121,8 +121,9 @@ Outside CI, the held answer and one seeded cell also run alone (`make test-top_p
 `make test-top_seeded_track`, both passing when they last ran in `make test`), as do the runs
 that `top_cold_search` and `top_dma_ring` replaced in `make test` (`top_smoke_1m4`,
 `top_target_acquisition`, `top_backpressure`, `top_dma_error`, `top_ring_full` and
-`top_snapshot`, each with its own make target) and `top_load_reset` (`top_load_spread`,
-`top_soft_reset_load`, `top_disable_load`), two same-root
+`top_snapshot`, each with its own make target), `top_load_reset` (`top_load_spread`,
+`top_soft_reset_load`, `top_disable_load`, `top_late_command`) and `top_gap_window`
+(`top_offset_half`), two same-root
 cells three samples apart at 20 MHz give the stronger cell's identity and no wrong or second
 entry (`make test-top_same_root_close`), an extended-prefix TDD cell at 20 MHz and a
 normal-prefix FDD cell at 15 MHz are found by search and confirmed at once on the two carriers,
@@ -212,7 +213,7 @@ ran on where the design changed after them.
 | record latency | exactly D_bw of `doc/interface.rst` at every record, all six bandwidths | fixed per bandwidth | `make test-top_bw_1m4_3m`, `-top_bw_5m_10m`, `-top_bw_15m_20m` |
 | confirmed frame start against the planted one, every PSS occurrence of two-frame waveforms, FDD and TDD, both prefixes, 1.4 and 20 MHz, 10 and 30 dB | 64 of 64 within one sample with the reset `CP_SYMBOLS` of 8; with 4, 63 of 64 (-0.61 to +0.69) and one at +1.234 (1.4 MHz, FDD, extended, 10 dB) | within one sample | `make test-cp_frame_start`, `make test-cp_frame_start_k4` |
 | cold search at 1.4 MHz, 30 dB | PENDING at 16.2 ms (cycle 5.47 M) and table-ready a search cycle later, locked with the reset `LOCK_SLOTS` of 20, 2 records after lock with timing RMS below 0.0001 sample and frequency RMS 0.00004 subcarrier, 28 records against the model, 13,588,330 cycles, on the design with eight CP symbols and before the change of walk order | | `make test-top_smoke_1m4` |
-| offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier | at most 0.01 | `make test-top_offset_half` |
+| offsets of exactly +0.5 and -0.5 subcarrier | one integer part, no toggling, frequency RMS 0.00015 and 0.00021 subcarrier over eight records; on the cells of the fault run 0.00014 and 0.00034 over five measured records | at most 0.01 | `make test-top_offset_half`, `make test-top_gap_window` |
 | noise with a second path 46 samples late, 3 dB down, 10 MHz, 10 dB | mean noise 0.20 dB above the planted noise | within 1 dB | `make test-chanest_late_path` |
 | CIR snapshot against the model | taps 52.8 dB inside the error limit | | `make test-top_snapshot`, `make test-top_dma_ring` |
 | equalized elements, 64QAM MMSE, 20 MHz, 30 dB | EVM -29.95 dB, model -29.95 dB, element SINR 0.04 dB from the model | within 0.5 dB | `make test-top_rx_evm_64qam_mmse_20m` |
@@ -272,5 +273,5 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Coverage | `make coverage` reaches 64.6 % of lines and 53.6 % of branches in the last `.ci/run` against the goal of 90 %, because the CI budget lets it run only the shortest scanner and receiver tests, stopped at 100,000 cycles, and no unit test; it is reported as KNOWN (`coverage`). `make coverage-full`, with every unit test, has not been run to the end. The cover points are counted in every run of `make test` and listed by `make coverage-points` in CI, with the cell-table and register meeting rows and the 15 MHz pattern periods among them; nine rows of the table of meeting requests have no bin, and the bins that no run reaches are not yet all listed with reasons (test plan, Coverage) |
 | CI time | the last `.ci/run` on a clean clone took 2,743 s on 8 cores, `make test` 2,174 s of it and 14,272 CPU-seconds (237 CPU-minutes) against the budget of 150, so on two cores `make test` alone would take about two hours and `.ci/run` would pass CI's limit; the DMA, full-load and cold-search cases now share three runs and the assertion checkers cost less, but the receiver runs, the two seeded reset runs, the interrupt run and the wrap run are not yet shared or shortened, and the bound checkers' assertions take about two thirds of a top-level run in the main simulator (test plan, Cost of make test and Simulator speed) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
-| Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command`, `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
+| Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command` (whose case runs in `top_load_reset`), `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -259,8 +259,8 @@ loaded about five times over.
        cycle after the ``CTRL`` write that ends it, the beat taken as the
        carrier's first, and the cell seeded again and checked against the
        model.
-     - 1,693,000
-     - 1,007
+     - 1,338,000
+     - 476
      - passes
 
 Per landing, ``make test`` runs ``top_dma_ring``, ``top_irq`` and
@@ -1513,9 +1513,9 @@ loaded run costs about 1.4 times the CPU of a full run per cycle.
      - full run
    * - ``top_soft_reset_each``
      - seeded, 1.4 MHz
-     - 1,693,000
-     - 486
-     - full run
+     - 1,338,000
+     - 385
+     - one run, loaded
    * - ``top_bw_15m_20m``
      - seeded, 15 and 20 MHz
      - 601,182
@@ -1639,8 +1639,8 @@ Each keeps its make target ``test-<name>`` and runs in ``make measure``.
      - none, for its length
 
 Since that run the scanner's runs of ``make test`` went from 17 runs of
-48.0 million cycles (10,128 CPU seconds) to 15 runs of 40.3 million cycles,
-about 8,270 CPU seconds at the cost per cycle of the full run (the loaded
+48.0 million cycles (10,128 CPU seconds) to 15 runs of 40.0 million cycles,
+about 8,060 CPU seconds at the cost per cycle of the full run (the loaded
 figures above divided by 1.4). That is still above the 5,000 CPU seconds
 that the scanner's share of the 150 CPU-minutes allows. The receiver runs
 are handled apart. What remains for the scanner:

@@ -500,9 +500,9 @@ endclass
 // Cold search with an acquisition trial on carrier 0 and a false-cell run on carrier 1, whose
 // PENDING entries are left unanswered. The trial's PENDING entry is answered only after the next
 // peak list of its carrier has been walked, so that list's peak of the cell meets the entry while
-// it is PENDING. The run ends once the trial is judged, the noise has run 20 ms and carrier 0 has
-// no confirmation left. At 0 dB the record SINR straddles the reset LOCK_SINR, so the cell is not
-// waited for to lock.
+// it is PENDING. The run ends at the trial's first right record once the noise has run 20 ms, or
+// at the end of its waveform. At 0 dB the record SINR straddles the reset LOCK_SINR, so the cell is
+// not waited for to lock.
 class hoh_test_cold_search extends hoh_test_target_cold;
   longint answer_margin = 337_920;
   int held_entry = -1;
@@ -510,8 +510,6 @@ class hoh_test_cold_search extends hoh_test_target_cold;
   longint answer_cycle = -1;
   logic [31:0] pending_map_at_answer;
   int unsigned answered = 0;
-
-  int unsigned confirming = 1;
 
   function new(hoh_env env);
     super.new(env);
@@ -556,12 +554,7 @@ class hoh_test_cold_search extends hoh_test_target_cold;
     int unsigned result;
     int unsigned reason;
     hoh_truth_cell planted;
-    if (answered > 0) begin
-      env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CAR_STATUS), status);
-      confirming = (status >> HOH_CAR_STATUS_CONFIRMING_SHIFT) & HOH_CAR_STATUS_CONFIRMING_MASK;
-      return;
-    end
-    if (held_entry < 0) return;
+    if (answered > 0 || held_entry < 0) return;
     if (answer_cycle < 0) begin
       env.bus.read_ok(env.firmware.carrier_reg(0, HOH_CAR_STATUS), status);
       if (half_frames(status) < held_half_frames) answer_cycle = env.pins.cb.cycle + answer_margin;
@@ -584,8 +577,10 @@ class hoh_test_cold_search extends hoh_test_target_cold;
     end
   endtask
 
+  // Confirmations of side peaks and noise go on for the whole run, so none is waited for. The
+  // acquisition check is a deadline, which the first right record meets.
   function bit done();
-    return finished() && answered > 0 && confirming == 0;
+    return finished() && answered > 0;
   endfunction
 
   task serve_search(longint until_cycle);

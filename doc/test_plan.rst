@@ -1237,13 +1237,15 @@ search cycle, and 1 ms later, so that its list's peak of the cell meets the
 entry while it is PENDING. At that answer ``CELL_PENDING_MAP`` must hold one
 entry of carrier 0, and at the end exactly one entry holds the planted
 identity. The answer still comes within 25 ms when PENDING comes before the
-second peak list, as on seed 1. The run ends once the trial is judged, the
-noise run has lasted 20 ms and carrier 0 has no confirmation left, or at the
-end of its waveform. On seed 1 it passes at the end of the waveform
-(10,220,196 cycles, 2,043 CPU seconds), because ``CAR_STATUS`` showed a
-confirmation on carrier 0 at every read after the answer. PENDING came at
-16.16 ms, the answer at 21.09 ms with four confirmations started, the trial
-was right in a record at 22.16 ms (0.375 sample), and no false cell came.
+second peak list, as on seed 1. The run ends at the trial's first right
+record once the noise run has lasted 20 ms, or at the end of its waveform.
+It used to wait also until carrier 0 had no confirmation left, but
+``CAR_STATUS`` showed one at every read after the answer, so it ran out its
+waveform (10,220,196 cycles, 2,043 CPU seconds), with the trial right in a
+record at 22.16 ms (0.375 sample). On seed 1 it now ends in cycle 7,340,048
+(1,303 CPU seconds on the loaded machine). PENDING came at 16.16 ms, the
+answer at 21.09 ms with four confirmations started, the trial was right in
+the cell's first record at 21.66 ms (0.125 sample), and no false cell came.
 Every record is checked for its lock state, but the run does not wait for
 ``LOCKED``: at 0 dB the record SINR lies about the reset ``LOCK_SINR`` of
 0 dB, and in a first version of the run that waited for two ``LOCKED``
@@ -1478,9 +1480,9 @@ loaded run costs about 1.4 times the CPU of a full run per cycle.
      - Figure
    * - ``top_cold_search``
      - cold search, 1.4 MHz
-     - 10,220,196
-     - 1,899
-     - full run
+     - 7,340,048
+     - 1,303
+     - one run, loaded
    * - ``top_target_timing``
      - seeded, 20 MHz
      - 5,221,187
@@ -1639,18 +1641,12 @@ Each keeps its make target ``test-<name>`` and runs in ``make measure``.
      - none, for its length
 
 Since that run the scanner's runs of ``make test`` went from 17 runs of
-48.0 million cycles (10,128 CPU seconds) to 15 runs of 40.0 million cycles,
-about 8,060 CPU seconds at the cost per cycle of the full run (the loaded
-figures above divided by 1.4). That is still above the 5,000 CPU seconds
-that the scanner's share of the 150 CPU-minutes allows. The receiver runs
-are handled apart. What remains for the scanner:
+48.0 million cycles (10,128 CPU seconds) to 15 runs of 37.1 million cycles,
+about 7,570 CPU seconds when each changed run is given the CPU per cycle
+that it had in the full run. That is still above the 5,000 CPU seconds that
+the scanner's share of the 150 CPU-minutes allows. The receiver runs are
+handled apart. What remains for the scanner:
 
-- ``top_cold_search`` waits after the answer until ``CAR_STATUS`` shows no
-  confirmation on carrier 0, which side peaks and noise never allow, so it
-  runs out its waveform. Stopping at the trial's first right record, once
-  the noise has run 20 ms, would end it near 22.2 ms (about 7.5 million
-  cycles). The change was tried, but its run did not end within the
-  simulator's wall-clock limit on the loaded machine.
 - ``test-top_target_pair`` could stand for ``top_target_timing`` and
   ``top_target_freq`` (Targets above).
 - ``top_irq`` needs the first frame wrap and ``top_wrap_pps`` the records of

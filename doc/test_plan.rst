@@ -1373,7 +1373,7 @@ does not pass.
      - Slots missing on the other carrier, measured records after the
        restart
    * - ``test-top_pending_delay``, ``test-top_seeded_track``,
-       ``test-top_target_false_cells``, ``test-top_sectors_1m4``,
+       ``test-top_sectors_1m4``,
        ``test-top_smoke_1m4``, ``test-top_target_acquisition``,
        ``test-top_backpressure``, ``test-top_dma_error``,
        ``test-top_ring_full``, ``test-top_snapshot``,

@@ -26,7 +26,6 @@ endef
 # The trial pair and the noise pair run in make measure, in measure-target_cold.
 TARGET_TESTS := top_target_timing top_target_freq top_cold_search
 TESTS += $(TARGET_TESTS)
-MEASURES += test-top_target_false_cells
 
 $(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=3 +spread1=3.3))
 $(eval $(call target_run,test,top_target_freq,top_target_freq,2,6000000,3,+after_lock=3 +offset0=563 +offset1=-563))

@@ -123,6 +123,12 @@ test:
 MEASURE_JOBS ?= $(JOBS)
 MEASURE_TIMEOUT ?= 36000
 
+# MEASURE_CHECKERS=off leaves the design's bound checkers out of the scanner runs of the target
+# sets, which then run about three times faster (doc/test_plan.rst, Simulator speed). The
+# testbench's own checks and the scoreboard stay.
+MEASURE_CHECKERS ?= on
+SCANNER_RUN_LIST = $(if $(filter off,$(MEASURE_CHECKERS)),dv/tb/tb_scanner_unchecked.f,dv/tb/tb_scanner.f)
+
 measure:
 	@mkdir -p $(SIM_DIR)
 	-@$(MAKE) --no-print-directory -k -j$(MEASURE_JOBS) SIM_TIMEOUT=$(MEASURE_TIMEOUT) $(MEASURES)

@@ -17,7 +17,7 @@ $(TARGETS)/$(2)/truth.txt: $(TARGETS_INPUTS)
 
 $(1)-$(2): $(TARGETS)/$(2)/truth.txt
 	@test $$< -nt $(SIM_DIR)/$(2)/started || date +%s > $(SIM_DIR)/$(2)/started
-	$$(call sim_run,$(2),tb_scanner,dv/tb/tb_scanner.f,$(4),+test=$(3) +run=$(TARGETS)/$(2) +seed=$(4) +max_cycles=$(5) +frames=$(6) $(7))
+	$$(call sim_run,$(2),tb_scanner,$$(SCANNER_RUN_LIST),$(4),+test=$(3) +run=$(TARGETS)/$(2) +seed=$(4) +max_cycles=$(5) +frames=$(6) $(7))
 endef
 
 # Per landing: the first records after lock of the measured scenarios, and one cold-search run

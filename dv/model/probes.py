@@ -269,7 +269,7 @@ def main():
             print(f"three time-aligned sectors of N1 = 55, 1.4 MHz, 10 dB, seed {seed}, {name} PSS channel: "
                   f"(N1, position, confidence) {decoded[joint]}")
     for bandwidth in ("1.4", "3", "5", "10", "15", "20"):
-        for snr_db in (0.0, 10.0, 25.0):
+        for snr_db in (0.0, 5.0, 10.0, 15.0, 20.0, 25.0):
             bias = level_bias(bandwidth, snr_db)
             print(f"mean level less planted, {bandwidth} MHz, single path, {snr_db} dB: "
                   + ", ".join(f"{field} {value:+.2f} dB" for field, value in bias.items()))

@@ -1253,33 +1253,68 @@ test-top_smoke_1m4`` at 30 dB.
        lock each
      - 5,221,187
      - the current design
-   * - ``test-top_target_acquisition``, seed 1
-     - two of two trials correct, in records at 16.66 ms (carrier 0) and
-       21.31 ms (carrier 1)
-     - 7,220,006
-     - with eight CP symbols and ridge peaks confirmed last
-   * - ``measure-target_cold_2``
-     - trial correct in a record at 20.11 ms (0.035 sample), no false cell
-       on the noise carrier
-     - 6,820,003
-     - as above
-   * - ``measure-target_cold_3``
-     - trial missed (cell 81 at +1.53 subcarriers, no PENDING and no record
-       within 25 ms), no false cell on the noise carrier
-     - 8,476,130
-     - as above
    * - ``measure-target_cold_1``
      - carrier 0's trial of the seed-1 pair correct in a record at 18.66 ms
        (0.094 sample), no false cell on the noise carrier. The run was made
        with the same plusargs and ``+good_wanted=1``.
      - 6,780,007
-     - the current design, on which the seed-1 pair misses carrier 0's
-       trial
+     - an earlier design
 
-Four trials of eight therefore give three correct, and two noise runs of
-eight give no false cell. The frequency runs, ``test-top_target_false_cells``,
-``measure-target_cold_4`` to ``_7`` and the spread sweep of ``make measure``
-have not completed on any design yet.
+``make measure-target_cold MEASURE_CHECKERS=off`` ran the whole set on the
+current design, two runs at a time, in 2,526 CPU seconds (251 to 377 a run,
+waveforms and models not counted). It gives 6 of 8 trials right within
+25 ms, which misses the target, and no false cell in 8 noise runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Run
+     - Figure
+     - Cycles
+   * - ``test-top_target_acquisition``, seed 1
+     - both trials right, in records at 16.66 ms (carrier 0, 0.129 sample)
+       and 21.31 ms (carrier 1, 0.059 sample)
+     - 7,220,006
+   * - ``test-top_target_false_cells``, seed 1
+     - no cell confirmed on either noise carrier
+     - 6,780,006
+   * - ``measure-target_cold_2``
+     - right at 20.11 ms (0.035 sample), no false cell
+     - 6,820,003
+   * - ``measure-target_cold_3``
+     - missed: four confirmations rejected and no PENDING entry within
+       25 ms (cell 81 at +1.53 subcarriers), no false cell
+     - 8,476,130
+   * - ``measure-target_cold_4``
+     - right at 19.28 ms (0.070 sample), no false cell. The run fails on
+       the power, noise and SINR of the cell's first record against the
+       model (``target_cold_4``).
+     - 6,780,006
+   * - ``measure-target_cold_5``
+     - right at 17.56 ms (0.332 sample), no false cell
+     - 6,780,006
+   * - ``measure-target_cold_6``
+     - missed: the wrong identity 218 (extended-prefix TDD) PENDING at
+       19.69 ms and tracked with 11 records, none of cell 314 (+1.41
+       subcarriers), no false cell
+     - 8,476,150
+   * - ``measure-target_cold_7``
+     - right at 21.20 ms (0.301 sample), no false cell
+     - 6,999,879 to PENDING, 7,180,005 in all
+
+Both misses have one cause, found with the reference model's search and
+confirmation stages on the runs' waveforms. The best peak of each list is
+the cell's delay-Doppler alias, 27 (seed 3) or 10 (seed 6) search positions
+from the cell's own peak, with a frequency hypothesis two subcarriers off,
+which the SSS test rejects. The cell's own peak, second in the list, lies
+within N samples of the entry that the alias has just taken, so the peak walk
+passes it over as a ridge peak, and the second confirmation allowed by the
+reset ``CONFIRM_MAX`` goes to a noise peak (control manual, Peak lists). The
+model's SSS stage decodes the planted identity from the passed-over peak with
+confidence 1,106 (seed 3) and 1,582 (seed 6). In the model's lists of
+carrier 0 of seed 1 and of seeds 2, 4, 5 and 7 the cell's own peak is the
+best.
 
 .. list-table::
    :header-rows: 1
@@ -1318,7 +1353,11 @@ requirement and whether it is met. A make fragment adds a run by appending
 ``build/sim/NAME`` and its start time (seconds since the epoch) in
 ``build/sim/NAME/started``, as the runs of ``dv/unit/toptest2/test.mk`` do. A
 test prints a figure with ``hoh_figure``. ``make measure`` fails when a run
-does not pass.
+does not pass. With ``MEASURE_CHECKERS=off`` the target runs
+(``dv/unit/targets/test.mk``) compile the scanner without the design's bound
+checkers (``dv/tb/tb_scanner_unchecked.f``), which takes about two thirds off
+their CPU time (Simulator speed). The testbench's checks and the scoreboard
+still run, and a figure measured this way says so.
 
 .. list-table::
    :header-rows: 1

@@ -65,7 +65,7 @@ sums of the tracking-loop manual. What works at the top level:
   occurrence to the other carrier is owed the next grant, with the waits bounded by a checker
   (`ctrl_confirm_carriers`, `ctrl_confirm_owed`, `ctrl_cp_symbols`); the seed-1 acquisition
   pair, which had failed on one carrier when both confirmed at once, gives both trials right
-  by 21.4 ms at eight CP symbols and the threshold of 0x2000 (`make test-top_target_acquisition`);
+  by 21.31 ms at eight CP symbols and the reset threshold of 0x1D80 (`make test-top_target_acquisition`);
 - the search sums two half-frames a cycle at reset with a detection threshold of 0x1D80, set
   from the noise-only maxima of the reference model, and the peak list holds 24 candidates,
   drops a same-root peak within 128 positions of one more than four times larger, and hands
@@ -161,7 +161,8 @@ Outside CI, `make measure` runs the long top-level runs and seed sets listed in 
 (two frames of tracking at every bandwidth, full load, cells found by search, the receiver's
 EVM sweep, the target sets, and the basic top-level tests over their whole waveform as
 `test-top_smoke_1m4_full` and four more, and the tests whose case `make test` shows in a shared run
-or leaves out for its length) and prints each figure beside its requirement. `make synth` synthesizes every
+or leaves out for its length) and prints each figure beside its requirement. With `MEASURE_CHECKERS=off`
+the target runs leave the design's bound checkers out and take about a third of the CPU time. `make synth` synthesizes every
 shipped build at the slow ASAP7 corner and prints figures by unit, and
 `make synth-unit UNIT=<module>` synthesizes one unit. `make pnr` lays out the units one at a
 time from one configuration (`syn/config.mk`, with the unit as `UNIT`), because each build has
@@ -202,8 +203,9 @@ ran on where the design changed after them.
 | frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the design at the start of the last round of changes; the short run on the current design gives 0.1523 sample over 3 records | at most 1/4 sample | `make measure-target_multipath`, `make test-top_target_timing` |
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 3 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
 | frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00014 at -2.2 (1.4 MHz), 3 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
-| acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 16.66 ms (carrier 0, frame timing error 0.129 sample) and 21.31 ms (carrier 1, 0.059 sample), against 17.16 and 16.31 ms with four CP symbols and the previous walk order; seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
-| false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
+| acquisition at 1.4 MHz and 0 dB | 6 of 8 trials right within 25 ms on the current design, run without the bound checkers: the seed-1 pair in records at 16.66 and 21.31 ms (frame timing error 0.129 and 0.059 sample), seeds 2, 4, 5 and 7 at 20.11, 19.28, 17.56 and 21.20 ms (0.035, 0.070, 0.332 and 0.301 sample); seeds 3 and 6 missed, because the peak walk passed the cell's own peak over behind its delay-Doppler alias, and seed 6 tracked the wrong identity 218 (known issues) | 7 of 8 within 25 ms | `make measure-target_cold MEASURE_CHECKERS=off` |
+| false cells, noise only, 20 ms | no cell confirmed in 8 runs on the current design, run without the bound checkers | at most one over eight runs | `make measure-target_cold MEASURE_CHECKERS=off` |
+| mean `rs_power`, noise and SINR over 20 records less the planted values, one path, 0 to 25 dB, every bandwidth | at most 0.33 dB in the reference model (SINR +0.33 dB at 3 MHz and 0 dB, noise -0.32 dB at 1.4 MHz and 0 dB); the design is compared with the model record by record (1 dB on power, 1.5 dB on noise and SINR), and no design run gives the mean | within 1 dB | `python3 dv/model/probes.py`, model only |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread`, `make test-top_load_reset` |
 | search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.096 (20 MHz, behind the band stage) against the reset `DETECT_THRESHOLD` of 0x1D80 (0.115); smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.212 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 24 of 24 at 20 MHz FDD, 22 of 24 at 20 MHz TDD with 16 dB backoff; two sites 3 dB apart at 20 MHz 20 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
@@ -252,7 +254,8 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 
 | issue | reason |
 |---|---|
-| Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
+| Acquisition target missed | 6 of 8 trials are right within 25 ms. On seeds 3 and 6 the best peak of each list is the cell's delay-Doppler alias, two subcarriers off, and the cell's own peak next to it is passed over as a ridge peak of the entry just taken, so the second confirmation goes to a noise peak; on seed 6 a later confirmation tracked the wrong identity 218 (`target_cold`). The first record of seed 4's cell differs from the model at 0 dB SINR (`target_cold_4`) |
+| Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back, and the frequency and spread runs of `make measure` have not all been made on the current design (test plan, Targets); the level target is given by the reference model only |
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
 | Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not; no wrong identity and no second entry were seen; the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since fixed in the frame loaded into the loops (`ctrl_load_frame_tdd`), after which `top_aligned_1m4` at the reset two half-frames (13.9 million cycles) has every record's frame, slot and latency exact and one sector record 1.8 dB above the model's power; `top_aligned_20m` ran at four half-frames and has not been repeated; both ran before ridge peaks of a held cell were confirmed last, and both are too long for `make test` |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |

@@ -259,7 +259,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
 | Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not; no wrong identity and no second entry were seen; the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since fixed in the frame loaded into the loops (`ctrl_load_frame_tdd`), after which `top_aligned_1m4` at the reset two half-frames (13.9 million cycles) has every record's frame, slot and latency exact and one sector record 1.8 dB above the model's power; `top_aligned_20m` ran at four half-frames and has not been repeated; both ran before ridge peaks of a held cell were confirmed last, and both are too long for `make test` |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
-| Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
+| Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, because a run to two frames after every cell tracks is at least 40 ms of full load. With the band stage the model lists three of the four searched cells over two half-frames at the reset threshold (0.108 for the fourth against 0.115), and at eight half-frames the reset threshold lies below the noise (`top_load_aligned_search`, `top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
 | Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control and two small units are laid out clean, the equalizer and the FFT do not route and the SSS detector, search and channel estimator have not been laid out (the `pnr_` lines), and no gate-level run was made |

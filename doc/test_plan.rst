@@ -1238,16 +1238,28 @@ test-top_smoke_1m4`` at 30 dB.
      - 0.0031 sample over 60 records after lock (0.0033 and 0.0029 for the
        two cells)
      - 8,601,191
-     - an earlier design, before the later first-path and loop changes
+     - the current design without the bound checkers, and with the same
+       figure an earlier design, before the later first-path and loop
+       changes
    * - ``measure-target_multipath``, seed 2
      - 0.0782 sample over 60 records after lock (0.1077 and 0.0251)
      - 9,541,189
+     - as above
+   * - ``measure-target_freq_ends``, seed 2
+     - 0.00003 subcarrier at +2.2 (20 MHz) and 0.00046 at -2.2 (1.4 MHz),
+       30 records after lock each
+     - 8,581,191
+     - the current design without the bound checkers
+   * - ``measure-target_freq_half``, seed 4
+     - 0.00005 subcarrier at +1.5 (20 MHz) and 0.00018 at -0.5 (1.4 MHz),
+       30 records after lock each
+     - 8,781,135
      - as above
    * - ``test-top_target_timing``, seed 2
      - 0.0039 sample single path, 0.1511 sample three paths, 6 records after
        lock each
      - 5,741,190
-     - as above
+     - an earlier design
    * - ``test-top_target_timing``, seed 2
      - 0.0039 sample single path, 0.1523 sample three paths, 3 records after
        lock each

@@ -1250,6 +1250,13 @@ test-top_smoke_1m4`` at 30 dB.
        30 records after lock each
      - 8,581,191
      - the current design without the bound checkers
+   * - ``measure-target_freq_swapped``, seed 3
+     - 0.00016 subcarrier at -2.2 (20 MHz) and 0.00072 at +2.2 (1.4 MHz),
+       30 records after lock each. The run fails on two records whose
+       ``last_index`` is one sample from the model's
+       (``target_freq_swapped``).
+     - 8,561,073
+     - as above
    * - ``measure-target_freq_half``, seed 4
      - 0.00005 subcarrier at +1.5 (20 MHz) and 0.00018 at -0.5 (1.4 MHz),
        30 records after lock each

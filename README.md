@@ -202,7 +202,7 @@ ran on where the design changed after them.
 |---|---|---|---|
 | frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the current design run without the bound checkers | at most 1/4 sample | `make measure-target_multipath MEASURE_CHECKERS=off` |
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock (0.0033 and 0.0029), seed 2, on the current design run without the bound checkers | at most 1/16 sample | `make measure-target_timing MEASURE_CHECKERS=off` |
-| frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00046 at -2.2 (1.4 MHz), 0.00005 at +1.5 (20 MHz) and 0.00018 at -0.5 (1.4 MHz), 30 records after lock each, seeds 2 and 4, on the current design run without the bound checkers | at most 0.01 subcarrier | `make measure-target_freq_ends MEASURE_CHECKERS=off`, `make measure-target_freq_half MEASURE_CHECKERS=off` |
+| frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | at 20 MHz 0.00003 subcarrier at +2.2, 0.00016 at -2.2 and 0.00005 at +1.5, at 1.4 MHz 0.00046 at -2.2, 0.00072 at +2.2 and 0.00018 at -0.5, 30 records after lock each, seeds 2 to 4, on the current design run without the bound checkers; the run with the ends swapped fails on two `last_index` values one sample from the model's (known issues) | at most 0.01 subcarrier | `make measure-target_freq_ends MEASURE_CHECKERS=off`, `-target_freq_swapped`, `-target_freq_half` |
 | acquisition at 1.4 MHz and 0 dB | 6 of 8 trials right within 25 ms on the current design, run without the bound checkers: the seed-1 pair in records at 16.66 and 21.31 ms (frame timing error 0.129 and 0.059 sample), seeds 2, 4, 5 and 7 at 20.11, 19.28, 17.56 and 21.20 ms (0.035, 0.070, 0.332 and 0.301 sample); seeds 3 and 6 missed, because the peak walk passed the cell's own peak over behind its delay-Doppler alias, and seed 6 tracked the wrong identity 218 (known issues) | 7 of 8 within 25 ms | `make measure-target_cold MEASURE_CHECKERS=off` |
 | false cells, noise only, 20 ms | no cell confirmed in 8 runs on the current design, run without the bound checkers | at most one over eight runs | `make measure-target_cold MEASURE_CHECKERS=off` |
 | mean `rs_power`, noise and SINR over 20 records less the planted values, one path, 0 to 25 dB, every bandwidth | at most 0.33 dB in the reference model (SINR +0.33 dB at 3 MHz and 0 dB, noise -0.32 dB at 1.4 MHz and 0 dB); the design is compared with the model record by record (1 dB on power, 1.5 dB on noise and SINR), and no design run gives the mean | within 1 dB | `python3 dv/model/probes.py`, model only |

@@ -1262,6 +1262,22 @@ test-top_smoke_1m4`` at 30 dB.
        30 records after lock each
      - 8,781,135
      - as above
+   * - ``measure-target_spread_short``, seed 3
+     - three paths, s = 2.5: 0.0965 sample over 10 records after lock. The
+       cell with s = 1.7 reaches no lock in its 37 records, in the design
+       and the model, so the run fails (``target_spread_short``).
+     - 6,549,510
+     - the current design without the bound checkers
+   * - ``measure-target_spread_middle``, seed 4
+     - three paths, s = 4.1 and 4.9: 0.0210 and 0.0668 sample over 10
+       records after lock each
+     - 5,101,087
+     - as above
+   * - ``measure-target_spread_long``, seed 5
+     - three paths, s = 5.7 and 6.5: 0.0426 and 0.0118 sample over 10
+       records after lock each
+     - 5,141,121
+     - as above
    * - ``test-top_target_timing``, seed 2
      - 0.0039 sample single path, 0.1511 sample three paths, 6 records after
        lock each
@@ -1474,6 +1490,11 @@ to 25 times faster (47,000 cycles per second for ``top_seeded_track``), which
 gives about 20 minutes for the longest run and about half an hour for the set
 on 8 cores. These are estimates from the cycle counts, not a measured run
 time.
+
+The target runs (Targets) were made with ``MEASURE_CHECKERS=off``, two at a
+time on a machine shared with about 20 other jobs. They simulated 20,000 to
+31,000 cycles per CPU second, 5.1 to 9.5 million cycles in 187 to 377 CPU
+seconds a run, and the 16 runs took 4,775 CPU seconds.
 
 Cost of make test
 -----------------

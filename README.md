@@ -202,6 +202,7 @@ ran on where the design changed after them.
 |---|---|---|---|
 | frame timing RMS, 20 MHz, three paths at 0, 3.3 and 9.9 samples (-3, 0, -6 dB), 10 dB | 0.0782 sample over 60 records after lock (0.1077 and 0.0251 on the two cells), seed 2, on the current design run without the bound checkers | at most 1/4 sample | `make measure-target_multipath MEASURE_CHECKERS=off` |
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock (0.0033 and 0.0029), seed 2, on the current design run without the bound checkers | at most 1/16 sample | `make measure-target_timing MEASURE_CHECKERS=off` |
+| frame timing RMS, 20 MHz, three paths, 10 dB, spacing s of 1.7 to 6.5 samples | 0.0965 sample at s = 2.5, 0.0210 at 4.1, 0.0668 at 4.9, 0.0426 at 5.7 and 0.0118 at 6.5, 10 records after lock each; at 1.7 the cell reaches no lock in two frames, in the model as well; on the current design run without the bound checkers | none, reported | `make measure-target_spread_short MEASURE_CHECKERS=off`, `-target_spread_middle`, `-target_spread_long` |
 | frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | at 20 MHz 0.00003 subcarrier at +2.2, 0.00016 at -2.2 and 0.00005 at +1.5, at 1.4 MHz 0.00046 at -2.2, 0.00072 at +2.2 and 0.00018 at -0.5, 30 records after lock each, seeds 2 to 4, on the current design run without the bound checkers; the run with the ends swapped fails on two `last_index` values one sample from the model's (known issues) | at most 0.01 subcarrier | `make measure-target_freq_ends MEASURE_CHECKERS=off`, `-target_freq_swapped`, `-target_freq_half` |
 | acquisition at 1.4 MHz and 0 dB | 6 of 8 trials right within 25 ms on the current design, run without the bound checkers: the seed-1 pair in records at 16.66 and 21.31 ms (frame timing error 0.129 and 0.059 sample), seeds 2, 4, 5 and 7 at 20.11, 19.28, 17.56 and 21.20 ms (0.035, 0.070, 0.332 and 0.301 sample); seeds 3 and 6 missed, because the peak walk passed the cell's own peak over behind its delay-Doppler alias, and seed 6 tracked the wrong identity 218 (known issues) | 7 of 8 within 25 ms | `make measure-target_cold MEASURE_CHECKERS=off` |
 | false cells, noise only, 20 ms | no cell confirmed in 8 runs on the current design, run without the bound checkers | at most one over eight runs | `make measure-target_cold MEASURE_CHECKERS=off` |
@@ -255,7 +256,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | issue | reason |
 |---|---|
 | Acquisition target missed | 6 of 8 trials are right within 25 ms. On seeds 3 and 6 the best peak of each list is the cell's delay-Doppler alias, two subcarriers off, and the cell's own peak next to it is passed over as a ridge peak of the entry just taken, so the second confirmation goes to a noise peak; on seed 6 a later confirmation tracked the wrong identity 218 (`target_cold`). The first record of seed 4's cell differs from the model at 0 dB SINR (`target_cold_4`) |
-| Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back, and the frequency and spread runs of `make measure` have not all been made on the current design (test plan, Targets); the level target is given by the reference model only |
+| Target runs against the model | every target set of `make measure` ran on the current design without the bound checkers (`MEASURE_CHECKERS=off`), not with them; the frequency run with the offsets swapped meets its target but gives two `last_index` values one sample from the model's where the frame start lies within 1/256 of a whole sample (`target_freq_swapped`), and the closest spacing of the spread sweep (1.7 samples) reaches no lock in two frames in the design or the model (`target_spread_short`); the level target is given by the reference model only |
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
 | Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not; no wrong identity and no second entry were seen; the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since fixed in the frame loaded into the loops (`ctrl_load_frame_tdd`), after which `top_aligned_1m4` at the reset two half-frames (13.9 million cycles) has every record's frame, slot and latency exact and one sector record 1.8 dB above the model's power; `top_aligned_20m` ran at four half-frames and has not been repeated; both ran before ridge peaks of a held cell were confirmed last, and both are too long for `make test` |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |

@@ -207,7 +207,7 @@ ran on where the design changed after them.
 | acquisition at 1.4 MHz and 0 dB | 6 of 8 trials right within 25 ms on the current design, run without the bound checkers: the seed-1 pair in records at 16.66 and 21.31 ms (frame timing error 0.129 and 0.059 sample), seeds 2, 4, 5 and 7 at 20.11, 19.28, 17.56 and 21.20 ms (0.035, 0.070, 0.332 and 0.301 sample); seeds 3 and 6 missed, because the peak walk passed the cell's own peak over behind its delay-Doppler alias, and seed 6 tracked the wrong identity 218 (known issues) | 7 of 8 within 25 ms | `make measure-target_cold MEASURE_CHECKERS=off` |
 | false cells, noise only, 20 ms | no cell confirmed in 8 runs on the current design, run without the bound checkers | at most one over eight runs | `make measure-target_cold MEASURE_CHECKERS=off` |
 | mean `rs_power`, noise and SINR over 20 records less the planted values, one path, 0 to 25 dB, every bandwidth | at most 0.33 dB in the reference model (SINR +0.33 dB at 3 MHz and 0 dB, noise -0.32 dB at 1.4 MHz and 0 dB); the design is compared with the model record by record (1 dB on power, 1.5 dB on noise and SINR), and no design run gives the mean | within 1 dB | `python3 dv/model/probes.py`, model only |
-| full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
+| full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues); on an earlier design, not rerun on the current one, and the full-load runs with search not made | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread`, `make test-top_load_reset` |
 | search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.096 (20 MHz, behind the band stage) against the reset `DETECT_THRESHOLD` of 0x1D80 (0.115); smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.212 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 24 of 24 at 20 MHz FDD, 22 of 24 at 20 MHz TDD with 16 dB backoff; two sites 3 dB apart at 20 MHz 20 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
 | FFT SQNR against NumPy, full-scale random input | 77.6 to 84.4 dB at 128 to 2048 points, 72.1 dB at 1536, forward and inverse | at least 65 dB | `make test-fft_sqnr` |

@@ -1306,48 +1306,118 @@ test-top_smoke_1m4`` at 30 dB.
      - 0.0031 sample over 60 records after lock (0.0033 and 0.0029 for the
        two cells)
      - 8,601,191
-     - an earlier design, before the later first-path and loop changes
+     - the current design without the bound checkers, and with the same
+       figure an earlier design, before the later first-path and loop
+       changes
    * - ``measure-target_multipath``, seed 2
      - 0.0782 sample over 60 records after lock (0.1077 and 0.0251)
      - 9,541,189
+     - as above
+   * - ``measure-target_freq_ends``, seed 2
+     - 0.00003 subcarrier at +2.2 (20 MHz) and 0.00046 at -2.2 (1.4 MHz),
+       30 records after lock each
+     - 8,581,191
+     - the current design without the bound checkers
+   * - ``measure-target_freq_swapped``, seed 3
+     - 0.00016 subcarrier at -2.2 (20 MHz) and 0.00072 at +2.2 (1.4 MHz),
+       30 records after lock each. The run fails on two records whose
+       ``last_index`` is one sample from the model's
+       (``target_freq_swapped``).
+     - 8,561,073
+     - as above
+   * - ``measure-target_freq_half``, seed 4
+     - 0.00005 subcarrier at +1.5 (20 MHz) and 0.00018 at -0.5 (1.4 MHz),
+       30 records after lock each
+     - 8,781,135
+     - as above
+   * - ``measure-target_spread_short``, seed 3
+     - three paths, s = 2.5: 0.0965 sample over 10 records after lock. The
+       cell with s = 1.7 reaches no lock in its 37 records, in the design
+       and the model, so the run fails (``target_spread_short``).
+     - 6,549,510
+     - the current design without the bound checkers
+   * - ``measure-target_spread_middle``, seed 4
+     - three paths, s = 4.1 and 4.9: 0.0210 and 0.0668 sample over 10
+       records after lock each
+     - 5,101,087
+     - as above
+   * - ``measure-target_spread_long``, seed 5
+     - three paths, s = 5.7 and 6.5: 0.0426 and 0.0118 sample over 10
+       records after lock each
+     - 5,141,121
      - as above
    * - ``test-top_target_timing``, seed 2
      - 0.0039 sample single path, 0.1511 sample three paths, 6 records after
        lock each
      - 5,741,190
-     - as above
+     - an earlier design
    * - ``test-top_target_timing``, seed 2
      - 0.0039 sample single path, 0.1523 sample three paths, 3 records after
        lock each
      - 5,221,187
      - the current design
-   * - ``test-top_target_acquisition``, seed 1
-     - two of two trials correct, in records at 16.66 ms (carrier 0) and
-       21.31 ms (carrier 1)
-     - 7,220,006
-     - with eight CP symbols and ridge peaks confirmed last
-   * - ``measure-target_cold_2``
-     - trial correct in a record at 20.11 ms (0.035 sample), no false cell
-       on the noise carrier
-     - 6,820,003
-     - as above
-   * - ``measure-target_cold_3``
-     - trial missed (cell 81 at +1.53 subcarriers, no PENDING and no record
-       within 25 ms), no false cell on the noise carrier
-     - 8,476,130
-     - as above
    * - ``measure-target_cold_1``
      - carrier 0's trial of the seed-1 pair correct in a record at 18.66 ms
        (0.094 sample), no false cell on the noise carrier. The run was made
        with the same plusargs and ``+good_wanted=1``.
      - 6,780,007
-     - the current design, on which the seed-1 pair misses carrier 0's
-       trial
+     - an earlier design
 
-Four trials of eight therefore give three correct, and two noise runs of
-eight give no false cell. The frequency runs, ``test-top_target_false_cells``,
-``measure-target_cold_4`` to ``_7`` and the spread sweep of ``make measure``
-have not completed on any design yet.
+``make measure-target_cold MEASURE_CHECKERS=off`` ran the whole set on the
+current design, two runs at a time, in 2,526 CPU seconds (251 to 377 a run,
+waveforms and models not counted). It gives 6 of 8 trials right within
+25 ms, which misses the target, and no false cell in 8 noise runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Run
+     - Figure
+     - Cycles
+   * - ``test-top_target_acquisition``, seed 1
+     - both trials right, in records at 16.66 ms (carrier 0, 0.129 sample)
+       and 21.31 ms (carrier 1, 0.059 sample)
+     - 7,220,006
+   * - ``test-top_target_false_cells``, seed 1
+     - no cell confirmed on either noise carrier
+     - 6,780,006
+   * - ``measure-target_cold_2``
+     - right at 20.11 ms (0.035 sample), no false cell
+     - 6,820,003
+   * - ``measure-target_cold_3``
+     - missed: four confirmations rejected and no PENDING entry within
+       25 ms (cell 81 at +1.53 subcarriers), no false cell
+     - 8,476,130
+   * - ``measure-target_cold_4``
+     - right at 19.28 ms (0.070 sample), no false cell. The run fails on
+       the power, noise and SINR of the cell's first record against the
+       model (``target_cold_4``).
+     - 6,780,006
+   * - ``measure-target_cold_5``
+     - right at 17.56 ms (0.332 sample), no false cell
+     - 6,780,006
+   * - ``measure-target_cold_6``
+     - missed: the wrong identity 218 (extended-prefix TDD) PENDING at
+       19.69 ms and tracked with 11 records, none of cell 314 (+1.41
+       subcarriers), no false cell
+     - 8,476,150
+   * - ``measure-target_cold_7``
+     - right at 21.20 ms (0.301 sample), no false cell
+     - 6,999,879 to PENDING, 7,180,005 in all
+
+Both misses have one cause, found with the reference model's search and
+confirmation stages on the runs' waveforms. The best peak of each list is
+the cell's delay-Doppler alias, 27 (seed 3) or 10 (seed 6) search positions
+from the cell's own peak, with a frequency hypothesis two subcarriers off,
+which the SSS test rejects. The cell's own peak, second in the list, lies
+within N samples of the entry that the alias has just taken, so the peak walk
+passes it over as a ridge peak, and the second confirmation allowed by the
+reset ``CONFIRM_MAX`` goes to a noise peak (control manual, Peak lists). The
+model's SSS stage decodes the planted identity from the passed-over peak with
+confidence 1,106 (seed 3) and 1,582 (seed 6). In the model's lists of
+carrier 0 of seed 1 and of seeds 2, 4, 5 and 7 the cell's own peak is the
+best.
 
 .. list-table::
    :header-rows: 1
@@ -1386,7 +1456,11 @@ requirement and whether it is met. A make fragment adds a run by appending
 ``build/sim/NAME`` and its start time (seconds since the epoch) in
 ``build/sim/NAME/started``, as the runs of ``dv/unit/toptest2/test.mk`` do. A
 test prints a figure with ``hoh_figure``. ``make measure`` fails when a run
-does not pass.
+does not pass. With ``MEASURE_CHECKERS=off`` the target runs
+(``dv/unit/targets/test.mk``) compile the scanner without the design's bound
+checkers (``dv/tb/tb_scanner_unchecked.f``), which takes about two thirds off
+their CPU time (Simulator speed). The testbench's checks and the scoreboard
+still run, and a figure measured this way says so.
 
 .. list-table::
    :header-rows: 1
@@ -1441,7 +1515,7 @@ does not pass.
      - Slots missing on the other carrier, measured records after the
        restart
    * - ``test-top_pending_delay``, ``test-top_seeded_track``,
-       ``test-top_target_false_cells``, ``test-top_sectors_1m4``,
+       ``test-top_sectors_1m4``,
        ``test-top_smoke_1m4``, ``test-top_target_acquisition``,
        ``test-top_backpressure``, ``test-top_dma_error``,
        ``test-top_ring_full``, ``test-top_snapshot``,
@@ -1484,6 +1558,11 @@ to 25 times faster (47,000 cycles per second for ``top_seeded_track``), which
 gives about 20 minutes for the longest run and about half an hour for the set
 on 8 cores. These are estimates from the cycle counts, not a measured run
 time.
+
+The target runs (Targets) were made with ``MEASURE_CHECKERS=off``, two at a
+time on a machine shared with about 20 other jobs. They simulated 20,000 to
+31,000 cycles per CPU second, 5.1 to 9.5 million cycles in 187 to 377 CPU
+seconds a run, and the 16 runs took 4,775 CPU seconds.
 
 Cost of make test
 -----------------

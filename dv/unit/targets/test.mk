@@ -17,7 +17,7 @@ $(TARGETS)/$(2)/truth.txt: $(TARGETS_INPUTS)
 
 $(1)-$(2): $(TARGETS)/$(2)/truth.txt
 	@test $$< -nt $(SIM_DIR)/$(2)/started || date +%s > $(SIM_DIR)/$(2)/started
-	$$(call sim_run,$(2),tb_scanner,dv/tb/tb_scanner.f,$(4),+test=$(3) +run=$(TARGETS)/$(2) +seed=$(4) +max_cycles=$(5) +frames=$(6) $(7))
+	$$(call sim_run,$(2),tb_scanner,$$(SCANNER_RUN_LIST),$(4),+test=$(3) +run=$(TARGETS)/$(2) +seed=$(4) +max_cycles=$(5) +frames=$(6) $(7))
 endef
 
 # Per landing: the first records after lock of the measured scenarios, and one cold-search run
@@ -26,7 +26,6 @@ endef
 # The trial pair and the noise pair run in make measure, in measure-target_cold.
 TARGET_TESTS := top_target_timing top_target_freq top_cold_search
 TESTS += $(TARGET_TESTS)
-MEASURES += test-top_target_false_cells
 
 $(eval $(call target_run,test,top_target_timing,top_target_timing,2,7000000,3,+after_lock=3 +spread1=3.3))
 $(eval $(call target_run,test,top_target_freq,top_target_freq,2,6000000,3,+after_lock=3 +offset0=563 +offset1=-563))

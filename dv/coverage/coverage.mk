@@ -1,26 +1,25 @@
 # Line and branch coverage of the shipped RTL in Verilator. Unit tests run whole, and each
 # top-level test runs to COVERAGE_STOP_CYCLES and is then stopped without a verdict. The runs keep
 # their own folder, so that the scenarios that Verilator draws never meet those of make test.
-# Benches are built without C++ optimization, because for these runs a build costs more than the
-# run. Within the CPU budget of CI, make coverage runs the shortest scanner and receiver tests
-# only, and make coverage-full adds every unit test and longer top-level runs.
 COVERAGE_DIR ?= $(BUILD)/coverage
 COVERAGE_GOAL ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-COVERAGE_UNIT_TESTS ?=
+
+# Every unit test that reaches shipped RTL. ctrl_ring_settle is left out because it fails in
+# Verilator (dv/known_issues.txt).
+COVERAGE_ALL_UNIT_TESTS = $(filter-out top_% model_% tb_framework_% mutants ctrl_ring_settle,$(TESTS)) \
+  top_smoke top_replica_reset
+COVERAGE_UNIT_TESTS ?= $(COVERAGE_ALL_UNIT_TESTS)
 COVERAGE_TOP_TESTS ?= top_bw_1m4_3m top_rx_evm_qpsk_mrc_1m4
 COVERAGE_STOP_CYCLES ?= 100000
-COVERAGE_UNIT_OPT ?= -O0
-COVERAGE_TOP_OPT ?= -O0
+COVERAGE_DESIGN_OPT ?= -O1
+COVERAGE_BENCH_OPT ?= -O0
 COVERAGE_JOBS ?= $(JOBS)
 
-# Outside CI: every unit test in a simulator, and the top-level benches at -O1, which runs them about seven times
-# as fast for twice the build.
-COVERAGE_FULL_UNIT_TESTS = $(filter-out top_% model_% mutants,$(TESTS)) top_smoke top_replica_reset
-
+# Outside CI: every unit test, and the top-level tests run further.
 coverage-full:
 	$(MAKE) --no-print-directory coverage COVERAGE_DIR=$(BUILD)/coverage_full \
-	  COVERAGE_UNIT_TESTS="$(COVERAGE_FULL_UNIT_TESTS)" COVERAGE_STOP_CYCLES=600000 COVERAGE_TOP_OPT=-O1
+	  COVERAGE_UNIT_TESTS="$(COVERAGE_ALL_UNIT_TESTS)" COVERAGE_STOP_CYCLES=600000
 
 # top-level scenario and model folders of the coverage runs
 COVERAGE_FOLDERS := TOPTEST TOPTEST2 TOPEQ TOPDMA RXTOP
@@ -33,22 +32,35 @@ $(COVERAGE_DIR)/coverage.vlt: $(COVERAGE_EXCLUSIONS)
 	@{ echo '`verilator_config'; echo 'coverage_off -file "*dv/*"'; \
 	  sed -n 's|^\*/|*|; s/^\([^#[:space:]][^[:space:]]*\).*/coverage_off -file "\1"/p' $<; } > $@
 
-# coverage runs of a set of tests at one C++ optimization level, their CPU time added to the file
-# cpu. Arguments: tests, optimization level.
-define coverage_runs
--@/usr/bin/time -a -o $(COVERAGE_DIR)/cpu -f '%U %S' \
-	  $(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) SIMULATOR=verilator COVERAGE=1 \
-	  SIM_DIR=$(COVERAGE_DIR)/sim $(foreach folder,$(COVERAGE_FOLDERS),$(folder)=$(COVERAGE_DIR)/$(folder)) \
-	  VERILATOR_SIM_FLAGS="--coverage-line $(COVERAGE_DIR)/coverage.vlt -MAKEFLAGS OPT_FAST=$(2) -MAKEFLAGS OPT_GLOBAL=$(2) -MAKEFLAGS OPT_SLOW=-O0" \
-	  VERILATOR_JOBS=1 SIM_PLUSARGS=+stop_cycles=$(COVERAGE_STOP_CYCLES) \
-	  $(addprefix test-,$(1)) >> $(COVERAGE_DIR)/runs.log 2>&1
-endef
+# The simulator's run-time library, built once and linked into every bench, which otherwise
+# compiles it again for each (about 25 CPU seconds a bench). It is built with the options of the
+# benches, on a design of one process with a delay, so that its timing part is included.
+COVERAGE_RUNTIME := $(COVERAGE_DIR)/runtime/libverilated.a
+
+$(COVERAGE_RUNTIME):
+	@mkdir -p $(@D)
+	@echo 'module hoh_runtime; initial #1 $$finish; endmodule' > $(@D)/hoh_runtime.sv
+	@/usr/bin/time -a -o $(COVERAGE_DIR)/cpu -f '%U %S' \
+	  verilator --binary --timing --assert --coverage-line -Wno-fatal -j 1 -MAKEFLAGS OPT_GLOBAL=$(COVERAGE_DESIGN_OPT) \
+	  $(@D)/hoh_runtime.sv --top-module hoh_runtime -Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1
+	@$(@D)/obj/sim >> $(@D)/build.log
+	@ar rcs $@ $(@D)/obj/verilated*.o
+
+COVERAGE_BUILD_FLAGS = --coverage-line $(COVERAGE_DIR)/coverage.vlt \
+  -MAKEFLAGS MAKEFILES=$(abspath dv/coverage/verilated_opt.mk) \
+  -MAKEFLAGS COVERAGE_DESIGN_OPT=$(COVERAGE_DESIGN_OPT) -MAKEFLAGS COVERAGE_BENCH_OPT=$(COVERAGE_BENCH_OPT) \
+  -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS VM_GLOBAL_FAST= -MAKEFLAGS VM_GLOBAL_SLOW= \
+  -MAKEFLAGS USER_LDLIBS=$(abspath $(COVERAGE_RUNTIME))
 
 coverage: $(COVERAGE_DIR)/coverage.vlt
-	@rm -f $(COVERAGE_DIR)/sim/*/coverage.dat $(COVERAGE_DIR)/cpu $(COVERAGE_DIR)/runs.log
+	@rm -f $(COVERAGE_DIR)/sim/*/coverage.dat $(COVERAGE_DIR)/cpu $(COVERAGE_DIR)/runs.log $(COVERAGE_RUNTIME)
 	@touch $(COVERAGE_DIR)/cpu
-	$(if $(COVERAGE_UNIT_TESTS),$(call coverage_runs,$(COVERAGE_UNIT_TESTS),$(COVERAGE_UNIT_OPT)))
-	$(if $(COVERAGE_TOP_TESTS),$(call coverage_runs,$(COVERAGE_TOP_TESTS),$(COVERAGE_TOP_OPT)))
+	@$(MAKE) --no-print-directory $(COVERAGE_RUNTIME)
+	-@/usr/bin/time -a -o $(COVERAGE_DIR)/cpu -f '%U %S' \
+	  $(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) SIMULATOR=verilator COVERAGE=1 \
+	  SIM_DIR=$(COVERAGE_DIR)/sim $(foreach folder,$(COVERAGE_FOLDERS),$(folder)=$(COVERAGE_DIR)/$(folder)) \
+	  VERILATOR_SIM_FLAGS="$(COVERAGE_BUILD_FLAGS)" VERILATOR_JOBS=1 SIM_PLUSARGS=+stop_cycles=$(COVERAGE_STOP_CYCLES) \
+	  $(addprefix test-,$(COVERAGE_UNIT_TESTS) $(COVERAGE_TOP_TESTS)) >> $(COVERAGE_DIR)/runs.log 2>&1
 	@printf '%s\n' $(SHIPPED_FILES) > $(COVERAGE_DIR)/shipped.txt
 	$(PYTHON) dv/coverage/report.py --runs $(COVERAGE_DIR)/sim --units $(COVERAGE_UNIT_TESTS) \
 	  --stopped $(COVERAGE_TOP_TESTS) --shipped $(COVERAGE_DIR)/shipped.txt --exclusions $(COVERAGE_EXCLUSIONS) \

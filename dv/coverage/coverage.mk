@@ -5,9 +5,10 @@ COVERAGE_DIR ?= $(BUILD)/coverage
 COVERAGE_GOAL ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 
-# Every unit test that reaches shipped RTL. ctrl_ring_settle is left out because it fails in
-# Verilator (dv/known_issues.txt).
-COVERAGE_ALL_UNIT_TESTS = $(filter-out top_% model_% tb_framework_% mutants ctrl_ring_settle,$(TESTS)) \
+# Every unit test that reaches shipped RTL, but for those listed as known issues and
+# ctrl_ring_settle, which fails in Verilator (dv/known_issues.txt).
+COVERAGE_KNOWN_TESTS := $(shell sed -n 's/^\([a-z0-9_]*\):.*/\1/p' dv/known_issues.txt) ctrl_ring_settle
+COVERAGE_ALL_UNIT_TESTS = $(filter-out top_% model_% tb_framework_% mutants $(COVERAGE_KNOWN_TESTS),$(TESTS)) \
   top_smoke top_replica_reset
 COVERAGE_UNIT_TESTS ?= $(COVERAGE_ALL_UNIT_TESTS)
 COVERAGE_TOP_TESTS ?= top_bw_1m4_3m top_rx_evm_qpsk_mrc_1m4
@@ -34,12 +35,14 @@ $(COVERAGE_DIR)/coverage.vlt: $(COVERAGE_EXCLUSIONS)
 
 # The simulator's run-time library, built once and linked into every bench, which otherwise
 # compiles it again for each (about 25 CPU seconds a bench). It is built with the options of the
-# benches, on a design of one process with a delay, so that its timing part is included.
+# benches, on a design with a delay and a randomized class, so that it holds the timing and
+# constraint parts that the class-based benches need.
 COVERAGE_RUNTIME := $(COVERAGE_DIR)/runtime/libverilated.a
 
 $(COVERAGE_RUNTIME):
 	@mkdir -p $(@D)
-	@echo 'module hoh_runtime; initial #1 $$finish; endmodule' > $(@D)/hoh_runtime.sv
+	@printf '%s\n' 'module hoh_runtime;' 'class draw; rand int value; endclass' \
+	  'initial begin draw one = new; void'"'"'(one.randomize()); #1 $$finish; end' 'endmodule' > $(@D)/hoh_runtime.sv
 	@/usr/bin/time -a -o $(COVERAGE_DIR)/cpu -f '%U %S' \
 	  verilator --binary --timing --assert --coverage-line -Wno-fatal -j 1 -MAKEFLAGS OPT_GLOBAL=$(COVERAGE_DESIGN_OPT) \
 	  $(@D)/hoh_runtime.sv --top-module hoh_runtime -Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1

@@ -10,7 +10,15 @@ COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_KNOWN_TESTS := $(shell sed -n 's/^\([a-z0-9_]*\):.*/\1/p' dv/known_issues.txt) ctrl_ring_settle
 COVERAGE_ALL_UNIT_TESTS = $(filter-out top_% model_% tb_framework_% mutants $(COVERAGE_KNOWN_TESTS),$(TESTS)) \
   top_smoke top_replica_reset
-COVERAGE_UNIT_TESTS ?= $(COVERAGE_ALL_UNIT_TESTS)
+
+# Within the CPU budget of CI, make coverage leaves out the unit tests that run for more than about
+# ten CPU seconds in Verilator and add few lines of their own (the longer cell-control and search
+# cases) and the smoke bench of the scanner top, which the top-level runs cover.
+COVERAGE_LONG_TESTS := ctrl_confirm_flow ctrl_confirm_carriers ctrl_confirm_expiry ctrl_confirm_owed \
+  ctrl_dr6_pending_match ctrl_dr8_confirm_room ctrl_record_1m4 ctrl_record_15m ctrl_record_20m \
+  search_pss_planted search_noise_only search_dr7_invalid_first_half_frame search_pss_wrap \
+  search_pss_side_peaks search_pss_band top_smoke top_replica_reset
+COVERAGE_UNIT_TESTS ?= $(filter-out $(COVERAGE_LONG_TESTS),$(COVERAGE_ALL_UNIT_TESTS))
 COVERAGE_TOP_TESTS ?= top_bw_1m4_3m top_rx_evm_qpsk_mrc_1m4
 COVERAGE_STOP_CYCLES ?= 100000
 COVERAGE_DESIGN_OPT ?= -O1

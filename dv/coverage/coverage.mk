@@ -13,13 +13,14 @@ COVERAGE_ALL_UNIT_TESTS = $(filter-out top_% model_% tb_framework_% mutants $(CO
 
 # Within the CPU budget of CI, make coverage leaves out the unit tests that run for more than about
 # ten CPU seconds in Verilator and add few lines of their own (the longer cell-control and search
-# cases) and the smoke bench of the scanner top, which the top-level runs cover.
+# cases, and the smoke test of the scanner top, whose bench the short replica reset test builds),
+# and the scanner's top-level bench, whose build the smoke bench makes unnecessary.
 COVERAGE_LONG_TESTS := ctrl_confirm_flow ctrl_confirm_carriers ctrl_confirm_expiry ctrl_confirm_owed \
   ctrl_dr6_pending_match ctrl_dr8_confirm_room ctrl_record_1m4 ctrl_record_15m ctrl_record_20m \
   search_pss_planted search_noise_only search_dr7_invalid_first_half_frame search_pss_wrap \
-  search_pss_side_peaks search_pss_band top_smoke top_replica_reset
+  search_pss_side_peaks search_pss_band top_smoke
 COVERAGE_UNIT_TESTS ?= $(filter-out $(COVERAGE_LONG_TESTS),$(COVERAGE_ALL_UNIT_TESTS))
-COVERAGE_TOP_TESTS ?= top_bw_1m4_3m top_rx_evm_qpsk_mrc_1m4
+COVERAGE_TOP_TESTS ?= top_rx_evm_qpsk_mrc_1m4
 COVERAGE_STOP_CYCLES ?= 100000
 COVERAGE_DESIGN_OPT ?= -O1
 COVERAGE_BENCH_OPT ?= -O0
@@ -28,7 +29,8 @@ COVERAGE_JOBS ?= $(JOBS)
 # Outside CI: every unit test, and the top-level tests run further.
 coverage-full:
 	$(MAKE) --no-print-directory coverage COVERAGE_DIR=$(BUILD)/coverage_full \
-	  COVERAGE_UNIT_TESTS="$(COVERAGE_ALL_UNIT_TESTS)" COVERAGE_STOP_CYCLES=600000
+	  COVERAGE_UNIT_TESTS="$(COVERAGE_ALL_UNIT_TESTS)" COVERAGE_TOP_TESTS="top_bw_1m4_3m top_rx_evm_qpsk_mrc_1m4" \
+	  COVERAGE_STOP_CYCLES=600000
 
 # top-level scenario and model folders of the coverage runs
 COVERAGE_FOLDERS := TOPTEST TOPTEST2 TOPEQ TOPDMA RXTOP

@@ -56,7 +56,7 @@ $(COVERAGE_RUNTIME):
 	@/usr/bin/time -a -o $(COVERAGE_DIR)/cpu -f '%U %S' \
 	  verilator --binary --timing --assert --coverage-line -Wno-fatal -j 1 -MAKEFLAGS OPT_GLOBAL=$(COVERAGE_DESIGN_OPT) \
 	  $(@D)/hoh_runtime.sv --top-module hoh_runtime -Mdir $(@D)/obj -o sim > $(@D)/build.log 2>&1
-	@$(@D)/obj/sim >> $(@D)/build.log
+	@$(@D)/obj/sim +verilator+coverage+file+$(@D)/coverage.dat >> $(@D)/build.log
 	@ar rcs $@ $(@D)/obj/verilated*.o
 
 COVERAGE_BUILD_FLAGS = --coverage-line $(COVERAGE_DIR)/coverage.vlt \

@@ -1882,17 +1882,35 @@ the merged counts and fails on a missing file or a line it does not parse,
 and the figure of each file is in ``coverage/summary.txt`` of the build
 folder.
 
-Benches are built without C++ optimization, because a build costs more than
-the short runs here. Built so, a top-level bench takes about 240 CPU seconds
-to build and simulates about 630 cycles a CPU second, against about 440
-seconds and 4,500 cycles at ``-O1`` (``top_rx_evm_qpsk_mrc_1m4``, 100,000
-cycles, on a machine loaded with 20 to 30 other jobs on 8 cores).
-``make coverage``, which CI runs after ``make test``, is held to about
-15 CPU minutes. Within that, it runs only ``top_bw_1m4_3m`` and
-``top_rx_evm_qpsk_mrc_1m4``, each stopped at 100,000 cycles, and no unit
-test. ``make coverage-full``, outside CI, runs every unit test whole, with
-``top_smoke`` and ``top_replica_reset`` on the scanner top, and the two
-top-level tests to 600,000 cycles on benches built at ``-O1``.
+Every bench is built once for all of its tests. The simulator's run-time
+library is compiled once for the whole target and linked into every bench,
+which would otherwise compile it again (about 25 CPU seconds a bench). The
+design is compiled at ``-O1`` (``COVERAGE_DESIGN_OPT``), at which the
+receiver bench simulated about 4,500 cycles a CPU second against 630 without
+optimization, so the long unit tests pay for the build. The files of the
+bench module itself are compiled at ``-O0`` (``COVERAGE_BENCH_OPT``,
+``dv/coverage/verilated_opt.mk``), because the initial processes of the
+cell-control bench make one coroutine of about 100,000 lines of C++, which
+takes the compiler minutes at ``-O1``. Built so, in the measured run of
+``make coverage`` below, a bench cost 10 to 40 CPU seconds for the library
+units, the search, the equalizer, the FFT, the SSS detector and the CP
+correlator, 60 to 80 for the scheduler and the channel estimator, 164 for
+the cell control, 245 for the smoke bench of the scanner top and 318 for the
+receiver's top-level bench. The scanner's top-level bench took 462 in an
+earlier run.
+
+Tests listed in ``dv/known_issues.txt`` are left out, as is
+``ctrl_ring_settle``, which fails in Verilator only
+(``verilator_ring_settle``). Within the CPU budget of CI, ``make coverage``
+also leaves out the tests of ``COVERAGE_LONG_TESTS``: the longer
+confirmation and record cases of the cell control and most search cases,
+which run for 20 to 270 CPU seconds each in Verilator and add few lines to
+the short cases of their benches, and ``top_smoke`` (about 200 CPU
+seconds). The scanner top is built by the smoke bench for its short
+``top_replica_reset``, and only the receiver runs a top-level test, because
+the scanner's top-level bench costs more to build and needs a scenario pass
+and a waveform of its own. ``make coverage-full``, outside CI, runs every
+unit test and both top-level tests to 600,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1903,33 +1921,61 @@ top-level tests to 600,000 cycles on benches built at ``-O1``.
      - Branches
      - CPU seconds
      - Make target
+   * - ``make coverage``: every unit test but those of
+       ``COVERAGE_LONG_TESTS``, and ``top_rx_evm_qpsk_mrc_1m4`` to 100,000
+       cycles
+     - 96.2 % (11,026 of 11,459)
+     - 93.8 % (2,903 of 3,096)
+     - 1,631 (1,208 s wall, two jobs, on a machine loaded with about 25
+       other jobs on 8 cores, the unit tests' vectors already made)
+     - ``make coverage``
+   * - ``make coverage`` with every unit test, ``top_smoke`` and
+       ``top_replica_reset`` included (``COVERAGE_ALL_UNIT_TESTS``), and
+       ``top_rx_evm_qpsk_mrc_1m4`` to 100,000 cycles
+     - 97.6 % (11,185 of 11,459)
+     - 94.5 % (2,927 of 3,096)
+     - not measured cleanly (3,887 counted with the unit tests' vector
+       generation, without the builds of four unit benches)
+     - ``make coverage`` with ``COVERAGE_UNIT_TESTS`` set to every unit test
    * - ``top_bw_1m4_3m`` and ``top_rx_evm_qpsk_mrc_1m4``, 100,000 cycles
-       each, benches at ``-O0``
+       each, benches at ``-O0``, no unit test (the earlier configuration)
      - 64.6 % (7,402 of 11,453)
      - 53.6 % (1,656 of 3,092)
-     - 728 in the last ``.ci/run`` on an idle machine, 812 and 935 in two
-       earlier runs on a loaded one
+     - 728 in the last ``.ci/run``
      - ``make coverage``
-   * - Every unit test and both top-level tests to 600,000 cycles
-     - not run to the end
-     - not run to the end
-     - not measured
-     - ``make coverage-full``
 
-``make coverage`` misses the goal, so it is listed as a known issue and
-reported as ``KNOWN`` instead of failing, as a listed test is in ``make
-test``. A missing file, an unparsed line or a run that does not count still
-fails it. Over the stopped runs, the files with most lines not reached are
-the confirmation sequencer, the channel estimator's slot logic, the tracking
-loop, the receiver's element capture, the channel estimator's path search
-and store, the PSS hypothesis stage and the SSS detector. Each of them has
-unit tests of its own, which only ``make coverage-full`` runs. Its unit
-tests were started once, at ``-O0``: 73 and 164 CPU seconds for the build
-and first run of the channel-estimator and cell-control benches, and runs of
-several minutes (the cell-control tests
-``ctrl_confirm_flow`` and ``ctrl_dr6_pending_match`` had each used 155 CPU
-seconds before they were stopped) put it well past the CI budget, and it was
-stopped before it ended.
+``make coverage`` meets the goal, but its 1,631 CPU seconds are above the
+budget of about 15 CPU minutes that CI allows it (``coverage_cost`` in
+``dv/known_issues.txt``). The builds take most of it, about 1,230 CPU
+seconds, the receiver's top-level bench, the scanner's smoke bench and the
+cell-control bench 727 of them.
+
+``make coverage-full`` itself, with ``top_bw_1m4_3m`` and 600,000
+cycles, has not been run to the end. Over every unit test the files with the
+most lines not reached are these:
+
+* ``hoh_pss_gen_rom`` (52.5 % of lines): 15 of the 32 entries of the
+  table of exp(-j 2 pi q / 63) that the PSS replicas are built from, and
+  its default arm, are never addressed. The phases u n (n + 1) / 2 modulo 63
+  of the roots 25, 29 and 34, with the upper half folded onto the lower,
+  never fall on entries 1, 4, 5, 8, 10, 13, 14, 16, 17, 19, 22, 23, 26, 28
+  and 31, so the table holds entries that no root can read.
+* ``hoh_cordic`` (72.3 % of lines, 75.7 % of branches): the lines not
+  reached are the constant functions that derive the gain's signed
+  digits, which run at elaboration only.
+* ``hoh_regs_carrier`` (83.1 % of lines): the lines not reached are the
+  bodies of the functions that map an offset to its shadow register and
+  check a shadowed field's range. Both serve every shadowed access of
+  ``ctrl_shadow``, and Verilator counts no line in a function called from
+  a continuous assignment.
+* ``hoh_report_dma`` (89.1 % of lines): the snapshot drain state, which
+  discards a pending CIR snapshot when the ring has no room for it, and
+  an error response to a snapshot burst, are reached by no test.
+* ``hoh_cell_table`` (82.5 % of branches).
+
+No test reaches the snapshot drain yet. The unread table entries and the
+lines of the other two files are not left out of the figure but counted as
+not reached.
 
 The functional cover points are counted by the cover modules of
 ``dv/tb/hoh_cover.f``, each bound into the unit whose requests it watches:

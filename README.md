@@ -171,8 +171,9 @@ corners and proved equal to its RTL, and one table covers them all (`doc/timing.
 `make pnr-unit UNIT=<module>` lays out one unit. `make formal` runs the proofs of the
 rotator, the loop parameters, the scheduler and the record ring. `make coverage` gives the RTL's line
 and branch coverage in Verilator without the files listed in `dv/coverage/exclusions.txt`, from
-the shortest scanner and receiver tests stopped at 100,000 cycles, which is what the CI budget
-allows, and `make coverage-full` adds every unit test and longer top-level runs (outside CI).
+the unit tests, among them a short test of the scanner top, and the shortest receiver test
+stopped at 100,000 cycles, leaving out the longest unit tests for the CI budget, and `make
+coverage-full` runs every unit test and longer top-level runs of both builds (outside CI).
 `make coverage-points` lists the test plan's functional cover bins, hit or not, from the runs of
 `make test`, with the reason for each bin that no test reaches. The test
 plan gives each proof, the coverage rules and the mutation results. The tools and the steps
@@ -231,7 +232,7 @@ ran on where the design changed after them.
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | every unit meets 2,659 ps on the RTL before the peak walk's ridge test, the least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps; outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
 | layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2) and cell control, and `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the five) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three (`doc/timing.rst`, Layout); the equalizer (174 macros) and the FFT (74) leave 4,425 and 6,487 router violations at their macro columns, and the SSS detector, search and channel estimator are not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_equalizer`, `UNIT=hoh_fft` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
-| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 64.6 % of lines, 53.6 % of branches over the two shortest top-level tests stopped at 100,000 cycles, 728 CPU seconds in the last `.ci/run` (65.4 % and 53.7 % before the last merges); every unit test (`make coverage-full`) not run to the end | at least 90 % each | `make coverage` |
+| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.2 % of lines, 93.8 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,631 CPU seconds; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
 | mutants | 33 rows over twelve unit groups: 29 killed, 2 proved equivalent, 2 waived (two rows left the table when their lines were rewritten); the last run was made before M022 left and M018 and M021 moved with their lines | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3
@@ -269,7 +270,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
-| Coverage | `make coverage` reaches 64.6 % of lines and 53.6 % of branches in the last `.ci/run` against the goal of 90 %, because the CI budget lets it run only the shortest scanner and receiver tests, stopped at 100,000 cycles, and no unit test; it is reported as KNOWN (`coverage`). `make coverage-full`, with every unit test, has not been run to the end. The cover points are counted in every run of `make test` and listed by `make coverage-points` in CI, with the cell-table and register meeting rows and the 15 MHz pattern periods among them; nine rows of the table of meeting requests have no bin, and the bins that no run reaches are not yet all listed with reasons (test plan, Coverage) |
+| Coverage | `make coverage` reaches 96.2 % of lines and 93.8 % of branches with the unit tests and the receiver's shortest top-level test, but costs 1,631 CPU seconds against the CI budget of about 15 CPU minutes, most of it in the builds of the top-level and cell-control benches (`coverage_cost`). The cover points are counted in every run of `make test` and listed by `make coverage-points` in CI, with the cell-table and register meeting rows and the 15 MHz pattern periods among them; nine rows of the table of meeting requests have no bin, and the bins that no run reaches are not yet all listed with reasons (test plan, Coverage) |
 | CI time | the last `.ci/run` on a clean clone took 2,743 s on 8 cores, `make test` 2,174 s of it and 14,272 CPU-seconds (237 CPU-minutes) against the budget of 150, so on two cores `make test` alone would take about two hours and `.ci/run` would pass CI's limit; the DMA, full-load and cold-search cases now share three runs and the assertion checkers cost less, but the receiver runs, the two seeded reset runs, the interrupt run and the wrap run are not yet shared or shortened, and the bound checkers' assertions take about two thirds of a top-level run in the main simulator (test plan, Cost of make test and Simulator speed) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command`, `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |

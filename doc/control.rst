@@ -252,10 +252,10 @@ error. Each shift is formed on the low 12 bits
 at the CP result. Every estimate lies in the correlator's kept range, so a
 shift is below N/4 + N/128 in magnitude and 12 signed bits hold it exactly.
 The windows stay where the rule's prefix placed them, so the PSS and SSS
-windows share one timing error, which the element-wise channel estimate
-removes. The joint estimate (``SSS_CFG.SMOOTH``) takes the channel as constant
-over 10 or 11 elements and keeps part of that error's phase ramp (known
-issues).
+windows share one timing error. Both channel estimates remove its phase ramp,
+the joint one (``SSS_CFG.SMOOTH``) up to N/21 samples (SSS detector manual,
+Channel estimate), which covers the error of the CP average but not the N/8
+of a window placed by the wrong prefix (known issues).
 
 The SSS windows start 15N/4, 412N/128, 5N/4 and 137N/128 before q for TDD
 extended, TDD normal, FDD extended and FDD normal prefix. ``DUPLEX_HINT`` and

@@ -162,6 +162,44 @@ def aligned_sectors(seed):
     return decoded
 
 
+def window_error_confirmations(cells_count, offsets, seeds=range(1, 5)):
+    """detections confirmed (planted N1 at the reset SSS_THRESHOLD) at 1.4 MHz and 10 dB with the
+    windows placed each number of samples early and late, per channel estimate"""
+    table, signs = lte.standard_sss_tables()
+    num = lte.Numerology(0)
+    pss_at, _ = lte.sync_positions(num, False)
+    counts = {(offset, joint): [0, 0] for offset in offsets for joint in (True, False)}
+    for seed in seeds:
+        rng = np.random.default_rng(seed)
+        group = int(rng.integers(0, 168))
+        timing = 1500 + float(rng.uniform(0, 1))
+        cells = [{"cell_id": 3 * group + sector, "timing": timing, "freq_offset": 0.1, "taps": [[0.0, 0.0]]}
+                 for sector in range(cells_count)]
+        scenario = {"seed": seed, "sss_mode": "standard", "carriers": [
+            {"bandwidth": "1.4", "frames": 1, "snr_db": 10.0, "cells": cells}]}
+        streams, truth, _ = waveform.generate(scenario)
+        captures = captures_of(streams, truth)
+        pss_start = timing + num.useful_start(*pss_at[0])
+        for offset in offsets:
+            for sign in (1, -1):
+                for sector in range(cells_count):
+                    for joint in (True, False):
+                        result = confirm.sss_stage(captures, 0, pss_start + sign * offset, 0.1, sector, table, signs,
+                                                   joint=joint)
+                        counts[offset, joint][0] += result["group"] == group and \
+                            result["confidence"] >= confirm.SSS_THRESHOLD
+                        counts[offset, joint][1] += 1
+    return counts
+
+
+def print_window_errors():
+    for cells_count in (1, 3):
+        counts = window_error_confirmations(cells_count, (2, 5, 9, 16))
+        for (offset, joint), (confirmed, total) in counts.items():
+            print(f"FIGURE {cells_count} aligned cells, 1.4 MHz, 10 dB, windows {offset} samples off, "
+                  f"{'joint' if joint else 'element-wise'} estimate: {confirmed} of {total} confirmed")
+
+
 def level_bias(bandwidth, snr_db):
     """mean of rs_power, noise and sinr over 20 records less the planted values, dB"""
     scenario = {"seed": 3, "carriers": [{"bandwidth": bandwidth, "frames": 2, "snr_db": snr_db, "cells": [
@@ -232,6 +270,9 @@ def seed_error_timing(seed_error):
 
 
 def main():
+    if sys.argv[1:] == ["window_error"]:
+        print_window_errors()
+        return
     if sys.argv[1:] == ["search"]:
         below = print_search_levels()
         print(f"ERROR: {below} planted cells below the reset threshold" if below else "TEST PASSED")

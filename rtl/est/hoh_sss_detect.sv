@@ -132,8 +132,7 @@ module hoh_sss_detect
   logic shift_valid;
   logic signed [1:0] shift_q;
   logic channel_start;
-  logic issue_q;
-  logic [5:0] issue_n_q;
+  logic channel_ready;
   logic [1:0][15:0] pss_magnitude_q;
   hoh_cplx_t [HELD-1:0] channel0_q;
   hoh_cplx_t [HELD-1:0] channel1_q;
@@ -161,8 +160,7 @@ module hoh_sss_detect
       .shift_valid_o  (shift_valid),
       .shift_o        (shift_q),
       .channel_start_i(channel_start),
-      .channel_issue_o(issue_q),
-      .channel_n_o    (issue_n_q),
+      .channel_ready_o(channel_ready),
       .channel0_o     (channel0_q),
       .channel1_o     (channel1_q),
       .magnitude_o    (pss_magnitude_q)
@@ -194,7 +192,6 @@ module hoh_sss_detect
       .position_i     (z_position_q),
       .set_i          (z_set_q),
       .shift_i        (shift_q),
-      .joint_i        (joint_q),
       .channel0_i     (channel0_q),
       .channel1_i     (channel1_q),
       .bank_rd_en_o   (bank_rd_en),
@@ -311,7 +308,7 @@ module hoh_sss_detect
   logic sweep_start_q;
   logic z_start;
   assign z_start = state_q == ST_RUN && scale_done &&
-      (!issue_q || issue_n_q >= 6'(CHANNEL_LEAD)) &&
+      channel_ready &&
       !z_busy && z_started_count_q < usable_count && z_started_count_q <= sweep_count_q &&
       !z_pending_q;
   assign sweep_start = state_q == ST_RUN && !sweep_issuing && !sweep_start_q &&

@@ -20,7 +20,7 @@ package hoh_sss_pkg;
   localparam int unsigned CHANNEL_SHIFT = 15;
   localparam int unsigned GROUP_ACC_W = 29;
   localparam int unsigned GROUP_SHIFT = 10;
-  // elements the products trail the channel pass, so that every group read is written
+  // elements the products trail the last channel pass, so that every element read is written
   localparam int unsigned CHANNEL_LEAD = 14;
 
   typedef struct packed {

@@ -21,7 +21,6 @@ module hoh_sss_products
     input  logic        [          1:0]                               position_i,
     input  logic                                                      set_i,
     input  logic signed [          1:0]                               shift_i,
-    input  logic                                                      joint_i,
     input  hoh_cplx_t   [     HELD-1:0]                               channel0_i,
     input  hoh_cplx_t   [     HELD-1:0]                               channel1_i,
     output logic        [          1:0][        1:0]                  bank_rd_en_o,
@@ -141,9 +140,7 @@ module hoh_sss_products
     end
   end
 
-  function automatic hoh_cplx_t channel_at(hoh_cplx_t [HELD-1:0] channel, logic [5:0] n,
-                                           logic joint);
-    if (joint) return channel[6'(GROUP_OF[n])];
+  function automatic hoh_cplx_t channel_at(hoh_cplx_t [HELD-1:0] channel, logic [5:0] n);
     return channel[n>6'(SSS_LEN-1)?6'(SSS_LEN-1) : n];
   endfunction
 
@@ -179,8 +176,8 @@ module hoh_sss_products
     if (issue_i) begin
       z_parity_q <= {label[0], label[0]};
       z_held_q <= {2{label != 0 && label <= SUBC_W'(32) && label >= -SUBC_W'(32)}};
-      z_h_stage_q[0] <= channel_at(channel0_i, n_i, joint_i);
-      z_h_stage_q[1] <= channel_at(channel1_i, n_i, joint_i);
+      z_h_stage_q[0] <= channel_at(channel0_i, n_i);
+      z_h_stage_q[1] <= channel_at(channel1_i, n_i);
     end
     if (z_valid_q[0]) begin
       for (int a = 0; a < 2; a++) begin

@@ -19,17 +19,34 @@ module hoh_sss_pss
     output logic                             shift_valid_o,
     output logic signed    [      1:0]       shift_o,
     input  logic                             channel_start_i,
-    output logic                             channel_issue_o,
-    output logic           [      5:0]       channel_n_o,
+    output logic                             channel_ready_o,
     output hoh_cplx_t      [ HELD-1:0]       channel0_o,
     output hoh_cplx_t      [ HELD-1:0]       channel1_o,
     output logic           [      1:0][15:0] magnitude_o
 );
 
   localparam int unsigned PIPE = 3;
+  localparam int unsigned RAMP_PIPE = 4;
   localparam int unsigned SLOTS = 6;
+  localparam int unsigned SLOPE_W = PRODUCT_W + 3;
+  localparam int unsigned SLOPE_STEPS = 4;
+  localparam int unsigned ROTATION_SHIFT = 14;
+  // input width of hoh_chan_angle
+  localparam int unsigned ANGLE_IN_W = 32;
   localparam int unsigned SHIFT_STEPS = 10;
   localparam int unsigned SQUARE_SHIFT = 4;
+
+  // channel passes: a fit per group (or per element), and for the joint estimate the slope
+  // between groups, its angle, a second fit with the ramp removed and the ramp put back per element
+  typedef enum logic [2:0] {
+    CH_IDLE,
+    CH_FIT,
+    CH_SLOPE,
+    CH_ANGLE,
+    CH_REFIT,
+    CH_EXPAND,
+    CH_DONE
+  } channel_pass_e;
 
   logic shift_busy_q;
   logic [3:0] shift_step_q;
@@ -44,10 +61,15 @@ module hoh_sss_pss
 
   // pss datapath: six complex products per cycle, two lanes by three shifts while the pss
   // arrives, then the chosen shift of both antennas for the channel
+  channel_pass_e pass_q;
   logic issue_q;
   logic [5:0] issue_n_q;
+  logic [RAMP_PIPE-1:0] ramp_valid_q;
+  logic [RAMP_PIPE-1:0][5:0] ramp_n_q;
+  channel_pass_e ramp_pass_q[RAMP_PIPE];
   logic [PIPE-1:0] pipe_valid_q;
   logic [PIPE-1:0][5:0] pipe_n_q;
+  channel_pass_e pipe_pass_q[PIPE];
   logic [PIPE-1:0] check_valid_q;
   logic [PIPE-1:0] check_antenna_q;
   hoh_cplx_t [SLOTS-1:0] operand_q;
@@ -65,6 +87,17 @@ module hoh_sss_pss
   hoh_cplx_t [HELD-1:0] pss1_q;
   hoh_cplx_t [HELD-1:0] channel0_q;
   hoh_cplx_t [HELD-1:0] channel1_q;
+  hoh_cplx_t [CHANNEL_GROUPS-1:0] group0_q;
+  hoh_cplx_t [CHANNEL_GROUPS-1:0] group1_q;
+  // ramp of the second fit and the expand pass, in 2^-16 turn between adjacent groups
+  logic signed [15:0] angle_q;
+  logic signed [8:0] ramp_step_q;
+  logic [5:0] ramp_index_q;
+  hoh_cplx_t ramp_base_q[2];
+  hoh_cplx_t ramp_turn_q;
+  logic signed [31:0] ramp_partial_q[4];
+  logic signed [15:0] rotated_re;
+  logic signed [15:0] rotated_im;
 
   function automatic hoh_cplx_t held_pss(logic antenna, logic signed [SUBC_W-1:0] k,
                                          hoh_cplx_t [HELD-1:0] pss0, hoh_cplx_t [HELD-1:0] pss1);
@@ -95,17 +128,36 @@ module hoh_sss_pss
           reference_im_q[3*lane+s] <= UNIT_IM[PSS_INDEX[root_i][n]];
         end
       end
-    end else if (issue_q) begin
+    end else if (ramp_valid_q[RAMP_PIPE-1]) begin
       logic signed [SUBC_W-1:0] label;
-      label = sss_subcarrier(int'(issue_n_q)) + SUBC_W'(shift_q);
+      logic [5:0] n;
+      logic [2:0] pair;
+      n = ramp_n_q[RAMP_PIPE-1];
+      label = sss_subcarrier(int'(n)) + SUBC_W'(shift_q);
+      pair = n[1] ? 3'(n[1:0]) + 3'd1 : 3'(n[1:0]);
       operand_q <= '0;
-      operand_q[0] <= held_pss(1'b0, label, pss0_q, pss1_q);
-      operand_q[1] <= held_pss(1'b1, label, pss0_q, pss1_q);
+      case (ramp_pass_q[RAMP_PIPE-1])
+        CH_SLOPE: begin
+          operand_q[0] <= group0_q[pair+3'd1];
+          operand_q[1] <= group1_q[pair+3'd1];
+        end
+        CH_EXPAND: begin
+          operand_q[0] <= group0_q[GROUP_OF[n]];
+          operand_q[1] <= group1_q[GROUP_OF[n]];
+        end
+        default: begin
+          operand_q[0] <= held_pss(1'b0, label, pss0_q, pss1_q);
+          operand_q[1] <= held_pss(1'b1, label, pss0_q, pss1_q);
+        end
+      endcase
       for (int a = 0; a < 2; a++) begin
-        reference_re_q[a] <= joint_i ? WEIGHT_RE[weight_set][root_i][issue_n_q] :
-            UNIT_RE[PSS_INDEX[root_i][issue_n_q]];
-        reference_im_q[a] <= joint_i ? WEIGHT_IM[weight_set][root_i][issue_n_q] :
-            UNIT_IM[PSS_INDEX[root_i][issue_n_q]];
+        if (ramp_pass_q[RAMP_PIPE-1] == CH_SLOPE) begin
+          reference_re_q[a] <= a == 0 ? group0_q[pair].re : group1_q[pair].re;
+          reference_im_q[a] <= a == 0 ? group0_q[pair].im : group1_q[pair].im;
+        end else begin
+          reference_re_q[a] <= rotated_re;
+          reference_im_q[a] <= rotated_im;
+        end
       end
     end
     slot_group_q[1] <= slot_group_q[0];
@@ -166,42 +218,111 @@ module hoh_sss_pss
     end
   end
 
-  // the joint estimate sums each group and writes it to the entry of the group, the other one
-  // writes every element to its own entry
+  // ramp of the channel passes: the step r(n) = 6 angle k / 2^16 rounded, modulo 63, and the
+  // reference turned by it, four stages ahead of the operand stage
+
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      logic signed [26:0] scaled;
+      scaled = 27'(pass_q == CH_FIT ? 16'sd0 : angle_q) * 27'(sss_subcarrier(int'(issue_n_q))) *
+          27'sd6 + 27'sd32768;
+      ramp_step_q <= 9'(scaled >>> 16);
+    end
+    if (ramp_valid_q[0]) begin
+      logic [7:0] wrapped;
+      logic [5:0] n;
+      n = ramp_n_q[0];
+      wrapped = 8'(ramp_step_q + 9'sd126);
+      if (wrapped >= 8'd189) wrapped = wrapped - 8'd189;
+      else if (wrapped >= 8'd126) wrapped = wrapped - 8'd126;
+      else if (wrapped >= 8'd63) wrapped = wrapped - 8'd63;
+      // the expand pass turns forward, the fits backward
+      ramp_index_q <= ramp_pass_q[0] == CH_EXPAND && wrapped != '0 ? 6'(8'd63 - wrapped) : 6'(wrapped);
+      if (ramp_pass_q[0] == CH_EXPAND) begin
+        ramp_base_q[0] <= {16'sd0, 16'sd16384};
+      end else if (joint_i) begin
+        ramp_base_q[0] <= {WEIGHT_IM[weight_set][root_i][n], WEIGHT_RE[weight_set][root_i][n]};
+      end else begin
+        ramp_base_q[0] <= {UNIT_IM[PSS_INDEX[root_i][n]], UNIT_RE[PSS_INDEX[root_i][n]]};
+      end
+    end
+    if (ramp_valid_q[1]) begin
+      ramp_turn_q <= {UNIT_IM[ramp_index_q], UNIT_RE[ramp_index_q]};
+      ramp_base_q[1] <= ramp_base_q[0];
+    end
+    if (ramp_valid_q[2]) begin
+      ramp_partial_q[0] <= ramp_base_q[1].re * ramp_turn_q.re;
+      ramp_partial_q[1] <= ramp_base_q[1].im * ramp_turn_q.im;
+      ramp_partial_q[2] <= ramp_base_q[1].im * ramp_turn_q.re;
+      ramp_partial_q[3] <= ramp_base_q[1].re * ramp_turn_q.im;
+    end
+  end
+
+  // base times conj(turn), rounded back to Q1.14 turns or weight scale
+  always_comb begin
+    logic signed [PRODUCT_W-1:0] re;
+    logic signed [PRODUCT_W-1:0] im;
+    re = PRODUCT_W'(ramp_partial_q[0]) + PRODUCT_W'(ramp_partial_q[1]) + PRODUCT_W'(1 << (ROTATION_SHIFT - 1));
+    im = PRODUCT_W'(ramp_partial_q[2]) - PRODUCT_W'(ramp_partial_q[3]) + PRODUCT_W'(1 << (ROTATION_SHIFT - 1));
+    rotated_re = saturate_part(re >>> ROTATION_SHIFT);
+    rotated_im = saturate_part(im >>> ROTATION_SHIFT);
+  end
+
+  // The fits sum each group into a group register (joint) or write every element to its own
+  // entry. The expand pass writes each element's channel from its group, turned by the ramp.
   logic signed [GROUP_ACC_W-1:0] group_re_q[2];
   logic signed [GROUP_ACC_W-1:0] group_im_q[2];
+  logic signed [SLOPE_W-1:0] slope_re_q;
+  logic signed [SLOPE_W-1:0] slope_im_q;
 
   always_ff @(posedge clk) begin
     if (pipe_valid_q[2]) begin
       logic first;
       logic signed [GROUP_ACC_W-1:0] sum_re[2];
       logic signed [GROUP_ACC_W-1:0] sum_im[2];
-      first = pipe_n_q[2] == '0 || GROUP_LAST[pipe_n_q[2]-6'd1];
+      logic [5:0] n;
+      n = pipe_n_q[2];
+      first = n == '0 || GROUP_LAST[n-6'd1];
       for (int a = 0; a < 2; a++) begin
         sum_re[a] = (first ? '0 : group_re_q[a]) + GROUP_ACC_W'(product_re_q[a] >>> ACC_SHIFT);
         sum_im[a] = (first ? '0 : group_im_q[a]) + GROUP_ACC_W'(product_im_q[a] >>> ACC_SHIFT);
         group_re_q[a] <= sum_re[a];
         group_im_q[a] <= sum_im[a];
       end
-      if (!joint_i) begin
-        channel0_q[pipe_n_q[2]] <= {
-          saturate_part(product_im_q[0] >>> CHANNEL_SHIFT),
-          saturate_part(product_re_q[0] >>> CHANNEL_SHIFT)
-        };
-        channel1_q[pipe_n_q[2]] <= {
-          saturate_part(product_im_q[1] >>> CHANNEL_SHIFT),
-          saturate_part(product_re_q[1] >>> CHANNEL_SHIFT)
-        };
-      end else if (GROUP_LAST[pipe_n_q[2]]) begin
-        channel0_q[GROUP_OF[pipe_n_q[2]]] <= {
-          saturate_part(PRODUCT_W'(sum_im[0] >>> GROUP_SHIFT)),
-          saturate_part(PRODUCT_W'(sum_re[0] >>> GROUP_SHIFT))
-        };
-        channel1_q[GROUP_OF[pipe_n_q[2]]] <= {
-          saturate_part(PRODUCT_W'(sum_im[1] >>> GROUP_SHIFT)),
-          saturate_part(PRODUCT_W'(sum_re[1] >>> GROUP_SHIFT))
-        };
-      end
+      case (pipe_pass_q[2])
+        CH_FIT, CH_REFIT: begin
+          if (!joint_i) begin
+            channel0_q[n] <= {
+              saturate_part(product_im_q[0] >>> CHANNEL_SHIFT),
+              saturate_part(product_re_q[0] >>> CHANNEL_SHIFT)
+            };
+            channel1_q[n] <= {
+              saturate_part(product_im_q[1] >>> CHANNEL_SHIFT),
+              saturate_part(product_re_q[1] >>> CHANNEL_SHIFT)
+            };
+          end else if (GROUP_LAST[n]) begin
+            group0_q[GROUP_OF[n]] <= {
+              saturate_part(PRODUCT_W'(sum_im[0] >>> GROUP_SHIFT)),
+              saturate_part(PRODUCT_W'(sum_re[0] >>> GROUP_SHIFT))
+            };
+            group1_q[GROUP_OF[n]] <= {
+              saturate_part(PRODUCT_W'(sum_im[1] >>> GROUP_SHIFT)),
+              saturate_part(PRODUCT_W'(sum_re[1] >>> GROUP_SHIFT))
+            };
+          end
+        end
+        CH_EXPAND: begin
+          channel0_q[n] <= {
+            saturate_part(product_im_q[0] >>> ROTATION_SHIFT),
+            saturate_part(product_re_q[0] >>> ROTATION_SHIFT)
+          };
+          channel1_q[n] <= {
+            saturate_part(product_im_q[1] >>> ROTATION_SHIFT),
+            saturate_part(product_re_q[1] >>> ROTATION_SHIFT)
+          };
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -303,8 +424,65 @@ module hoh_sss_pss
     end
   end
 
+  // slope between adjacent groups, both antennas on the exponent of the larger one (each product
+  // holds two channel values, so it moves by twice the exponent difference)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_re_q <= '0;
+      slope_im_q <= '0;
+    end else if (channel_start_i) begin
+      slope_re_q <= '0;
+      slope_im_q <= '0;
+    end else if (pipe_valid_q[2] && pipe_pass_q[2] == CH_SLOPE) begin
+      logic signed [SLOPE_W-1:0] add_re;
+      logic signed [SLOPE_W-1:0] add_im;
+      add_re = '0;
+      add_im = '0;
+      for (int a = 0; a < 2; a++) begin
+        logic [5:0] align;
+        align = (a == 0) == pss_align_first_q ? (pss_align_q > 5'd20 ? 6'd40 : {pss_align_q, 1'b0}) : 6'd0;
+        add_re = add_re + (SLOPE_W'(product_re_q[a]) >>> align);
+        add_im = add_im + (SLOPE_W'(product_im_q[a]) >>> align);
+      end
+      slope_re_q <= slope_re_q + add_re;
+      slope_im_q <= slope_im_q + add_im;
+    end
+  end
+
+  // angle of the slope, taken into the angle unit's 32 bits, which needs the top four bits only
+  // for a slope above 2^31
+  logic angle_start_q;
+  logic signed [ANGLE_IN_W-1:0] angle_re_q;
+  logic signed [ANGLE_IN_W-1:0] angle_im_q;
+  logic angle_valid;
+  logic signed [15:0] angle;
+
+  always_ff @(posedge clk) begin
+    logic narrow;
+    narrow = slope_re_q[SLOPE_W-1:ANGLE_IN_W-1] inside {'0, '1} &&
+        slope_im_q[SLOPE_W-1:ANGLE_IN_W-1] inside {'0, '1};
+    angle_re_q <= ANGLE_IN_W'(narrow ? slope_re_q : slope_re_q >>> (SLOPE_W - ANGLE_IN_W));
+    angle_im_q <= ANGLE_IN_W'(narrow ? slope_im_q : slope_im_q >>> (SLOPE_W - ANGLE_IN_W));
+  end
+
+  hoh_chan_angle u_angle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(angle_start_q),
+      .re_i   (angle_re_q),
+      .im_i   (angle_im_q),
+      .valid_o(angle_valid),
+      .angle_o(angle)
+  );
+
+  always_ff @(posedge clk) begin
+    if (angle_valid) angle_q <= angle;
+  end
+
   // sequencing: the shift pipeline takes one group per cycle, then the best score is taken and
-  // the channel pass runs at that shift
+  // the channel passes run at that shift, each one after the previous one has drained
+  logic drained;
+  assign drained = !issue_q && ramp_valid_q == '0 && pipe_valid_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,18 +490,31 @@ module hoh_sss_pss
       shift_step_q <= '0;
       shift_q <= '0;
       shift_valid_q <= 1'b0;
+      pass_q <= CH_IDLE;
       issue_q <= 1'b0;
       issue_n_q <= '0;
+      ramp_valid_q <= '0;
+      ramp_n_q <= '0;
+      ramp_pass_q <= '{default: CH_IDLE};
       pipe_valid_q <= '0;
       pipe_n_q <= '0;
+      pipe_pass_q <= '{default: CH_IDLE};
       check_valid_q <= '0;
       check_antenna_q <= '0;
+      angle_start_q <= 1'b0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[PIPE-2:0], issue_q};
-      pipe_n_q <= {pipe_n_q[PIPE-2:0], issue_n_q};
-      check_valid_q <= {check_valid_q[PIPE-2:0], beat_valid_i};
+      ramp_valid_q <= {ramp_valid_q[RAMP_PIPE-2:0], issue_q};
+      ramp_n_q <= {ramp_n_q[RAMP_PIPE-2:0], issue_n_q};
+      ramp_pass_q[0] <= pass_q;
+      for (int s = 1; s < RAMP_PIPE; s++) ramp_pass_q[s] <= ramp_pass_q[s-1];
+      pipe_valid_q <= {pipe_valid_q[PIPE-2:0], ramp_valid_q[RAMP_PIPE-1]};
+      pipe_n_q <= {pipe_n_q[PIPE-2:0], ramp_n_q[RAMP_PIPE-1]};
+      pipe_pass_q[0] <= ramp_pass_q[RAMP_PIPE-1];
+      for (int s = 1; s < PIPE; s++) pipe_pass_q[s] <= pipe_pass_q[s-1];
+      check_valid_q   <= {check_valid_q[PIPE-2:0], beat_valid_i};
       check_antenna_q <= {check_antenna_q[PIPE-2:0], elem_i.tag.antenna};
-      shift_valid_q <= 1'b0;
+      shift_valid_q   <= 1'b0;
+      angle_start_q   <= 1'b0;
       if (shift_start_i) begin
         shift_busy_q <= 1'b1;
         shift_step_q <= '0;
@@ -339,27 +530,69 @@ module hoh_sss_pss
           shift_busy_q <= 1'b0;
         end
       end
-      if (channel_start_i) begin
-        issue_q   <= 1'b1;
-        issue_n_q <= '0;
-      end else if (issue_q) begin
+
+      if (issue_q) begin
         issue_n_q <= issue_n_q + 1'b1;
-        if (issue_n_q == 6'(SSS_LEN - 1)) issue_q <= 1'b0;
+        if (issue_n_q == (pass_q == CH_SLOPE ? 6'(SLOPE_STEPS - 1) : 6'(SSS_LEN - 1)))
+          issue_q <= 1'b0;
       end
+      case (pass_q)
+        CH_FIT: begin
+          if (drained) begin
+            pass_q <= joint_i ? CH_SLOPE : CH_DONE;
+            issue_q <= joint_i;
+            issue_n_q <= '0;
+          end
+        end
+        CH_SLOPE: begin
+          if (drained) begin
+            pass_q <= CH_ANGLE;
+            angle_start_q <= 1'b1;
+          end
+        end
+        CH_ANGLE: begin
+          if (angle_valid) begin
+            pass_q <= CH_REFIT;
+            issue_q <= 1'b1;
+            issue_n_q <= '0;
+          end
+        end
+        CH_REFIT: begin
+          if (drained) begin
+            pass_q <= CH_EXPAND;
+            issue_q <= 1'b1;
+            issue_n_q <= '0;
+          end
+        end
+        CH_EXPAND: begin
+          if (drained) pass_q <= CH_DONE;
+        end
+        default: ;
+      endcase
+      if (channel_start_i) begin
+        pass_q <= CH_FIT;
+        issue_q <= 1'b1;
+        issue_n_q <= '0;
+      end
+
       if (abort_i || clear_i) begin
         shift_busy_q <= 1'b0;
+        pass_q <= CH_IDLE;
         issue_q <= 1'b0;
+        ramp_valid_q <= '0;
         pipe_valid_q <= '0;
         check_valid_q <= '0;
       end
     end
   end
 
+  // The products read element n of the last pass CHANNEL_LEAD elements after it is issued, which
+  // covers the pipeline and, for the element-wise fit, the group it belongs to.
+  assign channel_ready_o = pass_q == CH_DONE ||
+      (pass_q == (joint_i ? CH_EXPAND : CH_FIT) && issue_q && issue_n_q >= 6'(CHANNEL_LEAD));
   assign check_busy_o = check_valid_q != '0;
   assign shift_valid_o = shift_valid_q;
   assign shift_o = shift_q;
-  assign channel_issue_o = issue_q;
-  assign channel_n_o = issue_n_q;
   assign channel0_o = channel0_q;
   assign channel1_o = channel1_q;
   assign magnitude_o = pss_magnitude_q;

@@ -39,13 +39,49 @@ def joint_weights(sector, shift=0):
     return weights
 
 
-def joint_channel(elements, sector, shift=0):
-    """channel of the sector's root, estimated jointly with the other two roots per group"""
+# adjacent groups on one side of DC, whose centres lie 10.5 subcarriers apart
+RAMP_PAIRS = (0, 1, 3, 4)
+# the ramp is applied in steps of 1/63 turn, the steps of the PSS phase table
+RAMP_STEPS = 63
+ANGLE_ONE = 1 << 16
+
+
+def group_sums(elements, weights):
+    return np.array([np.sum(weights[first:end] * elements[first:end]) for first, end in CHANNEL_GROUPS])
+
+
+def ramp_angle(sums):
+    """phase advance between adjacent groups in 2^-16 turn, from the group estimates of every antenna"""
+    total = sum(antenna[pair + 1] * np.conj(antenna[pair]) for antenna in sums for pair in RAMP_PAIRS)
+    angle = int(np.round(np.angle(total) / (2 * np.pi) * ANGLE_ONE))
+    return min(max(angle, -ANGLE_ONE // 2), ANGLE_ONE // 2 - 1)
+
+
+def ramp_turns(angle):
+    """exp(-j 2 pi r(n) / 63) per element, with r(n) the ramp at the element's subcarrier k in 1/63
+    turn, rounded: the group spacing of 10.5 subcarriers makes it 6 angle k / 2^16"""
+    steps = np.floor((6 * angle * lte.sync_subcarriers() + ANGLE_ONE // 2) / ANGLE_ONE).astype(int) % RAMP_STEPS
+    return np.exp(-2j * np.pi * steps / RAMP_STEPS)
+
+
+def joint_channels(elements, sector, shift=0):
+    """channel of the sector's root per antenna, estimated jointly with the other two roots per
+    group after removing the phase ramp that a timing error puts across the band
+
+    A first pass gives each group's estimate, and the phase between adjacent groups gives the
+    ramp. The elements are turned back by it, solved again per group, and the ramp is put back on
+    each element's channel, so that the SSS products see the same ramp as their own elements.
+    """
     weights = joint_weights(sector, shift)
-    channel = np.zeros(elements.size, dtype=complex)
-    for first, end in CHANNEL_GROUPS:
-        channel[first:end] = np.sum(weights[first:end] * elements[first:end])
-    return channel
+    turns = ramp_turns(ramp_angle([group_sums(antenna, weights) for antenna in elements]))
+    channels = []
+    for antenna in elements:
+        sums = group_sums(antenna * turns, weights)
+        channel = np.zeros(antenna.size, dtype=complex)
+        for (first, end), value in zip(CHANNEL_GROUPS, sums):
+            channel[first:end] = value
+        channels.append(channel * np.conj(turns))
+    return channels
 
 
 def pss_check(pss_spectra, sector, shifts=(-1, 0, 1), joint=True):
@@ -61,7 +97,7 @@ def pss_check(pss_spectra, sector, shifts=(-1, 0, 1), joint=True):
         scores.append(score)
     shift = shifts[int(np.argmax(scores))]
     if joint:
-        channel = [joint_channel(sync_elements(spectrum, shift), sector, shift) for spectrum in pss_spectra]
+        channel = joint_channels([sync_elements(spectrum, shift) for spectrum in pss_spectra], sector, shift)
     else:
         channel = [sync_elements(spectrum, shift) * np.conj(reference) for spectrum in pss_spectra]
     return shift, channel, scores

@@ -17,6 +17,8 @@ from hoh_model import confirm, ingress, lte, sss, waveform
 N_FFT = 128
 HALF = N_FFT // 2
 CHECK_MARGIN = 26
+# reset SSS_THRESHOLD, the confidence that confirms a cell
+CONFIRM_FLOOR = confirm.SSS_THRESHOLD
 
 
 def quantize(values, rng, headroom=None):
@@ -123,19 +125,19 @@ def synthetic_jobs(rng, root, table, signs, candidate, position, shift, position
     return jobs
 
 
-def detection_lines(jobs, request, result, shift, truth=None, check=None):
+def detection_lines(jobs, request, result, shift, truth=None, check=None, floor=-1):
     carrier, entry, gen, root, ifo, positions, joint = request
     lines = [f"Q {carrier} {entry} {gen} {root} {ifo} {positions} {joint}"]
     for job in jobs:
         lines.extend(job.lines())
     if result is None:
-        lines.append(f"E 0 0 0 0 0 {ifo + shift} 0 0 -1")
+        lines.append(f"E 0 0 0 0 0 {ifo + shift} 0 0 -1 -1")
         return lines
     if check is None:
         check = result["confidence"] >= CHECK_MARGIN
     lines.append(f"E 1 {result['group']} {result['half_frame']} {int(result['tdd'])} "
                  f"{int(result['extended_cp'])} {ifo + shift} {result['confidence']} {int(check)} "
-                 f"{-1 if truth is None else truth}")
+                 f"{-1 if truth is None else truth} {-1 if truth is None else floor}")
     return lines
 
 
@@ -171,9 +173,10 @@ def random_case(args, rng, count, noise_only=False, reset=False):
     return lines
 
 
-def site_lines(rng, bandwidth, seed, cells, timing, offset, truth_sectors, modes=(0, 1), late=0.0):
+def site_lines(rng, bandwidth, seed, cells, timing, offset, truth_sectors, modes=(0, 1), late=0.0, floor=-1):
     """one detection per planted root and channel estimate on waveforms of the model's generator,
-    with the windows placed late samples after the planted timing"""
+    with the windows placed late samples after the planted timing; a planted identity must reach
+    the floor confidence, where one is given"""
     table, signs = lte.standard_sss_tables()
     num = lte.Numerology(bandwidth)
     pss_at, _ = lte.sync_positions(num, False)
@@ -205,7 +208,8 @@ def site_lines(rng, bandwidth, seed, cells, timing, offset, truth_sectors, modes
                                     re[labels + half], im[labels + half], exponent))
             result, found = reference(jobs, 15, sector, table, signs, joint)
             truth = planted // 3 if joint and sector in truth_sectors else None
-            lines.extend(detection_lines(jobs, (0, sector, 3, sector, ifo, 15, joint), result, found, truth=truth))
+            lines.extend(detection_lines(jobs, (0, sector, 3, sector, ifo, 15, joint), result, found, truth=truth,
+                                         floor=floor))
             model_group = result["group"] if result else None
             lines.append(f"# {bandwidth} MHz cells {[cell['cell_id'] for cell in cells]} late {late} sector {sector} "
                          f"joint {joint} reference group {model_group} "
@@ -249,6 +253,20 @@ def sectors_case(args, rng):
     return lines
 
 
+def sectors_late_case(args, rng):
+    """three aligned sectors at 1.4 MHz with the windows placed up to 3.5 samples off the planted
+    timing, as the CP average's error places them, each confirmed by the joint estimate"""
+    table, signs = lte.standard_sss_tables()
+    lines = table_lines(table, signs)
+    timing, offset = 1500.4, 0.2
+    for trial, late in enumerate((-2.5, -1.5, 1.5, 2.5, 3.5)):
+        group = int(rng.integers(0, 168))
+        cells = [{"cell_id": 3 * group + sector, "timing": timing, "freq_offset": offset} for sector in range(3)]
+        lines.extend(site_lines(rng, "1.4", args.seed + trial, cells, timing, offset, truth_sectors=(0, 1, 2),
+                                modes=(1,), late=late, floor=CONFIRM_FLOOR))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True)
@@ -266,6 +284,8 @@ def main():
         lines = dr2_case(args, rng)
     elif args.case == "sectors":
         lines = sectors_case(args, rng)
+    elif args.case == "sectors_late":
+        lines = sectors_late_case(args, rng)
     else:
         raise SystemExit(f"unknown case {args.case}")
     lines.append("Z")

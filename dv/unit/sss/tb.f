@@ -1,8 +1,11 @@
 rtl/pkg/hoh_pkg.sv
 -f rtl/lib/files.f
 -f rtl/macros/files.f
+rtl/sched/hoh_sched_pkg.sv
+rtl/est/hoh_chan_pkg.sv
 rtl/est/hoh_sss_pkg.sv
 rtl/est/hoh_sss_rom_pkg.sv
+rtl/est/hoh_chan_angle.sv
 rtl/est/hoh_sss_pss.sv
 rtl/est/hoh_sss_sweep.sv
 rtl/est/hoh_sss_capture.sv

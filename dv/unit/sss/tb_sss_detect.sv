@@ -7,10 +7,12 @@ module tb_sss_detect;
   localparam int BEATS = 64;
   localparam int POINTS = 128;
   localparam int RESULT_TIMEOUT = 20_000;
-  // result latency after the last pss beat, for one and for four usable positions
+  // result latency after the last pss beat, for one and for four usable positions, and what the
+  // joint estimate's slope, angle and two more channel passes add
   localparam int LATENCY_ONE = 460;
   localparam int LATENCY_FOUR_MIN = 1468;
   localparam int LATENCY_FOUR_MAX = 1471;
+  localparam int LATENCY_JOINT = 215;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -277,11 +279,11 @@ module tb_sss_detect;
   endtask
 
   task automatic do_expect();
-    int valid, group, half, tdd, extended, ifo, confidence, check, truth, waited, difference;
+    int valid, group, half, tdd, extended, ifo, confidence, check, truth, floor, waited, difference;
     int usable_count;
     count = $fscanf(
         fd,
-        " %d %d %d %d %d %d %d %d %d",
+        " %d %d %d %d %d %d %d %d %d %d",
         valid,
         group,
         half,
@@ -290,9 +292,10 @@ module tb_sss_detect;
         ifo,
         confidence,
         check,
-        truth
+        truth,
+        floor
     );
-    if (count != 9) $fatal(1, "TEST FAILED: bad expectation line");
+    if (count != 10) $fatal(1, "TEST FAILED: bad expectation line");
     results_expected++;
     waited = 0;
     while (results_seen < results_expected && waited < RESULT_TIMEOUT) begin
@@ -324,16 +327,19 @@ module tb_sss_detect;
     // job is timed
     usable_count = $countones(cur_usable);
     if (valid != 0 && last_job_pss && usable_count inside {1, 4}) begin
+      int extra;
+      extra = cfg_joint ? LATENCY_JOINT : 0;
       latencies_checked++;
-      if (usable_count == 1 && latency_last != LATENCY_ONE) begin
-        fail($sformatf("one position took %0d cycles, not %0d", latency_last, LATENCY_ONE));
+      if (usable_count == 1 && latency_last != LATENCY_ONE + extra) begin
+        fail($sformatf("one position took %0d cycles, not %0d", latency_last, LATENCY_ONE + extra));
       end
-      if (usable_count == 4 && !(latency_last inside {[LATENCY_FOUR_MIN : LATENCY_FOUR_MAX]})) begin
+      if (usable_count == 4 &&
+          !(latency_last inside {[LATENCY_FOUR_MIN + extra : LATENCY_FOUR_MAX + extra]})) begin
         fail($sformatf(
              "four positions took %0d cycles, not %0d to %0d",
              latency_last,
-             LATENCY_FOUR_MIN,
-             LATENCY_FOUR_MAX
+             LATENCY_FOUR_MIN + extra,
+             LATENCY_FOUR_MAX + extra
              ));
       end
     end
@@ -364,6 +370,13 @@ module tb_sss_detect;
       if (int'(last_result.group) != truth) begin
         truth_failures++;
         fail($sformatf("N1 %0d, planted %0d", last_result.group, truth));
+      end
+      // a floor asks for the confidence that confirms the cell
+      if (floor >= 0 && int'(last_result.confidence) < floor) begin
+        truth_failures++;
+        fail($sformatf(
+             "N1 %0d at confidence %0d, below %0d", last_result.group, last_result.confidence, floor
+             ));
       end
     end
     $display(

@@ -1,8 +1,8 @@
-SSS_CASES := all_candidates noise reset dr2_three_roots sectors
+SSS_CASES := all_candidates noise reset dr2_three_roots sectors sectors_late
 TESTS += $(addprefix sss_,$(SSS_CASES))
 LINT_TOPS += hoh_sss_detect
 
-build/sss/%.txt: dv/unit/sss/gen_vectors.py
+build/sss/%.txt: dv/unit/sss/gen_vectors.py $(wildcard dv/model/hoh_model/*.py)
 	@mkdir -p $(@D)
 	PYTHONPATH=dv/model $(PYTHON) $< --case $* --seed 1 --out $@
 

@@ -643,6 +643,11 @@ test also runs in Verilator with assertions.
        same list and when it is tracked, and a root-0 peak 300 search positions
        away keeps its place in the list. Each entry is checked against the
        testbench's model of the walk by its root and its CP rotator command.
+   * - ``test-ctrl_confirm_sectors``
+     - The first two peak lists of the reference model's search of three
+       time-aligned sectors at 1.4 MHz, ridge peaks included. The first list
+       confirms roots 0 and 2, and the second, arriving while both are in
+       CONFIRM, gives the root-1 sector (sixth in the list) the next entry.
    * - ``test-ctrl_seed_during_walk``
      - A firmware seed landing at each of 64 cycles after a one-peak list,
        while the walk steps, compares and waits to take the peak: the seeded

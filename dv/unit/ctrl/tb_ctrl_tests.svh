@@ -2017,6 +2017,93 @@ task automatic test_confirm_order();
                       "peak beyond the ridge");
 endtask
 
+// test: the first two lists of the reference model's search of three aligned sectors at 1.4 MHz
+// (roots 25, 29 and 34 at one position), each with the ridge peaks of the sectors around them.
+// Roots 0 and 2 lead the first list and are confirmed from it. The second list comes while both
+// are in CONFIRM, and the root-1 sector, sixth in it behind matched and ridge peaks, takes the
+// next entry. Its CP plan waits for a context, so only the entries are checked.
+task automatic test_confirm_sectors();
+  longint base;
+  longint pss;
+  int none_roots[$];
+  longint none_positions[$];
+  int taken[$];
+  hoh_peak_t peaks[$];
+  // root, search position (the sectors at 2238), hypothesis and metric times 1000
+  int first_list[16][4] = '{
+      '{0, 2238, -2, 568},
+      '{2, 2237, -2, 553},
+      '{2, 2248, 2, 496},
+      '{0, 2288, 0, 466},
+      '{0, 2211, 2, 449},
+      '{2, 2307, 0, 343},
+      '{1, 2238, -2, 268},
+      '{1, 2227, 2, 249},
+      '{2, 2179, 0, 217},
+      '{1, 2297, 1, 217},
+      '{2, 2297, -4, 203},
+      '{0, 2261, 4, 189},
+      '{2, 2317, -4, 178},
+      '{1, 1816, 0, 175},
+      '{0, 2161, 1, 173},
+      '{1, 2271, -2, 167}
+  };
+  int second_list[16][4] = '{
+      '{0, 2237, -2, 556},
+      '{2, 2237, -2, 529},
+      '{0, 2288, 0, 468},
+      '{2, 2248, 2, 466},
+      '{0, 2211, 2, 397},
+      '{1, 2238, -2, 310},
+      '{1, 2227, 2, 299},
+      '{2, 2307, 1, 287},
+      '{2, 2178, 0, 253},
+      '{1, 2297, 1, 213},
+      '{0, 2261, -4, 195},
+      '{2, 2297, -3, 192},
+      '{2, 2317, 3, 190},
+      '{0, 2187, -3, 180},
+      '{1, 2178, -4, 180},
+      '{1, 1816, 0, 172}
+  };
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  base = 48'h0000_0100_0000;
+  index_load[0] = base;
+  cycles(4);
+  pss = base + 20000 + model_pss_in_frame(BW_1M4, 0, 0) + 4 * model_half_frame(BW_1M4);
+
+  foreach (first_list[number]) begin
+    peaks.push_back(make_peak(first_list[number][0], pss + first_list[number][1] - 2238,
+                              first_list[number][2]));
+    peaks[number].metric = 24'(first_list[number][3] * 1048576 / 1000);
+  end
+  check_confirm_order(peaks, none_roots, none_positions, "first list");
+  check(table_entries[0].root == 0 && table_entries[1].root == 2,
+        "first list: the sectors of roots 0 and 2");
+
+  peaks.delete();
+  foreach (second_list[number]) begin
+    peaks.push_back(make_peak(second_list[number][0],
+                              pss + 2 * model_half_frame(BW_1M4) + second_list[number][1] - 2238,
+                              second_list[number][2]));
+    peaks[number].metric = 24'(second_list[number][3] * 1048576 / 1000);
+  end
+  model_confirm_order(peaks, '{0, 2}, '{pss, pss - 1}, BW_1M4,
+                      regs_shadow[0][SHADOW_CONFIRM_CFG][1:0], taken);
+  check(taken.size() > 0 && taken[0] == 5, "second list: the model takes the root-1 sector first");
+  send_peaks(0, peaks);
+  cycles(8000);
+  foreach (taken[order]) begin
+    check(state_of(0, 2 + order) == CELL_CONFIRM &&
+              table_entries[2+order].root == peaks[taken[order]].root,
+          $sformatf("second list: entry %0d confirms peak %0d (root %0d)", 2 + order, taken[order],
+                    peaks[taken[order]].root));
+  end
+  check(state_of(0, 2 + taken.size()) == CELL_FREE, "second list: no further confirmation");
+endtask
+
 // seeds that land while the peak walk steps, compares or waits to take a peak, counted from the
 // walk's state (WALK_PEAK to WALK_TAKE of hoh_peak_match)
 localparam int WalkPeak = 2;
@@ -2914,6 +3001,7 @@ initial begin
     "ctrl_confirm_carriers": test_confirm_carriers();
     "ctrl_cp_symbols": test_cp_symbols();
     "ctrl_confirm_order": test_confirm_order();
+    "ctrl_confirm_sectors": test_confirm_sectors();
     "ctrl_seed_during_walk": test_seed_during_walk();
     "ctrl_confirm_owed": test_confirm_owed();
     default: $fatal(1, "unknown test %s", test_name);

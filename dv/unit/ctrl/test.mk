@@ -3,7 +3,7 @@ CTRL_CASES := regs shadow irq cmd_meet drop_meet \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame load_frame_tdd confirm_pair \
   confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order \
-  seed_during_walk
+  confirm_sectors seed_during_walk
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
 LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
@@ -88,6 +88,9 @@ test-ctrl_confirm_owed:
 
 test-ctrl_confirm_order:
 	$(call sim_run,ctrl_confirm_order,tb_ctrl,dv/unit/ctrl/tb.f,25,+test=ctrl_confirm_order)
+
+test-ctrl_confirm_sectors:
+	$(call sim_run,ctrl_confirm_sectors,tb_ctrl,dv/unit/ctrl/tb.f,27,+test=ctrl_confirm_sectors)
 
 test-ctrl_seed_during_walk:
 	$(call sim_run,ctrl_seed_during_walk,tb_ctrl,dv/unit/ctrl/tb.f,26,+test=ctrl_seed_during_walk)

@@ -1,4 +1,5 @@
 typedef enum {
+  ALIGNED_NONE,
   ALIGNED_SECTORS,
   ALIGNED_PAIR,
   ALIGNED_SITES
@@ -6,6 +7,7 @@ typedef enum {
 
 function automatic int unsigned hoh_aligned_cells(hoh_aligned_case_e kind);
   case (kind)
+    ALIGNED_NONE:    return 0;
     ALIGNED_SECTORS: return 3;
     ALIGNED_PAIR:    return 2;
     default:         return 6;
@@ -65,6 +67,7 @@ class hoh_scn_aligned extends hoh_scenario;
       int unsigned group;
       int unsigned other_group;
       int unsigned step_q8;
+      if (cells[c].size() == 0) continue;
       // Records are compared with the model's of the same last_index, which follows from the
       // integer frame start. A planted fraction of one half keeps a confirmed frame start within
       // half a sample on the model's slot boundaries.
@@ -118,7 +121,7 @@ class hoh_test_aligned extends hoh_top_test_search;
                hoh_bw_e bw1, bit tdd1, bit extended1);
     int unsigned lists;
     super.new(env);
-    carriers_started = 2;
+    carriers_started = (kind1 == ALIGNED_NONE) ? 1 : 2;
     kind = '{kind0, kind1};
     carrier_bw = '{bw0, bw1};
     carrier_tdd = '{tdd0, tdd1};
@@ -245,7 +248,7 @@ class hoh_test_aligned extends hoh_top_test_search;
                                  cell_records(planted.carrier, planted.cell_id), checked, first_timing_error(planted)));
     end
 
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < int'(carriers_started); c++) begin
       int unsigned found;
       int unsigned planted_count;
       string times;
@@ -270,8 +273,9 @@ endclass
 function automatic hoh_top_test hoh_make_aligned_test(string name, hoh_env env);
   hoh_test_aligned aligned;
   case (name)
-    "top_aligned_20m": aligned = new(env, ALIGNED_SECTORS, BW_20M, 1'b1, 1'b1, ALIGNED_PAIR, BW_15M, 1'b0, 1'b0);
-    "top_aligned_1m4": aligned = new(env, ALIGNED_SECTORS, BW_1M4, 1'b1, 1'b0, ALIGNED_PAIR, BW_1M4, 1'b0, 1'b1);
+    "top_aligned_20m": aligned = new(env, ALIGNED_SECTORS, BW_20M, 1'b1, 1'b1, ALIGNED_NONE, BW_20M, 1'b0, 1'b0);
+    "top_aligned_1m4": aligned = new(env, ALIGNED_SECTORS, BW_1M4, 1'b1, 1'b0, ALIGNED_NONE, BW_1M4, 1'b0, 1'b0);
+    "top_aligned_pairs": aligned = new(env, ALIGNED_PAIR, BW_15M, 1'b0, 1'b0, ALIGNED_PAIR, BW_1M4, 1'b0, 1'b1);
     "top_aligned_sites": aligned = new(env, ALIGNED_SITES, BW_20M, 1'b1, 1'b0, ALIGNED_SITES, BW_5M, 1'b0, 1'b1);
     default: aligned = null;
   endcase

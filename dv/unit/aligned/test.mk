@@ -25,14 +25,16 @@ $(1)-$(2): $(ALIGNED)/$(2)/truth.txt
 	$$(call sim_run,$(2),tb_scanner,dv/tb/tb_scanner.f,1,+test=$(3) +run=$(ALIGNED)/$(2) +seed=1 +max_cycles=$(4))
 endef
 
-# three extended-prefix TDD sectors at 20 MHz beside a strong and a weak FDD cell at 15 MHz, and
-# three normal-prefix TDD sectors at 1.4 MHz beside an extended-prefix FDD pair at 1.4 MHz
-# Each run takes 20 million cycles, about 40 CPU-minutes, which the CI budget of make test cannot
-# hold, so both run with the long runs of make measure.
-ALIGNED_TESTS := top_aligned_20m top_aligned_1m4
+# Three sectors of one site, extended-prefix TDD at 20 MHz and normal-prefix TDD at 1.4 MHz, on
+# carrier 0 alone. The pairs run holds a strong cell and one 9 dB weaker on another root at one
+# timing on each carrier, FDD at 15 MHz and extended-prefix FDD at 1.4 MHz. A cold search with
+# the reset registers needs two peak lists and about 12 million cycles for the three sectors, more
+# than the CI budget of make test allows, so all three are long runs of make measure.
+ALIGNED_TESTS := top_aligned_20m top_aligned_1m4 top_aligned_pairs
 MEASURES += $(addprefix test-,$(ALIGNED_TESTS))
 $(eval $(call aligned_run,test,top_aligned_20m,top_aligned_20m,21000000,--mask 0x21,))
 $(eval $(call aligned_run,test,top_aligned_1m4,top_aligned_1m4,21000000,--mask 0x21,))
+$(eval $(call aligned_run,test,top_aligned_pairs,top_aligned_pairs,21000000,,))
 
 # two aligned TDD sites of three sectors at 20 MHz beside two FDD sites at 5 MHz, extended prefix
 MEASURES += measure-aligned_sites

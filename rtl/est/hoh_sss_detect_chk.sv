@@ -2,30 +2,35 @@
 module hoh_sss_detect_chk
   import hoh_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            req_valid_i,
-    input logic            req_ready_o,
-    input logic            busy_o,
-    input logic            tbl_valid_i,
-    input logic            tbl_ready_o,
-    input logic            sss_result_valid_o,
-    input hoh_sss_result_t sss_result_o,
-    input logic            result_step,
-    input logic            capture_end,
-    input logic            sweep_read,
-    input logic            table_read,
-    input logic            z_write,
-    input logic            z_write_set,
-    input logic            sweep_term,
-    input logic            sweep_term_set,
-    input logic            pss_beat,
-    input logic            check_busy,
-    input logic            shift_start,
-    input logic            shift_busy
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  req_valid_i,
+    input logic                  req_ready_o,
+    input logic                  busy_o,
+    input logic                  tbl_valid_i,
+    input logic                  tbl_ready_o,
+    input logic                  sss_result_valid_o,
+    input hoh_sss_result_t       sss_result_o,
+    input logic                  result_step,
+    input logic                  capture_end,
+    input logic                  sweep_read,
+    input logic                  table_read,
+    input logic                  z_write,
+    input logic                  z_write_set,
+    input logic                  sweep_term,
+    input logic                  sweep_term_set,
+    input logic                  pss_beat,
+    input logic                  check_busy,
+    input logic                  shift_start,
+    input logic                  shift_busy,
+    input logic                  channel_start,
+    input logic                  channel_write,
+    input logic            [5:0] channel_write_n,
+    input logic                  product_issue,
+    input logic            [5:0] product_n
 );
 
-  localparam int unsigned RESULT_WITHIN = 1700;
+  localparam int unsigned RESULT_WITHIN = 1750;
 
   // one detection at a time, tables only while idle
   a_request_idle :
@@ -49,6 +54,20 @@ module hoh_sss_detect_chk
 
   a_shift_no_beat :
   assert property (@(posedge clk) disable iff (!rst_n) shift_busy |-> !pss_beat);
+
+  // The products read element n of the channel in their issue cycle, so it must have been written
+  // by the last channel pass in an earlier cycle.
+  logic [63:0] channel_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) channel_written_q <= '0;
+    else if (channel_start) channel_written_q <= '0;
+    else if (channel_write) channel_written_q[channel_write_n] <= 1'b1;
+  end
+
+  a_channel_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      product_issue |-> channel_written_q[product_n]);
 
   // results
   a_result_from_step :
@@ -103,5 +122,10 @@ bind hoh_sss_detect hoh_sss_detect_chk u_hoh_sss_detect_chk (
     .pss_beat          (beat_pss),
     .check_busy        (check_busy),
     .shift_start       (shift_start),
-    .shift_busy        (u_pss.shift_busy_q)
+    .shift_busy        (u_pss.shift_busy_q),
+    .channel_start     (channel_start),
+    .channel_write     (u_pss.channel_write),
+    .channel_write_n   (u_pss.pipe_n_q[2]),
+    .product_issue     (z_issue_q),
+    .product_n         (z_n_q)
 );

@@ -274,6 +274,12 @@ module hoh_sss_pss
   logic signed [GROUP_ACC_W-1:0] group_im_q[2];
   logic signed [SLOPE_W-1:0] slope_re_q;
   logic signed [SLOPE_W-1:0] slope_im_q;
+  logic channel_write;
+  logic [4:0] channel_shift;
+
+  assign channel_write = pipe_valid_q[2] &&
+      (pipe_pass_q[2] == CH_EXPAND || (pipe_pass_q[2] == CH_FIT && !joint_i));
+  assign channel_shift = pipe_pass_q[2] == CH_EXPAND ? 5'(ROTATION_SHIFT) : 5'(CHANNEL_SHIFT);
 
   always_ff @(posedge clk) begin
     if (pipe_valid_q[2]) begin
@@ -289,40 +295,26 @@ module hoh_sss_pss
         group_re_q[a] <= sum_re[a];
         group_im_q[a] <= sum_im[a];
       end
-      case (pipe_pass_q[2])
-        CH_FIT, CH_REFIT: begin
-          if (!joint_i) begin
-            channel0_q[n] <= {
-              saturate_part(product_im_q[0] >>> CHANNEL_SHIFT),
-              saturate_part(product_re_q[0] >>> CHANNEL_SHIFT)
-            };
-            channel1_q[n] <= {
-              saturate_part(product_im_q[1] >>> CHANNEL_SHIFT),
-              saturate_part(product_re_q[1] >>> CHANNEL_SHIFT)
-            };
-          end else if (GROUP_LAST[n]) begin
-            group0_q[GROUP_OF[n]] <= {
-              saturate_part(PRODUCT_W'(sum_im[0] >>> GROUP_SHIFT)),
-              saturate_part(PRODUCT_W'(sum_re[0] >>> GROUP_SHIFT))
-            };
-            group1_q[GROUP_OF[n]] <= {
-              saturate_part(PRODUCT_W'(sum_im[1] >>> GROUP_SHIFT)),
-              saturate_part(PRODUCT_W'(sum_re[1] >>> GROUP_SHIFT))
-            };
-          end
-        end
-        CH_EXPAND: begin
-          channel0_q[n] <= {
-            saturate_part(product_im_q[0] >>> ROTATION_SHIFT),
-            saturate_part(product_re_q[0] >>> ROTATION_SHIFT)
-          };
-          channel1_q[n] <= {
-            saturate_part(product_im_q[1] >>> ROTATION_SHIFT),
-            saturate_part(product_re_q[1] >>> ROTATION_SHIFT)
-          };
-        end
-        default: ;
-      endcase
+      if (channel_write) begin
+        channel0_q[n] <= {
+          saturate_part(product_im_q[0] >>> channel_shift),
+          saturate_part(product_re_q[0] >>> channel_shift)
+        };
+        channel1_q[n] <= {
+          saturate_part(product_im_q[1] >>> channel_shift),
+          saturate_part(product_re_q[1] >>> channel_shift)
+        };
+      end
+      if (joint_i && (pipe_pass_q[2] == CH_FIT || pipe_pass_q[2] == CH_REFIT) && GROUP_LAST[n]) begin
+        group0_q[GROUP_OF[n]] <= {
+          saturate_part(PRODUCT_W'(sum_im[0] >>> GROUP_SHIFT)),
+          saturate_part(PRODUCT_W'(sum_re[0] >>> GROUP_SHIFT))
+        };
+        group1_q[GROUP_OF[n]] <= {
+          saturate_part(PRODUCT_W'(sum_im[1] >>> GROUP_SHIFT)),
+          saturate_part(PRODUCT_W'(sum_re[1] >>> GROUP_SHIFT))
+        };
+      end
     end
   end
 

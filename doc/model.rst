@@ -38,9 +38,10 @@ given to a scoreboard come only from it or from the planted truth.
    * - ``sss``
      - PSS check over the channel groups, the joint least-squares PSS channel
        of the three roots (``numpy.linalg.pinv`` per group, over the elements
-       delivered at the shift) or the element-wise one, 336-candidate
-       detection with the root's signs and the confidence. ``confirm``
-       holds the reset ``SSS_THRESHOLD``.
+       delivered at the shift, with the timing ramp taken from the slope
+       between groups removed before the fit and put back after it) or the
+       element-wise one, 336-candidate detection with the root's signs and
+       the confidence. ``confirm`` holds the reset ``SSS_THRESHOLD``.
    * - ``chanest``
      - LS estimates, interpolation, CIR, PDP, noise, first path with bias
        table, delay spread, power and SINR codes.

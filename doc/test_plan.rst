@@ -868,9 +868,11 @@ Aligned cells found by search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run from ``dv/unit/aligned/test.mk`` on seed 1, in ``make measure``
-only, because each takes about 20 million cycles. Both carriers
-search at once with every search and confirmation register at its reset value,
-and each carrier holds its own case. Every cell is on a single path at 10 dB
+only, because a cold search with the reset registers needs two peak lists
+before the third sector of a site can be confirmed, about 12 million cycles.
+Every search and confirmation register is at its reset value. The sector
+tests search carrier 0 alone, and the other tests search both carriers at
+once, each carrier with its own case. Every cell is on a single path at 10 dB
 with full two-layer data. A TDD carrier is scaled 16 dB below full scale rather
 than 12 dB, because its silent uplink subframes lower the RMS of the record and
 its downlink would otherwise clip. The model tracks a TDD carrier with the
@@ -886,10 +888,13 @@ reset ``DL_MASK`` (0x21), which cells found by search report.
    * - ``top_aligned_20m``
      - Three sectors of one site (one N1, roots 25, 29 and 34, one timing and
        offset, equal power), extended-prefix TDD, 20 MHz.
-     - A strong cell and a cell 9 dB weaker on another root at the same
-       timing, normal-prefix FDD, 15 MHz.
+     - Not started.
    * - ``top_aligned_1m4``
      - Three sectors of one site, normal-prefix TDD, 1.4 MHz.
+     - Not started.
+   * - ``top_aligned_pairs``
+     - A strong cell and a cell 9 dB weaker on another root at the same
+       timing, normal-prefix FDD, 15 MHz.
      - A strong and a 9 dB weaker cell as above, extended-prefix FDD,
        1.4 MHz.
    * - ``top_aligned_sites`` (``make measure-aligned_sites``)
@@ -921,17 +926,20 @@ L = ceil(n / ``CONFIRM_MAX``). That confirmation gets three PSS occurrences
 (the CP average, the SSS windows and one occurrence lost to the other
 carrier) and its first measured record 6 ms more, because a TDD cell found by
 search is measured in subframes 0 and 5 only. The limit is therefore
-(L H + 3) x 5 ms + 6 ms after the search starts, 61 ms for two lists and 81 ms
-for three at H = 4, and the waveform is that long rounded up to whole frames.
-A cell that is not confirmed and measured by then fails
-``aligned_confirmed``. The harness watchdog (``+max_cycles``) stands a little
-above the limit at H = 4.
+(L H + 3) x 5 ms + 6 ms after the search starts, 41 ms for the two lists of
+a site and 31 ms for a pair at the reset H of 2, and the waveform is that long
+rounded up to whole frames. A cell that is not confirmed and measured by then
+fails ``aligned_confirmed``. The limit leaves no room for a confirmation that
+misses and is tried again from the next list. The harness watchdog
+(``+max_cycles``) stands at 21 million cycles, 62 ms.
 
-Each test has been run once, at the reset H of 4, on the design before the
-latest timing changes, with the machine loaded about four times over. The
-``top_aligned_20m`` run used an earlier version of the test, with a six-frame
-waveform, planted fractions left random and a 57 ms limit.
-``measure-aligned_sites`` has not been run.
+The runs below were made with the pairs on carrier 1 of the sector tests,
+before the cell control confirmed the ridge peaks of a held cell last and
+before the joint PSS channel estimate removed the timing ramp. The
+``top_aligned_20m`` run used an earlier version of the test, at four
+half-frames, with a six-frame waveform, planted fractions left random and a
+57 ms limit. ``top_aligned_pairs`` and ``measure-aligned_sites`` have not
+been run.
 
 .. list-table::
    :header-rows: 1
@@ -1078,11 +1086,12 @@ and give its measured results.
        10 and 30 dB) within one sample
    * - SSS detector
      - ``sss_all_candidates``, ``sss_noise``, ``sss_reset``,
-       ``sss_dr2_three_roots``, ``sss_sectors``
+       ``sss_dr2_three_roots``, ``sss_sectors``, ``sss_sectors_late``
      - Every candidate against the model, noise only, cut detections, three
        time-aligned roots with the joint and the element-wise channel
        estimate at 1.4 and 20 MHz, a lone cell, two cells on one root and
-       sectors of unequal power
+       sectors of unequal power, and aligned sectors confirmed with the
+       windows up to 3.5 samples off
    * - Channel estimator
      - ``chan_est_first_path`` (planned), ``chan_est_fll_pairs`` (planned)
      - First path within 1/64 sample, delay spread, power and noise, pairs
@@ -1121,7 +1130,8 @@ and give its measured results.
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
-       ``ctrl_confirm_order``, ``ctrl_seed_during_walk``
+       ``ctrl_confirm_order``, ``ctrl_confirm_sectors``,
+       ``ctrl_seed_during_walk``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once, the order in

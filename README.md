@@ -263,7 +263,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |
-| SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |
+| SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off; the joint PSS channel estimate removes the phase ramp of a window error below N/21 samples (three aligned sectors at 1.4 MHz confirmed 23 of 24 times at 5 samples in the model) but not beyond, where the model confirms none at 9 or 16 samples (`confirm_joint_ramp`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |

@@ -933,9 +933,37 @@ fails ``aligned_confirmed``. The limit leaves no room for a confirmation that
 misses and is tried again from the next list. The harness watchdog
 (``+max_cycles``) stands at 21 million cycles, 62 ms.
 
-The runs below were made with the pairs on carrier 1 of the sector tests,
-before the cell control confirmed the ridge peaks of a held cell last and
-before the joint PSS channel estimate removed the timing ramp. The
+Both sector tests pass on the current design, on seed 1. In each, the third
+sector came from the second peak list, 6 confirmations were started and 1
+rejected, and no wrong identity or second entry appeared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Test
+     - Cycles
+     - CPU (s)
+     - Result
+   * - ``top_aligned_1m4``
+     - 10,541,623
+     - 2,050
+     - passes. Sectors 393, 394 and 395 held 16.9, 26.9 and 16.9 ms after
+       the search started. All 59 records beside the model exact, latency
+       right at all 96 checks, first measured frame starts 0.32 to 0.46
+       sample before the planted ones.
+   * - ``top_aligned_20m``
+     - 12,265,356
+     - 2,518
+     - passes. Sectors held 31.9, 21.9 and 16.9 ms after the search
+       started. All 77 records beside the model exact, latency right at all
+       116 checks, first measured frame starts 0.35 to 0.39 sample before the
+       planted ones.
+
+The CPU time is that of the simulation, without the waveform and the model.
+The earlier runs below were made with the pairs on carrier 1 of the sector
+tests, before the cell control confirmed the ridge peaks of a held cell last
+and before the joint PSS channel estimate removed the timing ramp. The
 ``top_aligned_20m`` run used an earlier version of the test, at four
 half-frames, with a six-frame waveform, planted fractions left random and a
 57 ms limit. ``top_aligned_pairs`` and ``measure-aligned_sites`` have not

@@ -203,6 +203,7 @@ ran on where the design changed after them.
 | frame timing RMS, 20 MHz, single path, 10 dB | 0.0031 sample over 60 records after lock, seed 2, same design; the short run on the current design gives 0.0039 sample over 3 records | at most 1/16 sample | `make measure-target_timing`, `make test-top_target_timing` |
 | frequency RMS at 5 dB, 20 and 1.4 MHz, offsets to +-2.2 subcarrier | 0.00003 subcarrier at +2.2 (20 MHz) and 0.00014 at -2.2 (1.4 MHz), 3 records each; the full runs with the half-integer offset were not made | at most 0.01 subcarrier | `make test-top_target_freq` (full runs `make measure-target_freq_ends` and two more) |
 | acquisition at 1.4 MHz and 0 dB | seed-1 pair on the current design: both right, in records at 16.66 ms (carrier 0, frame timing error 0.129 sample) and 21.31 ms (carrier 1, 0.059 sample), against 17.16 and 16.31 ms with four CP symbols and the previous walk order; seeds 2 and 3 on the design at the start of the previous round: right at 20.1 ms, and no record by 25 ms (seed 3, +1.53 subcarrier) | 7 of 8 within 25 ms | `make test-top_target_acquisition`, `make measure-target_cold_2`, `_3` (full set `make measure-target_cold`, not completed) |
+| three time-aligned sectors of one site (one N1, roots 25, 29 and 34), 10 dB, cold search at the reset registers | all three confirmed with the right identities and tracked, at 1.4 MHz (TDD, held 16.9 to 26.9 ms after the search started, 59 records exact against the model) and 20 MHz (extended-prefix TDD, 16.9 to 31.9 ms, 77 records exact), 10.5 and 12.3 million cycles | all three confirmed with the right identities | `make test-top_aligned_1m4`, `make test-top_aligned_20m` |
 | false cells, noise only, 20 ms | 2 runs of eight made, no cell confirmed | at most one over eight runs | `make measure-target_cold_2`, `_3` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues) | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread`, `make test-top_load_reset` |
@@ -254,7 +255,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 |---|---|
 | Targets partly measured | the full timing and three-path sets (60 records each) ran on the design two rounds of changes back and met their targets; the frequency runs, six of the eight acquisition trials, six of the eight noise runs and the spread sweep from 1.7 to 6.5 samples in `make measure` have not been made on the current design, and one acquisition trial made earlier (seed 3, +1.53 subcarrier) gave no record within 25 ms, which one miss in eight allows but whose cause is not known |
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
-| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not; no wrong identity and no second entry were seen; the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since fixed in the frame loaded into the loops (`ctrl_load_frame_tdd`), after which `top_aligned_1m4` at the reset two half-frames (13.9 million cycles) has every record's frame, slot and latency exact and one sector record 1.8 dB above the model's power; `top_aligned_20m` ran at four half-frames and has not been repeated; both ran before ridge peaks of a held cell were confirmed last, and both are too long for `make test` |
+| Aligned cells found by search (`make measure`) | a strong cell and a cell 9 dB weaker on another root at the same timing: the search never lists the weaker cell at 15 MHz in the model and lists it in one list of four at 1.4 MHz, which needs the cancellation that the specification leaves to later work (`top_aligned_pairs`, not run) |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, and at eight half-frames the reset threshold lies below the noise (search manual) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |

@@ -441,8 +441,7 @@ module hoh_sss_pss
     end
   end
 
-  // angle of the slope, taken into the angle unit's 32 bits, which needs the top four bits only
-  // for a slope above 2^31
+  // angle of the slope, shifted into the angle unit's 32 bits only when it does not fit them
   logic angle_start_q;
   logic signed [ANGLE_IN_W-1:0] angle_re_q;
   logic signed [ANGLE_IN_W-1:0] angle_im_q;
@@ -578,8 +577,8 @@ module hoh_sss_pss
     end
   end
 
-  // The products read element n of the last pass CHANNEL_LEAD elements after it is issued, which
-  // covers the pipeline and, for the element-wise fit, the group it belongs to.
+  // The products read element n of the last pass CHANNEL_LEAD elements after it is issued, more
+  // than the eight cycles from its issue to its write.
   assign channel_ready_o = pass_q == CH_DONE ||
       (pass_q == (joint_i ? CH_EXPAND : CH_FIT) && issue_q && issue_n_q >= 6'(CHANNEL_LEAD));
   assign check_busy_o = check_valid_q != '0;

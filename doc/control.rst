@@ -252,10 +252,10 @@ error. Each shift is formed on the low 12 bits
 at the CP result. Every estimate lies in the correlator's kept range, so a
 shift is below N/4 + N/128 in magnitude and 12 signed bits hold it exactly.
 The windows stay where the rule's prefix placed them, so the PSS and SSS
-windows share one timing error, which the element-wise channel estimate
-removes. The joint estimate (``SSS_CFG.SMOOTH``) takes the channel as constant
-over 10 or 11 elements and keeps part of that error's phase ramp (known
-issues).
+windows share one timing error. Both channel estimates remove its phase ramp,
+the joint one (``SSS_CFG.SMOOTH``) up to N/21 samples (SSS detector manual,
+Channel estimate), which covers the error of the CP average but not the N/8
+of a window placed by the wrong prefix (known issues).
 
 The SSS windows start 15N/4, 412N/128, 5N/4 and 137N/128 before q for TDD
 extended, TDD normal, FDD extended and FDD normal prefix. ``DUPLEX_HINT`` and
@@ -643,6 +643,11 @@ test also runs in Verilator with assertions.
        same list and when it is tracked, and a root-0 peak 300 search positions
        away keeps its place in the list. Each entry is checked against the
        testbench's model of the walk by its root and its CP rotator command.
+   * - ``test-ctrl_confirm_sectors``
+     - The first two peak lists of the reference model's search of three
+       time-aligned sectors at 1.4 MHz, ridge peaks included. The first list
+       confirms roots 0 and 2, and the second, arriving while both are in
+       CONFIRM, gives the root-1 sector (sixth in the list) the next entry.
    * - ``test-ctrl_seed_during_walk``
      - A firmware seed landing at each of 64 cycles after a one-peak list,
        while the walk steps, compares and waits to take the peak: the seeded

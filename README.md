@@ -211,6 +211,7 @@ ran on where the design changed after them.
 | acquisition at 1.4 MHz and 0 dB | 6 of 8 trials right within 25 ms on the current design, run without the bound checkers: the seed-1 pair in records at 16.66 and 21.31 ms (frame timing error 0.129 and 0.059 sample), seeds 2, 4, 5 and 7 at 20.11, 19.28, 17.56 and 21.20 ms (0.035, 0.070, 0.332 and 0.301 sample); seeds 3 and 6 missed, because the peak walk passed the cell's own peak over behind its delay-Doppler alias, and seed 6 tracked the wrong identity 218 (known issues) | 7 of 8 within 25 ms | `make measure-target_cold MEASURE_CHECKERS=off` |
 | false cells, noise only, 20 ms | no cell confirmed in 8 runs on the current design, run without the bound checkers | at most one over eight runs | `make measure-target_cold MEASURE_CHECKERS=off` |
 | mean `rs_power`, noise and SINR over 20 records less the planted values, one path, 0 to 25 dB, every bandwidth | at most 0.33 dB in the reference model (SINR +0.33 dB at 3 MHz and 0 dB, noise -0.32 dB at 1.4 MHz and 0 dB); the design is compared with the model record by record (1 dB on power, 1.5 dB on noise and SINR), and no design run gives the mean | within 1 dB | `python3 dv/model/probes.py`, model only |
+| three time-aligned sectors of one site (one N1, roots 25, 29 and 34), 10 dB, cold search at the reset registers | all three confirmed with the right identities and tracked, at 1.4 MHz (TDD, held 16.9 to 26.9 ms after the search started, 59 records exact against the model) and 20 MHz (extended-prefix TDD, 16.9 to 31.9 ms, 77 records exact), 10.5 and 12.3 million cycles | all three confirmed with the right identities | `make test-top_aligned_1m4`, `make test-top_aligned_20m` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues); on an earlier design, not rerun on the current one, and the full-load runs with search not made | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread`, `make test-top_load_reset` |
 | search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.096 (20 MHz, behind the band stage) against the reset `DETECT_THRESHOLD` of 0x1D80 (0.115); smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.212 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 24 of 24 at 20 MHz FDD, 22 of 24 at 20 MHz TDD with 16 dB backoff; two sites 3 dB apart at 20 MHz 20 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
@@ -262,7 +263,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Acquisition target missed | 6 of 8 trials are right within 25 ms. On seeds 3 and 6 the best peak of each list is the cell's delay-Doppler alias, two subcarriers off, and the cell's own peak next to it is passed over as a ridge peak of the entry just taken, so the second confirmation goes to a noise peak; on seed 6 a later confirmation tracked the wrong identity 218 (`target_cold`). The first record of seed 4's cell differs from the model at 0 dB SINR (`target_cold_4`) |
 | Target runs against the model | every target set of `make measure` ran on the current design without the bound checkers (`MEASURE_CHECKERS=off`), not with them; the frequency run with the offsets swapped meets its target but gives two `last_index` values one sample from the model's where the frame start lies within 1/256 of a whole sample (`target_freq_swapped`), and the closest spacing of the spread sweep (1.7 samples) reaches no lock in two frames in the design or the model (`target_spread_short`); the level target is given by the reference model only |
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
-| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not; no wrong identity and no second entry were seen; the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since fixed in the frame loaded into the loops (`ctrl_load_frame_tdd`), after which `top_aligned_1m4` at the reset two half-frames (13.9 million cycles) has every record's frame, slot and latency exact and one sector record 1.8 dB above the model's power; `top_aligned_20m` ran at four half-frames and has not been repeated; both ran before ridge peaks of a held cell were confirmed last, and both are too long for `make test` |
+| Aligned cells found by search (`make measure`) | a strong cell and a cell 9 dB weaker on another root at the same timing: the search never lists the weaker cell at 15 MHz in the model and lists it in one list of four at 1.4 MHz, which needs the cancellation that the specification leaves to later work (`top_aligned_pairs`, not run) |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, because a run to two frames after every cell tracks is at least 40 ms of full load. With the band stage the model lists three of the four searched cells over two half-frames at the reset threshold (0.108 for the fourth against 0.115), and at eight half-frames the reset threshold lies below the noise (`top_load_aligned_search`, `top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
@@ -271,7 +272,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |
-| SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |
+| SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off; the joint PSS channel estimate removes the phase ramp of a window error below N/21 samples (three aligned sectors at 1.4 MHz confirmed 23 of 24 times at 5 samples in the model) but not beyond, where the model confirms none at 9 or 16 samples (`confirm_joint_ramp`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |

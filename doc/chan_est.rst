@@ -141,7 +141,11 @@ m = floor(re/6), where re is the resource-element index of k (k + 6 N_RB below
 DC, k + 6 N_RB - 1 above it). The 2-bit code is read from the pilot table at
 the bit position of the interface manual. The estimate is
 (Y (s0 - j s1)) / 2 with s0 = 1 - 2 b0 and s1 = 1 - 2 b1, stored as 16-bit I
-and Q with the job's exponent plus one. A firmware access and a hardware read
+and Q with the job's exponent plus one. N_RB, the pilot count and the
+slot span units of a job follow from the transform size in its tag rather than
+from the carrier's bandwidth, because a carrier can be stopped and started at
+another bandwidth while elements of its earlier windows are still on the
+element bus. A firmware access and a hardware read
 of one cell's table never meet, because firmware reaches a table only in FREE
 or PENDING and the hardware only in TRACK and LOST (asserted).
 
@@ -403,6 +407,9 @@ Releases, drops and resets
      - Its stored symbols, slots and queued CIR jobs are dropped. The
        scheduler frees its reservations, and later releases that name the
        old owner are ignored there.
+   * - Carrier started again at another bandwidth
+     - Elements of windows read before the stop keep the bandwidth of their
+       transform size (``top_restart_soft_reset``).
    * - All CIRs of a slot accounted
      - PDP buffer released with the slot's owner after the measurement.
 

@@ -12,9 +12,8 @@ module hoh_chan_ls
     input logic clk,
     input logic rst_n,
 
-    input logic                              post_elem_valid_i,
-    input hoh_elem_beat_t                    post_elem_beat_i,
-    input hoh_bw_e        [NUM_CARRIERS-1:0] carrier_bw_i,
+    input logic           post_elem_valid_i,
+    input hoh_elem_beat_t post_elem_beat_i,
 
     // pilot table port of the register block
     input  logic                    regs_pilot_wr_valid_i,
@@ -94,7 +93,7 @@ module hoh_chan_ls
   assign pilot_elem = lane0_pilot ? post_elem_beat_i.elem0 : post_elem_beat_i.elem1;
   assign tag = post_elem_beat_i.tag;
   assign unused_fields = ^{pilot_elem.kind, tag.job_type, tag.position,
-                           tag.size, tag.inverse, tag.ifo, tag.ramp_step, tag.symbol};
+                           tag.inverse, tag.ifo, tag.ramp_step, tag.symbol};
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -104,6 +103,7 @@ module hoh_chan_ls
       s1_q.last <= post_elem_beat_i.last;
       s1_q.pilot_valid <= lane0_pilot || lane1_pilot;
       s1_q.job.carrier <= tag.carrier;
+      s1_q.job.bw <= chan_size_bw(tag.size);
       s1_q.job.antenna <= tag.antenna;
       s1_q.job.entry <= tag.entry;
       s1_q.job.gen <= tag.gen;
@@ -131,7 +131,7 @@ module hoh_chan_ls
     if (s1_valid_q) begin
       logic [SUBC_W-1:0] half;
       logic [6:0] block;
-      half = chan_half_band(carrier_bw_i[s1_q.job.carrier]);
+      half = chan_half_band(s1_q.job.bw);
       s2_q <= s1_q;
       s2_re_q <= s1_q.pilot.k[SUBC_W-1] ? s1_q.pilot.k + half : s1_q.pilot.k + half - 12'd1;
       block = {s1_q.job.slot, s1_q.job.second, s1_q.pilot.port};

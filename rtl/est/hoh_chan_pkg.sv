@@ -37,21 +37,22 @@ package hoh_chan_pkg;
 
   // job ctx that rides with its pilots
   typedef struct packed {
-    logic [CARRIER_W-1:0] carrier;
-    logic                 antenna;
-    logic [ENTRY_W-1:0]   entry;
-    logic [GEN_W-1:0]     gen;
-    logic [SLOT_W-1:0]    slot;
-    logic                 second;
-    logic                 extended_cp;
-    logic [INDEX_W-1:0]   start_index;
+    logic [CARRIER_W-1:0]   carrier;
+    hoh_bw_e                bw;
+    logic                   antenna;
+    logic [ENTRY_W-1:0]     entry;
+    logic [GEN_W-1:0]       gen;
+    logic [SLOT_W-1:0]      slot;
+    logic                   second;
+    logic                   extended_cp;
+    logic [INDEX_W-1:0]     start_index;
     logic [PARAM_SET_W-1:0] param_set;
-    logic                 invalid;
-    logic                 grid_valid;
-    logic [GRID_W-1:0]    grid;
-    logic                 pdp_valid;
-    logic [PDP_W-1:0]     pdp;
-    hoh_xexp_t            exponent;
+    logic                   invalid;
+    logic                   grid_valid;
+    logic [GRID_W-1:0]      grid;
+    logic                   pdp_valid;
+    logic [PDP_W-1:0]       pdp;
+    hoh_xexp_t              exponent;
   } hoh_chan_job_t;
 
   // ls stream beat: job boundary markers and at most one pilot
@@ -136,6 +137,18 @@ package hoh_chan_pkg;
 
   function automatic logic [PILOT_W-1:0] chan_pilots(hoh_bw_e bw);
     return PILOT_W'(2 * bw_resource_blocks(bw));
+  endfunction
+
+  // bandwidth of a forward window from its transform size
+  function automatic hoh_bw_e chan_size_bw(hoh_fft_size_e size);
+    case (size)
+      FFT_128:  return BW_1M4;
+      FFT_256:  return BW_3M;
+      FFT_512:  return BW_5M;
+      FFT_1024: return BW_10M;
+      FFT_1536: return BW_15M;
+      default:  return BW_20M;
+    endcase
   endfunction
 
   function automatic logic [SUBC_W-1:0] chan_half_band(hoh_bw_e bw);

@@ -12,7 +12,6 @@ module hoh_chan_store
     input logic rst_n,
     input logic [NUM_CARRIERS-1:0] soft_reset_i,
     input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
-    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
 
     input logic         ls_valid_i,
     input hoh_chan_ls_t ls_i,
@@ -311,7 +310,7 @@ module hoh_chan_store
                 (job_q.exponent - previous > 8'sd15 ? 5'd15 : 5'(job_q.exponent - previous)) : '0;
           end
           job_span_q <= job_q.start_index[STAMP_W-1:0] - status_start_q[job_status_q];
-          job_pilots_q <= chan_pilots(carrier_bw_i[job_q.carrier]);
+          job_pilots_q <= chan_pilots(job_q.bw);
           held_valid_q <= '0;
           junction_valid_q <= '0;
           seen_q <= '0;
@@ -600,7 +599,7 @@ module hoh_chan_store
         store_summary_o.fll_re <= fll_re;
         store_summary_o.fll_im <= fll_im;
         store_summary_o.fll_exponent <= (job_common_q <<< 1) + XEXP_W'(PRODUCT_SHIFT);
-        store_summary_o.span <= span_units(carrier_bw_i[job_q.carrier], job_span_q);
+        store_summary_o.span <= span_units(job_q.bw, job_span_q);
         store_summary_o.power <= power;
         store_summary_o.difference <= difference;
         store_summary_o.difference_exponent <= (job_common_q <<< 1) +

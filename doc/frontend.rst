@@ -196,6 +196,13 @@ their banks must differ. A read of the sample published in the same cycle, or
 of the sample still in the write buffer, returns that sample, so a sample can
 be read from the cycle it is published.
 
+The store counts the samples published since its carrier last started, up to
+8,192. A read of an address outside the newest of them returns an invalid zero
+sample, because the word there was never written or belongs to the run before
+the stop. A window that lies partly before the carrier's first sample is
+therefore invalid, as a window with a gap is, and the transform never sees
+unwritten RAM.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 10 56
@@ -207,6 +214,10 @@ be read from the cycle it is published.
        ``ingress_sample_word_i``
      - in
      - Published sample, index bits [12:0].
+   * - ``stop_i``
+     - in
+     - Carrier in soft reset or not running. Clears the count of samples
+       written.
    * - ``rd_en_i``, ``rd_addr_i``
      - in
      - Read request per lane, address index mod 8,192.

@@ -3,6 +3,7 @@ module hoh_capture_ram
 (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   stop_i,
     input  logic                                   ingress_sample_valid_i,
     input  logic              [CAPTURE_ADDR_W-1:0] ingress_sample_index_i,
     input  hoh_capture_word_t                      ingress_sample_word_i,
@@ -22,7 +23,12 @@ module hoh_capture_ram
   logic              [CAPTURE_ADDR_W-1:0] buffer_addr_q;
   hoh_capture_word_t                      buffer_word_q;
 
+  logic              [  CAPTURE_ADDR_W:0] filled_q;
+  logic              [CAPTURE_ADDR_W-1:0] newest_q;
+  logic              [         LANES-1:0] lane_written;
+
   logic              [         LANES-1:0] lane_valid_q1;
+  logic              [         LANES-1:0] lane_written_q1;
   logic              [         LANES-1:0] lane_bypass_q1;
   logic              [        BANK_W-1:0] lane_bank_q1    [        LANES];
   hoh_capture_word_t                      lane_word_q1    [        LANES];
@@ -46,6 +52,23 @@ module hoh_capture_ram
     assign lane_row[l] = rd_addr_i[l][CAPTURE_ADDR_W-1:BANK_W];
     assign lane_hit_new[l] = ingress_sample_valid_i && (ingress_sample_index_i == rd_addr_i[l]);
     assign lane_hit_buffer[l] = buffer_valid_q && (buffer_addr_q == rd_addr_i[l]);
+    assign lane_written[l] = lane_hit_new[l] || filled_q[CAPTURE_ADDR_W] ||
+        {1'b0, newest_q - rd_addr_i[l]} < filled_q;
+  end
+
+  // Words written since the stream last started. A word read before it is written in this run
+  // leaves as an invalid zero sample, because the RAM holds either no defined value or a sample
+  // of the run before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+      newest_q <= '0;
+    end else if (stop_i) begin
+      filled_q <= '0;
+    end else if (ingress_sample_valid_i) begin
+      newest_q <= ingress_sample_index_i;
+      if (!filled_q[CAPTURE_ADDR_W]) filled_q <= filled_q + 1'b1;
+    end
   end
 
   // bank requests, lane 0 first if both lanes name one bank
@@ -120,15 +143,18 @@ module hoh_capture_ram
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     always_ff @(posedge clk) begin
       if (rd_en_i[l]) begin
-        lane_bank_q1[l]   <= lane_bank[l];
+        lane_bank_q1[l] <= lane_bank[l];
+        lane_written_q1[l] <= lane_written[l];
         lane_bypass_q1[l] <= lane_hit_new[l] || lane_hit_buffer[l];
-        lane_word_q1[l]   <= lane_hit_new[l] ? ingress_sample_word_i : buffer_word_q;
+        lane_word_q1[l] <= lane_hit_new[l] ? ingress_sample_word_i : buffer_word_q;
       end
     end
 
     always_ff @(posedge clk) begin
       if (lane_valid_q1[l]) begin
-        lane_word_q2[l] <= lane_bypass_q1[l] ? lane_word_q1[l] : bank_rdata[lane_bank_q1[l]];
+        if (!lane_written_q1[l]) lane_word_q2[l] <= '{invalid: 1'b1, value: '0};
+        else if (lane_bypass_q1[l]) lane_word_q2[l] <= lane_word_q1[l];
+        else lane_word_q2[l] <= bank_rdata[lane_bank_q1[l]];
       end
     end
 

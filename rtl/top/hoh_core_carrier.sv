@@ -150,6 +150,7 @@ module hoh_core_carrier
     hoh_capture_ram u_capture (
         .clk                   (clk),
         .rst_n                 (rst_n),
+        .stop_i                (stopped),
         .ingress_sample_valid_i(ingress_sample_valid_o[antenna]),
         .ingress_sample_index_i(ingress_sample_index_o[antenna][CAPTURE_ADDR_W-1:0]),
         .ingress_sample_word_i (ingress_sample_word_o[antenna]),

@@ -142,6 +142,7 @@ module tb_frontend;
     hoh_capture_ram u_capture (
         .clk                   (clk),
         .rst_n                 (rst_n),
+        .stop_i                (soft_reset[s/2] || !tb_running[s/2]),
         .ingress_sample_valid_i(sample_valid[s]),
         .ingress_sample_index_i(sample_index[s][CAPTURE_ADDR_W-1:0]),
         .ingress_sample_word_i (sample_word[s]),

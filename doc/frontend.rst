@@ -303,5 +303,10 @@ read data.
    * - ``test-frontend_capture``
      - Pair, cp and stride-3 reads and reads of the newest sample during
        writes, over more than one lap of the store.
+   * - ``test-top_seed_before_start``
+     - Cells seeded so that their first reference windows lie 200 samples
+       before the carriers' first sample at 1.4 MHz. The windows are read as
+       invalid, no unknown word reaches the transform and the cells stay in
+       TRACK.
 
 Counter saturation is not reached by any test, because it needs 2^32 events.

@@ -586,6 +586,10 @@ An overrun beat counts as an overrun only, whatever its ``tuser[0]``. An index
 is never skipped or repeated, so a gap or overflow never shifts time. Any window
 that reads an invalid sample is marked invalid.
 
+A window that starts before the carrier's first sample since it was last
+enabled or left soft reset reads invalid zero samples there, as in a gap, so a
+cell seeded with such a window coasts that slot.
+
 1PPS
 ~~~~
 

@@ -807,6 +807,23 @@ start and with ``NO_MEAS``.
      - 308,880
      - 127
      - passes
+   * - ``top_restart_soft_reset``
+     - Four seeded cells on each carrier at 15 MHz, dropped while the channel
+       estimator still takes the elements of their first windows, both
+       carriers soft reset and stopped, then started at 20 MHz with four new
+       seeds. Every command result is checked and every cell must reach
+       TRACK, with the estimator's and the noise stage's checkers on.
+     - one run
+     - about 95 CPU s
+     - passes
+   * - ``top_seed_before_start``
+     - Four cells on each carrier at 1.4 MHz seeded right after the start,
+       with slot 1 starting 200 samples before the first sample, so that its
+       first windows must come out invalid. No unknown word may reach the
+       transform (FFT checker) and every cell must reach TRACK.
+     - one run
+     - about 65 CPU s
+     - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the

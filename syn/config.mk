@@ -23,6 +23,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 export CORE_UTILIZATION ?= 40
+# The register-file macros have a pin on every second or third M4 track, so the units made
+# mostly of them get wider channels in front of their pin edges.
+ifneq ($(filter $(UNIT),hoh_chan_est hoh_equalizer hoh_fft),)
+export CORE_UTILIZATION = 30
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60

@@ -82,6 +82,13 @@ set site_width [[[lindex [$block getRows] 0] getSite] getWidth]
 
 # Every macro keeps the orientation R0, because a mirror in y moves its pins half a track off the
 # pin layer's grid. The origin is raised to the next track of the lowest pin.
+# An M5 blockage over each pin edge keeps the router from dropping a via onto every pin along
+# one M5 track, where the vias of neighbouring pins break cut spacing and end-of-line rules. The
+# pins are then reached on M4 from the channel, where the vias can be staggered.
+set m5 [$tech findLayer M5]
+set pin_keepout_out [expr {round(0.6 * $dbu)}]
+set pin_keepout_in [expr {round(0.1 * $dbu)}]
+
 set x [expr {$core_lx + $channel}]
 foreach column $columns width $column_widths {
   set x [expr {$core_lx + (($x - $core_lx) / $site_width) * $site_width}]
@@ -100,6 +107,8 @@ foreach column $columns width $column_widths {
   if {$y - $gap_y > $core_uy} {
     error "a macro column is taller than the core"
   }
+  odb::dbObstruction_create $block $m5 [expr {$x - $pin_keepout_out}] $core_ly \
+    [expr {$x + $pin_keepout_in}] [expr {$y - $gap_y}]
   set x [expr {$x + $width + $channel}]
 }
 puts "placed [llength $macros] macros in [llength $columns] columns, channels of\

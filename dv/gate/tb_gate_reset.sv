@@ -1,16 +1,20 @@
 `timescale 1ns / 1ps
 
+`ifdef HOH_GATE_RECEIVER
+`define HOH_GATE_TOP hoh_receiver_top
+`define HOH_GATE_STREAMS 2
+`else
+`define HOH_GATE_TOP hoh_scanner_top
+`define HOH_GATE_STREAMS 4
+`endif
+
 module tb_gate_reset;
 
   localparam int unsigned RESET_CYCLES = 32;
   localparam int unsigned RUN_CYCLES = 512;
   localparam int unsigned REPORT_LIMIT = 20;
 
-`ifdef HOH_GATE_RECEIVER
-  localparam int unsigned STREAMS = 2;
-`else
-  localparam int unsigned STREAMS = 4;
-`endif
+  localparam int unsigned STREAMS = `HOH_GATE_STREAMS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,11 +57,7 @@ module tb_gate_reset;
     axi.bresp = '0;
   end
 
-`ifdef HOH_GATE_RECEIVER
-  hoh_receiver_top dut (
-`else
-  hoh_scanner_top dut (
-`endif
+  `HOH_GATE_TOP dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .pps_i            (1'b0),
@@ -164,6 +164,7 @@ module tb_gate_reset;
       };
 
   int unsigned unknown_count = 0;
+  int unsigned run_cycles;
 
   task automatic check_control(string phase, int unsigned cycle);
     if ($isunknown(control)) begin
@@ -174,18 +175,21 @@ module tb_gate_reset;
   endtask
 
   // The last cycle of reset and every cycle after it are checked, half a clock after the edge.
+  // A longer run (+run_cycles=N) measures the simulation rate of the netlist.
   initial begin
+    if (!$value$plusargs("run_cycles=%d", run_cycles)) run_cycles = RUN_CYCLES;
     for (int unsigned cycle = 0; cycle < RESET_CYCLES; cycle++) @(negedge clk);
     check_control("reset", RESET_CYCLES);
     rst_n = 1'b1;
-    for (int unsigned cycle = 0; cycle < RUN_CYCLES; cycle++) begin
+    for (int unsigned cycle = 0; cycle < run_cycles; cycle++) begin
       @(negedge clk);
       check_control("run", cycle);
     end
-    if (unknown_count == 0)
+    if (unknown_count == 0) begin
       $display("gate reset: every control output known from the end of reset for %0d cycles",
-               RUN_CYCLES);
-    else $error("gate reset: control outputs unknown in %0d cycles", unknown_count);
+               run_cycles);
+      $display("TEST PASSED");
+    end else $error("gate reset: control outputs unknown in %0d cycles", unknown_count);
     $finish;
   end
 

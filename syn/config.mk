@@ -35,5 +35,9 @@ export PLACE_DENSITY ?= 0.60
 # The cell control has about 8,800 ports, more than every second track of its edges holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# port delays from the clock arrival at the unit's registers, then the repair after the tree
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(CONFIG_DIR)cts_io_budget.tcl
+
 # slack at each corner and the unrouted nets, read by the results table
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)corners.tcl

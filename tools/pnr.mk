@@ -4,6 +4,8 @@ PNR_CONFIG = $(abspath syn/config.mk)
 PNR_CORES ?= 2
 # no to lay out the netlist of the last synthesis again
 PNR_SYNTH ?= yes
+# medium effort, as for the synthesis figures of every unit alone
+PNR_SYNTH_EFFORT ?= medium
 PNR_EXE ?= $(shell command -v laypnr)
 # every unit of both builds, largest first
 PNR_UNITS ?= hoh_chan_est hoh_sss_detect hoh_pss_search hoh_fft hoh_cp_corr hoh_window_sched \
@@ -31,7 +33,8 @@ ifneq ($(UNIT),)
 pnr-unit:
 	@test -x "$(PNR_EXE)" || { echo "laypnr is not on the path"; exit 1; }
 	@if [ "$(PNR_SYNTH)" = yes ]; then rm -rf $(PNR_STAGES); \
-	  SYNTH_STAGES=$(PNR_STAGES) $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) || \
+	  SYNTH_STAGES=$(PNR_STAGES) $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) \
+	    SYNTH_EFFORT=$(PNR_SYNTH_EFFORT) || \
 	  grep -q '^timing: missed' $(BUILD)/synth/$(UNIT)/synth.log || exit 1; \
 	  { git rev-parse --short HEAD; git diff --quiet HEAD -- rtl || echo "+"; } | tr -d '\n' \
 	  > $(BUILD)/synth/$(UNIT)/rtl_commit; fi
@@ -82,13 +85,34 @@ pnr-unit:
 	@echo "pnr-unit needs UNIT=<module>"; exit 1
 endif
 
-# every unit, one layout at a time, then the table over all of them
+# every unit, one layout at a time, then the table over all of them and the synthesized builds
+# through reset
 pnr:
 	@failed=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; \
 	done; \
 	$(PYTHON) tools/pnr_table.py $(abspath $(BUILD)/pnr) $(PNR_UNITS) || failed=1; \
+	for build in $(SHIPPED_BUILDS); do \
+	  $(MAKE) --no-print-directory gate-reset-$$build || failed=1; \
+	done; \
 	test $$failed -eq 0
 
 pnr-table:
 	@$(PYTHON) tools/pnr_table.py $(abspath $(BUILD)/pnr) $(or $(UNIT),$(PNR_UNITS))
+
+# The synthesized netlist of a shipped build (make synth-build-<build>) with the kit's cell models
+# and the macros' own models, in the simulator from unknown values. Timing checks are off because
+# the netlist carries no delays.
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_NETLIST = $(BUILD)/synth/hoh_$(1)_top/hoh_$(1)_top.v
+GATE_DEFINES_receiver = +define+HOH_GATE_RECEIVER
+
+gate-reset-%:
+	@test -f $(call GATE_NETLIST,$*) || { echo "no netlist of the $* build, run make synth-build-$*"; exit 1; }
+	@test -n "$(GATE_CELL_MODELS)" || { echo "no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	@printf '%s\n' -nospecify $(GATE_DEFINES_$*) $(GATE_CELL_MODELS) $(call GATE_NETLIST,$*) \
+	  -f rtl/macros/files.f dv/tb/hoh_axil_if.sv dv/tb/hoh_axi_wr_if.sv dv/gate/tb_gate_reset.sv \
+	  > $(BUILD)/gate/$*.f
+	$(call sim_run,gate_reset_$*,tb_gate_reset,$(BUILD)/gate/$*.f,1,)

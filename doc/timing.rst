@@ -969,6 +969,21 @@ start state of the netlist acts as some start state of the RTL. Where the RTL
 leaves a value unknown, the netlist may give any value there. The inner stages
 of the unit's synthesis guide the proof and are not trusted by it.
 
+Port timing
+~~~~~~~~~~~
+
+A unit alone has the port delays of the constraints, which are measured from
+the ideal clock at the port. Its own registers see the clock after a tree of
+up to 800 ps, so against the ideal clock every input path misses hold by about
+the tree's delay. In a build the registers that drive and take a unit's ports
+sit on the same tree. The layout therefore runs its timing repair after the
+clock tree by its own hook (``syn/cts_io_budget.tcl``) rather than the flow's.
+The hook takes the mean clock arrival at the unit's registers (``io_latency``),
+reads the constraints again with every input delay later and every output
+delay earlier by that amount, and then repairs setup and hold. Synthesis reads
+the constraints with ``io_latency`` at 0. The skew between units in a build is
+not covered by this.
+
 Macro placement
 ~~~~~~~~~~~~~~~
 
@@ -982,6 +997,17 @@ mirror in y would put its pins half a track off the M4 grid, and each origin is
 raised to the next track of the macro's lowest pin. The rows stay 4 um clear of
 every macro for the pin escapes. The script stops the floorplan if a channel
 would be narrower than 10 um.
+
+The register files have a pin on every third M4 track (``fakeregfile_128x64``)
+or every second one (``fakeregfile_64x64``). Left to itself, the router drops a
+via onto each pin along one M5 track, and the vias of neighbouring pins then
+break the cut spacing and end-of-line rules. The script therefore puts an M5
+blockage over each column's pin edge, from 0.6 um in front of the pins to the
+macro's own M4 obstruction, so that every pin is reached on M4 from the channel
+and the vias are made in the channel where the router can stagger them. The
+channel estimator, the equalizer and the FFT, whose macros are mostly register
+files, are floorplanned at 30 % core utilization instead of 40 % for wider
+channels.
 
 Results
 ~~~~~~~
@@ -1008,14 +1034,14 @@ synthesized from and the last stage that each run reached.
      - DRC
      - Equivalence
    * - ``hoh_irq``
-     - not recorded
+     - 0a0e24b
      - 232
-     - 23.4
+     - 23.3
      - 0
-     - 1,966.6
-     - 9.2
-     - 2,098.5
-     - 10.8
+     - 2,000.9
+     - 42.2
+     - 2,104.2
+     - 46.5
      - 0
      - proved
    * - ``hoh_report_dma``
@@ -1062,6 +1088,17 @@ synthesized from and the last stage that each run reached.
      - 16.7
      - 0
      - proved
+   * - ``hoh_sss_detect``
+     - e02d2af
+     - 294,224
+     - 38,225.6
+     - 6
+     - 708.4
+     - 50.8
+     - 1,232.9
+     - 19.8
+     - 0
+     - proved
 
 Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
 included), area includes the macros, and every net of the units above is
@@ -1087,6 +1124,28 @@ minimum input delay of 20 ps is measured against the ideal clock at the port
 while the register sees the clock after its tree. The hold repair after global
 routing inserted 9,066 buffers (4.3 % of the area) and met hold.
 
+The SSS detector (six ``fakeregfile_128x64`` in one column, core of 84,606
+um2) was laid out before the port timing above, with the port delays measured
+from the ideal clock. Its hold repair after the clock tree inserted 45,697
+buffers (11 % of the area) against 20,816 endpoints that missed hold by up to
+411.8 ps, and it met hold. The router cleared its last violations in its sixth
+pass, and the proof took about ten minutes with the stages of synthesis as
+guides.
+
+The channel estimator (``make pnr-unit UNIT=hoh_chan_est``, RTL of e02d2af,
+64 ``fakeram7_256x32`` and 176 ``fakeregfile_128x64`` in 16 columns with
+channels of 26.2 um) was also laid out before the port timing above. After its
+clock tree, whose insertion delay reached 818 ps, 15,339 endpoints missed hold
+by up to 753.5 ps, every worst path starting at an input port with its 20 ps
+minimum delay. The hold repair stopped at its limit of 60,098 buffers with
+the worst hold slack unchanged at -753.5 ps. The repair after global routing
+inserted 14,372 more buffers and met setup and hold at the slow corner by
+under 1 ps on the global routes (375,499 cells). The router left no violation
+and no unrouted net, which shows the pin edge blockage of the macro placement working on 176
+register files, but on the routed wires the unit misses setup by 81.8 ps and
+hold by 38.6 ps at the slow corner, while the fast corner meets both (setup
++833.2 ps, hold +4.8 ps).
+
 The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of f2cbed4) does not
 route. Its 174 ``fakeregfile_128x64`` macros, whose 210 pins lie 0.144 um apart
 along one edge, stand in 15 columns with channels of 18.2 um. After global
@@ -1099,7 +1158,29 @@ channels or fewer supply straps over the macros have not been tried. The FFT
 ``fakeregfile_64x64`` in 9 columns with channels of 23.5 um) met setup by
 1,061.6 ps and hold by 10.7 ps after global routing with 166,227 cells, and
 the router stopped with 6,487 violations, mostly spacing faults and shorts on
-M4 at the macros' pin edges.
+M4 at the macros' pin edges. The pin edge blockage, the wider channels and the
+port timing above were made for second attempts at the equalizer and the FFT,
+which were not run in the time for layout.
+
+Gate-level runs
+---------------
+
+``make gate-reset-scanner`` runs the scanner's synthesized netlist (``make
+synth-build-scanner SYNTH_EFFORT=medium``, on the RTL of e02d2af) from unknown
+values in every register and macro, with the cell models of the ASAP7 kit and
+no delays. Every input is held at a known idle value and reset is asserted for
+32 cycles. Every control output (the ready, valid and interrupt outputs of
+every port) is known at the end of reset and in each of the 512 cycles after
+it, and the run passes in 39 CPU seconds with the build of the netlist. The
+same bench with reset never asserted fails, with the control outputs unknown
+in every cycle.
+
+A run of 20,000 cycles after reset took 266 CPU seconds more than the run of
+512, so the idle netlist simulates about 75 cycles a CPU second. The shortest
+top-level test of the scanner that writes records (``top_late_command``, in
+the test plan's table of ``make test``) runs 869,507 cycles, which would take
+more than three CPU hours at that rate and longer with traffic. No top-level
+test has been run on a synthesized netlist of either build. RECEIVER_GATE
 
 What was not run
 ----------------
@@ -1107,8 +1188,8 @@ What was not run
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the units of the
-layout table. The SSS detector, the search and the channel estimator have
-not been laid out, and the equalizer and the FFT do not route.
-No gate-level simulation of a synthesized netlist was run, neither the
-top-level test nor the run from unknown values through reset. The reset tree
-and its recovery timing are not covered.
+layout table and the channel estimator. The search has not been laid out, the
+channel estimator misses setup and hold at the slow corner in its first
+attempt, and the equalizer and the FFT do not route in theirs. Only ``hoh_irq`` has been laid out with the port timing above, which raised
+its worst hold slack at the slow corner from 9.2 ps to 42.2 ps.
+The reset tree and its recovery timing are not covered.

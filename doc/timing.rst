@@ -1144,7 +1144,13 @@ under 1 ps on the global routes (375,499 cells). The router left no violation
 and no unrouted net, which shows the pin edge blockage of the macro placement working on 176
 register files, but on the routed wires the unit misses setup by 81.8 ps and
 hold by 38.6 ps at the slow corner, while the fast corner meets both (setup
-+833.2 ps, hold +4.8 ps).
++833.2 ps, hold +4.8 ps). The worst setup path starts at an input port
+(``carrier_bw_i[0]``, to ``u_grid/d1_lag_q[11]``), which is where the hold
+buffers went. The worst hold path runs from the read data of a
+``fakeram7_256x32`` in the LS stage to the hold register of its wrapper, with
+the macro's clock pin reached 356 ps after the edge and the register's far
+later. Both kinds are expected to change with the port timing above, which
+takes the hold buffers off the input paths.
 
 The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of f2cbed4) does not
 route. Its 174 ``fakeregfile_128x64`` macros, whose 210 pins lie 0.144 um apart
@@ -1165,22 +1171,24 @@ which were not run in the time for layout.
 Gate-level runs
 ---------------
 
-``make gate-reset-scanner`` runs the scanner's synthesized netlist (``make
-synth-build-scanner SYNTH_EFFORT=medium``, on the RTL of e02d2af) from unknown
+``make gate-reset-scanner`` and ``make gate-reset-receiver`` run the
+synthesized netlist of each build (``make synth-build-<build>
+SYNTH_EFFORT=medium``, on the RTL of e02d2af) from unknown
 values in every register and macro, with the cell models of the ASAP7 kit and
 no delays. Every input is held at a known idle value and reset is asserted for
 32 cycles. Every control output (the ready, valid and interrupt outputs of
 every port) is known at the end of reset and in each of the 512 cycles after
-it, and the run passes in 39 CPU seconds with the build of the netlist. The
-same bench with reset never asserted fails, with the control outputs unknown
-in every cycle.
+it, in both builds. The runs pass in 39 CPU seconds (scanner) and 27 CPU
+seconds (receiver) with the build of the netlist. The same bench on the
+scanner's netlist with reset never asserted fails, with the control outputs
+unknown in every cycle.
 
 A run of 20,000 cycles after reset took 266 CPU seconds more than the run of
 512, so the idle netlist simulates about 75 cycles a CPU second. The shortest
 top-level test of the scanner that writes records (``top_late_command``, in
 the test plan's table of ``make test``) runs 869,507 cycles, which would take
 more than three CPU hours at that rate and longer with traffic. No top-level
-test has been run on a synthesized netlist of either build. RECEIVER_GATE
+test has been run on a synthesized netlist of either build.
 
 What was not run
 ----------------

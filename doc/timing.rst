@@ -950,7 +950,8 @@ far past what one layout of the whole design can take. ``make pnr`` lays out
 the units of ``PNR_UNITS`` one after another, largest first: the channel
 estimator, the SSS detector, the search, the FFT, the CP correlator, the
 window scheduler, the cell control and the equalizer. ``make pnr-unit
-UNIT=<module>`` lays out one unit. Every unit is synthesized alone at 2,959 ps
+UNIT=<module>`` lays out one unit. ``make pnr`` then runs the synthesized
+netlist of each build through reset (Gate-level runs). Every unit is synthesized alone at 2,959 ps
 and taken through floorplan, placement, clock tree, routing and the final
 reports of the ASAP7 flow from one configuration (``syn/config.mk``, with the
 unit as ``UNIT``) and the constraints above. A unit alone takes its default
@@ -999,15 +1000,18 @@ every macro for the pin escapes. The script stops the floorplan if a channel
 would be narrower than 10 um.
 
 The register files have a pin on every third M4 track (``fakeregfile_128x64``)
-or every second one (``fakeregfile_64x64``). Left to itself, the router drops a
-via onto each pin along one M5 track, and the vias of neighbouring pins then
-break the cut spacing and end-of-line rules. The script therefore puts an M5
+or every second one (``fakeregfile_64x64``). The equalizer's router
+violations (cut spacing on V4 and V5, end-of-line rules on M4 and M5, given by
+the router as wires over the macros) are read as vias dropped onto the pins
+along one M5 track, where the vias of neighbouring pins break those rules.
+The script therefore puts an M5
 blockage over each column's pin edge, from 0.6 um in front of the pins to the
 macro's own M4 obstruction, so that every pin is reached on M4 from the channel
 and the vias are made in the channel where the router can stagger them. The
 channel estimator, the equalizer and the FFT, whose macros are mostly register
 files, are floorplanned at 30 % core utilization instead of 40 % for wider
-channels.
+channels. With both, the channel estimator's 176 register files routed with no
+violation.
 
 Results
 ~~~~~~~

@@ -1154,7 +1154,8 @@ buffers went. The worst hold path runs from the read data of a
 ``fakeram7_256x32`` in the LS stage to the hold register of its wrapper, with
 the macro's clock pin reached 356 ps after the edge and the register's far
 later. Both kinds are expected to change with the port timing above, which
-takes the hold buffers off the input paths.
+takes the hold buffers off the input paths. Its equivalence proof had run 21
+of its 30 minutes without a verdict when the time for layout ran out.
 
 The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of f2cbed4) does not
 route. Its 174 ``fakeregfile_128x64`` macros, whose 210 pins lie 0.144 um apart

@@ -72,10 +72,12 @@ sums of the tracking-loop manual. What works at the top level:
   the best 16 to the cell control (`search_pss_side_peaks`); from 3 to 20 MHz a band stage
   after the last halfband keeps the data subcarriers out of the window energy, and the metric
   behind it is referred to the noise it passes, so one threshold serves every bandwidth
-  (`search_decim_response`, `search_pss_band`); three equal aligned sectors at 1.4 MHz were
-  all confirmed with the right identities at two half-frames and the earlier threshold of
-  0x2000 (`make test-top_sectors_1m4`, outside CI for its 12.5 million cycles, not rerun at
-  0x1D80);
+  (`search_decim_response`, `search_pss_band`); three equal time-aligned sectors of one site
+  are all found by search and confirmed with the right identities at 1.4 and 20 MHz with the
+  reset settings, since the joint PSS channel estimate of the SSS detector removes the timing
+  ramp of a window placed a few samples off (`sss_sectors_late`, `ctrl_confirm_sectors`, and
+  `make test-top_aligned_1m4` and `make test-top_aligned_20m`, outside CI for their 10.5 and
+  12.3 million cycles);
 - the cell control confirms peaks within N samples of a held entry of their root, mostly the
   delay-Doppler ridge of a strong cell, only after the other peaks of a list, so that a cell
   9 dB below a strong one on another root at the same timing gets a confirmation, whether the
@@ -115,7 +117,13 @@ sums of the tracking-loop manual. What works at the top level:
   from the last measured record released by the end of the reference window that gives its
   noise, within 0.2 dB of the model per symbol (`top_rx_evm_sinr_15m`); a serving cell LOST at
   an input gap, which gets its reference windows only while LOST and whose element stream stops
-  and resumes after it locks again (`top_rx_lost`).
+  and resumes after it locks again (`top_rx_lost`);
+- both carriers soft reset and stopped while the channel estimator still takes the elements of
+  their cells' first windows, then started at another bandwidth with new seeds, every cell
+  reaching TRACK (`top_restart_soft_reset`), and cells seeded with a first window before their
+  carrier's first sample, which comes out invalid as in a gap (`top_seed_before_start`); both
+  carriers through every bandwidth, prefix and duplex up to each cell's first window, for the
+  cover points (`top_cover_walk`).
 
 Outside CI, the held answer and one seeded cell also run alone (`make test-top_pending_delay`,
 `make test-top_seeded_track`, both passing when they last ran in `make test`), as do the runs

@@ -115,10 +115,11 @@ def confirm_walk_1m4():
     pss_at, _ = lte.sync_positions(num, False)
     position = int(round(truth["carriers"][0]["cells"][0]["timing"] + num.useful_start(*pss_at[0]))) \
         % lte.SEARCH_HALF_FRAME
-    pairs = [(int(p["root"]), int(p["position"])) for p in peaks]
-    weak_peak = [n for n, (root, at) in enumerate(pairs) if root == 1 and abs(at - position) <= 1]
-    in_list_order = [n for n, (root, at) in enumerate(pairs) if not (root == 0 and abs(at - position) <= 2)][:2]
-    taken = confirm.confirm_order(pairs, [(0, position)], num.n_fft, 2, 7)
+    listed = [(int(p["root"]), int(p["position"]), int(p["hypothesis"])) for p in peaks]
+    weak_peak = [n for n, (root, at, _) in enumerate(listed) if root == 1 and abs(at - position) <= 1]
+    in_list_order = [n for n, (root, at, _) in enumerate(listed)
+                     if not (root == 0 and abs(at - position) <= 2)][:2]
+    taken = confirm.confirm_order(listed, [(0, position)], num.n_fft, 2, 7)
     check("weaker cell confirmed ahead of the tracked cell's ridge, 1.4 MHz, 9 dB below",
           len(weak_peak) == 1 and taken[:1] == weak_peak and weak_peak[0] not in in_list_order,
           f"weaker cell peak {weak_peak}, taken {taken}, list order would take {in_list_order}")

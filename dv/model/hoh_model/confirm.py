@@ -79,10 +79,12 @@ def sss_stage(captures, bandwidth, pss_start, offset, sector, table, signs, back
 def confirm_order(peaks, entries, n_fft, confirm_max, free_entries):
     """peaks (list order) that start confirmations, in the order they are taken
 
-    peaks and entries are (root, native index) pairs, entries those in use. A peak within two
-    search positions of an entry of its root modulo 5 ms is matched and never taken. A peak within
-    128 positions (n_fft samples) of one is taken only on a second walk of the list, after every
-    other unmatched peak, and only while confirm_max and the free entries leave room.
+    peaks are (root, native index, hypothesis) and entries (root, native index) for those in use.
+    A peak within two search positions of an entry of its root modulo 5 ms is matched and never
+    taken. A peak within 128 positions (n_fft samples) of one is taken only on a second walk of the
+    list, after every other unmatched peak, and only while confirm_max and the free entries leave
+    room. The exception is a possible alias pair with an entry taken earlier in the same walk (see
+    delay_doppler_alias), which is taken on the first walk.
     """
     half = 75 * n_fft
 
@@ -90,21 +92,38 @@ def confirm_order(peaks, entries, n_fft, confirm_max, free_entries):
         gap = (first - second) % half
         return min(gap, half - gap)
 
-    held = [(root, index % half) for root, index in entries]
+    held = [(root, index % half, None) for root, index in entries]
     taken = []
     deferred = False
     for second_walk in (False, True):
         if second_walk and not deferred:
             break
-        for number, (root, index) in enumerate(peaks):
-            gaps = [distance(index, position) for held_root, position in held if held_root == root]
-            if any(gap <= 2 * n_fft // 128 for gap in gaps):
+        for number, (root, index, hypothesis) in enumerate(peaks):
+            gaps = [(distance(index, position), entry_hypothesis)
+                    for held_root, position, entry_hypothesis in held if held_root == root]
+            if any(gap <= 2 * n_fft // 128 for gap, _ in gaps):
                 continue
-            if not second_walk and any(gap <= n_fft for gap in gaps):
+            ridge = any(gap <= n_fft and not (entry_hypothesis is not None and
+                                              delay_doppler_alias(hypothesis, entry_hypothesis))
+                        for gap, entry_hypothesis in gaps)
+            if not second_walk and ridge:
                 deferred = True
                 continue
             if len(taken) >= min(confirm_max, free_entries):
                 continue
             taken.append(number)
-            held.append((root, index % half))
+            held.append((root, index % half, hypothesis))
     return taken
+
+
+def delay_doppler_alias(hypothesis, entry_hypothesis):
+    """whether a peak may be the cell whose alias took the entry
+
+    A Zadoff-Chu sequence moved by k subcarriers matches the same sequence delayed, so a cell gives
+    a peak at its own hypothesis and aliases k whole subcarriers (2k hypotheses) away. Each search
+    segment loses more at a larger offset, so the alias nearer zero can outrank the cell itself.
+    Only |k| of 2 or more is counted, because the ridge of a strong cell one subcarrier off is the
+    case the ridge rule protects.
+    """
+    step = hypothesis - entry_hypothesis
+    return step % 2 == 0 and abs(step) >= 4 and abs(hypothesis) > abs(entry_hypothesis)

@@ -145,6 +145,21 @@ unmatched peak can then take an entry in list order. A true second cell of
 the same root within N samples of a held one is thereby confirmed only after
 the other candidates of its list.
 
+One pair is exempt from this rule. A Zadoff-Chu sequence moved by k
+subcarriers matches the same sequence delayed by (u k mod 63) 128/63 search
+samples, so a cell also peaks 2k hypotheses from its own, 10 or 27 search
+positions away for k = 2. Each 32-sample segment of the search loses more at a
+larger hypothesis (about 2 dB more at 1.5 subcarriers than at 0.5), so for a
+cell more than about one subcarrier off, its alias nearer zero can lead the
+list with the cell's own peak next. A peak is therefore not passed over for an
+entry taken earlier in the same walk when its hypothesis lies an even number
+of at least four steps from that entry's and farther from zero. Each entry
+keeps the hypothesis of the peak that took it until the next walk starts. The
+ridge one subcarrier away and the ridge of an entry held before the list are
+passed over as before. The exemption can spend a confirmation on the alias of
+a strong cell near zero offset, which then ends in a rejection or, at low
+SINR, in a wrong identity.
+
 Windows
 ~~~~~~~
 
@@ -643,6 +658,12 @@ test also runs in Verilator with assertions.
        same list and when it is tracked, and a root-0 peak 300 search positions
        away keeps its place in the list. Each entry is checked against the
        testbench's model of the walk by its root and its CP rotator command.
+   * - ``test-ctrl_confirm_alias``
+     - The reference model's first list for a 1.4 MHz cell at 0 dB and +1.53
+       subcarriers, led by its alias at hypothesis -1 with the cell's own
+       peak (hypothesis +3, 27 search positions away) next: the own peak takes
+       the second entry. With the two swapped, the alias stays a ridge peak
+       and a noise peak of root 2 takes the second entry.
    * - ``test-ctrl_seed_during_walk``
      - A firmware seed landing at each of 64 cycles after a one-peak list,
        while the walk steps, compares and waits to take the peak: the seeded

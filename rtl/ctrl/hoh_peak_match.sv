@@ -87,6 +87,10 @@ module hoh_peak_match
   logic [NUM_CELLS-1:0] entry_mod_valid_q;
   logic [NUM_CELLS-1:0][GEN_W-1:0] entry_mod_gen_q;
 
+  // hypotheses of the entries taken by the list being walked
+  logic [NUM_CELLS-1:0] entry_walk_q;
+  logic [NUM_CELLS-1:0][SEARCH_HYP_W-1:0] entry_hyp_q;
+
   // shared remainder unit, one restoring step every two cycles
   typedef enum logic [3:0] {
     WALK_IDLE,
@@ -152,6 +156,21 @@ module hoh_peak_match
       table_entries_i[entry_need_cell].params.extended_cp
   ));
 
+  // A peak two or more whole subcarriers from an entry of this walk and farther from zero may be
+  // the cell whose delay-Doppler alias took that entry, because the search's segments lose more
+  // at a larger offset. It is not held back as a ridge peak of that entry.
+  function automatic logic alias_pair(logic signed [SEARCH_HYP_W-1:0] hypothesis,
+                                      logic signed [SEARCH_HYP_W-1:0] entry_hypothesis);
+    logic signed [SEARCH_HYP_W:0] step;
+    logic [SEARCH_HYP_W-1:0] size;
+    logic [SEARCH_HYP_W-1:0] entry_size;
+    step = (SEARCH_HYP_W + 1)'(hypothesis) - (SEARCH_HYP_W + 1)'(entry_hypothesis);
+    size = hypothesis < 0 ? SEARCH_HYP_W'(-hypothesis) : SEARCH_HYP_W'(hypothesis);
+    entry_size = entry_hypothesis < 0 ? SEARCH_HYP_W'(-entry_hypothesis) :
+        SEARCH_HYP_W'(entry_hypothesis);
+    return !step[0] && (step >= 4 || step <= -4) && size > entry_size;
+  endfunction
+
   // match of the current peak against every entry that is not free
   hoh_peak_t peak;
   hoh_bw_e peak_bw;
@@ -191,7 +210,9 @@ module hoh_peak_match
               peak_bw
           ) - ridge_span(
               peak_bw
-          )))) begin
+          ))) && !(entry_walk_q[index] && alias_pair(
+              peak.hypothesis, entry_hyp_q[index]
+          ))) begin
         near = 1'b1;
       end
       if (table_entries_i[index].state == CELL_FREE && !(SERVING_ENTRY && entry == 0)) begin
@@ -274,6 +295,8 @@ module hoh_peak_match
       entry_mod_q <= '0;
       entry_mod_valid_q <= '0;
       entry_mod_gen_q <= '0;
+      entry_walk_q <= '0;
+      entry_hyp_q <= '0;
     end else begin
       case (state_q)
         WALK_IDLE: begin
@@ -292,6 +315,7 @@ module hoh_peak_match
             second_pass_q <= 1'b0;
             deferred_q <= 1'b0;
             taken_q <= '0;
+            entry_walk_q <= '0;
             state_q <= WALK_PEAK;
           end
         end
@@ -377,6 +401,8 @@ module hoh_peak_match
               entry_mod_q[take_cell_q] <= peak_mod_q;
               entry_mod_valid_q[take_cell_q] <= 1'b1;
               entry_mod_gen_q[take_cell_q] <= table_entries_i[take_cell_q].gen;
+              entry_walk_q[take_cell_q] <= 1'b1;
+              entry_hyp_q[take_cell_q] <= peak.hypothesis;
             end
             state_q <= WALK_NEXT;
           end
@@ -402,6 +428,7 @@ module hoh_peak_match
         if (table_entries_i[index].state == CELL_FREE &&
             !(state_q == WALK_WAIT && take_cell_q == CELL_IDX_W'(index))) begin
           entry_mod_valid_q[index] <= 1'b0;
+          entry_walk_q[index] <= 1'b0;
         end
       end
     end

@@ -1864,7 +1864,16 @@ endtask
 
 // Peaks a list starts confirmations for, in the order taken, from the rule of the control manual
 // (Peak lists): matched peaks never, peaks within N of an entry of their root only after every
-// other unmatched peak, and at most CONFIRM_MAX in all.
+// other unmatched peak, unless the entry was taken from the same list and the peak is its
+// possible delay-Doppler alias pair, and at most CONFIRM_MAX in all.
+function automatic bit model_alias_pair(input int hypothesis, input int entry_hypothesis);
+  int step;
+  step = hypothesis - entry_hypothesis;
+  return step % 2 == 0 && (step >= 4 || step <= -4) &&
+      (hypothesis < 0 ? -hypothesis : hypothesis) >
+      (entry_hypothesis < 0 ? -entry_hypothesis : entry_hypothesis);
+endfunction
+
 function automatic void model_confirm_order(input hoh_peak_t peaks[$], input int entry_roots[$],
                                             input longint entry_positions[$], input hoh_bw_e bw,
                                             input int confirm_max, output int taken[$]);
@@ -1873,8 +1882,14 @@ function automatic void model_confirm_order(input hoh_peak_t peaks[$], input int
   bit deferred;
   int held_roots[$];
   longint held_positions[$];
+  bit held_in_walk[$];
+  int held_hypotheses[$];
   held_roots = entry_roots;
   held_positions = entry_positions;
+  foreach (entry_roots[index]) begin
+    held_in_walk.push_back(1'b0);
+    held_hypotheses.push_back(0);
+  end
   points = bw_fft_points(bw);
   half = model_half_frame(bw);
   taken.delete();
@@ -1892,7 +1907,8 @@ function automatic void model_confirm_order(input hoh_peak_t peaks[$], input int
         if (half - gap < gap) gap = half - gap;
         if (held_roots[index] == peaks[number].root) begin
           matched |= gap <= 2 * points / 128;
-          near |= gap <= points;
+          near |= gap <= points && !(held_in_walk[index] &&
+              model_alias_pair(peaks[number].hypothesis, held_hypotheses[index]));
         end
       end
       if (matched) continue;
@@ -1904,6 +1920,8 @@ function automatic void model_confirm_order(input hoh_peak_t peaks[$], input int
       taken.push_back(number);
       held_roots.push_back(peaks[number].root);
       held_positions.push_back(peaks[number].index);
+      held_in_walk.push_back(1'b1);
+      held_hypotheses.push_back(peaks[number].hypothesis);
     end
   end
 endfunction
@@ -2015,6 +2033,62 @@ task automatic test_confirm_order();
   peaks[3].metric = 24'h04000;
   check_confirm_order(peaks, '{0}, '{frame_start + model_pss_in_frame(BW_1M4, 0, 0)},
                       "peak beyond the ridge");
+endtask
+
+// test: the first list of the reference model's search of a 1.4 MHz cell at 0 dB and +1.53
+// subcarriers. Its delay-Doppler alias two subcarriers down (hypothesis -1, 27 search positions
+// later) leads the list, and the cell's own peak (hypothesis +3) follows within N samples of it.
+// The own peak takes the second entry, ahead of the root-2 noise peak. With the two metrics
+// swapped the alias nearer zero stays a ridge peak and the noise peak takes the second entry.
+task automatic test_confirm_alias();
+  longint pss;
+  int none_roots[$];
+  longint none_positions[$];
+  hoh_peak_t peaks[$];
+  // root, search position (the cell at 3926), hypothesis and metric times 10,000
+  int list[16][4] = '{
+      '{0, 3953, -1, 4002},
+      '{0, 3926, 3, 3505},
+      '{0, 3876, 1, 2474},
+      '{0, 3902, -3, 2130},
+      '{2, 7735, 1, 1659},
+      '{0, 1485, -1, 1434},
+      '{0, 4004, 1, 1405},
+      '{2, 1767, 1, 1390},
+      '{1, 990, -2, 1382},
+      '{1, 4225, -1, 1337},
+      '{0, 990, 1, 1330},
+      '{0, 3851, -4, 1316},
+      '{1, 9420, -3, 1315},
+      '{1, 332, 2, 1277},
+      '{1, 3018, 1, 1251},
+      '{0, 5783, 1, 1246}
+  };
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  index_load[0] = 48'h0000_0100_0000;
+  cycles(4);
+  pss = 48'h0000_0100_0000 + 30000 + 4 * model_half_frame(BW_1M4);
+  foreach (list[number]) begin
+    peaks.push_back(make_peak(list[number][0], pss + list[number][1] - 3926, list[number][2]));
+    peaks[number].metric = 24'(list[number][3] * 1048576 / 10000);
+  end
+
+  // alias first, own peak second
+  check_confirm_order(peaks, none_roots, none_positions, "alias first");
+  check(state_of(0, 1) == CELL_CONFIRM && table_entries[1].root == 0,
+        "alias first: the cell's own peak takes the second entry");
+  drop_confirmations(2);
+
+  // own peak first, alias second
+  peaks[0].hypothesis = 3;
+  peaks[0].index = pss;
+  peaks[1].hypothesis = -1;
+  peaks[1].index = pss + 27;
+  check_confirm_order(peaks, none_roots, none_positions, "own peak first");
+  check(state_of(0, 1) == CELL_CONFIRM && table_entries[1].root == 2,
+        "own peak first: the alias stays a ridge peak");
 endtask
 
 // seeds that land while the peak walk steps, compares or waits to take a peak, counted from the
@@ -3203,6 +3277,7 @@ initial begin
     "ctrl_confirm_carriers": test_confirm_carriers();
     "ctrl_cp_symbols": test_cp_symbols();
     "ctrl_confirm_order": test_confirm_order();
+    "ctrl_confirm_alias": test_confirm_alias();
     "ctrl_seed_during_walk": test_seed_during_walk();
     "ctrl_confirm_owed": test_confirm_owed();
     "ctrl_cover_states": test_cover_states();

@@ -3,7 +3,7 @@ CTRL_CASES := regs shadow irq cmd_meet drop_meet \
   record_20m record_1m4 record_15m record_borrow ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame load_frame_tdd confirm_pair \
   confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order \
-  seed_during_walk
+  confirm_alias seed_during_walk
 CTRL_CASES += cover_states
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
@@ -89,6 +89,9 @@ test-ctrl_confirm_owed:
 
 test-ctrl_confirm_order:
 	$(call sim_run,ctrl_confirm_order,tb_ctrl,dv/unit/ctrl/tb.f,25,+test=ctrl_confirm_order)
+
+test-ctrl_confirm_alias:
+	$(call sim_run,ctrl_confirm_alias,tb_ctrl,dv/unit/ctrl/tb.f,28,+test=ctrl_confirm_alias)
 
 test-ctrl_seed_during_walk:
 	$(call sim_run,ctrl_seed_during_walk,tb_ctrl,dv/unit/ctrl/tb.f,26,+test=ctrl_seed_during_walk)

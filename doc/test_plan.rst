@@ -807,6 +807,23 @@ start and with ``NO_MEAS``.
      - 308,880
      - 127
      - passes
+   * - ``top_restart_soft_reset``
+     - Four seeded cells on each carrier at 15 MHz, dropped while the channel
+       estimator still takes the elements of their first windows, both
+       carriers soft reset and stopped, then started at 20 MHz with four new
+       seeds. Every command result is checked and every cell must reach
+       TRACK, with the estimator's and the noise stage's checkers on.
+     - one run
+     - about 95 CPU s
+     - passes
+   * - ``top_seed_before_start``
+     - Four cells on each carrier at 1.4 MHz seeded right after the start,
+       with slot 1 starting 200 samples before the first sample, so that its
+       first windows must come out invalid. No unknown word may reach the
+       transform (FFT checker) and every cell must reach TRACK.
+     - one run
+     - about 65 CPU s
+     - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the
@@ -922,9 +939,11 @@ Aligned cells found by search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run from ``dv/unit/aligned/test.mk`` on seed 1, in ``make measure``
-only, because each takes about 20 million cycles. Both carriers
-search at once with every search and confirmation register at its reset value,
-and each carrier holds its own case. Every cell is on a single path at 10 dB
+only, because a cold search with the reset registers needs two peak lists
+before the third sector of a site can be confirmed, about 12 million cycles.
+Every search and confirmation register is at its reset value. The sector
+tests search carrier 0 alone, and the other tests search both carriers at
+once, each carrier with its own case. Every cell is on a single path at 10 dB
 with full two-layer data. A TDD carrier is scaled 16 dB below full scale rather
 than 12 dB, because its silent uplink subframes lower the RMS of the record and
 its downlink would otherwise clip. The model tracks a TDD carrier with the
@@ -940,10 +959,13 @@ reset ``DL_MASK`` (0x21), which cells found by search report.
    * - ``top_aligned_20m``
      - Three sectors of one site (one N1, roots 25, 29 and 34, one timing and
        offset, equal power), extended-prefix TDD, 20 MHz.
-     - A strong cell and a cell 9 dB weaker on another root at the same
-       timing, normal-prefix FDD, 15 MHz.
+     - Not started.
    * - ``top_aligned_1m4``
      - Three sectors of one site, normal-prefix TDD, 1.4 MHz.
+     - Not started.
+   * - ``top_aligned_pairs``
+     - A strong cell and a cell 9 dB weaker on another root at the same
+       timing, normal-prefix FDD, 15 MHz.
      - A strong and a 9 dB weaker cell as above, extended-prefix FDD,
        1.4 MHz.
    * - ``top_aligned_sites`` (``make measure-aligned_sites``)
@@ -975,17 +997,48 @@ L = ceil(n / ``CONFIRM_MAX``). That confirmation gets three PSS occurrences
 (the CP average, the SSS windows and one occurrence lost to the other
 carrier) and its first measured record 6 ms more, because a TDD cell found by
 search is measured in subframes 0 and 5 only. The limit is therefore
-(L H + 3) x 5 ms + 6 ms after the search starts, 61 ms for two lists and 81 ms
-for three at H = 4, and the waveform is that long rounded up to whole frames.
-A cell that is not confirmed and measured by then fails
-``aligned_confirmed``. The harness watchdog (``+max_cycles``) stands a little
-above the limit at H = 4.
+(L H + 3) x 5 ms + 6 ms after the search starts, 41 ms for the two lists of
+a site and 31 ms for a pair at the reset H of 2, and the waveform is that long
+rounded up to whole frames. A cell that is not confirmed and measured by then
+fails ``aligned_confirmed``. The limit leaves no room for a confirmation that
+misses and is tried again from the next list. The harness watchdog
+(``+max_cycles``) stands at 21 million cycles, 62 ms.
 
-Each test has been run once, at the reset H of 4, on the design before the
-latest timing changes, with the machine loaded about four times over. The
-``top_aligned_20m`` run used an earlier version of the test, with a six-frame
-waveform, planted fractions left random and a 57 ms limit.
-``measure-aligned_sites`` has not been run.
+Both sector tests pass on the current design, on seed 1. In each, the third
+sector came from the second peak list, 6 confirmations were started and 1
+rejected, and no wrong identity or second entry appeared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Test
+     - Cycles
+     - CPU (s)
+     - Result
+   * - ``top_aligned_1m4``
+     - 10,541,623
+     - 2,050
+     - passes. Sectors 393, 394 and 395 held 16.9, 26.9 and 16.9 ms after
+       the search started. All 59 records beside the model exact, latency
+       right at all 96 checks, first measured frame starts 0.32 to 0.46
+       sample before the planted ones.
+   * - ``top_aligned_20m``
+     - 12,265,356
+     - 2,518
+     - passes. Sectors held 31.9, 21.9 and 16.9 ms after the search
+       started. All 77 records beside the model exact, latency right at all
+       116 checks, first measured frame starts 0.35 to 0.39 sample before the
+       planted ones.
+
+The CPU time is that of the simulation, without the waveform and the model.
+The earlier runs below were made with the pairs on carrier 1 of the sector
+tests, before the cell control confirmed the ridge peaks of a held cell last
+and before the joint PSS channel estimate removed the timing ramp. The
+``top_aligned_20m`` run used an earlier version of the test, at four
+half-frames, with a six-frame waveform, planted fractions left random and a
+57 ms limit. ``top_aligned_pairs`` and ``measure-aligned_sites`` have not
+been run.
 
 .. list-table::
    :header-rows: 1
@@ -1132,11 +1185,12 @@ and give its measured results.
        10 and 30 dB) within one sample
    * - SSS detector
      - ``sss_all_candidates``, ``sss_noise``, ``sss_reset``,
-       ``sss_dr2_three_roots``, ``sss_sectors``
+       ``sss_dr2_three_roots``, ``sss_sectors``, ``sss_sectors_late``
      - Every candidate against the model, noise only, cut detections, three
        time-aligned roots with the joint and the element-wise channel
        estimate at 1.4 and 20 MHz, a lone cell, two cells on one root and
-       sectors of unequal power
+       sectors of unequal power, and aligned sectors confirmed with the
+       windows up to 3.5 samples off
    * - Channel estimator
      - ``chan_est_first_path`` (planned), ``chan_est_fll_pairs`` (planned)
      - First path within 1/64 sample, delay spread, power and noise, pairs
@@ -1175,8 +1229,8 @@ and give its measured results.
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
-       ``ctrl_confirm_order``, ``ctrl_seed_during_walk``,
-       ``ctrl_cover_states``
+       ``ctrl_confirm_order``, ``ctrl_confirm_sectors``,
+       ``ctrl_seed_during_walk``, ``ctrl_cover_states``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once, the order in
@@ -2058,17 +2112,35 @@ the merged counts and fails on a missing file or a line it does not parse,
 and the figure of each file is in ``coverage/summary.txt`` of the build
 folder.
 
-Benches are built without C++ optimization, because a build costs more than
-the short runs here. Built so, a top-level bench takes about 240 CPU seconds
-to build and simulates about 630 cycles a CPU second, against about 440
-seconds and 4,500 cycles at ``-O1`` (``top_rx_evm_qpsk_mrc_1m4``, 100,000
-cycles, on a machine loaded with 20 to 30 other jobs on 8 cores).
-``make coverage``, which CI runs after ``make test``, is held to about
-15 CPU minutes. Within that, it runs only ``top_bw_1m4_3m`` and
-``top_rx_evm_qpsk_mrc_1m4``, each stopped at 100,000 cycles, and no unit
-test. ``make coverage-full``, outside CI, runs every unit test whole, with
-``top_smoke`` and ``top_replica_reset`` on the scanner top, and the two
-top-level tests to 600,000 cycles on benches built at ``-O1``.
+Every bench is built once for all of its tests. The simulator's run-time
+library is compiled once for the whole target and linked into every bench,
+which would otherwise compile it again (about 25 CPU seconds a bench). The
+design is compiled at ``-O1`` (``COVERAGE_DESIGN_OPT``), at which the
+receiver bench simulated about 4,500 cycles a CPU second against 630 without
+optimization, so the long unit tests pay for the build. The files of the
+bench module itself are compiled at ``-O0`` (``COVERAGE_BENCH_OPT``,
+``dv/coverage/verilated_opt.mk``), because the initial processes of the
+cell-control bench make one coroutine of about 100,000 lines of C++, which
+takes the compiler minutes at ``-O1``. Built so, in the measured run of
+``make coverage`` below, a bench cost 10 to 40 CPU seconds for the library
+units, the search, the equalizer, the FFT, the SSS detector and the CP
+correlator, 60 to 80 for the scheduler and the channel estimator, 164 for
+the cell control, 245 for the smoke bench of the scanner top and 318 for the
+receiver's top-level bench. The scanner's top-level bench took 462 in an
+earlier run.
+
+Tests listed in ``dv/known_issues.txt`` are left out, as is
+``ctrl_ring_settle``, which fails in Verilator only
+(``verilator_ring_settle``). Within the CPU budget of CI, ``make coverage``
+also leaves out the tests of ``COVERAGE_LONG_TESTS``: the longer
+confirmation and record cases of the cell control and most search cases,
+which run for 20 to 270 CPU seconds each in Verilator and add few lines to
+the short cases of their benches, and ``top_smoke`` (about 200 CPU
+seconds). The scanner top is built by the smoke bench for its short
+``top_replica_reset``, and only the receiver runs a top-level test, because
+the scanner's top-level bench costs more to build and needs a scenario pass
+and a waveform of its own. ``make coverage-full``, outside CI, runs every
+unit test and both top-level tests to 600,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2079,33 +2151,61 @@ top-level tests to 600,000 cycles on benches built at ``-O1``.
      - Branches
      - CPU seconds
      - Make target
+   * - ``make coverage``: every unit test but those of
+       ``COVERAGE_LONG_TESTS``, and ``top_rx_evm_qpsk_mrc_1m4`` to 100,000
+       cycles
+     - 96.2 % (11,026 of 11,459)
+     - 93.8 % (2,903 of 3,096)
+     - 1,631 (1,208 s wall, two jobs, on a machine loaded with about 25
+       other jobs on 8 cores, the unit tests' vectors already made)
+     - ``make coverage``
+   * - ``make coverage`` with every unit test, ``top_smoke`` and
+       ``top_replica_reset`` included (``COVERAGE_ALL_UNIT_TESTS``), and
+       ``top_rx_evm_qpsk_mrc_1m4`` to 100,000 cycles
+     - 97.6 % (11,185 of 11,459)
+     - 94.5 % (2,927 of 3,096)
+     - not measured cleanly (3,887 counted with the unit tests' vector
+       generation, without the builds of four unit benches)
+     - ``make coverage`` with ``COVERAGE_UNIT_TESTS`` set to every unit test
    * - ``top_bw_1m4_3m`` and ``top_rx_evm_qpsk_mrc_1m4``, 100,000 cycles
-       each, benches at ``-O0``
+       each, benches at ``-O0``, no unit test (the earlier configuration)
      - 64.6 % (7,402 of 11,453)
      - 53.6 % (1,656 of 3,092)
-     - 728 in the last ``.ci/run`` on an idle machine, 812 and 935 in two
-       earlier runs on a loaded one
+     - 728 in the last ``.ci/run``
      - ``make coverage``
-   * - Every unit test and both top-level tests to 600,000 cycles
-     - not run to the end
-     - not run to the end
-     - not measured
-     - ``make coverage-full``
 
-``make coverage`` misses the goal, so it is listed as a known issue and
-reported as ``KNOWN`` instead of failing, as a listed test is in ``make
-test``. A missing file, an unparsed line or a run that does not count still
-fails it. Over the stopped runs, the files with most lines not reached are
-the confirmation sequencer, the channel estimator's slot logic, the tracking
-loop, the receiver's element capture, the channel estimator's path search
-and store, the PSS hypothesis stage and the SSS detector. Each of them has
-unit tests of its own, which only ``make coverage-full`` runs. Its unit
-tests were started once, at ``-O0``: 73 and 164 CPU seconds for the build
-and first run of the channel-estimator and cell-control benches, and runs of
-several minutes (the cell-control tests
-``ctrl_confirm_flow`` and ``ctrl_dr6_pending_match`` had each used 155 CPU
-seconds before they were stopped) put it well past the CI budget, and it was
-stopped before it ended.
+``make coverage`` meets the goal, but its 1,631 CPU seconds are above the
+budget of about 15 CPU minutes that CI allows it (``coverage_cost`` in
+``dv/known_issues.txt``). The builds take most of it, about 1,230 CPU
+seconds, the receiver's top-level bench, the scanner's smoke bench and the
+cell-control bench 727 of them.
+
+``make coverage-full`` itself, with ``top_bw_1m4_3m`` and 600,000
+cycles, has not been run to the end. Over every unit test the files with the
+most lines not reached are these:
+
+* ``hoh_pss_gen_rom`` (52.5 % of lines): 15 of the 32 entries of the
+  table of exp(-j 2 pi q / 63) that the PSS replicas are built from, and
+  its default arm, are never addressed. The phases u n (n + 1) / 2 modulo 63
+  of the roots 25, 29 and 34, with the upper half folded onto the lower,
+  never fall on entries 1, 4, 5, 8, 10, 13, 14, 16, 17, 19, 22, 23, 26, 28
+  and 31, so the table holds entries that no root can read.
+* ``hoh_cordic`` (72.3 % of lines, 75.7 % of branches): the lines not
+  reached are the constant functions that derive the gain's signed
+  digits, which run at elaboration only.
+* ``hoh_regs_carrier`` (83.1 % of lines): the lines not reached are the
+  bodies of the functions that map an offset to its shadow register and
+  check a shadowed field's range. Both serve every shadowed access of
+  ``ctrl_shadow``, and Verilator counts no line in a function called from
+  a continuous assignment.
+* ``hoh_report_dma`` (89.1 % of lines): the snapshot drain state, which
+  discards a pending CIR snapshot when the ring has no room for it, and
+  an error response to a snapshot burst, are reached by no test.
+* ``hoh_cell_table`` (82.5 % of branches).
+
+No test reaches the snapshot drain yet. The unread table entries and the
+lines of the other two files are not left out of the figure but counted as
+not reached.
 
 The functional cover points are counted by the cover modules of
 ``dv/tb/hoh_cover.f``, each bound into the unit whose requests it watches.

@@ -23,12 +23,21 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 export CORE_UTILIZATION ?= 40
+# The register-file macros have a pin on every second or third M4 track, so the units made
+# mostly of them get wider channels in front of their pin edges.
+ifneq ($(filter $(UNIT),hoh_chan_est hoh_equalizer hoh_fft),)
+export CORE_UTILIZATION = 30
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # The cell control has about 8,800 ports, more than every second track of its edges holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# port delays from the clock arrival at the unit's registers, then the repair after the tree
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(CONFIG_DIR)cts_io_budget.tcl
 
 # slack at each corner and the unrouted nets, read by the results table
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)corners.tcl

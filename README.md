@@ -172,11 +172,14 @@ time from one configuration (`syn/config.mk`, with the unit as `UNIT`), because 
 about a million cells: the channel estimator, SSS detector, search, FFT, CP correlator, window
 scheduler, cell control and equalizer, largest first. Each is routed, timed at the slow and fast
 corners and proved equal to its RTL, and one table covers them all (`doc/timing.rst`, Layout).
+It then runs the synthesized netlist of each build from unknown values through reset
+(`make gate-reset-scanner`, `make gate-reset-receiver`, after `make synth-build-<build>`).
 `make pnr-unit UNIT=<module>` lays out one unit. `make formal` runs the proofs of the
 rotator, the loop parameters, the scheduler and the record ring. `make coverage` gives the RTL's line
 and branch coverage in Verilator without the files listed in `dv/coverage/exclusions.txt`, from
-the shortest scanner and receiver tests stopped at 100,000 cycles, which is what the CI budget
-allows, and `make coverage-full` adds every unit test and longer top-level runs (outside CI).
+the unit tests, among them a short test of the scanner top, and the shortest receiver test
+stopped at 100,000 cycles, leaving out the longest unit tests for the CI budget, and `make
+coverage-full` runs every unit test and longer top-level runs of both builds (outside CI).
 `make coverage-points` lists the test plan's functional cover bins, hit or not, from the runs of
 `make test`, with the reason for each bin that no test reaches. The test
 plan gives each proof, the coverage rules and the mutation results. The tools and the steps
@@ -210,6 +213,7 @@ ran on where the design changed after them.
 | acquisition at 1.4 MHz and 0 dB | 6 of 8 trials right within 25 ms on the current design, run without the bound checkers: the seed-1 pair in records at 16.66 and 21.31 ms (frame timing error 0.129 and 0.059 sample), seeds 2, 4, 5 and 7 at 20.11, 19.28, 17.56 and 21.20 ms (0.035, 0.070, 0.332 and 0.301 sample); seeds 3 and 6 missed, because the peak walk passed the cell's own peak over behind its delay-Doppler alias, and seed 6 tracked the wrong identity 218 (known issues) | 7 of 8 within 25 ms | `make measure-target_cold MEASURE_CHECKERS=off` |
 | false cells, noise only, 20 ms | no cell confirmed in 8 runs on the current design, run without the bound checkers | at most one over eight runs | `make measure-target_cold MEASURE_CHECKERS=off` |
 | mean `rs_power`, noise and SINR over 20 records less the planted values, one path, 0 to 25 dB, every bandwidth | at most 0.33 dB in the reference model (SINR +0.33 dB at 3 MHz and 0 dB, noise -0.32 dB at 1.4 MHz and 0 dB); the design is compared with the model record by record (1 dB on power, 1.5 dB on noise and SINR), and no design run gives the mean | within 1 dB | `python3 dv/model/probes.py`, model only |
+| three time-aligned sectors of one site (one N1, roots 25, 29 and 34), 10 dB, cold search at the reset registers | all three confirmed with the right identities and tracked, at 1.4 MHz (TDD, held 16.9 to 26.9 ms after the search started, 59 records exact against the model) and 20 MHz (extended-prefix TDD, 16.9 to 31.9 ms, 77 records exact), 10.5 and 12.3 million cycles | all three confirmed with the right identities | `make test-top_aligned_1m4`, `make test-top_aligned_20m` |
 | full load, 16 spread seeded cells at 20 MHz, two frames | no deadline drop over 6,758,400 tracking cycles, `FFT_BUSY` 48.5 % of a 10 ms window against the plan's 48.5 %, record latency exact at 1,274 checks; the run fails its model comparison (known issues); on an earlier design, not rerun on the current one, and the full-load runs with search not made | no drop, occupancy reported | `make measure-load_spread` |
 | FFT occupancy, one-slot windows | `FFT_BUSY` counts FFT input beats: 81,920 of 168,960 cycles (48.5 %) in each window after the first at the spread full load | plan 48.5 % | `make test-top_load_spread`, `make test-top_load_reset` |
 | search sums at the reset two half-frames, full data load | noise-only maximum 0.095 (1.4 MHz) and 0.096 (20 MHz, behind the band stage) against the reset `DETECT_THRESHOLD` of 0x1D80 (0.115); smallest sum of a lone cell at 0 dB 0.336 at 1.4 MHz and 0.212 at 15 MHz (16 of 16 listed at every bandwidth); three sectors at 10 dB 48 of 48 listed at 1.4 MHz, 24 of 24 at 20 MHz FDD, 22 of 24 at 20 MHz TDD with 16 dB backoff; two sites 3 dB apart at 20 MHz 20 of 36 (reference model, not the design) | every listed case above the threshold, at most one false cell in eight 20 ms noise runs | `make measure-search_levels` |
@@ -235,9 +239,10 @@ ran on where the design changed after them.
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack +59.7 ps, no failing endpoint; the run before, +36.1 ps | met in two runs in a row | `make synth-build-scanner SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack +25.8 ps, no failing endpoint; the runs before, +53.8 and +59.9 ps | met in two runs in a row | `make synth-build-receiver SYNTH_EFFORT=medium` |
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | every unit meets 2,659 ps on the RTL before the peak walk's ridge test, the least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps; outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
-| layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2) and cell control, and `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the five) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three (`doc/timing.rst`, Layout); the equalizer (174 macros) and the FFT (74) leave 4,425 and 6,487 router violations at their macro columns, and the SSS detector, search and channel estimator are not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_equalizer`, `UNIT=hoh_fft` |
+| layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2), cell control, SSS detector (6), `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the six) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three and e02d2af for the SSS detector (`doc/timing.rst`, Layout); the channel estimator (240) routes with no violation but misses setup by 81.8 ps and hold by 38.6 ps at the slow corner in its first attempt, the equalizer (174) and the FFT (74) leave 4,425 and 6,487 router violations at their macro columns in their first attempts, and the search is not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_sss_detect`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_chan_est`, `UNIT=hoh_equalizer`, `UNIT=hoh_fft` |
+| synthesized netlist of each build from unknown values through reset | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver; no top-level test run on a netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
-| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 64.6 % of lines, 53.6 % of branches over the two shortest top-level tests stopped at 100,000 cycles, 728 CPU seconds in the last `.ci/run` (65.4 % and 53.7 % before the last merges); every unit test (`make coverage-full`) not run to the end | at least 90 % each | `make coverage` |
+| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.2 % of lines, 93.8 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,631 CPU seconds; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
 | mutants | 33 rows over twelve unit groups: 29 killed, 2 proved equivalent, 2 waived (two rows left the table when their lines were rewritten); the last run was made before M022 left and M018 and M021 moved with their lines | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3
@@ -261,22 +266,22 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Acquisition target missed | 6 of 8 trials are right within 25 ms. On seeds 3 and 6 the best peak of each list is the cell's delay-Doppler alias, two subcarriers off, and the cell's own peak next to it is passed over as a ridge peak of the entry just taken, so the second confirmation goes to a noise peak; on seed 6 a later confirmation tracked the wrong identity 218 (`target_cold`). The first record of seed 4's cell differs from the model at 0 dB SINR (`target_cold_4`) |
 | Target runs against the model | every target set of `make measure` ran on the current design without the bound checkers (`MEASURE_CHECKERS=off`), not with them; the frequency run with the offsets swapped meets its target but gives two `last_index` values one sample from the model's where the frame start lies within 1/256 of a whole sample (`target_freq_swapped`), and the closest spacing of the spread sweep (1.7 samples) reaches no lock in two frames in the design or the model (`target_spread_short`); the level target is given by the reference model only |
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
-| Aligned cells found by search (`make measure`) | `top_aligned_1m4` and `top_aligned_20m` fail: two of three aligned sectors and the stronger cell of a 9 dB pair are confirmed with the right identities, the third sector and the weaker cell are not; no wrong identity and no second entry were seen; the records of the first TDD sector confirmed named the frame before their slot and were released late, a fault since fixed in the frame loaded into the loops (`ctrl_load_frame_tdd`), after which `top_aligned_1m4` at the reset two half-frames (13.9 million cycles) has every record's frame, slot and latency exact and one sector record 1.8 dB above the model's power; `top_aligned_20m` ran at four half-frames and has not been repeated; both ran before ridge peaks of a held cell were confirmed last, and both are too long for `make test` |
+| Aligned cells found by search (`make measure`) | a strong cell and a cell 9 dB weaker on another root at the same timing: the search never lists the weaker cell at 15 MHz in the model and lists it in one list of four at 1.4 MHz, which needs the cancellation that the specification leaves to later work (`top_aligned_pairs`, not run) |
 | Search levels at 20 MHz (`make measure`) | at the reset two half-frames and `DETECT_THRESHOLD` 0x1D80 with full data load, the band stage of the search decimator lists every sector of three-sector FDD sites, but 2 of 24 sectors of TDD sites at 16 dB backoff and 16 of 36 sectors of two sites 3 dB apart sum below the threshold, because roots 25 and 34 correlate at -8.3 dB and six cells share the window energy (`search_levels`); a TDD record at the 12 dB default backoff clips and spoils most search windows (`top_sectors_20m`) |
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, because a run to two frames after every cell tracks is at least 40 ms of full load. With the band stage the model lists three of the four searched cells over two half-frames at the reset threshold (0.108 for the fourth against 0.115), and at eight half-frames the reset threshold lies below the noise (`top_load_aligned_search`, `top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
-| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control and two small units are laid out clean, the equalizer and the FFT do not route and the SSS detector, search and channel estimator have not been laid out (the `pnr_` lines), and no gate-level run was made |
+| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control, SSS detector and two small units are laid out clean, the channel estimator routes but misses setup and hold at the slow corner, the equalizer and the FFT do not route and the search has not been laid out (the `pnr_` lines); the synthesized netlist of each build leaves reset with every control output known, and no top-level test has run on a synthesized netlist (`gate_top`) |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |
-| SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off, and the joint PSS channel estimate keeps the phase ramp of that error within its groups, about 2.8 dB of SSS metric at 5 samples at 1.4 MHz (`confirm_joint_ramp`) |
+| SSS windows placed by a wrong prefix | when the CP prefix rule takes one prefix for the other, the SSS and PSS windows lie up to N/8 off; the joint PSS channel estimate removes the phase ramp of a window error below N/21 samples (three aligned sectors at 1.4 MHz confirmed 23 of 24 times at 5 samples in the model) but not beyond, where the model confirms none at 9 or 16 samples (`confirm_joint_ramp`) |
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
-| Coverage | `make coverage` reaches 64.6 % of lines and 53.6 % of branches in the last `.ci/run` against the goal of 90 %, because the CI budget lets it run only the shortest scanner and receiver tests, stopped at 100,000 cycles, and no unit test; it is reported as KNOWN (`coverage`). `make coverage-full`, with every unit test, has not been run to the end. The cover points are counted in the unit and top-level runs and listed by `make coverage-points`, every row of the table of meeting requests with a bin. Over the cell-control, front-end, scheduler and CP-correlator unit tests, `top_cover_walk` and three receiver tests, 123 of 127 bins were hit in the last count and the four others, legal cases that no test aligns or loads enough to reach, are listed with their reasons (test plan, Coverage) |
+| Coverage | `make coverage` reaches 96.2 % of lines and 93.8 % of branches with the unit tests and the receiver's shortest top-level test, but costs 1,631 CPU seconds against the CI budget of about 15 CPU minutes, most of it in the builds of the top-level and cell-control benches (`coverage_cost`). The cover points are counted in every run of `make test` and listed by `make coverage-points` in CI, with the cell-table and register meeting rows and the 15 MHz pattern periods among them; nine rows of the table of meeting requests have no bin, and the bins that no run reaches are not yet all listed with reasons (test plan, Coverage) |
 | CI time | the last `.ci/run` on a clean clone took 2,743 s on 8 cores, `make test` 2,174 s of it and 14,272 CPU-seconds (237 CPU-minutes) against the budget of 150, so on two cores `make test` alone would take about two hours and `.ci/run` would pass CI's limit; the DMA, full-load and cold-search cases now share three runs and the assertion checkers cost less, the receiver's ten runs are seven shorter ones, but the two seeded reset runs, the interrupt run and the wrap run are not yet shared or shortened, and the bound checkers' assertions take about two thirds of a top-level run in the main simulator (test plan, Cost of make test and Simulator speed) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command` (whose case runs in `top_load_reset`), `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |

@@ -165,9 +165,8 @@ module hoh_peak_match
     logic [SEARCH_HYP_W-1:0] size;
     logic [SEARCH_HYP_W-1:0] entry_size;
     step = (SEARCH_HYP_W + 1)'(hypothesis) - (SEARCH_HYP_W + 1)'(entry_hypothesis);
-    size = hypothesis < 0 ? SEARCH_HYP_W'(-hypothesis) : SEARCH_HYP_W'(hypothesis);
-    entry_size = entry_hypothesis < 0 ? SEARCH_HYP_W'(-entry_hypothesis) :
-        SEARCH_HYP_W'(entry_hypothesis);
+    size = $unsigned(hypothesis < 0 ? -hypothesis : hypothesis);
+    entry_size = $unsigned(entry_hypothesis < 0 ? -entry_hypothesis : entry_hypothesis);
     return !step[0] && (step >= 4 || step <= -4) && size > entry_size;
   endfunction
 

@@ -1418,9 +1418,14 @@ test-top_smoke_1m4`` at 30 dB.
      - an earlier design
 
 ``make measure-target_cold MEASURE_CHECKERS=off`` ran the whole set on the
-current design, two runs at a time, in 2,526 CPU seconds (251 to 377 a run,
-waveforms and models not counted). It gives 6 of 8 trials right within
-25 ms, which misses the target, and no false cell in 8 noise runs.
+design before the peak walk's alias rule, two runs at a time, in 2,526 CPU
+seconds (251 to 377 a run, waveforms and models not counted), and gave 6 of
+8 trials right within 25 ms. With the rule its runs were made one at a time,
+the seed-1 runs and seeds 2, 3, 4 and 6 before the SSS detector's ramp
+removal was merged and seeds 5 and 7 after it (304 to 380 CPU seconds a
+run). They give 7 of 8 trials right within 25 ms, which meets the target,
+and no false cell in the 8 noise runs.
+The table gives the runs with the rule.
 
 .. list-table::
    :header-rows: 1
@@ -1440,9 +1445,9 @@ waveforms and models not counted). It gives 6 of 8 trials right within
      - right at 20.11 ms (0.035 sample), no false cell
      - 6,820,003
    * - ``measure-target_cold_3``
-     - missed: four confirmations rejected and no PENDING entry within
-       25 ms (cell 81 at +1.53 subcarriers), no false cell
-     - 8,476,130
+     - right at 24.72 ms (0.324 sample) from the second entry of the
+       first list, no false cell
+     - 8,380,005
    * - ``measure-target_cold_4``
      - right at 19.28 ms (0.070 sample), no false cell. The run fails on
        the power, noise and SINR of the cell's first record against the
@@ -1452,24 +1457,28 @@ waveforms and models not counted). It gives 6 of 8 trials right within
      - right at 17.56 ms (0.332 sample), no false cell
      - 6,780,006
    * - ``measure-target_cold_6``
-     - missed: the wrong identity 218 (extended-prefix TDD) PENDING at
-       19.69 ms and tracked with 11 records, none of cell 314 (+1.41
-       subcarriers), no false cell
-     - 8,476,150
+     - missed: the alias of cell 314 (+1.41 subcarriers), confirmed
+       first, PENDING at 19.69 ms as the wrong identity 218 and tracked
+       with 11 records, cell 314 PENDING at 24.69 ms with no record
+       within 25 ms, no false cell
+     - 8,476,151
    * - ``measure-target_cold_7``
      - right at 21.20 ms (0.301 sample), no false cell
-     - 6,999,879 to PENDING, 7,180,005 in all
+     - 7,000,095 to PENDING, 7,180,005 in all
 
-Both misses have one cause, found with the reference model's search and
-confirmation stages on the runs' waveforms. The best peak of each list is
-the cell's delay-Doppler alias, 27 (seed 3) or 10 (seed 6) search positions
-from the cell's own peak, with a frequency hypothesis two subcarriers off,
-which the SSS test rejects. The cell's own peak, second in the list, lies
-within N samples of the entry that the alias has just taken, so the peak walk
-passes it over as a ridge peak, and the second confirmation allowed by the
-reset ``CONFIRM_MAX`` goes to a noise peak (control manual, Peak lists). The
-model's SSS stage decodes the planted identity from the passed-over peak with
-confidence 1,106 (seed 3) and 1,582 (seed 6). In the model's lists of
+Before the rule, seeds 3 and 6 missed for one reason, found with the
+reference model's search and confirmation stages on the runs' waveforms. The
+best peak of each list is the cell's delay-Doppler alias, 27 (seed 3) or 10
+(seed 6) search positions from the cell's own peak, with a frequency
+hypothesis two subcarriers nearer zero. The cell's own peak, second in the
+list, lay within N samples of the entry that the alias had just taken, so the
+peak walk passed it over as a ridge peak, and the second confirmation allowed
+by the reset ``CONFIRM_MAX`` went to a noise peak. The model's SSS stage
+decodes the planted identity from that peak with confidence 1,106 (seed 3)
+and 1,582 (seed 6). The alias rule (control manual, Peak lists) gives the
+own peak the second entry. Its confirmation follows the alias's, because
+while the other carrier is active a carrier holds one CP context, which
+brings seed 3 in at 24.72 ms and leaves seed 6 late. In the model's lists of
 carrier 0 of seed 1 and of seeds 2, 4, 5 and 7 the cell's own peak is the
 best.
 

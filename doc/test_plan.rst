@@ -1229,7 +1229,7 @@ and give its measured results.
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
-       ``ctrl_confirm_order``, ``ctrl_confirm_sectors``,
+       ``ctrl_confirm_order``, ``ctrl_confirm_sectors``, ``ctrl_confirm_alias``,
        ``ctrl_seed_during_walk``, ``ctrl_cover_states``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,

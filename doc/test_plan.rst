@@ -1640,149 +1640,130 @@ one. A test that does not test search starts from seeded cells, and every run
 stops once its case is shown.
 
 The table gives every top-level test of ``make test``, the cycles of its run
-pass as last recorded in this plan and its CPU seconds, those of the run and
-scenario passes that the summary of ``make test`` prints, from the last full
-``make test``, run by ``.ci/run`` on a clean clone on an 8-core machine with
-no other work. A cycle count that the run's log does not print is the one
-last recorded in this plan. Rows marked "one run, loaded" changed after that
-run and give one ``make test-<name>`` on the same kind of machine while about
-30 other simulations shared its cores. ``top_load_reset`` simulated the same
-cycles there as in the full run and took 776 CPU seconds against 550, so a
-loaded run costs about 1.4 times the CPU of a full run per cycle.
+pass as last recorded in this plan (the run's log does not print them) and its
+CPU seconds, those of the run and scenario passes that the summary of ``make
+test`` prints, from the last ``.ci/run`` on a clean clone on an 8-core
+machine that two other jobs shared.
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 26 16 12 14
+   :widths: 36 30 18 16
 
    * - Test
      - Kind
      - Cycles
      - CPU (s)
-     - Figure
    * - ``top_cold_search``
      - cold search, 1.4 MHz
      - 7,340,048
-     - 1,303
-     - one run, loaded
-   * - ``top_target_timing``
-     - seeded, 20 MHz
-     - 5,221,187
-     - 1,077
-     - full run
+     - 439
    * - ``top_dma_ring``
      - seeded, 1.4 MHz
      - 5,759,000
-     - 987
-     - full run
-   * - ``top_target_freq``
-     - seeded, 20 and 1.4 MHz
-     - 4,021,189
-     - 806
-     - full run
+     - 323
+   * - ``top_target_timing``
+     - seeded, 20 MHz
+     - 5,221,187
+     - 316
    * - ``top_wrap_pps``
      - seeded, 1.4 MHz
      - 3,954,638
-     - 783
-     - full run
+     - 253
+   * - ``top_target_freq``
+     - seeded, 20 and 1.4 MHz
+     - 4,021,189
+     - 252
    * - ``top_load_reset``
      - full load, 20 MHz
      - 2,151,055
-     - 776
-     - one run, loaded
+     - 237
    * - ``top_irq``
      - seeded, 1.4 MHz
      - 3,473,000
-     - 637
-     - full run
+     - 228
    * - ``top_soft_reset_each``
      - seeded, 1.4 MHz
      - 1,338,000
-     - 385
-     - one run, loaded
-   * - ``top_bw_15m_20m``
-     - seeded, 15 and 20 MHz
-     - 601,182
-     - 240
-     - one run, loaded
-   * - ``top_bw_5m_10m``
-     - seeded, 5 and 10 MHz
-     - 581,182
-     - 243
-     - one run, loaded
+     - 123
    * - ``top_gap_window``
      - seeded, 1.4 MHz
      - 1,261,183
-     - 358
-     - one run, loaded
+     - 121
    * - ``top_reset_traffic``
      - seeded, 1.4 and 3 MHz
      - 805,109
-     - 269
-     - one run, loaded
-   * - ``top_bw_1m4_3m``
-     - seeded, 1.4 and 3 MHz
-     - 581,182
-     - 235
-     - one run, loaded
-   * - ``top_rx_lost``
-     - receiver
-     - 1,076,521
-     - 172
-     - single run
+     - 104
+   * - ``top_bw_15m_20m``
+     - seeded, 15 and 20 MHz
+     - 601,182
+     - 93
    * - ``top_rx_seeded``
      - receiver
      - 995,349
-     - 151
-     - single run
-   * - ``top_rx_evm_sinr_15m``
+     - 87
+   * - ``top_rx_lost``
      - receiver
-     - 573,209
-     - 145
-     - single run
-   * - ``top_rx_reset``
-     - receiver
-     - 757,896
-     - 132
-     - single run
+     - 1,076,521
+     - 84
    * - ``top_rx_irq``
      - receiver
      - 763,595
-     - 116
-     - single run
-   * - ``top_rx_tdd``
+     - 81
+   * - ``top_bw_5m_10m``
+     - seeded, 5 and 10 MHz
+     - 581,182
+     - 80
+   * - ``top_bw_1m4_3m``
+     - seeded, 1.4 and 3 MHz
+     - 581,182
+     - 73
+   * - ``top_rx_reset``
      - receiver
-     - 573,095
-     - 113
-     - single run
+     - 757,896
+     - 71
+   * - ``top_rx_evm_sinr_15m``
+     - receiver
+     - 573,209
+     - 67
    * - ``top_rx_backpressure``
      - receiver
      - 573,226
-     - 109
-     - single run
+     - 63
+   * - ``top_rx_tdd``
+     - receiver
+     - 573,095
+     - 62
+   * - ``top_cover_walk``
+     - seeded, every bandwidth
+     - 308,880
+     - 54
    * - ``top_smoke``
      - directed
      - -
-     - 65
-     - full run
+     - 47
+   * - ``top_restart_soft_reset``
+     - seeded, 15 and 20 MHz
+     - -
+     - 47
+   * - ``top_seed_before_start``
+     - seeded, 1.4 MHz
+     - -
+     - 32
    * - ``top_replica_reset``
      - directed
      - -
-     - 15
-     - full run
+     - 14
 
-In that run the top-level tests took 11,908 CPU-seconds, the unit tests 661
-and the mutants 898, and ``make test`` took 14,272 CPU-seconds (237
-CPU-minutes) with the models and compiles, in 2,174 s on 8 cores. That is
-still beyond the 150 CPU-minutes allowed, and on two cores ``make test``
-alone would take about two hours.
-
-The receiver rows come from single runs (``make test-<name>``, two at a
-time) made after the receiver's ten runs became seven shorter ones, on a
-machine that ran about four times as many jobs as it has cores, where
-``top_rx_seeded`` over its earlier six slots took 204 CPU-seconds against 180
-in the full run. The seven take 5.3 million cycles and 938 CPU-seconds there,
-where the ten took about 12 million cycles and 1,780 CPU-seconds in the full
-run.
+In that run the top-level tests took 3,351 CPU-seconds, the unit tests
+799 and the mutants 1,013, and ``make test`` took 5,624 CPU-seconds (93
+CPU-minutes) with the models and compiles, in 1,074 s on 8 cores, within the
+150 CPU-minutes allowed. The largest saving came from the bound checkers'
+assertions, whose disable clauses took about half of a top-level run in the
+main simulator (Simulator speed). The rest came from shared and shorter runs:
+the cold-search run ends at the acquisition trial's first right record, the
+bandwidth runs stop at three records a cell, the receiver's ten runs are seven
+shorter ones, and the late loop command and the half-subcarrier offsets run
+inside ``top_load_reset`` and ``top_gap_window``.
 
 The runs below left ``make test`` for a shared run that holds their checks.
 Each keeps its make target ``test-<name>`` and runs in ``make measure``.
@@ -1823,22 +1804,9 @@ Each keeps its make target ``test-<name>`` and runs in ``make measure``.
    * - ``top_sectors_1m4``
      - none, for its length
 
-Since that run the scanner's runs of ``make test`` went from 17 runs of
-48.0 million cycles (10,128 CPU seconds) to 15 runs of 37.1 million cycles,
-about 7,570 CPU seconds when each changed run is given the CPU per cycle
-that it had in the full run. That is still above the 5,000 CPU seconds that
-the scanner's share of the 150 CPU-minutes allows. The receiver runs are
-handled apart. What remains for the scanner:
-
-- ``test-top_target_pair`` could stand for ``top_target_timing`` and
-  ``top_target_freq`` (Targets above).
-- ``top_irq`` needs the first frame wrap and ``top_wrap_pps`` the records of
-  the frame after the index wrap, about 21 slots each, so they gain only by
-  sharing one run. The wrap cell would then be on carrier 1 of the interrupt
-  run, which turns off the comparison of the model's loop fields for its
-  lock settings, and the scoreboard has one such switch for both carriers.
-- ``top_dma_ring`` and ``top_soft_reset_each`` run at one record a slot, and
-  their phases wait for records.
+``test-top_target_pair`` (the single-path timing cell and the 1.4 MHz
+frequency cell in one run) could stand for ``top_target_timing`` and
+``top_target_freq``, but has not yet run to its end.
 
 Around its run pass every top-level test pays for a scenario pass (about 1.2
 CPU-seconds), the waveform generator, one model run per carrier and the truth
@@ -2163,10 +2131,10 @@ unit test and both top-level tests to 600,000 cycles.
    * - ``make coverage``: every unit test but those of
        ``COVERAGE_LONG_TESTS``, and ``top_rx_evm_qpsk_mrc_1m4`` to 100,000
        cycles
-     - 96.2 % (11,026 of 11,459)
-     - 93.8 % (2,903 of 3,096)
-     - 1,631 (1,208 s wall, two jobs, on a machine loaded with about 25
-       other jobs on 8 cores, the unit tests' vectors already made)
+     - 96.4 % (11,212 of 11,634)
+     - 94.1 % (2,976 of 3,162)
+     - 2,045 in the last ``.ci/run`` (two jobs, builds and models
+       included)
      - ``make coverage``
    * - ``make coverage`` with every unit test, ``top_smoke`` and
        ``top_replica_reset`` included (``COVERAGE_ALL_UNIT_TESTS``), and
@@ -2183,11 +2151,11 @@ unit test and both top-level tests to 600,000 cycles.
      - 728 in the last ``.ci/run``
      - ``make coverage``
 
-``make coverage`` meets the goal, but its 1,631 CPU seconds are above the
-budget of about 15 CPU minutes that CI allows it (``coverage_cost`` in
-``dv/known_issues.txt``). The builds take most of it, about 1,230 CPU
-seconds, the receiver's top-level bench, the scanner's smoke bench and the
-cell-control bench 727 of them.
+``make coverage`` meets the goal. Its builds take most of its time, about
+1,230 CPU seconds in a run on a loaded machine, the receiver's top-level
+bench, the scanner's smoke bench and the cell-control bench 727 of them. The
+whole last ``.ci/run`` took 8,142 CPU seconds, about two thirds of the 12,000
+that two cores give in 100 minutes (Cost of make test).
 
 ``make coverage-full`` itself, with ``top_bw_1m4_3m`` and 600,000
 cycles, has not been run to the end. Over every unit test the files with the

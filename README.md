@@ -167,8 +167,11 @@ mutation table of `dv/mutants/` for the units listed in `dv/mutants/enabled.txt`
 `make test`). The summary gives each run's wall and CPU seconds, their sums, the longest run,
 and the wall and CPU time of the whole target beside the machine's core count. Runs start
 longest first, ranked by their times in the last run of the build folder. The last `.ci/run`
-on a clean clone took 2,743 s on 8 cores, of which `make test` took 2,174 s and 14,272
-CPU-seconds, `make -j2 formal` about 4 minutes and `make coverage` 728 CPU-seconds.
+on a clean clone took 2,301 s and 8,142 CPU-seconds on 8 cores that two other jobs shared, of
+which `make test` took 1,074 s and 5,624 CPU-seconds (93 CPU-minutes, against the budget of
+150), `make -j2 formal` about 4 minutes and `make coverage` about 2,000 CPU-seconds. On two
+cores the same work would take at least 68 minutes, half its CPU time; that figure is
+derived from the CPU time and was not measured on a two-core machine.
 
 Outside CI, `make measure` runs the long top-level runs and seed sets listed in `MEASURES`
 (two frames of tracking at every bandwidth, full load, cells found by search, the receiver's
@@ -252,7 +255,7 @@ ran on where the design changed after them.
 | layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2), cell control, SSS detector (6), `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the six) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three and e02d2af for the SSS detector (`doc/timing.rst`, Layout); the channel estimator (240) routes with no violation but misses setup by 81.8 ps and hold by 38.6 ps at the slow corner in its first attempt, the equalizer (174) and the FFT (74) leave 4,425 and 6,487 router violations at their macro columns in their first attempts, and the search is not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_sss_detect`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_chan_est`, `UNIT=hoh_equalizer`, `UNIT=hoh_fft` |
 | synthesized netlist of each build from unknown values through reset | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver; no top-level test run on a netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
-| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.2 % of lines, 93.8 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,631 CPU seconds; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
+| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.4 % of lines, 94.1 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 2,045 CPU seconds in the last `.ci/run`; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
 | mutants | 33 rows over twelve unit groups: 29 killed, 2 proved equivalent, 2 waived (two rows left the table when their lines were rewritten); the last run was made before M022 left and M018 and M021 moved with their lines | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3
@@ -291,8 +294,11 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
-| Coverage | `make coverage` reaches 96.2 % of lines and 93.8 % of branches with the unit tests and the receiver's shortest top-level test, but costs 1,631 CPU seconds against the CI budget of about 15 CPU minutes, most of it in the builds of the top-level and cell-control benches (`coverage_cost`). The cover points are counted in every run of `make test` and listed by `make coverage-points` in CI, with the cell-table and register meeting rows and the 15 MHz pattern periods among them; nine rows of the table of meeting requests have no bin, and the bins that no run reaches are not yet all listed with reasons (test plan, Coverage) |
-| CI time | the last `.ci/run` on a clean clone took 2,743 s on 8 cores, `make test` 2,174 s of it and 14,272 CPU-seconds (237 CPU-minutes) against the budget of 150, so on two cores `make test` alone would take about two hours and `.ci/run` would pass CI's limit; the DMA, full-load and cold-search cases now share three runs and the assertion checkers cost less, the receiver's ten runs are seven shorter ones, but the two seeded reset runs, the interrupt run and the wrap run are not yet shared or shortened, and the bound checkers' assertions take about two thirds of a top-level run in the main simulator (test plan, Cost of make test and Simulator speed) |
+| Cover bins not reached | in the last `.ci/run` `make coverage-points` counted 124 of 127 cover bins hit over 94 runs; the other three (all four PDP buffers busy, a drop meeting a confirmation's pass or failure, a seed meeting a confirmation of its identity on another entry) are legal cases that no test lines up, each listed with its reason in `dv/coverage/unreached_bins.txt` (`cover_points_unreached`) |
+| CI on two cores | `.ci/run` was timed on 8 cores only (2,301 s, 8,142 CPU-seconds); the figure of at least 68 minutes on two cores is half its CPU time, not a run on a two-core machine |
+| Checkers at the end of reset | the bound checkers gate their assertions by the sampled reset instead of a disable clause, which cost about half of a top-level run, so no assertion is checked at the clock edge where reset, clear or a soft reset ends (`checker_reset_edge`) |
+| Carrier stopped without a soft reset | a plain disable and restart at another bandwidth in mid-slot once left unknown values in the channel estimator in an earlier version of `top_cover_walk`; the bandwidth fault behind it is fixed and tested, but the first symptom was not reproduced (`carrier_restart_estimator`) |
+| Gate-level top-level test | no top-level test has run on a synthesized netlist, which simulates about 75 cycles a CPU second; both builds leave reset from unknown values with every control output known (`gate_top`) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command` (whose case runs in `top_load_reset`), `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -277,6 +277,8 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | issue | reason |
 |---|---|
 | Acquisition trial of seed 6 | 7 of 8 trials are right within 25 ms, from runs made one at a time. On seed 6 the cell's delay-Doppler alias leads the list and is confirmed ahead of the cell's own peak, ends in the wrong identity 218, which is tracked, and leaves the cell's first record after 25 ms (`target_cold`). The first record of seed 4's cell differs from the model at 0 dB SINR (`target_cold_4`) |
+| Level target on the design | the mean of power, noise and SINR over 20 records against the planted values from 0 to 25 dB is measured in the reference model only; the top-level tests hold the design to the model record by record (`level_target_design`) |
+| Alias rule of the peak walk | checked against the model and the control unit tests by its designer only, with no outside review and no synthesis of the cell control after it (`alias_walk_review`) |
 | Target runs against the model | every target set of `make measure` ran on the current design without the bound checkers (`MEASURE_CHECKERS=off`), not with them; the frequency run with the offsets swapped meets its target but gives two `last_index` values one sample from the model's where the frame start lies within 1/256 of a whole sample (`target_freq_swapped`), and the closest spacing of the spread sweep (1.7 samples) reaches no lock in two frames in the design or the model (`target_spread_short`); the level target is given by the reference model only |
 | Record schedule against a loop frame one off | the record schedule takes a loop result's frame start as it is, so a result naming the frame before its slot replays that frame's slots at successive ticks and releases the slot late, each fire replacing the pending release; the loops no longer do this since the cell load starts a TDD cell on the frame that holds its first downlink slot (`record_frame_behind`) |
 | Aligned cells found by search (`make measure`) | a strong cell and a cell 9 dB weaker on another root at the same timing: the search never lists the weaker cell at 15 MHz in the model and lists it in one list of four at 1.4 MHz, which needs the cancellation that the specification leaves to later work (`top_aligned_pairs`, not run) |

@@ -982,8 +982,12 @@ clock tree by its own hook (``syn/cts_io_budget.tcl``) rather than the flow's.
 The hook takes the mean clock arrival at the unit's registers (``io_latency``),
 reads the constraints again with every input delay later and every output
 delay earlier by that amount, and then repairs setup and hold. Synthesis reads
-the constraints with ``io_latency`` at 0. The skew between units in a build is
-not covered by this.
+the constraints with ``io_latency`` at 0. The amount is measured at the slow
+corner and used at the fast corner as well, where the clock reaches the
+registers far earlier. At the fast corner the check therefore wants an output
+to hold longer than a register of the next unit would, and lets an input hold
+for less. The
+skew between units in a build is not covered by this.
 
 Macro placement
 ~~~~~~~~~~~~~~~
@@ -1010,8 +1014,8 @@ macro's own M4 obstruction, so that every pin is reached on M4 from the channel
 and the vias are made in the channel where the router can stagger them. The
 channel estimator, the equalizer and the FFT, whose macros are mostly register
 files, are floorplanned at 30 % core utilization instead of 40 % for wider
-channels. With both, the channel estimator's 176 register files routed with no
-violation.
+channels. With both, the channel estimator, the equalizer and the FFT routed
+with no violation.
 
 Results
 ~~~~~~~
@@ -1103,6 +1107,28 @@ synthesized from and the last stage that each run reached.
      - 19.8
      - 0
      - proved
+   * - ``hoh_equalizer``
+     - 6faef95
+     - 219,538
+     - 71,250.9
+     - 174
+     - 1,234.2
+     - 40.7
+     - 1,465.1
+     - -17.5
+     - 0
+     - proved
+   * - ``hoh_fft``
+     - 6faef95
+     - 170,443
+     - 41,087.7
+     - 74
+     - 1,104.4
+     - 44.9
+     - 1,655.6
+     - -3.9
+     - 0
+     - proved
 
 Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
 included), area includes the macros, and every net of the units above is
@@ -1157,21 +1183,33 @@ later. Both kinds are expected to change with the port timing above, which
 takes the hold buffers off the input paths. Its equivalence proof had run 21
 of its 30 minutes without a verdict when the time for layout ran out.
 
-The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of f2cbed4) does not
-route. Its 174 ``fakeregfile_128x64`` macros, whose 210 pins lie 0.144 um apart
-along one edge, stand in 15 columns with channels of 18.2 um. After global
-routing it met setup by 54.7 ps and hold by 0.04 ps at the slow corner with
-234,066 cells, but the router stopped with 4,425 violations, mostly cut
-spacing on V4 and V5 and end-of-line rules on M4 and M5, and left nets
-unrouted. The router names the wires over the macros as the cause. Wider
-channels or fewer supply straps over the macros have not been tried. The FFT
-(``make pnr-unit UNIT=hoh_fft``, RTL of f2cbed4, 70 ``fakeregfile_128x64`` and 4
-``fakeregfile_64x64`` in 9 columns with channels of 23.5 um) met setup by
-1,061.6 ps and hold by 10.7 ps after global routing with 166,227 cells, and
-the router stopped with 6,487 violations, mostly spacing faults and shorts on
-M4 at the macros' pin edges. The pin edge blockage, the wider channels and the
-port timing above were made for second attempts at the equalizer and the FFT,
-which were not run in the time for layout.
+The equalizer (``make pnr-unit UNIT=hoh_equalizer``) and the FFT (``make
+pnr-unit UNIT=hoh_fft``) are in their second attempts, with the pin edge
+blockage, 30 % core utilization and the port timing above, on the RTL of
+6faef95. Both route with no violation and are proved equal, and both miss hold
+at the fast corner only, so neither passes. The equalizer's 174
+``fakeregfile_128x64`` stand in 14 columns with channels of 23.8 um, and the
+router cleared its last violations in its sixth pass. The FFT's 70
+``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` stand in 8 columns with
+channels of 32.5 um, and the router cleared them in its seventh pass. Each
+proof took about four minutes with the stages of synthesis as guides.
+
+In both units the worst hold path at the fast corner runs from a register to
+an output port (``eq_drop_o``, and ``fft_out_o[180]`` in the FFT). The port
+delays were moved by the mean clock arrival at the slow corner (606.4 ps in
+the equalizer, 385.1 ps in the FFT), so the hold check at the fast corner asks
+the output to change no sooner than 586.4 ps and 365.1 ps after the edge,
+while the launching register sees the clock at 295.1 ps and 191.9 ps there.
+The misses (17.5 ps and 3.9 ps) are what is left after the hold buffers that
+the repair put on those outputs. Moving the port delays by each corner's own
+clock arrival is expected to clear both, and has not been tried. Only the
+worst path at each corner was reported.
+
+Their first attempts, on the RTL of f2cbed4 at 40 % core utilization and
+without the blockage, did not route. The equalizer's router stopped with 4,425
+violations, mostly cut spacing on V4 and V5 and end-of-line rules on M4 and
+M5, and the FFT's with 6,487, mostly spacing faults and shorts on M4 at the
+macros' pin edges.
 
 Gate-level runs
 ---------------
@@ -1203,6 +1241,8 @@ wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the units of the
 layout table and the channel estimator. The search has not been laid out, the
 channel estimator misses setup and hold at the slow corner in its first
-attempt, and the equalizer and the FFT do not route in theirs. Only ``hoh_irq`` has been laid out with the port timing above, which raised
-its worst hold slack at the slow corner from 9.2 ps to 42.2 ps.
+attempt, and the equalizer and the FFT miss hold at the fast corner in their
+second. Only ``hoh_irq``, the equalizer and the FFT have been laid out with the
+port timing above, which raised the worst hold slack of ``hoh_irq`` at the slow
+corner from 9.2 ps to 42.2 ps.
 The reset tree and its recovery timing are not covered.

@@ -979,15 +979,19 @@ up to 800 ps, so against the ideal clock every input path misses hold by about
 the tree's delay. In a build the registers that drive and take a unit's ports
 sit on the same tree. The layout therefore runs its timing repair after the
 clock tree by its own hook (``syn/cts_io_budget.tcl``) rather than the flow's.
-The hook takes the mean clock arrival at the unit's registers (``io_latency``),
-reads the constraints again with every input delay later and every output
-delay earlier by that amount, and then repairs setup and hold. Synthesis reads
-the constraints with ``io_latency`` at 0. The amount is measured at the slow
-corner and used at the fast corner as well, where the clock reaches the
-registers far earlier. At the fast corner the check therefore wants an output
-to hold longer than a register of the next unit would, and lets an input hold
-for less. The
-skew between units in a build is not covered by this.
+The hook picks the register whose clock arrival is nearest the mean over the
+unit's registers, reads the constraints again with every port delay counted
+from the clock at that register's clock pin (``-reference_pin``), and then
+repairs setup and hold. Each corner thus gets its own clock arrival at the
+ports. Synthesis times the ports against the ideal clock. The skew between
+units in a build is not covered by this.
+
+The second attempts of the equalizer and the FFT were made with an earlier
+form of the hook, which moved every port delay by the mean clock arrival at
+the slow corner and kept the same amount at the fast corner, where the clock
+reaches the registers far earlier. At the fast corner that check wanted an
+output to hold longer than a register of the next unit would, and let an
+input hold for less.
 
 Macro placement
 ~~~~~~~~~~~~~~~
@@ -1185,8 +1189,8 @@ of its 30 minutes without a verdict when the time for layout ran out.
 
 The equalizer (``make pnr-unit UNIT=hoh_equalizer``) and the FFT (``make
 pnr-unit UNIT=hoh_fft``) are in their second attempts, with the pin edge
-blockage, 30 % core utilization and the port timing above, on the RTL of
-6faef95. Both route with no violation and are proved equal, and both miss hold
+blockage, 30 % core utilization and the earlier form of the port timing
+above, on the RTL of 6faef95. Both route with no violation and are proved equal, and both miss hold
 at the fast corner only, so neither passes. The equalizer's 174
 ``fakeregfile_128x64`` stand in 14 columns with channels of 23.8 um, and the
 router cleared its last violations in its sixth pass. The FFT's 70
@@ -1201,9 +1205,9 @@ the equalizer, 385.1 ps in the FFT), so the hold check at the fast corner asks
 the output to change no sooner than 586.4 ps and 365.1 ps after the edge,
 while the launching register sees the clock at 295.1 ps and 191.9 ps there.
 The misses (17.5 ps and 3.9 ps) are what is left after the hold buffers that
-the repair put on those outputs. Moving the port delays by each corner's own
-clock arrival is expected to clear both, and has not been tried. Only the
-worst path at each corner was reported.
+the repair put on those outputs. Only the worst path at each corner was
+reported. The hook has since been changed to give each corner its own clock
+arrival (Port timing), and the FFT has not been laid out with it.
 
 Their first attempts, on the RTL of f2cbed4 at 40 % core utilization and
 without the blockage, did not route. The equalizer's router stopped with 4,425
@@ -1242,7 +1246,8 @@ both corners and the equivalence proof were run only on the units of the
 layout table and the channel estimator. The search has not been laid out, the
 channel estimator misses setup and hold at the slow corner in its first
 attempt, and the equalizer and the FFT miss hold at the fast corner in their
-second. Only ``hoh_irq``, the equalizer and the FFT have been laid out with the
-port timing above, which raised the worst hold slack of ``hoh_irq`` at the slow
-corner from 9.2 ps to 42.2 ps.
+second. Only ``hoh_irq``, the equalizer and the FFT have been laid out with
+port delays counted after the clock tree, in the earlier form of the hook,
+which raised the worst hold slack of ``hoh_irq`` at the slow corner from 9.2 ps
+to 42.2 ps.
 The reset tree and its recovery timing are not covered.

@@ -6,19 +6,15 @@ if {![info exists clock_period]} {
 }
 set io_delay_max [expr {0.25 * $clock_period}]
 set io_delay_min 20
-# clock arrival at the registers behind the ports, set by the layout after its clock tree
-if {![info exists io_latency]} {
-  set io_latency 0
-}
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # every port but the clock
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max [expr {$io_delay_max + $io_latency}] $timed_inputs
-set_input_delay -clock clk -min [expr {$io_delay_min + $io_latency}] $timed_inputs
-set_output_delay -clock clk -max [expr {$io_delay_max - $io_latency}] [all_outputs]
-set_output_delay -clock clk -min [expr {$io_delay_min - $io_latency}] [all_outputs]
+set_input_delay -clock clk -max $io_delay_max $timed_inputs
+set_input_delay -clock clk -min $io_delay_min $timed_inputs
+set_output_delay -clock clk -max $io_delay_max [all_outputs]
+set_output_delay -clock clk -min $io_delay_min [all_outputs]
 
 # Recovery at the asynchronous reset pins is cut, because the reset net is not buffered
 # before placement and its timing means nothing until the reset tree is built. The reset

@@ -1113,13 +1113,13 @@ synthesized from and the last stage that each run reached.
      - proved
    * - ``hoh_equalizer``
      - 6faef95
-     - 219,538
-     - 71,250.9
+     - 214,939
+     - 70,819.8
      - 174
-     - 1,234.2
-     - 40.7
-     - 1,465.1
-     - -17.5
+     - 1,302.9
+     - 37.1
+     - 1,769.8
+     - 16.6
      - 0
      - proved
    * - ``hoh_fft``
@@ -1187,27 +1187,27 @@ later. Both kinds are expected to change with the port timing above, which
 takes the hold buffers off the input paths. Its equivalence proof had run 21
 of its 30 minutes without a verdict when the time for layout ran out.
 
-The equalizer (``make pnr-unit UNIT=hoh_equalizer``) and the FFT (``make
-pnr-unit UNIT=hoh_fft``) are in their second attempts, with the pin edge
-blockage, 30 % core utilization and the earlier form of the port timing
-above, on the RTL of 6faef95. Both route with no violation and are proved equal, and both miss hold
-at the fast corner only, so neither passes. The equalizer's 174
-``fakeregfile_128x64`` stand in 14 columns with channels of 23.8 um, and the
-router cleared its last violations in its sixth pass. The FFT's 70
-``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` stand in 8 columns with
-channels of 32.5 um, and the router cleared them in its seventh pass. Each
-proof took about four minutes with the stages of synthesis as guides.
+The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of 6faef95) passes in
+its third attempt, with the pin edge blockage, 30 % core utilization and the
+port timing above. Its 174 ``fakeregfile_128x64`` stand in 14 columns with
+channels of 23.8 um. The hold repair inserted 245 buffers after the clock tree
+and 1,950 after global routing, the router cleared its last violations in its
+sixth pass, and the proof took about two minutes with the stages of synthesis
+as guides.
 
-In both units the worst hold path at the fast corner runs from a register to
-an output port (``eq_drop_o``, and ``fft_out_o[180]`` in the FFT). The port
-delays were moved by the mean clock arrival at the slow corner (606.4 ps in
-the equalizer, 385.1 ps in the FFT), so the hold check at the fast corner asks
-the output to change no sooner than 586.4 ps and 365.1 ps after the edge,
-while the launching register sees the clock at 295.1 ps and 191.9 ps there.
-The misses (17.5 ps and 3.9 ps) are what is left after the hold buffers that
-the repair put on those outputs. Only the worst path at each corner was
-reported. The hook has since been changed to give each corner its own clock
-arrival (Port timing), and the FFT has not been laid out with it.
+The FFT (``make pnr-unit UNIT=hoh_fft``, RTL of 6faef95) does not pass in two
+attempts. In the second, with the pin edge blockage, 30 % core utilization and
+the earlier form of the port timing, its 70 ``fakeregfile_128x64`` and 4
+``fakeregfile_64x64`` stand in 8 columns with channels of 32.5 um. It routes
+with no violation and was proved equal in about four minutes, but misses hold
+at the fast corner by 3.9 ps. The worst path runs from a register to an output
+port (``out_q[180]`` to ``fft_out_o[180]``). The port delays had been moved by
+the mean clock arrival at the slow corner (385.1 ps), so the check at the fast
+corner asked the output to change no sooner than 365.1 ps after the edge,
+while the register sees the clock at 191.9 ps there. The equalizer's second
+attempt, made the same way, missed hold at the fast corner by 17.5 ps on the
+same kind of path (``eq_drop_o``), and its third, with the port timing above,
+meets it by 16.6 ps. The FFT has not been laid out with the port timing above.
 
 Their first attempts, on the RTL of f2cbed4 at 40 % core utilization and
 without the blockage, did not route. The equalizer's router stopped with 4,425
@@ -1245,9 +1245,8 @@ wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the units of the
 layout table and the channel estimator. The search has not been laid out, the
 channel estimator misses setup and hold at the slow corner in its first
-attempt, and the equalizer and the FFT miss hold at the fast corner in their
-second. Only ``hoh_irq``, the equalizer and the FFT have been laid out with
-port delays counted after the clock tree, in the earlier form of the hook,
-which raised the worst hold slack of ``hoh_irq`` at the slow corner from 9.2 ps
-to 42.2 ps.
+attempt, and the FFT misses hold at the fast corner in its second. Only the
+equalizer's third attempt has been laid out with the port timing above.
+``hoh_irq`` and the FFT were laid out with its earlier form, which raised the
+worst hold slack of ``hoh_irq`` at the slow corner from 9.2 ps to 42.2 ps.
 The reset tree and its recovery timing are not covered.

@@ -1111,6 +1111,17 @@ synthesized from and the last stage that each run reached.
      - 19.8
      - 0
      - proved
+   * - ``hoh_chan_est``
+     - 6faef95
+     - 311,733
+     - 106,441.0
+     - 240
+     - 864.4
+     - 36.7
+     - 1,156.7
+     - 15.5
+     - 0
+     - proved
    * - ``hoh_equalizer``
      - 6faef95
      - 214,939
@@ -1166,26 +1177,22 @@ buffers (11 % of the area) against 20,816 endpoints that missed hold by up to
 pass, and the proof took about ten minutes with the stages of synthesis as
 guides.
 
-The channel estimator (``make pnr-unit UNIT=hoh_chan_est``, RTL of e02d2af,
-64 ``fakeram7_256x32`` and 176 ``fakeregfile_128x64`` in 16 columns with
-channels of 26.2 um) was also laid out before the port timing above. After its
-clock tree, whose insertion delay reached 818 ps, 15,339 endpoints missed hold
-by up to 753.5 ps, every worst path starting at an input port with its 20 ps
-minimum delay. The hold repair stopped at its limit of 60,098 buffers with
-the worst hold slack unchanged at -753.5 ps. The repair after global routing
-inserted 14,372 more buffers and met setup and hold at the slow corner by
-under 1 ps on the global routes (375,499 cells). The router left no violation
-and no unrouted net, which shows the pin edge blockage of the macro placement working on 176
-register files, but on the routed wires the unit misses setup by 81.8 ps and
-hold by 38.6 ps at the slow corner, while the fast corner meets both (setup
-+833.2 ps, hold +4.8 ps). The worst setup path starts at an input port
-(``carrier_bw_i[0]``, to ``u_grid/d1_lag_q[11]``), which is where the hold
-buffers went. The worst hold path runs from the read data of a
-``fakeram7_256x32`` in the LS stage to the hold register of its wrapper, with
-the macro's clock pin reached 356 ps after the edge and the register's far
-later. Both kinds are expected to change with the port timing above, which
-takes the hold buffers off the input paths. Its equivalence proof had run 21
-of its 30 minutes without a verdict when the time for layout ran out.
+The channel estimator (``make pnr-unit UNIT=hoh_chan_est``, RTL of 6faef95)
+passes in its second attempt, with the port timing above. Its 64
+``fakeram7_256x32`` and 176 ``fakeregfile_128x64`` stand in 16 columns with
+channels of 26.3 um. The hold repair inserted 710 buffers after the clock tree
+and 2,313 after global routing, against 60,098 and 14,372 in the first
+attempt. The router cleared its last violations in its seventh pass, and the
+proof took about 15 minutes with the stages of synthesis as guides.
+
+Its first attempt, on the RTL of e02d2af, was made with the port delays
+measured from the ideal clock. After its clock tree, whose insertion delay
+reached 818 ps, 15,339 endpoints missed hold by up to 753.5 ps from the input
+ports, and the hold repair stopped at its limit of 60,098 buffers. The router
+left no violation, but on the routed wires the unit missed setup by 81.8 ps
+at the slow corner, from the input port ``carrier_bw_i[0]``, and hold by
+38.6 ps, from the read data of a ``fakeram7_256x32`` in the LS stage to the
+hold register of its wrapper.
 
 The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of 6faef95) passes in
 its third attempt, with the pin edge blockage, 30 % core utilization and the
@@ -1243,10 +1250,10 @@ What was not run
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the units of the
-layout table and the channel estimator. The search has not been laid out, the
-channel estimator misses setup and hold at the slow corner in its first
-attempt, and the FFT misses hold at the fast corner in its second. Only the
-equalizer's third attempt has been laid out with the port timing above.
+layout table. The search has not been laid out, and the FFT misses hold at
+the fast corner in its second attempt. Only the channel estimator's second
+attempt and the equalizer's third have been laid out with the port timing
+above.
 ``hoh_irq`` and the FFT were laid out with its earlier form, which raised the
 worst hold slack of ``hoh_irq`` at the slow corner from 9.2 ps to 42.2 ps.
 The reset tree and its recovery timing are not covered.

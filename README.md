@@ -239,7 +239,7 @@ ran on where the design changed after them.
 | whole scanner, slow corner, 2,959 ps | latest run: worst setup slack +59.7 ps, no failing endpoint; the run before, +36.1 ps | met in two runs in a row | `make synth-build-scanner SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | latest run: worst setup slack +25.8 ps, no failing endpoint; the runs before, +53.8 and +59.9 ps | met in two runs in a row | `make synth-build-receiver SYNTH_EFFORT=medium` |
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | every unit meets 2,659 ps on the RTL before the peak walk's ridge test, the least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps; outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
-| layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2), cell control, SSS detector (6), equalizer (174), `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the seven) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three, e02d2af for the SSS detector and 6faef95 for the equalizer (`doc/timing.rst`, Layout); the channel estimator (240) routes with no violation but misses setup by 81.8 ps and hold by 38.6 ps at the slow corner in its first attempt, the FFT (74) routes with no violation and is proved equal in its second attempt but misses hold at the fast corner by 3.9 ps at an output port, and the search is not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_sss_detect`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_chan_est`, `UNIT=hoh_equalizer`, `UNIT=hoh_fft` |
+| layout of single units, 2,959 ps | the CP correlator (84 macros), window scheduler (2), cell control, SSS detector (6), channel estimator (240), equalizer (174), `hoh_irq` and `hoh_report_dma` (12), each with every net routed, no DRC violation, setup and hold met at both corners (worst +294.0 ps setup and +1.3 ps hold over the eight) and the routed netlist proved equal to the RTL, on the RTL of f2cbed4 for the first three, e02d2af for the SSS detector and 6faef95 for the channel estimator and the equalizer (`doc/timing.rst`, Layout); the FFT (74) routes with no violation and is proved equal in its second attempt but misses hold at the fast corner by 3.9 ps at an output port, and the search is not laid out yet | every unit of both builds | `make pnr-unit UNIT=hoh_cp_corr`, `UNIT=hoh_window_sched`, `UNIT=hoh_cell_ctrl`, `UNIT=hoh_sss_detect`, `UNIT=hoh_irq`, `UNIT=hoh_report_dma`, `UNIT=hoh_chan_est`, `UNIT=hoh_equalizer`, `UNIT=hoh_fft` |
 | synthesized netlist of each build from unknown values through reset | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver; no top-level test run on a netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
 | line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.2 % of lines, 93.8 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,631 CPU seconds; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
@@ -271,7 +271,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, because a run to two frames after every cell tracks is at least 40 ms of full load. With the band stage the model lists three of the four searched cells over two half-frames at the reset threshold (0.108 for the fourth against 0.115), and at eight half-frames the reset threshold lies below the noise (`top_load_aligned_search`, `top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
-| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control, SSS detector, equalizer and two small units are laid out clean, the channel estimator routes but misses setup and hold at the slow corner, the FFT routes but misses hold at the fast corner and the search has not been laid out (the `pnr_` lines); the synthesized netlist of each build leaves reset with every control output known, and no top-level test has run on a synthesized netlist (`gate_top`) |
+| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control, SSS detector, channel estimator, equalizer and two small units are laid out clean, the FFT routes but misses hold at the fast corner and the search has not been laid out (the `pnr_` lines); the synthesized netlist of each build leaves reset with every control output known, and no top-level test has run on a synthesized netlist (`gate_top`) |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |

@@ -979,11 +979,19 @@ up to 800 ps, so against the ideal clock every input path misses hold by about
 the tree's delay. In a build the registers that drive and take a unit's ports
 sit on the same tree. The layout therefore runs its timing repair after the
 clock tree by its own hook (``syn/cts_io_budget.tcl``) rather than the flow's.
-The hook takes the mean clock arrival at the unit's registers (``io_latency``),
-reads the constraints again with every input delay later and every output
-delay earlier by that amount, and then repairs setup and hold. Synthesis reads
-the constraints with ``io_latency`` at 0. The skew between units in a build is
-not covered by this.
+The hook picks the register whose clock arrival is nearest the mean over the
+unit's registers, reads the constraints again with every port delay counted
+from the clock at that register's clock pin (``-reference_pin``), and then
+repairs setup and hold. Each corner thus gets its own clock arrival at the
+ports. Synthesis times the ports against the ideal clock. The skew between
+units in a build is not covered by this.
+
+The second attempts of the equalizer and the FFT were made with an earlier
+form of the hook, which moved every port delay by the mean clock arrival at
+the slow corner and kept the same amount at the fast corner, where the clock
+reaches the registers far earlier. At the fast corner that check wanted an
+output to hold longer than a register of the next unit would, and let an
+input hold for less.
 
 Macro placement
 ~~~~~~~~~~~~~~~
@@ -1010,8 +1018,8 @@ macro's own M4 obstruction, so that every pin is reached on M4 from the channel
 and the vias are made in the channel where the router can stagger them. The
 channel estimator, the equalizer and the FFT, whose macros are mostly register
 files, are floorplanned at 30 % core utilization instead of 40 % for wider
-channels. With both, the channel estimator's 176 register files routed with no
-violation.
+channels. With both, the channel estimator, the equalizer and the FFT routed
+with no violation.
 
 Results
 ~~~~~~~
@@ -1103,6 +1111,39 @@ synthesized from and the last stage that each run reached.
      - 19.8
      - 0
      - proved
+   * - ``hoh_chan_est``
+     - 6faef95
+     - 311,733
+     - 106,441.0
+     - 240
+     - 864.4
+     - 36.7
+     - 1,156.7
+     - 15.5
+     - 0
+     - proved
+   * - ``hoh_equalizer``
+     - 6faef95
+     - 214,939
+     - 70,819.8
+     - 174
+     - 1,302.9
+     - 37.1
+     - 1,769.8
+     - 16.6
+     - 0
+     - proved
+   * - ``hoh_fft``
+     - 6faef95
+     - 170,443
+     - 41,087.7
+     - 74
+     - 1,104.4
+     - 44.9
+     - 1,655.6
+     - -3.9
+     - 0
+     - proved
 
 Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
 included), area includes the macros, and every net of the units above is
@@ -1136,42 +1177,50 @@ buffers (11 % of the area) against 20,816 endpoints that missed hold by up to
 pass, and the proof took about ten minutes with the stages of synthesis as
 guides.
 
-The channel estimator (``make pnr-unit UNIT=hoh_chan_est``, RTL of e02d2af,
-64 ``fakeram7_256x32`` and 176 ``fakeregfile_128x64`` in 16 columns with
-channels of 26.2 um) was also laid out before the port timing above. After its
-clock tree, whose insertion delay reached 818 ps, 15,339 endpoints missed hold
-by up to 753.5 ps, every worst path starting at an input port with its 20 ps
-minimum delay. The hold repair stopped at its limit of 60,098 buffers with
-the worst hold slack unchanged at -753.5 ps. The repair after global routing
-inserted 14,372 more buffers and met setup and hold at the slow corner by
-under 1 ps on the global routes (375,499 cells). The router left no violation
-and no unrouted net, which shows the pin edge blockage of the macro placement working on 176
-register files, but on the routed wires the unit misses setup by 81.8 ps and
-hold by 38.6 ps at the slow corner, while the fast corner meets both (setup
-+833.2 ps, hold +4.8 ps). The worst setup path starts at an input port
-(``carrier_bw_i[0]``, to ``u_grid/d1_lag_q[11]``), which is where the hold
-buffers went. The worst hold path runs from the read data of a
-``fakeram7_256x32`` in the LS stage to the hold register of its wrapper, with
-the macro's clock pin reached 356 ps after the edge and the register's far
-later. Both kinds are expected to change with the port timing above, which
-takes the hold buffers off the input paths. Its equivalence proof had run 21
-of its 30 minutes without a verdict when the time for layout ran out.
+The channel estimator (``make pnr-unit UNIT=hoh_chan_est``, RTL of 6faef95)
+passes in its second attempt, with the port timing above. Its 64
+``fakeram7_256x32`` and 176 ``fakeregfile_128x64`` stand in 16 columns with
+channels of 26.3 um. The hold repair inserted 710 buffers after the clock tree
+and 2,313 after global routing, against 60,098 and 14,372 in the first
+attempt. The router cleared its last violations in its seventh pass, and the
+proof took about 15 minutes with the stages of synthesis as guides.
 
-The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of f2cbed4) does not
-route. Its 174 ``fakeregfile_128x64`` macros, whose 210 pins lie 0.144 um apart
-along one edge, stand in 15 columns with channels of 18.2 um. After global
-routing it met setup by 54.7 ps and hold by 0.04 ps at the slow corner with
-234,066 cells, but the router stopped with 4,425 violations, mostly cut
-spacing on V4 and V5 and end-of-line rules on M4 and M5, and left nets
-unrouted. The router names the wires over the macros as the cause. Wider
-channels or fewer supply straps over the macros have not been tried. The FFT
-(``make pnr-unit UNIT=hoh_fft``, RTL of f2cbed4, 70 ``fakeregfile_128x64`` and 4
-``fakeregfile_64x64`` in 9 columns with channels of 23.5 um) met setup by
-1,061.6 ps and hold by 10.7 ps after global routing with 166,227 cells, and
-the router stopped with 6,487 violations, mostly spacing faults and shorts on
-M4 at the macros' pin edges. The pin edge blockage, the wider channels and the
-port timing above were made for second attempts at the equalizer and the FFT,
-which were not run in the time for layout.
+Its first attempt, on the RTL of e02d2af, was made with the port delays
+measured from the ideal clock. After its clock tree, whose insertion delay
+reached 818 ps, 15,339 endpoints missed hold by up to 753.5 ps from the input
+ports, and the hold repair stopped at its limit of 60,098 buffers. The router
+left no violation, but on the routed wires the unit missed setup by 81.8 ps
+at the slow corner, from the input port ``carrier_bw_i[0]``, and hold by
+38.6 ps, from the read data of a ``fakeram7_256x32`` in the LS stage to the
+hold register of its wrapper.
+
+The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of 6faef95) passes in
+its third attempt, with the pin edge blockage, 30 % core utilization and the
+port timing above. Its 174 ``fakeregfile_128x64`` stand in 14 columns with
+channels of 23.8 um. The hold repair inserted 245 buffers after the clock tree
+and 1,950 after global routing, the router cleared its last violations in its
+sixth pass, and the proof took about two minutes with the stages of synthesis
+as guides.
+
+The FFT (``make pnr-unit UNIT=hoh_fft``, RTL of 6faef95) does not pass in two
+attempts. In the second, with the pin edge blockage, 30 % core utilization and
+the earlier form of the port timing, its 70 ``fakeregfile_128x64`` and 4
+``fakeregfile_64x64`` stand in 8 columns with channels of 32.5 um. It routes
+with no violation and was proved equal in about four minutes, but misses hold
+at the fast corner by 3.9 ps. The worst path runs from a register to an output
+port (``out_q[180]`` to ``fft_out_o[180]``). The port delays had been moved by
+the mean clock arrival at the slow corner (385.1 ps), so the check at the fast
+corner asked the output to change no sooner than 365.1 ps after the edge,
+while the register sees the clock at 191.9 ps there. The equalizer's second
+attempt, made the same way, missed hold at the fast corner by 17.5 ps on the
+same kind of path (``eq_drop_o``), and its third, with the port timing above,
+meets it by 16.6 ps. The FFT has not been laid out with the port timing above.
+
+Their first attempts, on the RTL of f2cbed4 at 40 % core utilization and
+without the blockage, did not route. The equalizer's router stopped with 4,425
+violations, mostly cut spacing on V4 and V5 and end-of-line rules on M4 and
+M5, and the FFT's with 6,487, mostly spacing faults and shorts on M4 at the
+macros' pin edges.
 
 Gate-level runs
 ---------------
@@ -1201,8 +1250,10 @@ What was not run
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
 both corners and the equivalence proof were run only on the units of the
-layout table and the channel estimator. The search has not been laid out, the
-channel estimator misses setup and hold at the slow corner in its first
-attempt, and the equalizer and the FFT do not route in theirs. Only ``hoh_irq`` has been laid out with the port timing above, which raised
-its worst hold slack at the slow corner from 9.2 ps to 42.2 ps.
+layout table. The search has not been laid out, and the FFT misses hold at
+the fast corner in its second attempt. Only the channel estimator's second
+attempt and the equalizer's third have been laid out with the port timing
+above.
+``hoh_irq`` and the FFT were laid out with its earlier form, which raised the
+worst hold slack of ``hoh_irq`` at the slow corner from 9.2 ps to 42.2 ps.
 The reset tree and its recovery timing are not covered.

@@ -286,7 +286,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, because a run to two frames after every cell tracks is at least 40 ms of full load. With the band stage the model lists three of the four searched cells over two half-frames at the reset threshold (0.108 for the fourth against 0.115), and at eight half-frames the reset threshold lies below the noise (`top_load_aligned_search`, `top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
-| Whole-design timing | the scanner misses 2,959 ps by 99.9 ps at eight endpoints in the cell control and the receiver by 86.2 ps at one endpoint in the equalizer reader in the latest runs, the scanner met by +18.1 ps in the run before, and no build has met in two runs in a row (`synth_scanner`, `synth_receiver`); the CP correlator misses the 2,659 ps margin alone by 138.8 ps, and several units have not been rerun at the margin (`synth_units`); the CP correlator, window scheduler, cell control, SSS detector, channel estimator, equalizer and two small units are laid out clean, the FFT routes but misses hold at the fast corner and the search has not been laid out (the `pnr_` lines); the synthesized netlist of each build leaves reset with every control output known, and no top-level test has run on a synthesized netlist (`gate_top`) |
+| Whole-design timing and layout | both builds met 2,959 ps in their last two whole-design runs (scanner +59.7 and +36.1 ps, receiver +25.8 and +53.8 ps, `make synth-build-<build> SYNTH_EFFORT=medium`), on the RTL before the changes of the last round (checker gating leaves synthesis alone, but the job generator, the SSS detector's ramp removal, the capture store, the channel estimator's bandwidth field and the peak walk changed), and have not been run again; paths that meet by less than about 150 ps are listed in `doc/timing.rst`. The CP correlator, window scheduler, cell control, SSS detector, channel estimator, equalizer and two small units are laid out clean, the FFT routes but misses hold at the fast corner by 3.9 ps in its second attempt and the search has not been laid out (the `pnr_` lines); the synthesized netlist of each build leaves reset with every control output known, and no top-level test has run on a synthesized netlist (`gate_top`) |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |

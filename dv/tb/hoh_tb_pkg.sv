@@ -68,4 +68,5 @@ package hoh_tb_pkg;
   `include "hoh_top_tests_aligned.svh"
   `include "hoh_top_tests_cover.svh"
   `include "hoh_top_tests_restart.svh"
+  `include "hoh_top_tests_drop.svh"
 endpackage

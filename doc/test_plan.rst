@@ -824,6 +824,42 @@ start and with ``NO_MEAS``.
      - one run
      - about 65 CPU s
      - passes
+   * - ``top_record_queue_full``
+     - Sixteen seeded FDD cells at 1.4 MHz, eight on each carrier, a
+       sixteenth of a slot apart, so that a record is released about every
+       10,560 cycles, the highest rate the scanner has at any bandwidth.
+       With the master idle, ``m_axi_awready`` is held low from 1,000 cycles
+       before a release through 36 releases, each predicted from the model's
+       ``last_index`` and the latency table. After each release ``SEQ_NEXT``
+       has counted it, ``RING_WR`` has not moved, and ``RING_QUEUE_DROPS``
+       counts the 34th to the 36th. Once ``awready`` returns, the held record
+       and the 32 queued are written in release order with consecutive
+       sequence numbers, ``RING_QUEUE_DROPS`` is 3 and ``SEQ_NEXT`` has
+       counted the dropped records, and the next release is written in its
+       own cycle with the number after them. Eight cells on one 1.4 MHz
+       carrier hold each other near -7 dB SINR, where the first-path decision
+       of the design and the model can differ, so the records are matched to
+       the model by identity and ``last_index`` only.
+     - 637,538
+     - 85 CPU s
+     - fails, known issue: ``a_records_balance`` in the cycle after each of
+       the three releases into the full queue, every other check passes
+   * - ``top_pilot_drop``
+     - Two seeded FDD cells of equal power at 1.4 MHz on each carrier. Entry
+       0 of carrier 0 is dropped 1,000 cycles and entry 0 of carrier 1 2,000
+       cycles after the nominal tick of the last sample of their symbol-4
+       window, while its job is in the transform, and from the drop's
+       response on (at once, or two cycles later) every word of its pilot
+       table is written inverted and read back. The drop must be accepted,
+       the cell FREE, every read equal to its write, no record of a dropped
+       cell released after its drop, and entry 1 of each carrier must write
+       every slot, a record from windows after the drop included, against
+       the model.
+     - 480,286
+     - 68 CPU s
+     - fails, known issue: the channel estimator's checker reports a pilot
+       table access while the hardware reads it, about 2,550 cycles after
+       the tick, for both cells. Every other check passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the
@@ -920,7 +956,9 @@ start and with ``NO_MEAS``.
 
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
-processes on its 8 cores. ``make test`` runs ``top_load_reset`` in place of
+processes on its 8 cores. ``top_record_queue_full`` and ``top_pilot_drop``
+run from ``dv/unit/topdrop/test.mk`` and give the CPU time of their run pass.
+``make test`` runs ``top_load_reset`` in place of
 the four runs it holds and ``top_gap_window`` in place of
 ``top_offset_half``, which are runs of ``make measure``. ``top_wrap_pps`` ends four slots after its records
 stop.
@@ -1753,6 +1791,18 @@ machine that two other jobs shared.
      - directed
      - -
      - 14
+   * - ``top_record_queue_full``
+     - seeded, 1.4 MHz
+     - 637,538
+     - 87
+   * - ``top_pilot_drop``
+     - seeded, 1.4 MHz
+     - 480,286
+     - 70
+
+The last two rows come from their own make targets (run and scenario
+passes, on a loaded machine) and were added after that run, which they would
+take to about 96 CPU-minutes.
 
 In that run the top-level tests took 3,351 CPU-seconds, the unit tests
 799 and the mutants 1,013, and ``make test`` took 5,624 CPU-seconds (93

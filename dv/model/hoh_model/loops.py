@@ -129,12 +129,17 @@ class LockDetector:
                 and abs(freq) <= round(params.freq_lock * 65536) << shift
                 and sinr_code >= params.sinr_lock)
 
-    def update(self, measured, timing_code, freq_code, sinr_code, freq_valid=True):
+    def update(self, measured, timing_code, freq_code, sinr_code, freq_valid=True, masked=False):
         """codes as in the record: timing_error, freq_error and sinr
 
         The test is on the settled errors, so a loop still ringing after a seed error is not
-        declared locked while its single-slot error happens to be small.
+        declared locked while its single-slot error happens to be small. A masked slot is skipped:
+        it leaves both runs as they are, and a locked cell reports it as HOLDOVER.
         """
+        if masked:
+            if self.state in (LOCK_LOCKED, LOCK_HOLDOVER):
+                self.state = LOCK_HOLDOVER
+            return self.state
         shift = self.params.settle_shift
         if measured:
             self.settled_timing = settle(self.settled_timing, int(timing_code), shift)

@@ -141,7 +141,8 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None, next
     else:
         cell.timing.coast()
         cell.freq.coast()
-    state = cell.lock.update(measured, timing_code, freq_code, sinr_code, freq_error is not None)
+    state = cell.lock.update(measured, timing_code, freq_code, sinr_code, freq_error is not None,
+                             masked=not cell.mask >> subframe & 1)
 
     # loop command for the next slot, or from the first slot the scheduler has not begun
     effective = int(np.floor(cell.timing.value + (slot_count + 1) * num.slot_samples))

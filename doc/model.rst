@@ -173,6 +173,8 @@ Command line
        ``snapshots_c<c>.txt`` (a line per measured slot with carrier,
        identity, ``last_index``, first path and M, then a line of M taps per
        CIR q = 2a + p), and ``--mask`` replaces the duplex's subframe mask.
+       A ``seed.json`` in DIR moves a cell's seed off its truth and starts it
+       at a later slot (testbench manual, File formats).
    * - ``python3 -m hoh_model receiver DIR``
      - ``elements_c0.txt``, the serving cell's equalized symbols (a line per
        symbol with slot count, slot, symbol, invalid flag, mode and element

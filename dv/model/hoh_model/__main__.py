@@ -87,26 +87,44 @@ def scenario_late(folder, carrier):
     return late
 
 
+def scenario_seeds(folder, carrier):
+    """seeds that a test moves off the truth in seed.json, as [carrier, entry, timing offset in samples,
+    frequency offset in subcarriers, first slot count from the first frame], by entry"""
+    path = os.path.join(folder, "seed.json")
+    seeds = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for owner, entry, timing, offset, first_count in json.load(handle):
+                if owner == carrier:
+                    seeds[entry] = (timing, offset, first_count)
+    return seeds
+
+
 def command_track(args):
     truth, streams = load_run(args.run)
     info, captures = carrier_captures(truth, streams, args.carrier)
     rng = np.random.default_rng(args.seed)
     pps_captures = scenario_pps(args.run, args.carrier)
     late = scenario_late(args.run, args.carrier)
+    seeds = scenario_seeds(args.run, args.carrier)
     output = []
     snapshots = []
     for entry, cell_truth in enumerate(info["cells"]):
         num = lte.Numerology(info["bandwidth"], cell_truth["extended_cp"])
         first_frame = info["start_index"] + (cell_truth["timing"] - info["start_index"]) % num.frame_samples
-        seed_timing = first_frame + rng.uniform(-args.seed_error, args.seed_error)
+        timing_offset, freq_offset, first_count = seeds.get(entry, (0.0, 0.0, 0))
+        # a cell whose first slot lies later is tracked from the start of that slot
+        seed_timing = (first_frame + first_count * num.slot_samples + timing_offset
+                       + rng.uniform(-args.seed_error, args.seed_error))
         params = track.TrackParams(backoff=args.backoff)
-        cell = track.CellState(num, cell_truth["cell_id"], seed_timing, cell_truth["freq_offset"],
+        cell = track.CellState(num, cell_truth["cell_id"], seed_timing, cell_truth["freq_offset"] + freq_offset,
                                cell_truth["pilot_codes"], tdd=cell_truth["tdd"],
                                tdd_config=cell_truth["tdd_config"], subframe_mask=args.mask,
                                carrier=args.carrier, entry=entry, params=params)
-        slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples) - 1)
-        for result in track.track(cell, captures, slots, pps_captures=pps_captures,
-                                  late_slots=late.get(entry, ())):
+        slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples)
+                    - 1 - first_count)
+        for result in track.track(cell, captures, slots, first_slot=first_count % lte.SLOTS_PER_FRAME,
+                                  pps_captures=pps_captures, late_slots=late.get(entry, ())):
             output.append({"entry": entry, "slot_count": result["slot_count"], "fields": result["fields"],
                            "record": result["record"].hex(), "lock": result["lock"]})
             if args.snapshots:

@@ -59,6 +59,16 @@ class hoh_scoreboard;
   bit settled_timing_used[string];
   bit settled_freq_used[string];
 
+  // downlink subframe mask of each seeded cell, by carrier/identity
+  int unsigned cell_mask[string];
+
+  // previous record of each cell beside its model record, and how far the loop rates can part
+  hoh_record coast_design[string];
+  hoh_record coast_model[string];
+  real coast_rate_timing[string];
+  real coast_rate_freq[string];
+  int unsigned coast_checks = 0;
+
   // statistics after lock, per carrier
   bit locked_once[string];
   real timing_square[2];
@@ -98,6 +108,10 @@ class hoh_scoreboard;
     lock_good_run.delete();
     lock_fail_run.delete();
     lock_last_slot.delete();
+    coast_design.delete();
+    coast_model.delete();
+    coast_rate_timing.delete();
+    coast_rate_freq.delete();
     ring_wr = 0;
   endfunction
 
@@ -305,6 +319,17 @@ class hoh_scoreboard;
       return;
     end
     lock_last_slot[cell_key] = w0.slot;
+
+    // a masked slot leaves the runs as they are
+    if (cell_mask.exists(cell_key) && !cell_mask[cell_key][w0.slot / 2]) begin
+      state = lock_state[cell_key];
+      if (state == LOCK_LOCKED || state == LOCK_HOLDOVER) state = LOCK_HOLDOVER;
+      lock_state[cell_key] = state;
+      void'(hoh_tb_log::check(int'(w0.lock) == state, "lock_rule",
+                              $sformatf("%s: lock %0d expected in a masked subframe", record.describe(), state)));
+      return;
+    end
+
     measured = !record.flag(REC_FLAG_NO_MEAS);
     if (measured) begin
       settled_timing[cell_key] = settle(settled_timing[cell_key], settled_timing_used[cell_key],
@@ -411,6 +436,7 @@ class hoh_scoreboard;
     word_difference = (longint'(a.w4.freq_word) - longint'(e.w4.freq_word)) & 64'hffff_ffff;
     if (word_difference >= 64'h8000_0000) word_difference = 64'h1_0000_0000 - word_difference;
     void'(hoh_tb_log::check(word_difference <= TOL_FREQ_WORD, "model_freq_word", record.describe()));
+    check_coast(record, model);
     if (a.w0.flags[REC_FLAG_TIMING_VALID] && e.w0.flags[REC_FLAG_TIMING_VALID])
       void'(near(a.w6.timing_error, e.w6.timing_error, TOL_TIMING_ERROR, "model_timing_error", record));
     if (a.w0.flags[REC_FLAG_FREQ_VALID] && e.w0.flags[REC_FLAG_FREQ_VALID])
@@ -418,6 +444,70 @@ class hoh_scoreboard;
     void'(hoh_tb_log::check($signed(a.w3.pps_offset) - $signed(a.w1.frame_start) ==
                             $signed(e.w3.pps_offset) - $signed(e.w1.frame_start) || !a.w0.flags[REC_FLAG_PPS_VALID],
                             "model_pps_offset", record.describe()));
+  endfunction
+
+  static function longint wrapped_q8(longint difference);
+    longint span;
+    span = longint'(1) << (INDEX_W + 8);
+    difference = difference % span;
+    if (difference >= span / 2) difference -= span;
+    if (difference < -span / 2) difference += span;
+    return difference;
+  endfunction
+
+  // The step of an unmeasured record from the cell's previous slot against the model's step, which
+  // a held value fails once the rates have built up.
+  function void check_coast(hoh_record record, hoh_record model);
+    hoh_record previous;
+    hoh_record previous_model;
+    string cell_key;
+    longint step;
+    longint model_step;
+    longint word_step;
+    longint model_word_step;
+    real word_scale;
+    cell_key = $sformatf("%0d/%0d", record.fields.w0.carrier, record.fields.w0.cell_id);
+    if (!coast_rate_timing.exists(cell_key)) begin
+      coast_rate_timing[cell_key] = 0.0;
+      coast_rate_freq[cell_key] = 0.0;
+    end
+    if (coast_design.exists(cell_key) && (coast_design[cell_key].fields.w0.slot + 1) % 20 == record.fields.w0.slot
+        && record.flag(REC_FLAG_NO_MEAS) && model.flag(REC_FLAG_NO_MEAS)) begin
+      previous = coast_design[cell_key];
+      previous_model = coast_model[cell_key];
+      step = wrapped_q8(record.timing_q8() - previous.timing_q8());
+      model_step = wrapped_q8(model.timing_q8() - previous_model.timing_q8());
+      void'(hoh_tb_log::check(real'(step - model_step) <= TOL_COAST_STEP + coast_rate_timing[cell_key]
+                              && real'(model_step - step) <= TOL_COAST_STEP + coast_rate_timing[cell_key], "model_coast",
+                              $sformatf("%s: frame start moved %0d/256 sample from slot %0d, the model's %0d/256",
+                                        record.describe(), step, previous.fields.w0.slot, model_step)));
+      step = longint'($signed(record.fields.w4.freq_offset)) - longint'($signed(previous.fields.w4.freq_offset));
+      model_step = longint'($signed(model.fields.w4.freq_offset)) - longint'($signed(previous_model.fields.w4.freq_offset));
+      void'(hoh_tb_log::check(real'(step - model_step) <= TOL_COAST_STEP + coast_rate_freq[cell_key]
+                              && real'(model_step - step) <= TOL_COAST_STEP + coast_rate_freq[cell_key], "model_coast",
+                              $sformatf("%s: freq_offset moved %0d/65536 from slot %0d, the model's %0d/65536",
+                                        record.describe(), step, previous.fields.w0.slot, model_step)));
+      word_step = longint'($signed(record.fields.w4.freq_word - previous.fields.w4.freq_word));
+      model_word_step = longint'($signed(model.fields.w4.freq_word - previous_model.fields.w4.freq_word));
+      word_scale = 65536.0 / real'(bw_fft_points(hoh_bw_e'(record.fields.w0.bw)));
+      void'(hoh_tb_log::check(real'(word_step - model_word_step) <= TOL_COAST_STEP + (coast_rate_freq[cell_key] + 1.0) * word_scale
+                              && real'(model_word_step - word_step) <= TOL_COAST_STEP + (coast_rate_freq[cell_key] + 1.0) * word_scale,
+                              "model_coast", $sformatf("%s: freq_word moved %0d from slot %0d, the model's %0d",
+                                                       record.describe(), word_step, previous.fields.w0.slot, model_word_step)));
+      coast_checks++;
+    end
+
+    // a loop that updated on one side only leaves its rate unbounded
+    if (record.flag(REC_FLAG_TIMING_VALID) != model.flag(REC_FLAG_TIMING_VALID)) coast_rate_timing[cell_key] = 1.0e9;
+    else if (record.flag(REC_FLAG_TIMING_VALID))
+      coast_rate_timing[cell_key] += LOOP_KI_MAX * (1.0 + $abs(real'($signed(record.fields.w6.timing_error))
+                                                               - real'($signed(model.fields.w6.timing_error))));
+    if (record.flag(REC_FLAG_FREQ_VALID) != model.flag(REC_FLAG_FREQ_VALID)) coast_rate_freq[cell_key] = 1.0e9;
+    else if (record.flag(REC_FLAG_FREQ_VALID))
+      coast_rate_freq[cell_key] += LOOP_KI_MAX * (1.0 + $abs(real'($signed(record.fields.w6.freq_error))
+                                                             - real'($signed(model.fields.w6.freq_error))));
+    coast_design[cell_key] = record;
+    coast_model[cell_key] = model;
   endfunction
 
   function bit near(longint actual, longint wanted, longint tolerance, string name, hoh_record record);

@@ -22,6 +22,13 @@ package hoh_tb_pkg;
   localparam longint TOL_FREQ_ERROR = 656;
   localparam longint TOL_LATENCY_CYCLES = 0;
 
+  // A record without a measurement must move on from the cell's previous record by the loop rates.
+  // The design's and the model's rates can part only by the integral gain times the difference of
+  // the errors each reported, so the step is held to that bound plus the rounding of both records.
+  localparam longint TOL_COAST_STEP = 2;
+  localparam real LOOP_KI_MAX = real'((HOH_DLL_ACQ_RESET >> 16) > (HOH_FLL_ACQ_RESET >> 16)
+                                      ? (HOH_DLL_ACQ_RESET >> 16) : (HOH_FLL_ACQ_RESET >> 16)) / 65536.0;
+
   // scoreboard tolerances against the planted truth, per record after lock
   localparam real TRUTH_FRAME_Q8 = 256.0;
   localparam real TRUTH_FREQ_Q16 = 3277.0;
@@ -68,4 +75,5 @@ package hoh_tb_pkg;
   `include "hoh_top_tests_aligned.svh"
   `include "hoh_top_tests_cover.svh"
   `include "hoh_top_tests_restart.svh"
+  `include "hoh_top_tests_start.svh"
 endpackage

@@ -859,6 +859,33 @@ start and with ``NO_MEAS``.
      - 3,955,000
      - 708
      - passes
+   * - ``top_tdd_coast``
+     - 1.4 MHz, one TDD cell (configuration 0, mask 0x021) at 30 dB and 20 dB
+       backoff, seeded a quarter sample late and 66/65,536 subcarrier off,
+       with table-ready 300 samples before the last index of slot 0. Slots 0
+       and 1 are measured (first timing error -64/256 in the model), and the
+       uplink records of slots 2 to 5 must move on from the previous slot by
+       the model's step in frame start, ``freq_offset`` and ``freq_word``
+       (``model_coast``), with the lock rule's masked-slot skip. Six records.
+     - 1,169,905
+     - 66
+     - fails on the current design (known issue): every uplink record holds
+       the previous record's values, 0 against the model's -3 to -4/256 sample
+       and -3 to -4/65,536 subcarrier
+   * - ``top_first_record``
+     - 1.4 MHz FDD, one cell on each carrier at 30 dB, seeded a quarter sample
+       late and 66/65,536 subcarrier off. Table-ready is offered in the cycle
+       that puts its B response 10 samples before the last index of slot 11
+       (carrier 0) and 6 samples before that of slot 14 (carrier 1). Each
+       cell's first record must be of that slot, with the model's
+       ``last_index``, released exactly D\ :sub:`1.4` after the tick of that
+       index, and carry the model's first measurement (about -64/256).
+       Three records a cell.
+     - 3,255,354
+     - 134
+     - fails on the current design (known issue): the first records are of
+       slots 12 and 15, and slot 12 reads -47/256, one loop update after the
+       lost slot's measurement
    * - ``top_load_reset``
      - The cases of ``top_load_spread``, ``top_soft_reset_load``,
        ``top_disable_load`` and ``top_late_command`` in one run: three slots

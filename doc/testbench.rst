@@ -141,6 +141,11 @@ The generator's and the model's files are used as they are.
      - The 1,000 pilot table words of a cell.
    * - ``records_c<c>.hex``
      - Expected records, eight 64-bit hex words each, word 0 first.
+   * - ``seed.json``
+     - Written by tests that seed a cell off its planted values, as
+       ``[carrier, entry, timing offset, frequency offset, first slot]``
+       lists. The model seeds the cell that far off and tracks it from that
+       slot count after its first frame.
    * - ``truth.txt``
      - Written by ``truth_table.py`` from ``truth.json`` (below).
    * - ``snapshots_c<c>.txt``
@@ -200,7 +205,13 @@ any other burst fails. For each record it checks:
   one entry only for each identity of a carrier
 - the lock state against the lock rule of the interface manual, applied with
   the reset values of the lock registers to the cell's earlier records, while
-  no slot of the cell is missing
+  no slot of the cell is missing. A slot in a masked subframe of a seeded cell
+  leaves both runs as they are and reads ``HOLDOVER`` once the cell is locked
+- for a record with ``NO_MEAS`` that follows the cell's previous slot, the
+  change of the frame start, ``freq_offset`` and ``freq_word`` from that slot
+  against the model's change. In such a slot the loops coast, so the change is
+  the loop rate, and a value held from the previous slot fails once the rate
+  exceeds the tolerance below
 - no unknown bits, reserved bits zero, slot range, the flag rules, and
   ``sinr`` against ``rs_power`` - ``noise`` with the saturation rule of the
   interface manual
@@ -261,6 +272,11 @@ Tolerances
    * - ``timing_error``
      - 16/256 sample
      - model, when both have ``TIMING_VALID``
+   * - Change of frame start, ``freq_offset`` and ``freq_word`` in a slot
+       with ``NO_MEAS``
+     - 2 field units, plus 1/32 of the sum over the cell's earlier measured
+       slots of one unit more than the difference of the errors
+     - model
    * - ``pps_offset`` minus ``frame_start``
      - exact
      - model
@@ -274,7 +290,13 @@ Tolerances
      - 0.05 subcarrier
      - truth
 
-The model tolerances are those of ``dv/model/hoh_model/record.py``. The
+The bound on the coasting change follows from the loop form. Both loops add
+KI e to the rate in a measured slot, so the design's and the model's rates can
+part by at most KI times the difference of the errors they reported, and 1/32
+is the largest integral gain of the reset gain registers. The word's bound is
+the frequency bound, one unit wider, scaled by 2^16 / N.
+
+The other model tolerances are those of ``dv/model/hoh_model/record.py``. The
 target figures (RMS timing at most 1/16 and 1/4 sample, RMS frequency at most
 0.01 subcarrier) are compared by the target tests, not per record.
 

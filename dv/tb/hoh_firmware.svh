@@ -139,6 +139,17 @@ class hoh_firmware;
   task seed(int unsigned cell_number, int unsigned cell_id, longint unsigned frame_start, int unsigned frac,
             int freq_q16, bit extended_cp, bit tdd, int unsigned dl_mask);
     int unsigned gen;
+    int unsigned result;
+    int unsigned reason;
+    seed_pending(cell_number, cell_id, frame_start, frac, freq_q16, extended_cp, tdd, dl_mask, gen);
+    command(cell_number, HOH_CMD_TABLE_READY, gen, result, reason);
+    void'(hoh_tb_log::check(result == HOH_CMD_RESULT_ACCEPTED, "cell_table_ready",
+                            $sformatf("cell %0d: table-ready rejected, reason %0d", cell_number, reason)));
+  endtask
+
+  // seed command only, which leaves the entry in PENDING
+  task seed_pending(int unsigned cell_number, int unsigned cell_id, longint unsigned frame_start, int unsigned frac,
+                    int freq_q16, bit extended_cp, bit tdd, int unsigned dl_mask, output int unsigned gen);
     int unsigned state;
     int unsigned result;
     int unsigned reason;
@@ -152,10 +163,25 @@ class hoh_firmware;
     command(cell_number, HOH_CMD_SEED, gen, result, reason);
     void'(hoh_tb_log::check(result == HOH_CMD_RESULT_ACCEPTED, "cell_seed",
                             $sformatf("cell %0d: seed rejected, reason %0d", cell_number, reason)));
-    command(cell_number, HOH_CMD_TABLE_READY, gen, result, reason);
-    void'(hoh_tb_log::check(result == HOH_CMD_RESULT_ACCEPTED, "cell_table_ready",
-                            $sformatf("cell %0d: table-ready rejected, reason %0d", cell_number, reason)));
     scoreboard.entry_cell_id[cell_number] = cell_id;
+    scoreboard.cell_mask[$sformatf("%0d/%0d", cell_number / 8, cell_id)] = dl_mask;
+  endtask
+
+  // Table-ready offered in exactly the given cycle. Returns the cycle of its B response, which is
+  // the cycle the command is said to come in.
+  task table_ready_in_cycle(int unsigned cell_number, int unsigned gen, longint cycle, output longint b_cycle);
+    hoh_axi_resp_e resp;
+    logic [31:0] status;
+    int unsigned result;
+    int unsigned reason;
+    bus.write_in_cycle(cycle, cell_reg(cell_number, HOH_CELL_CMD), HOH_CELL_CMD_VALUE(HOH_CMD_TABLE_READY, gen), resp);
+    b_cycle = pins.cb.cycle;
+    bus.read_ok(cell_reg(cell_number, HOH_CELL_CMD_STATUS), status);
+    result = (status >> HOH_CMD_STATUS_RESULT_SHIFT) & HOH_CMD_STATUS_RESULT_MASK;
+    reason = (status >> HOH_CMD_STATUS_REASON_SHIFT) & HOH_CMD_STATUS_REASON_MASK;
+    void'(hoh_tb_log::check(resp == AXI_OKAY && result == HOH_CMD_RESULT_ACCEPTED, "cell_table_ready",
+                            $sformatf("cell %0d: table-ready in cycle %0d, response %0d, result %0d reason %0d",
+                                      cell_number, cycle, resp, result, reason)));
   endtask
 
   // Every PENDING cell of an answered carrier gets its pilot table and table-ready, the chosen delay

@@ -53,6 +53,13 @@ $(eval $(call toptest2_run,test,top_late_command,top_late_command,1,1200000,20,+
 # then carrier 1 soft reset and later disabled
 $(eval $(call toptest2_run,test,top_load_reset,top_load_reset,1,4000000,20,+frames=1 +no_deadline_drop +slots=3 +fft_window=168960 +late_command))
 
+# Cells seeded a quarter sample late and 66/65,536 subcarrier off, with table-ready timed to a
+# sample index: a TDD cell whose uplink slots must coast, and FDD cells whose first slot ends a few
+# samples after the command.
+TESTS += top_tdd_coast top_first_record
+$(eval $(call toptest2_run,test,top_tdd_coast,top_tdd_coast,1,3000000,10,+frames=1 +slots=6))
+$(eval $(call toptest2_run,test,top_first_record,top_first_record,1,4500000,8,+frames=2 +slots=3))
+
 # one carrier soft reset or disabled under full load
 $(eval $(call toptest2_run,test,top_soft_reset_load,top_soft_reset_load,1,2500000,20,+frames=1 +no_deadline_drop))
 $(eval $(call toptest2_run,test,top_disable_load,top_disable_load,1,2500000,20,+frames=1 +no_deadline_drop))

@@ -93,6 +93,7 @@ module hoh_record_asm
   logic [NUM_CELLS-1:0][INDEX_W-1:0] slots_frame;
   logic [NUM_CELLS-1:0][INDEX_W-1:0] slots_last;
   logic [NUM_CELLS-1:0][GEN_W-1:0] slots_gen;
+  logic [NUM_CELLS-1:0][LATENCY_W-1:0] slots_late;
 
   hoh_record_slots #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -116,7 +117,8 @@ module hoh_record_asm
       .slots_slot_o       (slots_slot),
       .slots_frame_o      (slots_frame),
       .slots_last_o       (slots_last),
-      .slots_gen_o        (slots_gen)
+      .slots_gen_o        (slots_gen),
+      .slots_late_o       (slots_late)
   );
 
   // released slots waiting for their cycle
@@ -226,7 +228,7 @@ module hoh_record_asm
           rel_pending_q[index] <= 1'b1;
           rel_cycle_q[index] <= now_q + bw_record_latency(
               carrier_bw_i[carrier_of(index)]
-          ) - (ASM_LEAD + 2);
+          ) - (ASM_LEAD + 2) - CYCLE_W'(slots_late[index]);
           rel_slot_q[index] <= slots_slot[index];
           rel_frame_q[index] <= slots_frame[index];
           rel_last_q[index] <= slots_last[index];

@@ -11,21 +11,23 @@ module hoh_record_asm_chk
     localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS),
     localparam int unsigned ENTRY_BITS = $clog2(NUM_ENTRIES)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input hoh_bw_e [NUM_CARRIERS-1:0]              carrier_bw_i,
-    input logic    [     CYCLE_W-1:0]              now_q,
-    input logic    [   NUM_CELLS-1:0]              fire,
-    input logic    [   NUM_CELLS-1:0]              due,
-    input logic                                    select_valid,
-    input logic    [  CELL_IDX_W-1:0]              select_cell,
-    input logic    [   NUM_CELLS-1:0]              rel_pending_q,
-    input logic    [   NUM_CELLS-1:0][CYCLE_W-1:0] rel_cycle_q,
-    input logic                                    asm_dma_rec_valid_o,
-    input logic    [  CELL_IDX_W-1:0]              release_cell
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input hoh_bw_e [NUM_CARRIERS-1:0]                carrier_bw_i,
+    input logic    [     CYCLE_W-1:0]                now_q,
+    input logic    [   NUM_CELLS-1:0]                fire,
+    input logic    [   NUM_CELLS-1:0][LATENCY_W-1:0] slots_late,
+    input logic    [   NUM_CELLS-1:0]                due,
+    input logic                                      select_valid,
+    input logic    [  CELL_IDX_W-1:0]                select_cell,
+    input logic    [   NUM_CELLS-1:0]                rel_pending_q,
+    input logic    [   NUM_CELLS-1:0][  CYCLE_W-1:0] rel_cycle_q,
+    input logic                                      asm_dma_rec_valid_o,
+    input logic    [  CELL_IDX_W-1:0]                release_cell
 );
 
-  // every slot end found sets its release D after the cycle of its tick, two cycles before
+  // every slot end found sets its release D after the cycle of its tick, two cycles before an
+  // exact find and the reported cycles before a late one
   for (genvar index = 0; index < NUM_CELLS; index++) begin : g_cell
     release_cycle_a :
     assert property (@(posedge clk) rst_n && fire[index] |=>
@@ -33,7 +35,9 @@ module hoh_record_asm_chk
         now_q
     ) + bw_record_latency(
         $past(carrier_bw_i[index>>ENTRY_BITS])
-    ) - (ASM_LEAD + 2)));
+    ) - (ASM_LEAD + 2) - CYCLE_W'($past(
+        slots_late[index]
+    ))));
   end
 
   // the release cycle: a record selected at its due cycle leaves exactly ASM_LEAD later, which

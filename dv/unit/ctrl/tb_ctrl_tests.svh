@@ -2957,6 +2957,164 @@ task automatic test_record_release(input hoh_bw_e bw, input bit extended_cp, inp
   end
 endtask
 
+// record latency per bandwidth, interface manual (Record latency)
+function automatic longint manual_latency(input hoh_bw_e bw);
+  case (bw)
+    BW_1M4:  return 54272;
+    BW_3M:   return 55296;
+    BW_5M:   return 57856;
+    BW_10M:  return 62976;
+    BW_15M:  return 74240;
+    default: return 82432;
+  endcase
+endfunction
+
+// first slot whose last index is at or after the command index, over the cell's frames
+function automatic void model_first_slot(input hoh_bw_e bw, input longint frame_of,
+                                         input longint command, output int slot,
+                                         output longint last);
+  longint frame;
+  longint base;
+  frame = 20 * bw_slot_samples(bw);
+  base  = wrap48(command - frame - (((signed48(command - frame_of) % frame) + frame) % frame));
+  slot  = -1;
+  last  = -1;
+  for (int count = 0; count < 60 && slot < 0; count++) begin
+    longint slot_end;
+    slot_end = wrap48(base + (count / 20) * frame + model_last(bw, 1'b0, 0, count % 20));
+    if (signed48(slot_end - command) >= 0) begin
+      slot = count % 20;
+      last = slot_end;
+    end
+  end
+endfunction
+
+// slot ends found passed at their tick, whose release cycle is formed from the tick gaps
+int late_fires;
+always @(posedge clk) begin
+  if (rst_n) late_fires += $countones(cell_ctrl.record_asm.record_slots.late3_valid_q);
+end
+
+// test: table-ready a few samples before a slot ends gives that slot the first record, released
+// D after the tick of its last index with its measurement
+task automatic test_record_first();
+  hoh_bw_e bws[3] = '{BW_1M4, BW_20M, BW_15M};
+  int slots[3][5] = '{'{11, 14, 17, 19, 0}, '{10, 16, 19, 0, 5}, '{12, 18, 0, 7, 3}};
+  int leads[3][5] = '{'{11, 4, 12, 7, 9}, '{9, 4, 12, 6, 5}, '{10, 4, 12, 8, 6}};
+  int entry;
+  enable_carriers(2'b01);
+  write_ok(car_reg(0, 16'h030), 0);
+  entry = 0;
+  for (int bw_index = 0; bw_index < 3; bw_index++) begin
+    hoh_bw_e bw;
+    longint margin;
+    bw = bws[bw_index];
+    margin = (bw == BW_1M4) ? 20 : 200;
+    tb_run[0] = 1'b0;
+    tb_bw[0] = bw;
+    // the first placement of each bandwidth takes its last index across the index wrap
+    index_load[0] = wrap48(-margin - 5);
+    tb_run[0] = 1'b1;
+    tb_running[0] = 1'b1;
+    cycles(4);
+    for (int trial = 0; trial < 5; trial++) begin
+      logic [31:0] status;
+      logic [ 1:0] response;
+      longint planned;
+      longint frame_start;
+      longint command;
+      longint expected_last;
+      longint release_cycle;
+      int expected_slot;
+      int slot;
+      int lead;
+      int first;
+      int found;
+      slot = slots[bw_index][trial];
+      lead = leads[bw_index][trial];
+
+      // frame start that puts the slot's last index a little ahead
+      planned = wrap48(tb_index[0] + margin + lead);
+      frame_start = wrap48(planned - model_last(bw, 1'b0, 0, slot));
+      seed_values(0, entry, 100 + entry, frame_start, 0, 1'b0, 1'b0, 10'h3FF);
+      cell_command(0, entry, 1, gen_of(0, entry), status);
+      check_equal(status, status_word(1, 1, 0), "seed accepted");
+      while (signed48(planned - lead - tb_index[0]) > 0) @(negedge clk);
+      first = records_seen.size();
+      axil_write(cell_reg(0, entry, 16'h20), (gen_of(0, entry) << 4) | 2, 4'hF, response);
+      command = tb_index[0];
+      check(response == 2'b00, "table-ready accepted");
+      check(signed48(planned - command) >= 4 && signed48(planned - command) <= 12, $sformatf(
+            "%s slot %0d: last index %0d samples after the command", bw.name(), slot,
+            signed48(planned - command)));
+
+      model_first_slot(bw, frame_start, command, expected_slot, expected_last);
+      check_equal(expected_slot, slot, "model first slot");
+
+      // a measurement of the slot, after its last index and well before its release
+      while (signed48(tb_index[0] - expected_last) < 0) @(negedge clk);
+      cycles(2000);
+      @(negedge clk);
+      tb_meas_valid = 1'b1;
+      tb_meas = '0;
+      tb_meas.carrier = 0;
+      tb_meas.entry = entry;
+      tb_meas.gen = gen_of(0, entry);
+      tb_meas.slot = expected_slot;
+      tb_meas.timing_valid = 1'b1;
+      tb_meas.rs_power = -16'sd1100 - expected_slot;
+      tb_meas.noise = -16'sd3000;
+      tb_meas.sinr = 16'sd1500;
+      tb_meas.delay_spread = 16'd200;
+      tb_track_valid = 1'b1;
+      tb_track_carrier = 0;
+      tb_track_entry = entry;
+      tb_track_gen = gen_of(0, entry);
+      tb_track_slot = expected_slot;
+      tb_track_frame_start = wrap48(expected_last - model_last(bw, 1'b0, 0, expected_slot));
+      tb_track_frame_frac = 8'd0;
+      tb_track_freq = 32'sd0;
+      tb_track_word = 32'h0;
+      tb_track_lock = LOCK_ACQUIRING;
+      tb_track_timing_valid = 1'b1;
+      tb_track_freq_valid = 1'b1;
+      tb_track_timing_error = -16'sd64;
+      tb_track_freq_error = 16'sd0;
+      @(negedge clk);
+      tb_meas_valid  = 1'b0;
+      tb_track_valid = 1'b0;
+
+      // the first record of the entry
+      release_cycle = tick_cycle[0][expected_last] + manual_latency(bw);
+      while (now < release_cycle + 200) @(negedge clk);
+      found = 0;
+      for (int index = first; index < records_seen.size() && found == 0; index++) begin
+        hoh_record_t record;
+        record = records_seen[index].record;
+        if (record.w0.entry == entry) begin
+          found = 1;
+          check_equal(record.w0.slot, expected_slot, $sformatf(
+                      "%s, last index %0d samples after the command: first slot", bw.name(),
+                      signed48(expected_last - command)));
+          check_equal(record.w7.last_index, expected_last, "last index of the first record");
+          check_equal(records_seen[index].cycle, release_cycle, "release cycle of the first record");
+          check_equal(record.w0.flags[REC_FLAG_NO_MEAS], 0, "first record measured");
+          check_equal($unsigned(record.w5.rs_power), $unsigned(16'(-1100 - expected_slot)),
+                      "measurement of the first record");
+          check_equal($unsigned(record.w6.timing_error), 16'hFFC0, "timing error of the first record");
+        end
+      end
+      check(found == 1, $sformatf("%s slot %0d: a record by the release cycle", bw.name(),
+                                  expected_slot));
+
+      cell_command(0, entry, 3, gen_of(0, entry), status);
+      check_equal(status, status_word(1, 3, 0), "drop accepted");
+      entry = (entry + 1) % 8;
+    end
+  end
+  check(late_fires > 0, "no first slot found passed at its tick");
+endtask
+
 // ring tests: records fed to the master, firmware reads them back
 hoh_rec_entry_t injected[$];
 int consumed;
@@ -3351,6 +3509,7 @@ initial begin
     "ctrl_record_1m4": test_record_release(BW_1M4, 1'b1, 0, 6);
     "ctrl_record_15m": test_record_release(BW_15M, 1'b0, 200, 6);
     "ctrl_record_borrow": test_record_release(BW_20M, 1'b0, 20, 4, 48'h1234_0500_0000, -5000, 1'b1);
+    "ctrl_record_first": test_record_first();
     "ctrl_ring_backpressure": test_ring_backpressure();
     "ctrl_ring_full": test_ring_full();
     "ctrl_ring_error": test_ring_error();

@@ -326,25 +326,49 @@ Records
 Slot schedule
 ~~~~~~~~~~~~~
 
-When an entry enters TRACK (or LOST) the assembler arms it. A shared unit
-reduces its frame start to the frame around the current index (33 restoring
-steps of two cycles on a 52-bit value, a negative distance taking 2^32 frames
-added first). The entry then keeps a frame base, the next slot and the target,
-the ``last_index`` of that slot:
+When an entry enters TRACK (or LOST) the assembler takes the carrier index of
+that cycle as the command index. The entry's records start with the first slot
+whose ``last_index`` is at or after the command index, which is the first slot
+whose last reference window is not yet complete at the command, and no later
+slot is skipped. The scheduler measures no slot before that one, so every
+measurement has a record. It takes the entry's timing after the command and
+starts with a slot whose last reference window is not yet complete at that
+time (scheduler manual). The slot it can be made to measure late, the last
+downlink slot of the loaded frame, ends more than half a slot after the
+command, because the cell load marks its frame one slot ahead of the index.
+
+A shared unit reduces the entry's frame start to the base of the frame around
+the command index (33 restoring steps of two cycles on a 52-bit value, a
+negative distance taking 2^32 frames added first). Three stages then count the
+slots of that frame that end before the command index. The offset o of the
+command index from the base is below one frame, so it is formed on 19 bits, and
+slot s counts when o - (start + N - 1 - backoff) exceeds s N 15/2. The count is
+the first slot, where 20 stands for slot 0 of the next frame. The entry then
+keeps a frame base, the next slot and the target, the ``last_index`` of that
+slot:
 
     target = base + slot N 15/2 + start + N - 1 - backoff
 
 with start = 558 N/128 (symbol 4, normal prefix) or 4N (symbol 3, extended
 prefix) and the effective backoff of the carrier. Targets are recomputed by a
 five-stage pipeline after every slot and after every loop result, which moves
-the base of the next slot to the loop's frame start. After arming, slots whose
-target has already passed are skipped without a record.
+the base of the next slot to the loop's frame start.
 
 At every tick each armed entry compares the tick's index with its target, the
 48-bit difference split over two cycles. A target reached exactly releases the
-slot, a target found passed releases it late (see Limitations). The release
-cycle is the tick cycle plus D\ :sub:`bw` less ``ASM_LEAD`` = 8, and the
-record leaves the assembler exactly ``ASM_LEAD`` cycles after it is selected.
+slot. The release cycle is the tick cycle plus D\ :sub:`bw` less ``ASM_LEAD`` =
+8, and the record leaves the assembler exactly ``ASM_LEAD`` cycles after it is
+selected.
+
+A target can be found passed, most often the first one when the command comes
+less than about 80 cycles before its ``last_index`` (longer when several entries
+are armed at once). Its slot is released three cycles after the compare, and
+its release cycle is moved back by the cycles from the tick of its
+``last_index`` to that release, so that it is the release cycle of an exact
+find. For a distance of d samples these are d P, with P cycles a sample, and
+at 15 MHz 15 d less the 14-cycle periods among the last d, counted from the
+position of the latest 14-cycle period that the unit has seen. The distance
+must be below 256 samples, which ``hoh_record_slots_chk`` asserts.
 
 Assembly
 ~~~~~~~~
@@ -683,6 +707,12 @@ test also runs in Verilator with assertions.
        cycle, first slot after table-ready, last index, slots in sequence,
        measured and unmeasured fields, coasting word before and after the
        first loop result and after a new occupant, PPS selection.
+   * - ``test-ctrl_record_first``
+     - Table-ready placed 4 to 12 samples before the ``last_index`` of slots
+       0 to 19 at 1.4, 20 and 15 MHz, the first of each bandwidth across the
+       index wrap: the first record is of that slot, at exactly D\ :sub:`bw`
+       after its tick, with the slot's measurement. At least one first slot is
+       found passed at its tick.
    * - ``test-ctrl_record_borrow``
      - The same at 20 MHz with the frame base 5,000 samples below a multiple
        of 2\ :sup:`24` and the index above it, so that the split subtractions
@@ -741,7 +771,6 @@ Limitations
 - CP windows are spaced by the normal-prefix symbol (architecture manual),
   so for an extended prefix cell only the first window lines up with the
   correlator's average.
-- A slot target found passed at its tick is released late and not flagged.
 - The position of a tracked entry used for peak matching is taken when it
   enters use and does not follow the loops.
 - The receiver parameters are elaborated by lint only, and no test runs them.

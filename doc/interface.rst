@@ -1338,8 +1338,9 @@ of the highest subframe set in the mask, slot 19 for mask ``0x3FF`` or an empty
 mask. The first slot measured is the first downlink slot of that frame whose
 last reference window (symbol 4, or 3 with extended prefix) is not yet complete
 when the scheduler takes the timing, or the last downlink slot of that frame at
-the latest. Records start with the first slot whose ``last_index`` follows the
-command, so the records before the first measured slot carry ``NO_MEAS``.
+the latest. Records start with the first slot whose ``last_index`` is at or
+after the carrier index in the cycle the entry enters TRACK, and no later slot
+is skipped, so the records before the first measured slot carry ``NO_MEAS``.
 
 The pending timeout counts the frame wraps of the entry's carrier after the
 cycle in which the entry entered PENDING, using the active copy of

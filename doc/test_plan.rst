@@ -1224,8 +1224,9 @@ and give its measured results.
        ``ctrl_drop_meet``, ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
        ``ctrl_dr6_pending_match``, ``ctrl_dr8_confirm_room``,
        ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
-       ``ctrl_record_borrow``, ``ctrl_ring_backpressure``,
-       ``ctrl_ring_full``, ``ctrl_ring_error``, ``ctrl_snapshot``,
+       ``ctrl_record_borrow``, ``ctrl_record_first``,
+       ``ctrl_ring_backpressure``, ``ctrl_ring_full``, ``ctrl_ring_error``,
+       ``ctrl_snapshot``,
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
@@ -1236,7 +1237,8 @@ and give its measured results.
        confirmation expiry, both carriers confirming at once, the order in
        which a list's peaks take confirmations, a seed during a walk,
        record release and fields (with a slot one set behind and one on a
-       set the loops no longer keep), ring, snapshot, reset during a burst,
+       set the loops no longer keep), the first record after table-ready a
+       few samples before its slot ends, ring, snapshot, reset during a burst,
        frame of the initial load with and without a downlink mask, every
        command in every state and the meetings of the cover points
    * - Model and framework

@@ -415,7 +415,8 @@ Releases, drops and resets
 
 Measurements are emitted for every slot of which a symbol-4 job reached the
 estimator or was dropped. A slot without forward jobs (masked subframe) gives
-none, and the record logic reports it as unmeasured. Each measurement carries
+none. The loops step such a slot themselves (tracking-loop manual, Slots
+without forward jobs), and its record is unmeasured. Each measurement carries
 the number of the parameter set its windows were rotated with (``param_set``),
 taken from the tags of the slot's forward jobs. The scheduler makes every
 window of a slot with one set, and ``hoh_chan_slot_chk`` asserts that the jobs

@@ -10,8 +10,9 @@ Every update produces a loop command for the scheduler and a result for the
 record. The state format is ``hoh_track_state_t`` in ``hoh_track_pkg``. The
 measurement and command queues, the state register file and the loads are in
 ``hoh_track_queue``, the lock test and its settled sums in ``hoh_track_lock``,
-the shared divider with its operands and rounding in ``hoh_track_divide`` and
-the result register in ``hoh_track_result``.
+the shared divider with its operands and rounding in ``hoh_track_divide``, the
+steps of masked slots in ``hoh_track_coast`` and the result register in
+``hoh_track_result``.
 
 Loop form
 ---------
@@ -95,6 +96,34 @@ Each slot's outputs are formed from the updated state:
 The timing moves on by one radio frame (150 N samples) when a slot number is
 at or below the previous one of the cell, so the loop must be stepped for
 every slot of a tracked cell in order, with or without a measurement.
+
+Slots without forward jobs
+--------------------------
+
+The channel estimator sends no measurement for a slot outside the cell's
+``dl_subframe_mask``, so ``hoh_track_coast`` steps such a slot itself. Every
+update arms its cell for the next slot, with the cell's generation and the
+point P = m + 45 N / 8, three quarters into that slot. A walk visits one cell
+a cycle and compares the carrier index with P modulo 2^32 in two registered
+stages. When the index has reached P, the cell is armed, its entry is in
+TRACK or LOST with the armed generation and the slot's subframe is masked,
+the cell is offered to the sequencer as a slot without a measurement. The
+offer goes ahead of the measurement queue, and the update runs as for any
+unmeasured slot: both loops coast, the set number advances and a command and a
+result follow.
+
+P lies after the end of the slot's last reference window with either prefix
+(5/7 and 2/3 of the slot), so the record schedule has already reached the slot
+and takes the result as the frame of the next one. It also lies before the
+slot's record is released, which is at least D\ :sub:`1.4` = 54,272 cycles
+(0.32 slot) after that window. The command names the first sample of the next
+slot, and the scheduler can take it at once, because the cell's cursor has
+passed the previous command's index, which is the start of the masked slot.
+
+A load disarms its cell, so the first update after a load is always a
+measurement. The rates are zero until then, so the slots before it would not
+move the state. A soft reset disarms every cell of its carrier and a load or
+soft reset withdraws an offer not yet taken.
 
 Parameter sets
 --------------
@@ -182,6 +211,9 @@ as zero before its first update) and ``sinr`` >= ``LOCK_SINR``.
        fails). At ``UNLOCK_SLOTS`` the cell is LOST. Otherwise it is LOCKED
        when the slot was measured and HOLDOVER when not.
 
+A masked slot is not tested. It leaves both runs and both sums as they are,
+and a LOCKED cell reports it as HOLDOVER.
+
 Until its first frequency pair a cell can lock on the timing part alone, as
 a slot without ``FREQ_VALID`` could before.
 
@@ -224,7 +256,9 @@ tests, which send a cell's measurements faster than the estimator can.
 The worst case is the scanner's main use, 16 cells on one frame timing at
 20 MHz. Their measurements can come in one burst, one a cycle, for example
 when a deadline drop ends every cell's slot at once. The sequencer then serves
-them one after another. Two measurements of one cell are at least one slot
+them one after another. Masked slots share the sequencer, but a cell has
+either a measurement or a masked slot in each slot, so the load per slot is
+unchanged. Two measurements of one cell are at least one slot
 (168,960 cycles) less the record latency D\ :sub:`20` = 82,432 cycles apart,
 which is 86,528 cycles, because a slot's measurement must come between the
 tick of its last sample and its record release. Other bandwidths have the same
@@ -296,6 +330,12 @@ Ports
    * - ``entry_gen_i[cell]``
      - in
      - Current generation of every entry.
+   * - ``carrier_index_i[c]``
+     - in
+     - Sample index of the carrier, for the masked slots.
+   * - ``cell_cfg_i[cell]``
+     - in
+     - Cell table view (state, generation, ``dl_subframe_mask``).
    * - ``load_valid_i``, ``load_ready_o``
      - in, out
      - Load handshake.
@@ -406,6 +446,12 @@ chain of the commands seen before.
      - A stale measurement, a reset with measurements queued and one in
        progress, then a soft reset of carrier 1 with eight measurements that
        must be dropped, new generations and reloads.
+   * - ``test-loop_masked``
+     - TDD cells with subframe masks 0x021, 0x155 and 0x001 and one FDD cell
+       on each carrier, timing and frequency ramps. The index is moved three
+       quarters into each slot after the measured cells are served. Every
+       masked slot gives a coasting result and command, in order with the
+       measured ones of its cell, and HOLDOVER once its cell is locked.
    * - ``test-meas_aligned_burst``
      - Three bursts of 16 measurements, one a cycle, 86,528 cycles apart, with
        the scheduler taking one command every 13 cycles. No measurement is

@@ -6,6 +6,7 @@ module hoh_track_lock
 (
     input hoh_track_state_t               state_i,
     input logic                           measured_i,
+    input logic                           masked_i,
     input logic                           freq_use_i,
     input logic signed      [ERROR_W-1:0] timing_error_i,
     input logic signed      [ERROR_W-1:0] freq_error_i,
@@ -83,7 +84,10 @@ module hoh_track_lock
     lock_o = state_i.lock;
     good_run_o = state_i.good_run;
     fail_run_o = state_i.fail_run;
-    if (state_i.lock == LOCK_ACQUIRING || state_i.lock == LOCK_LOST) begin
+    // A masked slot leaves both runs as they are, and a locked cell reports it in holdover.
+    if (masked_i) begin
+      if (state_i.lock == LOCK_LOCKED) lock_o = LOCK_HOLDOVER;
+    end else if (state_i.lock == LOCK_ACQUIRING || state_i.lock == LOCK_LOST) begin
       good_run_o = !good ? '0 : good_run_o == '1 ? good_run_o : good_run_o + 1'b1;
       if (good_run_o >= lock_slots) begin
         lock_o = LOCK_LOCKED;

@@ -17,6 +17,9 @@ module hoh_track_loop
     input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_lock_errors_i,
     input  logic          [            NUM_CARRIERS-1:0][     15:0] cfg_lock_sinr_i,
     input  logic          [NUM_CARRIERS*NUM_ENTRIES-1:0][GEN_W-1:0] entry_gen_i,
+    // carrier index and cell table, for the slots without forward jobs
+    input  logic          [            NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_i,
+    input  hoh_cell_cfg_t [NUM_CARRIERS*NUM_ENTRIES-1:0]            cell_cfg_i,
     // initial load from the cell control
     input  logic                                                    load_valid_i,
     output logic                                                    load_ready_o,
@@ -137,6 +140,10 @@ module hoh_track_loop
   step_e step_q;
   logic abort_q;
   logic [CELL_IDX_W-1:0] cell_q;
+  logic coast_valid;
+  logic coast_take;
+  hoh_meas_t coast;
+  logic head_coast;
 
   hoh_track_queue #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -160,6 +167,9 @@ module hoh_track_loop
       .meas_valid_i      (meas_valid_i),
       .meas_ready_o      (meas_ready_o),
       .meas_i            (meas_i),
+      .coast_valid_i     (coast_valid),
+      .coast_take_o      (coast_take),
+      .coast_i           (coast),
       .loop_cmd_valid_o  (loop_cmd_valid_o),
       .loop_cmd_ready_i  (loop_cmd_ready_i),
       .loop_cmd_o        (loop_cmd_o),
@@ -172,6 +182,7 @@ module hoh_track_loop
       .head_valid_o      (meas_out_valid),
       .head_take_o       (idle_take),
       .head_o            (meas_head),
+      .head_coast_o      (head_coast),
       .head_cell_o       (head_cell),
       .head_stale_o      (head_stale),
       .state_read_o      (state_rd_en),
@@ -188,6 +199,7 @@ module hoh_track_loop
   hoh_track_state_t st_q;
   logic [CARRIER_W-1:0] carrier_q;
   logic measured_q;
+  logic masked_q;
   logic freq_use_q;
   logic earlier_q;
   logic discard_q;
@@ -246,6 +258,7 @@ module hoh_track_loop
   hoh_track_lock u_lock (
       .state_i         (st_q),
       .measured_i      (measured_q),
+      .masked_i        (masked_q),
       .freq_use_i      (freq_use_q),
       .timing_error_i  (meas_q.timing_error),
       .freq_error_i    (freq_error_q),
@@ -332,6 +345,7 @@ module hoh_track_loop
       cell_q <= '0;
       carrier_q <= '0;
       measured_q <= 1'b0;
+      masked_q <= 1'b0;
       freq_use_q <= 1'b0;
       earlier_q <= 1'b0;
       discard_q <= 1'b0;
@@ -382,6 +396,7 @@ module hoh_track_loop
               cell_q <= head_cell;
               carrier_q <= meas_head.carrier;
               measured_q <= meas_head.timing_valid && !meas_head.invalid && !meas_head.dropped;
+              masked_q <= head_coast;
               freq_use_q <= meas_head.timing_valid && meas_head.freq_valid && !meas_head.invalid &&
                   !meas_head.dropped;
               earlier_q <= 1'b0;
@@ -606,12 +621,44 @@ module hoh_track_loop
     end
   end
 
+  // slots without forward jobs
+  logic load_take;
+  logic [CELL_IDX_W-1:0] load_cell;
+  logic step_done;
+
+  assign load_take = load_valid_i && load_ready_o;
+  assign load_cell = CELL_IDX_W'(32'(load_carrier_i) * NUM_ENTRIES + 32'(load_entry_i));
+  assign step_done = step_q == ST_PUSH && !abort_q && cmd_push_ready;
+
+  hoh_track_coast #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ENTRIES (NUM_ENTRIES)
+  ) u_coast (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_reset_i    (soft_reset_i),
+      .cfg_bw_i        (cfg_bw_i),
+      .carrier_index_i (carrier_index_i),
+      .cell_cfg_i      (cell_cfg_i),
+      .load_i          (load_take),
+      .load_cell_i     (load_cell),
+      .step_done_i     (step_done),
+      .step_cell_i     (cell_q),
+      .step_carrier_i  (carrier_q),
+      .step_gen_i      (meas_q.gen),
+      .step_slot_i     (meas_q.slot),
+      .step_effective_i(effective_q[DUE_W-1:0]),
+      .coast_valid_o   (coast_valid),
+      .coast_take_i    (coast_take),
+      .coast_o         (coast)
+  );
+
   // record results
   hoh_track_result u_result (
       .clk                 (clk),
       .rst_n               (rst_n),
       .push_i              (step_q == ST_PUSH),
-      .accept_i            (step_q == ST_PUSH && !abort_q && cmd_push_ready),
+      .accept_i            (step_done),
       .carrier_i           (cmd_push_data.carrier),
       .entry_i             (cmd_push_data.entry),
       .gen_i               (meas_q.gen),

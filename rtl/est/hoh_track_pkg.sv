@@ -23,6 +23,7 @@ package hoh_track_pkg;
   localparam int unsigned DIV_NUM_W = OFFSET_W;
   localparam int unsigned DIV_QUO_W = OFFSET_W + 1;
   localparam int unsigned MUL_W = 17;
+  localparam int unsigned DUE_W = 32;
 
   // per-cell loop state, one register-file word
   typedef struct packed {
@@ -57,6 +58,20 @@ package hoh_track_pkg;
 
   function automatic logic [FRAME_SAMPLES_W-1:0] track_frame_samples(hoh_bw_e bw);
     return FRAME_SAMPLES_W'(20 * bw_slot_samples(bw));
+  endfunction
+
+  // A slot without forward jobs is stepped three quarters into the slot. That lies after the end
+  // of its last reference window with either prefix, so the record schedule has taken the slot,
+  // and before the record of the slot is released at every bandwidth.
+  function automatic logic [DUE_W-1:0] coast_lead(hoh_bw_e bw);
+    case (bw)
+      BW_1M4:  return 720;
+      BW_3M:   return 1440;
+      BW_5M:   return 2880;
+      BW_10M:  return 5760;
+      BW_15M:  return 8640;
+      default: return 11520;
+    endcase
   endfunction
 
 endpackage

@@ -28,6 +28,10 @@ module hoh_track_queue
     output logic      meas_ready_o,
     input  hoh_meas_t meas_i,
 
+    input  logic      coast_valid_i,
+    output logic      coast_take_o,
+    input  hoh_meas_t coast_i,
+
     output logic          loop_cmd_valid_o,
     input  logic          loop_cmd_ready_i,
     output hoh_loop_cmd_t loop_cmd_o,
@@ -42,6 +46,7 @@ module hoh_track_queue
     output logic                              head_valid_o,
     output logic                              head_take_o,
     output hoh_meas_t                         head_o,
+    output logic                              head_coast_o,
     output logic             [CELL_IDX_W-1:0] head_cell_o,
     output logic                              head_stale_o,
     output logic                              state_read_o,
@@ -69,6 +74,7 @@ module hoh_track_queue
   // the record latency later, and the loop serves every cell in a small part of that, so no more
   // can wait (the path checker asserts it). The estimator has no ready to wait on.
   logic [MEAS_W-1:0] meas_out_data;
+  logic meas_out_valid;
 
   hoh_fifo #(
       .WIDTH(MEAS_W),
@@ -80,13 +86,18 @@ module hoh_track_queue
       .in_valid_i (meas_valid_i),
       .in_ready_o (meas_ready_o),
       .in_data_i  (meas_i),
-      .out_valid_o(head_valid_o),
-      .out_ready_i(head_take_o),
+      .out_valid_o(meas_out_valid),
+      .out_ready_i(head_take_o && !coast_valid_i),
       .out_data_o (meas_out_data),
       .level_o    (meas_level)
   );
 
-  assign head_o = hoh_meas_t'(meas_out_data);
+  // A masked slot goes ahead of the queue. A measurement of the same cell can only be of a later
+  // slot, and arrives about a slot after it.
+  assign head_valid_o = coast_valid_i || meas_out_valid;
+  assign head_coast_o = coast_valid_i;
+  assign head_o = coast_valid_i ? coast_i : hoh_meas_t'(meas_out_data);
+  assign coast_take_o = head_take_o && coast_valid_i;
 
   // command queue
   logic cmd_push;

@@ -188,6 +188,8 @@ module hoh_core_measure
       .cfg_lock_errors_i   (regs_lock_errors),
       .cfg_lock_sinr_i     (regs_lock_sinr),
       .entry_gen_i         (entry_gen),
+      .carrier_index_i     (timebase_index),
+      .cell_cfg_i          (cell_cfg),
       .load_valid_i        (load_valid),
       .load_ready_o        (load_ready),
       .load_carrier_i      (load_carrier),

@@ -53,6 +53,8 @@ module tb_meas_path;
       .cfg_lock_errors_i   (cfg_lock_errors),
       .cfg_lock_sinr_i     (cfg_lock_sinr),
       .entry_gen_i         (entry_gen),
+      .carrier_index_i     ('0),
+      .cell_cfg_i          ('0),
       .load_valid_i        (load_valid),
       .load_ready_o        (load_ready),
       .load_carrier_i      (load_carrier),

@@ -74,10 +74,12 @@ class Cell:
 
 
 def slot_step(cell, rng, planted_timing, planted_freq, measured=True, freq_valid=True, sinr=2560,
-              invalid=False, behind=0):
+              invalid=False, behind=0, masked=False):
     """one slot: the measurement line, the expected record and command lines
 
-    The slot is measured on the parameter set that is behind sets older than the loop's latest.
+    The slot is measured on the parameter set that is behind sets older than the loop's latest. A
+    masked slot has no measurement line: both loops coast, the lock test skips the slot and a
+    locked cell reports it in holdover.
     """
     num = cell.num
     count = cell.count
@@ -106,6 +108,9 @@ def slot_step(cell, rng, planted_timing, planted_freq, measured=True, freq_valid
         use_freq = False
         timing_code = 0
         freq_code = 0
+    if masked:
+        measured = use_freq = False
+        timing_code = freq_code = 0
     mode = cell.lock.mode()
     if measured:
         cell.timing.update(timing_code / 256, mode)
@@ -116,7 +121,12 @@ def slot_step(cell, rng, planted_timing, planted_freq, measured=True, freq_valid
     else:
         cell.timing.coast()
         cell.freq.coast()
-    state = cell.lock.update(measured, timing_code, freq_code, sinr, use_freq)
+    if masked:
+        if cell.lock.state == loops.LOCK_LOCKED:
+            cell.lock.state = loops.LOCK_HOLDOVER
+        state = cell.lock.state
+    else:
+        state = cell.lock.update(measured, timing_code, freq_code, sinr, use_freq)
     frame_timing = cell.timing.value + frames * num.frame_samples
     frame_start, frame_frac = record.timing_fields(frame_timing)
     frame_start += cell.frame_start
@@ -142,6 +152,9 @@ def slot_step(cell, rng, planted_timing, planted_freq, measured=True, freq_valid
     command = (f"X {cell.carrier} {cell.entry} {cell.gen} {frame_start % (1 << 48):x} {frame_frac:x} "
                f"{word:x} {effective:x} {cell.param_set}")
     del old_offset
+    cell.effective = effective
+    if masked:
+        return [expect, command]
     return [meas, expect, command]
 
 
@@ -278,13 +291,73 @@ def build(case, seed):
     return lines
 
 
+def build_masked(seed):
+    """TDD cells whose uplink slots have no measurement, each masked slot reached by the index"""
+    rng = np.random.default_rng(seed)
+    cfgs = [dict(DEFAULTS, lock_windows=0x0803), dict(DEFAULTS, lock_windows=0x0803)]
+    params = [params_of(cfg) for cfg in cfgs]
+    lines = config_lines(cfgs)
+    lines.append("B 0")
+    lines.append("O")
+    masks = (0x021, 0x155, 0x021, 0x155, 0x001, 0x021, 0x155, 0x3FF)
+    first_slots = (0, 1)
+    cells = []
+    for carrier in range(NUM_CARRIERS):
+        num = lte.Numerology(CARRIER_BW[carrier])
+        base = int(rng.integers(1 << 20, 1 << 40))
+        for entry in range(ENTRIES):
+            cell = Cell(carrier, entry, int(rng.integers(0, 16)), num, params[carrier], rng,
+                        start=base + int(rng.integers(0, 64)))
+            cell.slot = first_slots[carrier]
+            cell.mask = masks[entry]
+            cell.plant = {"t0": rng.uniform(-0.5, 0.5), "t_rate": rng.uniform(-0.01, 0.01),
+                          "f0": cell.planted_freq + rng.uniform(-0.02, 0.02),
+                          "f_rate": rng.uniform(-1e-4, 1e-4)}
+            cells.append(cell)
+            lines.extend(cell.load_line())
+            lines.append(f"T {carrier} {entry} {cell.mask:x}")
+
+    def masked(cell):
+        slot = (cell.slot + cell.count) % lte.SLOTS_PER_FRAME
+        return not cell.mask >> (slot // 2) & 1
+
+    def planted_now(cell):
+        plant = cell.plant
+        return plant["t0"] + plant["t_rate"] * cell.count, plant["f0"] + plant["f_rate"] * cell.count
+
+    for _ in range(40):
+        idle = [cell for cell in cells if masked(cell)]
+        order = [cell for cell in cells if not masked(cell)]
+        rng.shuffle(order)
+        for cell in order:
+            timing, freq = planted_now(cell)
+            lines.extend(slot_step(cell, rng, timing, freq, sinr=int(rng.integers(1024, 4096))))
+        lines.append("W")
+        # The index moves three quarters into the slot of every cell of the carrier, which lies
+        # past each masked cell's point and well before the next slot's.
+        for carrier in range(NUM_CARRIERS):
+            stepped = [cell for cell in idle if cell.carrier == carrier]
+            if not stepped:
+                continue
+            lead = 45 * stepped[0].num.n_fft // 8
+            index = max((cell.effective + lead) % (1 << 48) for cell in stepped) + 1
+            lines.append(f"I {carrier} {index:x}")
+            for cell in stepped:
+                timing, freq = planted_now(cell)
+                lines.extend(slot_step(cell, rng, timing, freq, masked=True))
+        lines.append("W")
+    lines.append("K 0")
+    lines.append("Q")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    lines = build(args.case, args.seed)
+    lines = build_masked(args.seed) if args.case == "masked" else build(args.case, args.seed)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 

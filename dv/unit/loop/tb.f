@@ -5,6 +5,7 @@ rtl/est/hoh_track_pkg.sv
 rtl/est/hoh_track_lock.sv
 rtl/est/hoh_track_result.sv
 rtl/est/hoh_track_queue.sv
+rtl/est/hoh_track_coast.sv
 rtl/est/hoh_track_divide.sv
 rtl/est/hoh_track_loop.sv
 -f rtl/lib/chk.f

@@ -22,6 +22,9 @@ module tb_track_loop;
   logic [NUM_CARRIERS_MAX-1:0][31:0] cfg_lock_errors;
   logic [NUM_CARRIERS_MAX-1:0][15:0] cfg_lock_sinr;
   logic [NUM_CELLS-1:0][GEN_W-1:0] entry_gen;
+  logic [NUM_CARRIERS_MAX-1:0][INDEX_W-1:0] carrier_index;
+  logic [NUM_CELLS-1:0][9:0] cell_mask;
+  hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg;
   logic load_valid;
   logic load_ready;
   logic [CARRIER_W-1:0] load_carrier;
@@ -69,6 +72,8 @@ module tb_track_loop;
       .cfg_lock_errors_i   (cfg_lock_errors),
       .cfg_lock_sinr_i     (cfg_lock_sinr),
       .entry_gen_i         (entry_gen),
+      .carrier_index_i     (carrier_index),
+      .cell_cfg_i          (cell_cfg),
       .load_valid_i        (load_valid),
       .load_ready_o        (load_ready),
       .load_carrier_i      (load_carrier),
@@ -133,6 +138,16 @@ module tb_track_loop;
     bit initial_set;
   } command_t;
 
+  // every cell tracked, with the subframe mask of its vectors
+  always_comb begin
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      cell_cfg[index] = '0;
+      cell_cfg[index].state = CELL_TRACK;
+      cell_cfg[index].gen = entry_gen[index];
+      cell_cfg[index].dl_subframe_mask = cell_mask[index];
+    end
+  end
+
   report_t reports[$];
   command_t commands[$];
   int errors = 0;
@@ -141,6 +156,8 @@ module tb_track_loop;
   int commands_checked = 0;
   int lock_seen[4];
   int unsigned backpressure = 0;
+  // results and commands of different cells may come in any order, each cell's in its own
+  bit any_order = 1'b0;
   longint unsigned cycle = 0;
   bit chain_known[NUM_CELLS];
   longint unsigned chain_word[NUM_CELLS];
@@ -234,10 +251,23 @@ module tb_track_loop;
       report_t expected;
       longint unsigned dut_time;
       longint unsigned exp_time;
-      if (reports.size() == 0) begin
-        fail("unexpected loop result");
+      int position;
+      position = 0;
+      if (any_order) begin
+        position = -1;
+        foreach (reports[index]) begin
+          if (position < 0 && reports[index].carrier == int'(track_carrier) &&
+              reports[index].entry == int'(track_entry)) begin
+            position = index;
+          end
+        end
+      end
+      if (reports.size() == 0 || position < 0) begin
+        fail($sformatf("unexpected loop result for %0d/%0d slot %0d", track_carrier, track_entry,
+                       track_slot));
       end else begin
-        expected = reports.pop_front();
+        expected = reports[position];
+        reports.delete(position);
         dut_time = {track_frame_start, track_frame_frac};
         exp_time = {expected.frame_start[47:0], expected.frac[7:0]};
         if (track_carrier != expected.carrier || track_entry != expected.entry ||
@@ -337,11 +367,23 @@ module tb_track_loop;
     if (rst_n && cmd_valid && cmd_ready) begin
       command_t expected;
       int cell_index;
+      int position;
       cell_index = int'(cmd.carrier) * ENTRIES_PER_CARRIER_MAX + int'(cmd.entry);
-      if (commands.size() == 0) begin
+      position = 0;
+      if (any_order) begin
+        position = -1;
+        foreach (commands[index]) begin
+          if (position < 0 && commands[index].carrier == int'(cmd.carrier) &&
+              commands[index].entry == int'(cmd.entry)) begin
+            position = index;
+          end
+        end
+      end
+      if (commands.size() == 0 || position < 0) begin
         fail("unexpected loop command");
       end else begin
-        expected = commands.pop_front();
+        expected = commands[position];
+        commands.delete(position);
         if (cmd.carrier != expected.carrier || cmd.entry != expected.entry ||
             cmd.gen != expected.gen || !cmd.set_timing || !cmd.set_freq) begin
           fail($sformatf(
@@ -451,6 +493,31 @@ module tb_track_loop;
     commands.push_back(expected);
   endtask
 
+  task automatic read_expect();
+    report_t expected;
+    count = $fscanf(
+        fd,
+        " %d %d %d %d %h %h %h %h %d %d %d %h %h %d",
+        expected.carrier,
+        expected.entry,
+        expected.gen,
+        expected.slot,
+        expected.frame_start,
+        expected.frac,
+        expected.freq_offset,
+        expected.word,
+        expected.lock,
+        expected.timing_valid,
+        expected.freq_valid,
+        expected.timing_code,
+        expected.freq_code,
+        expected.earlier_set
+    );
+    if (count != 14) $fatal(1, "TEST FAILED: bad expectation line");
+    reports.push_back(expected);
+    read_command(1'b0);
+  endtask
+
   // inputs change at the falling edge, and ready is taken there for the next rising edge
   task automatic handshake(bit load);
     bit taken;
@@ -487,7 +554,6 @@ module tb_track_loop;
     int unsigned carrier, entry, gen, slot, invalid, dropped, timing_valid, freq_valid, param_set;
     longint unsigned timing_code, angle, span, sinr;
     string   tag;
-    report_t expected;
     count = $fscanf(
         fd,
         " %d %d %d %d %d %d %d %h %d %h %h %h %d",
@@ -527,27 +593,7 @@ module tb_track_loop;
     meas_valid <= 1'b0;
     count = $fscanf(fd, " %s", tag);
     if (tag == "E") begin
-      count = $fscanf(
-          fd,
-          " %d %d %d %d %h %h %h %h %d %d %d %h %h %d",
-          expected.carrier,
-          expected.entry,
-          expected.gen,
-          expected.slot,
-          expected.frame_start,
-          expected.frac,
-          expected.freq_offset,
-          expected.word,
-          expected.lock,
-          expected.timing_valid,
-          expected.freq_valid,
-          expected.timing_code,
-          expected.freq_code,
-          expected.earlier_set
-      );
-      if (count != 14) $fatal(1, "TEST FAILED: bad expectation line");
-      reports.push_back(expected);
-      read_command(1'b0);
+      read_expect();
     end else begin
       op = tag;
       dispatch();
@@ -592,6 +638,21 @@ module tb_track_loop;
         cfg_lock_sinr[carrier] = 16'(sinr);
       end
       "B": count = $fscanf(fd, " %d", backpressure);
+      "O": any_order = 1'b1;
+      "E": read_expect();
+      "T": begin
+        longint unsigned mask;
+        count = $fscanf(fd, " %d %d %h", carrier, entry, mask);
+        if (count != 3) $fatal(1, "TEST FAILED: bad mask line");
+        cell_mask[carrier*ENTRIES_PER_CARRIER_MAX+entry] = 10'(mask);
+      end
+      "I": begin
+        longint unsigned index;
+        count = $fscanf(fd, " %d %h", carrier, index);
+        if (count != 2) $fatal(1, "TEST FAILED: bad index line");
+        @(negedge clk);
+        carrier_index[carrier] <= INDEX_W'(index);
+      end
       "L": do_load();
       "M": do_meas();
       "W": drain();
@@ -632,6 +693,8 @@ module tb_track_loop;
     rst_n = 1'b0;
     soft_reset = '0;
     entry_gen = '0;
+    carrier_index = '0;
+    cell_mask = '{default: 10'h3FF};
     load_valid = 1'b0;
     meas_valid = 1'b0;
     meas = '0;
@@ -661,6 +724,7 @@ module tb_track_loop;
     drain();
     if (reports.size() != 0 || commands.size() != 0) fail("expected outputs never came");
     if (reports_checked == 0 || commands_checked == 0) fail("nothing was checked");
+    if (any_order && lock_seen[LOCK_HOLDOVER] == 0) fail("no masked slot of a locked cell");
     // refusals must fill the fifo, or the bound above was never tested
     if (backpressure != 0 && commands_held_peak != COMMANDS_HELD_MAX) begin
       fail($sformatf("at most %0d commands held under refusals", commands_held_peak));

@@ -1,4 +1,4 @@
-LOOP_CASES := step ramp lock holdover hold reset wrap late
+LOOP_CASES := step ramp lock holdover hold reset wrap late masked
 TESTS += $(addprefix loop_,$(LOOP_CASES))
 LINT_TOPS += hoh_track_loop
 

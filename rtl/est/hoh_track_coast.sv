@@ -154,14 +154,15 @@ module hoh_track_coast
         // an update arms its cell for the slot after it, three quarters into that slot
         if (step_done_i && step_cell_i == CELL_IDX_W'(index)) begin
           armed_q[index] <= 1'b1;
-          gen_q[index] <= step_gen_i;
-          slot_q[index] <= (step_slot_i == LAST_SLOT) ? '0 : step_slot_i + 1'b1;
-          due_q[index] <= step_effective_i + coast_lead(cfg_bw_i[step_carrier_i]);
+          gen_q[index]   <= step_gen_i;
+          slot_q[index]  <= (step_slot_i == LAST_SLOT) ? '0 : step_slot_i + 1'b1;
+          due_q[index]   <= step_effective_i + coast_lead(cfg_bw_i[step_carrier_i]);
         end
 
         // a loaded cell is stepped first by a measurement
-        if ((load_i && load_cell_i == CELL_IDX_W'(index)) ||
-            soft_reset_i[carrier_of(CELL_IDX_W'(index))]) begin
+        if ((load_i && load_cell_i == CELL_IDX_W'(index)) || soft_reset_i[carrier_of(
+                CELL_IDX_W'(index)
+            )]) begin
           armed_q[index]   <= 1'b0;
           pending_q[index] <= 1'b0;
         end
@@ -173,9 +174,9 @@ module hoh_track_coast
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid_q <= 1'b0;
-      offer_cell_q <= '0;
-      offer_gen_q <= '0;
-      offer_slot_q <= '0;
+      offer_cell_q  <= '0;
+      offer_gen_q   <= '0;
+      offer_slot_q  <= '0;
     end else begin
       if (coast_take_i) offer_valid_q <= 1'b0;
       if (offer_load) begin
@@ -185,9 +186,9 @@ module hoh_track_coast
           if (offer_pick[index]) chosen = CELL_IDX_W'(index);
         end
         offer_valid_q <= 1'b1;
-        offer_cell_q <= chosen;
-        offer_gen_q <= gen_q[chosen];
-        offer_slot_q <= slot_q[chosen];
+        offer_cell_q  <= chosen;
+        offer_gen_q   <= gen_q[chosen];
+        offer_slot_q  <= slot_q[chosen];
       end
       if (offer_valid_q && !coast_take_i && touched[offer_cell_q]) offer_valid_q <= 1'b0;
     end

@@ -5,58 +5,58 @@ module hoh_track_loop
     parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
     parameter int unsigned NUM_ENTRIES  = ENTRIES_PER_CARRIER_MAX
 ) (
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic          [            NUM_CARRIERS-1:0]            soft_reset_i,
-    input  hoh_bw_e       [            NUM_CARRIERS-1:0]            cfg_bw_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_dll_acq_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_dll_trk_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_fll_acq_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_fll_trk_i,
-    input  logic          [            NUM_CARRIERS-1:0][     15:0] cfg_lock_windows_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_lock_errors_i,
-    input  logic          [            NUM_CARRIERS-1:0][     15:0] cfg_lock_sinr_i,
-    input  logic          [NUM_CARRIERS*NUM_ENTRIES-1:0][GEN_W-1:0] entry_gen_i,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic          [            NUM_CARRIERS-1:0]              soft_reset_i,
+    input  hoh_bw_e       [            NUM_CARRIERS-1:0]              cfg_bw_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_dll_acq_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_dll_trk_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_fll_acq_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_fll_trk_i,
+    input  logic          [            NUM_CARRIERS-1:0][       15:0] cfg_lock_windows_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_lock_errors_i,
+    input  logic          [            NUM_CARRIERS-1:0][       15:0] cfg_lock_sinr_i,
+    input  logic          [NUM_CARRIERS*NUM_ENTRIES-1:0][  GEN_W-1:0] entry_gen_i,
     // carrier index and cell table, for the slots without forward jobs
     input  logic          [            NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_i,
-    input  hoh_cell_cfg_t [NUM_CARRIERS*NUM_ENTRIES-1:0]            cell_cfg_i,
+    input  hoh_cell_cfg_t [NUM_CARRIERS*NUM_ENTRIES-1:0]              cell_cfg_i,
     // initial load from the cell control
-    input  logic                                                    load_valid_i,
-    output logic                                                    load_ready_o,
-    input  logic          [               CARRIER_W-1:0]            load_carrier_i,
-    input  logic          [                 ENTRY_W-1:0]            load_entry_i,
-    input  logic          [                   GEN_W-1:0]            load_gen_i,
-    input  logic          [                 INDEX_W-1:0]            load_frame_start_i,
-    input  logic          [                  FRAC_W-1:0]            load_frame_frac_i,
-    input  logic signed   [                  FREQ_W-1:0]            load_freq_i,
-    input  logic signed   [                   IFO_W-1:0]            load_ifo_i,
-    input  logic          [                 PHASE_W-1:0]            load_freq_word_i,
-    input  hoh_lock_e                                               load_lock_i,
+    input  logic                                                      load_valid_i,
+    output logic                                                      load_ready_o,
+    input  logic          [               CARRIER_W-1:0]              load_carrier_i,
+    input  logic          [                 ENTRY_W-1:0]              load_entry_i,
+    input  logic          [                   GEN_W-1:0]              load_gen_i,
+    input  logic          [                 INDEX_W-1:0]              load_frame_start_i,
+    input  logic          [                  FRAC_W-1:0]              load_frame_frac_i,
+    input  logic signed   [                  FREQ_W-1:0]              load_freq_i,
+    input  logic signed   [                   IFO_W-1:0]              load_ifo_i,
+    input  logic          [                 PHASE_W-1:0]              load_freq_word_i,
+    input  hoh_lock_e                                                 load_lock_i,
     // measurements from the channel estimator
-    input  logic                                                    meas_valid_i,
-    output logic                                                    meas_ready_o,
-    input  hoh_meas_t                                               meas_i,
+    input  logic                                                      meas_valid_i,
+    output logic                                                      meas_ready_o,
+    input  hoh_meas_t                                                 meas_i,
     // commands to the scheduler
-    output logic                                                    loop_cmd_valid_o,
-    input  logic                                                    loop_cmd_ready_i,
-    output hoh_loop_cmd_t                                           loop_cmd_o,
+    output logic                                                      loop_cmd_valid_o,
+    input  logic                                                      loop_cmd_ready_i,
+    output hoh_loop_cmd_t                                             loop_cmd_o,
     // per-cell results for the record
-    output logic                                                    track_valid_o,
-    output logic          [               CARRIER_W-1:0]            track_carrier_o,
-    output logic          [                 ENTRY_W-1:0]            track_entry_o,
-    output logic          [                   GEN_W-1:0]            track_gen_o,
-    output logic          [                  SLOT_W-1:0]            track_slot_o,
-    output logic          [                 INDEX_W-1:0]            track_frame_start_o,
-    output logic          [                  FRAC_W-1:0]            track_frame_frac_o,
-    output logic signed   [                  FREQ_W-1:0]            track_freq_offset_o,
-    output logic          [                 PHASE_W-1:0]            track_freq_word_o,
-    output hoh_lock_e                                               track_lock_o,
-    output logic                                                    track_timing_valid_o,
-    output logic                                                    track_freq_valid_o,
-    output logic signed   [                 ERROR_W-1:0]            track_timing_error_o,
-    output logic signed   [                 ERROR_W-1:0]            track_freq_error_o,
-    output logic                                                    track_earlier_set_o,
-    output logic          [                        15:0]            track_stale_count_o
+    output logic                                                      track_valid_o,
+    output logic          [               CARRIER_W-1:0]              track_carrier_o,
+    output logic          [                 ENTRY_W-1:0]              track_entry_o,
+    output logic          [                   GEN_W-1:0]              track_gen_o,
+    output logic          [                  SLOT_W-1:0]              track_slot_o,
+    output logic          [                 INDEX_W-1:0]              track_frame_start_o,
+    output logic          [                  FRAC_W-1:0]              track_frame_frac_o,
+    output logic signed   [                  FREQ_W-1:0]              track_freq_offset_o,
+    output logic          [                 PHASE_W-1:0]              track_freq_word_o,
+    output hoh_lock_e                                                 track_lock_o,
+    output logic                                                      track_timing_valid_o,
+    output logic                                                      track_freq_valid_o,
+    output logic signed   [                 ERROR_W-1:0]              track_timing_error_o,
+    output logic signed   [                 ERROR_W-1:0]              track_freq_error_o,
+    output logic                                                      track_earlier_set_o,
+    output logic          [                        15:0]              track_stale_count_o
 );
 
   localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES;
@@ -106,7 +106,8 @@ module hoh_track_loop
   endfunction
 
   function automatic logic signed [ERROR_W-1:0] saturate_error(logic signed [ERROR_W:0] value);
-    if (value[ERROR_W] != value[ERROR_W-1]) return {value[ERROR_W], {(ERROR_W - 1) {!value[ERROR_W]}}};
+    if (value[ERROR_W] != value[ERROR_W-1])
+      return {value[ERROR_W], {(ERROR_W - 1) {!value[ERROR_W]}}};
     return value[ERROR_W-1:0];
   endfunction
 
@@ -334,7 +335,7 @@ module hoh_track_loop
   // Rate and step sums are formed apart from the sequencer, each from fixed operands, so that
   // the step decode selects only their results. A rate sum is taken a step after its product.
   assign timing_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.timing_rate);
-  assign freq_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
+  assign freq_delta   = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
 
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -378,7 +379,7 @@ module hoh_track_loop
       stale_count_q <= '0;
     end else begin
       timing_rate_sum_q <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.timing_rate);
-      freq_rate_sum_q <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.freq_rate);
+      freq_rate_sum_q   <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.freq_rate);
 
       if (step_q != ST_IDLE && (soft_reset_i[carrier_q] || entry_gen_i[cell_q] != meas_q.gen)) begin
         abort_q <= 1'b1;
@@ -424,8 +425,8 @@ module hoh_track_loop
         ST_T_CORRECT: begin
           earlier_q <= 1'b1;
           if (behind_q == PARAM_SET_W'(1)) begin
-            meas_q.timing_error <= saturate_error(
-                (ERROR_W + 1)'(meas_q.timing_error) - (ERROR_W + 1)'(st_q.timing_step));
+            meas_q.timing_error <= saturate_error((ERROR_W + 1)'(meas_q.timing_error) -
+                                                  (ERROR_W + 1)'(st_q.timing_step));
           end else begin
             measured_q <= 1'b0;
             discard_q  <= 1'b1;
@@ -493,7 +494,8 @@ module hoh_track_loop
         end
         ST_F_CORRECT: begin
           freq_error_q <= saturate_error(
-              (ERROR_W + 1)'(freq_error_q) - (ERROR_W + 1)'(st_q.freq_step));
+              (ERROR_W + 1)'(freq_error_q) - (ERROR_W + 1)'(st_q.freq_step)
+          );
           step_q <= ST_F_GAIN;
         end
         ST_F_GAIN: begin

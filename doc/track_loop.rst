@@ -397,6 +397,10 @@ divide, at most 103 cycles (``test-loop_late``). Each divide takes 42
 cycles. At 16 cells per slot the sequencer is busy for at most 1,632 of the
 168,960 cycles of a slot.
 
+Synthesized alone at the slow corner and 2,959 ps (``make synth-unit
+UNIT=hoh_track_loop SYNTH_EFFORT=medium``), the loop has 1,290.6 ps of slack,
+and the masked-slot walk (``u_coast``, 3,073 cells) 1,346.0 ps.
+
 Verification
 ------------
 

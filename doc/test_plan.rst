@@ -1197,10 +1197,12 @@ and give its measured results.
        only from consecutive valid reference symbols
    * - Tracking loops
      - ``loop_step``, ``loop_ramp``, ``loop_lock``, ``loop_holdover``,
-       ``loop_hold``, ``loop_reset``, ``loop_wrap``, ``loop_late``
+       ``loop_hold``, ``loop_reset``, ``loop_wrap``, ``loop_late``,
+       ``loop_masked``
      - Loop steps and ramps against the model, lock and loss, slots without
        a measurement, refused commands, stale measurements and soft reset,
-       slots measured one or two sets behind the latest
+       slots measured one or two sets behind the latest, masked TDD slots
+       stepped without a measurement
    * - Equalizer
      - ``eq_mmse``, ``eq_mrc``, ``eq_extended``, ``eq_held``,
        ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``,

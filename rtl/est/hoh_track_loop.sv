@@ -5,55 +5,58 @@ module hoh_track_loop
     parameter int unsigned NUM_CARRIERS = NUM_CARRIERS_MAX,
     parameter int unsigned NUM_ENTRIES  = ENTRIES_PER_CARRIER_MAX
 ) (
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic          [            NUM_CARRIERS-1:0]            soft_reset_i,
-    input  hoh_bw_e       [            NUM_CARRIERS-1:0]            cfg_bw_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_dll_acq_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_dll_trk_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_fll_acq_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_fll_trk_i,
-    input  logic          [            NUM_CARRIERS-1:0][     15:0] cfg_lock_windows_i,
-    input  logic          [            NUM_CARRIERS-1:0][     31:0] cfg_lock_errors_i,
-    input  logic          [            NUM_CARRIERS-1:0][     15:0] cfg_lock_sinr_i,
-    input  logic          [NUM_CARRIERS*NUM_ENTRIES-1:0][GEN_W-1:0] entry_gen_i,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic          [            NUM_CARRIERS-1:0]              soft_reset_i,
+    input  hoh_bw_e       [            NUM_CARRIERS-1:0]              cfg_bw_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_dll_acq_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_dll_trk_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_fll_acq_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_fll_trk_i,
+    input  logic          [            NUM_CARRIERS-1:0][       15:0] cfg_lock_windows_i,
+    input  logic          [            NUM_CARRIERS-1:0][       31:0] cfg_lock_errors_i,
+    input  logic          [            NUM_CARRIERS-1:0][       15:0] cfg_lock_sinr_i,
+    input  logic          [NUM_CARRIERS*NUM_ENTRIES-1:0][  GEN_W-1:0] entry_gen_i,
+    // carrier index and cell table, for the slots without forward jobs
+    input  logic          [            NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_i,
+    input  hoh_cell_cfg_t [NUM_CARRIERS*NUM_ENTRIES-1:0]              cell_cfg_i,
     // initial load from the cell control
-    input  logic                                                    load_valid_i,
-    output logic                                                    load_ready_o,
-    input  logic          [               CARRIER_W-1:0]            load_carrier_i,
-    input  logic          [                 ENTRY_W-1:0]            load_entry_i,
-    input  logic          [                   GEN_W-1:0]            load_gen_i,
-    input  logic          [                 INDEX_W-1:0]            load_frame_start_i,
-    input  logic          [                  FRAC_W-1:0]            load_frame_frac_i,
-    input  logic signed   [                  FREQ_W-1:0]            load_freq_i,
-    input  logic signed   [                   IFO_W-1:0]            load_ifo_i,
-    input  logic          [                 PHASE_W-1:0]            load_freq_word_i,
-    input  hoh_lock_e                                               load_lock_i,
+    input  logic                                                      load_valid_i,
+    output logic                                                      load_ready_o,
+    input  logic          [               CARRIER_W-1:0]              load_carrier_i,
+    input  logic          [                 ENTRY_W-1:0]              load_entry_i,
+    input  logic          [                   GEN_W-1:0]              load_gen_i,
+    input  logic          [                 INDEX_W-1:0]              load_frame_start_i,
+    input  logic          [                  FRAC_W-1:0]              load_frame_frac_i,
+    input  logic signed   [                  FREQ_W-1:0]              load_freq_i,
+    input  logic signed   [                   IFO_W-1:0]              load_ifo_i,
+    input  logic          [                 PHASE_W-1:0]              load_freq_word_i,
+    input  hoh_lock_e                                                 load_lock_i,
     // measurements from the channel estimator
-    input  logic                                                    meas_valid_i,
-    output logic                                                    meas_ready_o,
-    input  hoh_meas_t                                               meas_i,
+    input  logic                                                      meas_valid_i,
+    output logic                                                      meas_ready_o,
+    input  hoh_meas_t                                                 meas_i,
     // commands to the scheduler
-    output logic                                                    loop_cmd_valid_o,
-    input  logic                                                    loop_cmd_ready_i,
-    output hoh_loop_cmd_t                                           loop_cmd_o,
+    output logic                                                      loop_cmd_valid_o,
+    input  logic                                                      loop_cmd_ready_i,
+    output hoh_loop_cmd_t                                             loop_cmd_o,
     // per-cell results for the record
-    output logic                                                    track_valid_o,
-    output logic          [               CARRIER_W-1:0]            track_carrier_o,
-    output logic          [                 ENTRY_W-1:0]            track_entry_o,
-    output logic          [                   GEN_W-1:0]            track_gen_o,
-    output logic          [                  SLOT_W-1:0]            track_slot_o,
-    output logic          [                 INDEX_W-1:0]            track_frame_start_o,
-    output logic          [                  FRAC_W-1:0]            track_frame_frac_o,
-    output logic signed   [                  FREQ_W-1:0]            track_freq_offset_o,
-    output logic          [                 PHASE_W-1:0]            track_freq_word_o,
-    output hoh_lock_e                                               track_lock_o,
-    output logic                                                    track_timing_valid_o,
-    output logic                                                    track_freq_valid_o,
-    output logic signed   [                 ERROR_W-1:0]            track_timing_error_o,
-    output logic signed   [                 ERROR_W-1:0]            track_freq_error_o,
-    output logic                                                    track_earlier_set_o,
-    output logic          [                        15:0]            track_stale_count_o
+    output logic                                                      track_valid_o,
+    output logic          [               CARRIER_W-1:0]              track_carrier_o,
+    output logic          [                 ENTRY_W-1:0]              track_entry_o,
+    output logic          [                   GEN_W-1:0]              track_gen_o,
+    output logic          [                  SLOT_W-1:0]              track_slot_o,
+    output logic          [                 INDEX_W-1:0]              track_frame_start_o,
+    output logic          [                  FRAC_W-1:0]              track_frame_frac_o,
+    output logic signed   [                  FREQ_W-1:0]              track_freq_offset_o,
+    output logic          [                 PHASE_W-1:0]              track_freq_word_o,
+    output hoh_lock_e                                                 track_lock_o,
+    output logic                                                      track_timing_valid_o,
+    output logic                                                      track_freq_valid_o,
+    output logic signed   [                 ERROR_W-1:0]              track_timing_error_o,
+    output logic signed   [                 ERROR_W-1:0]              track_freq_error_o,
+    output logic                                                      track_earlier_set_o,
+    output logic          [                        15:0]              track_stale_count_o
 );
 
   localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES;
@@ -103,7 +106,8 @@ module hoh_track_loop
   endfunction
 
   function automatic logic signed [ERROR_W-1:0] saturate_error(logic signed [ERROR_W:0] value);
-    if (value[ERROR_W] != value[ERROR_W-1]) return {value[ERROR_W], {(ERROR_W - 1) {!value[ERROR_W]}}};
+    if (value[ERROR_W] != value[ERROR_W-1])
+      return {value[ERROR_W], {(ERROR_W - 1) {!value[ERROR_W]}}};
     return value[ERROR_W-1:0];
   endfunction
 
@@ -137,6 +141,10 @@ module hoh_track_loop
   step_e step_q;
   logic abort_q;
   logic [CELL_IDX_W-1:0] cell_q;
+  logic coast_valid;
+  logic coast_take;
+  hoh_meas_t coast;
+  logic head_coast;
 
   hoh_track_queue #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -160,6 +168,9 @@ module hoh_track_loop
       .meas_valid_i      (meas_valid_i),
       .meas_ready_o      (meas_ready_o),
       .meas_i            (meas_i),
+      .coast_valid_i     (coast_valid),
+      .coast_take_o      (coast_take),
+      .coast_i           (coast),
       .loop_cmd_valid_o  (loop_cmd_valid_o),
       .loop_cmd_ready_i  (loop_cmd_ready_i),
       .loop_cmd_o        (loop_cmd_o),
@@ -172,6 +183,7 @@ module hoh_track_loop
       .head_valid_o      (meas_out_valid),
       .head_take_o       (idle_take),
       .head_o            (meas_head),
+      .head_coast_o      (head_coast),
       .head_cell_o       (head_cell),
       .head_stale_o      (head_stale),
       .state_read_o      (state_rd_en),
@@ -188,6 +200,7 @@ module hoh_track_loop
   hoh_track_state_t st_q;
   logic [CARRIER_W-1:0] carrier_q;
   logic measured_q;
+  logic masked_q;
   logic freq_use_q;
   logic earlier_q;
   logic discard_q;
@@ -246,6 +259,7 @@ module hoh_track_loop
   hoh_track_lock u_lock (
       .state_i         (st_q),
       .measured_i      (measured_q),
+      .masked_i        (masked_q),
       .freq_use_i      (freq_use_q),
       .timing_error_i  (meas_q.timing_error),
       .freq_error_i    (freq_error_q),
@@ -321,7 +335,7 @@ module hoh_track_loop
   // Rate and step sums are formed apart from the sequencer, each from fixed operands, so that
   // the step decode selects only their results. A rate sum is taken a step after its product.
   assign timing_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.timing_rate);
-  assign freq_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
+  assign freq_delta   = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
 
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,6 +346,7 @@ module hoh_track_loop
       cell_q <= '0;
       carrier_q <= '0;
       measured_q <= 1'b0;
+      masked_q <= 1'b0;
       freq_use_q <= 1'b0;
       earlier_q <= 1'b0;
       discard_q <= 1'b0;
@@ -364,7 +379,7 @@ module hoh_track_loop
       stale_count_q <= '0;
     end else begin
       timing_rate_sum_q <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.timing_rate);
-      freq_rate_sum_q <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.freq_rate);
+      freq_rate_sum_q   <= (RATE_W + 1)'(RATE_W'(mul_p_q)) + (RATE_W + 1)'(st_q.freq_rate);
 
       if (step_q != ST_IDLE && (soft_reset_i[carrier_q] || entry_gen_i[cell_q] != meas_q.gen)) begin
         abort_q <= 1'b1;
@@ -382,6 +397,7 @@ module hoh_track_loop
               cell_q <= head_cell;
               carrier_q <= meas_head.carrier;
               measured_q <= meas_head.timing_valid && !meas_head.invalid && !meas_head.dropped;
+              masked_q <= head_coast;
               freq_use_q <= meas_head.timing_valid && meas_head.freq_valid && !meas_head.invalid &&
                   !meas_head.dropped;
               earlier_q <= 1'b0;
@@ -409,8 +425,8 @@ module hoh_track_loop
         ST_T_CORRECT: begin
           earlier_q <= 1'b1;
           if (behind_q == PARAM_SET_W'(1)) begin
-            meas_q.timing_error <= saturate_error(
-                (ERROR_W + 1)'(meas_q.timing_error) - (ERROR_W + 1)'(st_q.timing_step));
+            meas_q.timing_error <= saturate_error((ERROR_W + 1)'(meas_q.timing_error) -
+                                                  (ERROR_W + 1)'(st_q.timing_step));
           end else begin
             measured_q <= 1'b0;
             discard_q  <= 1'b1;
@@ -478,7 +494,8 @@ module hoh_track_loop
         end
         ST_F_CORRECT: begin
           freq_error_q <= saturate_error(
-              (ERROR_W + 1)'(freq_error_q) - (ERROR_W + 1)'(st_q.freq_step));
+              (ERROR_W + 1)'(freq_error_q) - (ERROR_W + 1)'(st_q.freq_step)
+          );
           step_q <= ST_F_GAIN;
         end
         ST_F_GAIN: begin
@@ -606,12 +623,44 @@ module hoh_track_loop
     end
   end
 
+  // slots without forward jobs
+  logic load_take;
+  logic [CELL_IDX_W-1:0] load_cell;
+  logic step_done;
+
+  assign load_take = load_valid_i && load_ready_o;
+  assign load_cell = CELL_IDX_W'(32'(load_carrier_i) * NUM_ENTRIES + 32'(load_entry_i));
+  assign step_done = step_q == ST_PUSH && !abort_q && cmd_push_ready;
+
+  hoh_track_coast #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ENTRIES (NUM_ENTRIES)
+  ) u_coast (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_reset_i    (soft_reset_i),
+      .cfg_bw_i        (cfg_bw_i),
+      .carrier_index_i (carrier_index_i),
+      .cell_cfg_i      (cell_cfg_i),
+      .load_i          (load_take),
+      .load_cell_i     (load_cell),
+      .step_done_i     (step_done),
+      .step_cell_i     (cell_q),
+      .step_carrier_i  (carrier_q),
+      .step_gen_i      (meas_q.gen),
+      .step_slot_i     (meas_q.slot),
+      .step_effective_i(effective_q[DUE_W-1:0]),
+      .coast_valid_o   (coast_valid),
+      .coast_take_i    (coast_take),
+      .coast_o         (coast)
+  );
+
   // record results
   hoh_track_result u_result (
       .clk                 (clk),
       .rst_n               (rst_n),
       .push_i              (step_q == ST_PUSH),
-      .accept_i            (step_q == ST_PUSH && !abort_q && cmd_push_ready),
+      .accept_i            (step_done),
       .carrier_i           (cmd_push_data.carrier),
       .entry_i             (cmd_push_data.entry),
       .gen_i               (meas_q.gen),

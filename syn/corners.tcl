@@ -1,13 +1,28 @@
-# worst setup and hold slack at every corner, and the signal nets left without a route
+# worst setup, hold, recovery and removal slack at every corner, and the signal nets left
+# without a route
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+proc worst_slack {args} {
+  set worst none
+  foreach path [find_timing_paths {*}$args -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+# The reset checks are read from the paths that end at the asynchronous pins, so a unit whose
+# checks are still cut, or that has no such pin, reports none.
+set async_pins [all_registers -async_pins]
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
+  puts $report "$corner setup [worst_slack -path_delay max -corner $corner]"
+  puts $report "$corner hold [worst_slack -path_delay min -corner $corner]"
+  foreach {check delay} {recovery max removal min} {
     set worst none
-    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
-      set slack [get_property $path slack]
-      if {$worst eq "none" || $slack < $worst} {
-        set worst $slack
-      }
+    if {[llength $async_pins] > 0} {
+      set worst [worst_slack -to $async_pins -path_delay $delay -corner $corner]
     }
     puts $report "$corner $check $worst"
   }

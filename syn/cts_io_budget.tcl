@@ -28,11 +28,16 @@ lassign $io_reference io_pin io_arrival
 puts "port delays counted from [get_full_name $io_pin] at [format %.1f $io_arrival] ps, mean\
   [format %.1f $io_mean] ps at [llength $arrivals] registers"
 
+# The reset net has been buffered since placement, so recovery and removal are timed from here
+# on.
+set reset_timed 1
+unset_path_exceptions -to [all_registers -async_pins]
+
 source [file join [file dirname [info script]] hoh_ofdmrx.sdc]
-set_input_delay -clock clk -reference_pin $io_pin -max $io_delay_max $timed_inputs
-set_input_delay -clock clk -reference_pin $io_pin -min $io_delay_min $timed_inputs
-set_output_delay -clock clk -reference_pin $io_pin -max $io_delay_max [all_outputs]
-set_output_delay -clock clk -reference_pin $io_pin -min $io_delay_min [all_outputs]
+set_input_delay -clock clk -reference_pin $io_pin -max $input_delay_max $timed_inputs
+set_input_delay -clock clk -reference_pin $io_pin -min $input_delay_min $timed_inputs
+set_output_delay -clock clk -reference_pin $io_pin -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -reference_pin $io_pin -min $output_delay_min [all_outputs]
 set_propagated_clock [all_clocks]
 estimate_parasitics -placement
 

@@ -7,9 +7,11 @@ PNR_SYNTH ?= yes
 # medium effort, as for the synthesis figures of every unit alone
 PNR_SYNTH_EFFORT ?= medium
 PNR_EXE ?= $(shell command -v laypnr)
-# every unit of both builds, largest first
-PNR_UNITS ?= hoh_chan_est hoh_sss_detect hoh_pss_search hoh_fft hoh_cp_corr hoh_window_sched \
-  hoh_cell_ctrl hoh_equalizer
+# every unit of synthesis and the interrupt block, largest first by cells in synthesis
+PNR_UNITS ?= hoh_sss_detect hoh_chan_est hoh_equalizer hoh_fft hoh_cell_ctrl hoh_pss_search \
+  hoh_cp_corr hoh_window_sched hoh_pss_gen hoh_post_fft hoh_window_reader hoh_search_decim \
+  hoh_regs hoh_track_loop hoh_report_dma hoh_capture_ram hoh_timebase hoh_ingress \
+  hoh_fft_in_mux hoh_irq hoh_reset_sync hoh_sync_2ff
 PNR_HOME = $(abspath $(BUILD)/pnr/$(UNIT))
 PNR_RESULTS = $(PNR_HOME)/results/asap7/$(UNIT)/base
 PNR_NETLIST = $(abspath $(BUILD)/synth/$(UNIT)/$(UNIT).v)

@@ -5,7 +5,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CORNER_LINE = re.compile(r"^(WC|BC) (setup|hold) (-?\d+(?:\.\d+)?(?:e-?\d+)?)$")
+CHECKS = ("setup", "hold", "recovery", "removal")
+CORNER_LINE = re.compile(r"^(WC|BC) (setup|hold|recovery|removal) (-?\d+(?:\.\d+)?(?:e-?\d+)?|none)$")
 UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
 VERDICT_LINE = re.compile(r"Verdict: ([A-Z-]+) \(exit (\d)\)")
 
@@ -32,15 +33,20 @@ def read_corners(path):
     for line in path.read_text().splitlines():
         corner = CORNER_LINE.match(line)
         routes = UNROUTED_LINE.match(line)
-        if corner:
+        if corner and corner[3] == "none":
+            raise ReportError(f"{path}: no {corner[2]} path at {corner[1]}")
+        elif corner:
             slack[corner[1], corner[2]] = float(corner[3])
         elif routes:
             unrouted = int(routes[1])
         else:
             raise ReportError(f"{path}: cannot read '{line}'")
-    wanted = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
-    if unrouted is None or any(key not in slack for key in wanted):
-        raise ReportError(f"{path} lacks a corner or the unrouted count")
+    wanted = [(corner, check) for corner in CORNERS for check in CHECKS]
+    missing = [" ".join(key) for key in wanted if key not in slack]
+    if missing:
+        raise ReportError(f"{path} lacks {', '.join(missing)}")
+    if unrouted is None:
+        raise ReportError(f"{path} lacks the unrouted count")
     return [slack[key] for key in wanted], unrouted
 
 
@@ -90,6 +96,7 @@ def partial_row(unit, commit, logs, base, error):
     if (logs / "5_2_route.json").is_file():
         (drc,) = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
     slack = [f"{setup:.1f}*", f"{hold:.1f}*"] if stage else ["-", "-"]
+    slack += ["-"] * (2 * len(CHECKS) - 2)
     equivalence = "-"
     if (base / "eq" / "eq.log").is_file():
         try:
@@ -98,7 +105,7 @@ def partial_row(unit, commit, logs, base, error):
             equivalence = "no verdict"
     return [unit, commit, reached[-1], cells if cells is not None else "-",
             f"{area:.1f}" if area is not None else "-", macros if macros is not None else "-",
-            *slack, "-", "-", "-", drc, equivalence, "fail"]
+            *slack, "-", drc, equivalence, "fail"]
 
 
 def unit_row(root, unit):
@@ -131,8 +138,9 @@ def unit_row(root, unit):
 
 def main():
     root = Path(sys.argv[1])
-    header = ["unit", "RTL", "stage", "cells", "area (um2)", "macros", "WC setup", "WC hold",
-              "BC setup", "BC hold", "unrouted", "DRC", "equivalence", "result"]
+    header = ["unit", "RTL", "stage", "cells", "area (um2)", "macros",
+              *[f"{corner} {check}" for corner in CORNERS for check in CHECKS],
+              "unrouted", "DRC", "equivalence", "result"]
     rows = []
     failed = []
     for unit in sys.argv[2:]:

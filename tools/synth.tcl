@@ -161,8 +161,16 @@ if {$check_period ne "-"} {
   puts "\nendpoints under [expr {$check_period - $synth_period}] ps of slack at $check_period ps"
   report_checks -path_count 4000 -slack_max [expr {$check_period - $synth_period}] -format end
   # Outputs that another unit reads should leave a register, or a small multiplexer of
-  # registers. An output that arrives 300 ps or more after the clock edge is listed.
-  set output_budget [expr {0.75 * $check_period - 300}]
+  # registers. An output that arrives 300 ps or more after the clock edge is listed. The
+  # constraints are read in an interpreter of their own, so their output share is taken from
+  # the file.
+  set handle [open $sdc_file r]
+  set constraints [read $handle]
+  close $handle
+  if {![regexp -line {^set output_share ([0-9.]+)$} $constraints -> output_share]} {
+    error "$sdc_file sets no output_share"
+  }
+  set output_budget [expr {$output_share * $check_period - 300}]
   puts "\noutputs with logic behind their register"
   report_checks -to [all_outputs] -path_count 1000 -slack_max $output_budget -format end
   puts [format "unit line: %-20s %10.1f %10.1f %10d %12.1f" $top $worst $check_worst $cell_count \

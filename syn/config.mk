@@ -28,6 +28,13 @@ export CORE_UTILIZATION ?= 40
 ifneq ($(filter $(UNIT),hoh_chan_est hoh_equalizer hoh_fft),)
 export CORE_UTILIZATION = 30
 endif
+# The synchronizers have five cells, whose core at any utilization is narrower than one pitch
+# of the power straps, so they get a fixed core of 10 um.
+ifneq ($(filter $(UNIT),hoh_sync_2ff hoh_reset_sync),)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 14 14
+export CORE_AREA = 2 2 12 12
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60

@@ -215,6 +215,29 @@ def level_bias(bandwidth, snr_db):
             for field in planted_db}
 
 
+def single_path_spread(bandwidth, snr_db):
+    """delay_spread of 20 records each at three fractional delays of one clean path, samples"""
+    spreads = []
+    for fraction in (0.0, 0.25, 0.5):
+        scenario = {"seed": 3, "carriers": [{"bandwidth": bandwidth, "frames": 2, "snr_db": snr_db, "cells": [
+            {"cell_id": 12, "timing": 500 + fraction}]}]}
+        streams, truth, _ = waveform.generate(scenario)
+        planted = truth["carriers"][0]["cells"][0]
+        num = lte.Numerology(bandwidth)
+        cell = track.CellState(num, 12, planted["timing"], 0.0, planted["pilot_codes"])
+        results = track.track(cell, captures_of(streams, truth), 20)
+        spreads += [r["fields"]["delay_spread"] / 256 for r in results]
+    return min(spreads), float(np.mean(spreads)), max(spreads)
+
+
+def print_spreads():
+    for bandwidth in ("1.4", "3", "5", "10", "15", "20"):
+        for snr_db in (18.0, 30.0):
+            low, mean, high = single_path_spread(bandwidth, snr_db)
+            print(f"FIGURE delay spread, single path, {bandwidth} MHz, {snr_db:g} dB: {low:.2f} to {high:.2f} "
+                  f"samples, mean {mean:.2f}")
+
+
 def acquisition_1m4(seed, table, signs):
     rng = np.random.default_rng(100 + seed)
     planted = {"cell_id": int(rng.integers(0, 504)), "timing": float(rng.uniform(0, 19200)),
@@ -272,6 +295,9 @@ def seed_error_timing(seed_error):
 def main():
     if sys.argv[1:] == ["window_error"]:
         print_window_errors()
+        return
+    if sys.argv[1:] == ["spread"]:
+        print_spreads()
         return
     if sys.argv[1:] == ["search"]:
         below = print_search_levels()

@@ -264,8 +264,11 @@ after a table shift and less a table offset. The subtraction is done in dB.
 With x = R - N in 1/256 dB, ``sinr`` is F(x) = 10 log10(max(10^(x/10) - 1,
 10^(x/10) / 64)), read from a 129-entry table over x = 0 to 32 dB in 0.25 dB
 steps, linear between entries. Below zero F(x) is x - 18.06 dB and from 32 dB it
-is x. ``rs_power`` is ``noise`` plus ``sinr``. An unmeasured slot reports
-``0x8000`` for power and noise and zero SINR and spread.
+is x. ``rs_power`` is ``noise`` plus ``sinr``. For a slot with an invalid or
+dropped window ``hoh_meas_t`` holds ``0x8000`` for power and noise and zero
+SINR and spread. The record assembler does not use these fields, and the
+record of every unmeasured slot reports ``0x8000`` for power, noise and SINR
+and zero spread.
 
 The pilot history of a port restarts at pilot m = 0, so no triple spans the
 band edge, and a checker counts 2 N_RB - 2 triples per port and job.
@@ -377,6 +380,41 @@ With p as the weight a tap that crosses T adds at least T at once, and a noise
 tap 200 samples from the path moves the 20 MHz spread by several samples. The
 excess makes the spread continuous in T and in the noise estimate, and also
 takes most of the noise floor out of the result.
+
+The spread is that of the band-limited CIR and is not corrected for its own
+width, so a single path reads the spread of its own lobe and of the sidelobes
+above T. The figure grows with SNR and with the bandwidth, because the peak
+rises above the window noise with the number of pilots. One clean path in the
+reference model (20 records each at delays of 0, 0.25 and 0.5 sample, the reset
+``SPREAD_MULTIPLE``, ``python3 dv/model/probes.py spread``, outside CI) reads:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Bandwidth
+     - Spread at 18 dB (samples)
+     - Spread at 30 dB (samples)
+   * - 1.4 MHz
+     - 1.21 to 1.60
+     - 2.20 to 2.61
+   * - 3 MHz
+     - 1.34 to 1.64
+     - 2.29 to 2.52
+   * - 5 MHz
+     - 1.90 to 2.44
+     - 2.82 to 2.98
+   * - 10 MHz
+     - 2.27 to 3.09
+     - 3.85 to 4.08
+   * - 15 MHz
+     - 2.69 to 3.32
+     - 4.80 to 5.31
+   * - 20 MHz
+     - 3.13 to 3.79
+     - 5.22 to 5.44
+
+Samples are those of the carrier's own rate, as in the record.
 
 A change of 1 % in T moves the spread of the model's three-path channel at
 20 MHz by at most 0.10 sample at 10 dB SNR and 0.20 sample at 5 dB, but by up

@@ -405,8 +405,9 @@ cycles after the write. Any other record enters the queue (``hoh_fifo``, RAM
 based), which holds 31 records beside a full hold register and 32 otherwise,
 and a record that finds it full is counted in ``RING_QUEUE_DROPS``. The master takes one record
 at a time and applies the ring rules of the interface manual. It issues AW
-first and the W beats only after the AW handshake, holds ``bready`` high and
-starts nothing before the B handshake of the previous burst. After every burst
+first and the W beats only after the AW handshake, and starts nothing before
+the B handshake of the previous burst (``bready`` as the interface manual
+gives). After every burst
 the master waits three cycles while the next burst address (base + 64 wr,
 added in two halves) settles.
 

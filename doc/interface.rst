@@ -248,8 +248,8 @@ no R signals) on either top.
    * - ``m_axi_bvalid``, ``m_axi_bready``
      - in, out
      - 1, 1
-     - Write response handshake. ``bready`` is high whenever the master is
-       out of reset.
+     - Write response handshake. ``bready`` is low in reset and in the first
+       cycle after it, and high from then on.
    * - ``m_axi_bid``
      - in
      - 4
@@ -425,8 +425,12 @@ G = H\ :sup:`H` H + sigma^2 I, layer l is
 and its SINR is b(l) / (1 - b(l)). With ``MODE`` = 1 (MRC, one layer on port 0)
 and h the port-0 column of H, the layer is h\ :sup:`H` y / |h|^2 and its SINR is
 |h|^2 / sigma^2. SINR is coded as round(2,560 log10 SINR), the code of the
-record's SINR field, saturated to -32,767 to +32,767. Estimates saturate at the
-16-bit range.
+record's SINR field, saturated to -32,767 to +32,767. Against these formulas,
+evaluated on the equalizer's own H and sigma^2, every element's SINR code lies
+within 16/256 dB for MMSE element SINRs from -2.4 to 28.3 dB (``make
+test-eq_backpressure``, ``make test-eq_bandwidth`` and the other ``eq_*``
+tests). Lower element SINRs, as in a deep fade, are not held to a limit.
+Estimates saturate at the 16-bit range.
 ``EQ_CTRL`` is shadowed, so a mode change applies from the first symbol of
 the next radio frame, and every element carries the mode it was equalized
 with.
@@ -600,13 +604,17 @@ cycle k. Each running carrier captures the index n of the tick period that
 contains cycle k and the phase k - tick(n) in cycles (0 to P - 1). The
 synchronizer delay is removed by the design, also where that moves the edge
 into the previous period. The
-capture also takes the carrier's PPS count, which is cleared when the carrier
-starts and advanced by one at each captured edge, so the first capture has
-count 1. The latest capture and the one before it are readable
+capture also takes the carrier's PPS count, which is advanced by one at each
+captured edge. The latest capture and the one before it are readable
 (``PPS0_*`` and ``PPS1_*``), at most 8 cycles after k, and ``IRQ.PPS<c>`` is
-raised. ``PPS1_COUNT`` is therefore ``PPS0_COUNT`` - 1, and it reads zero
-until the carrier has made two captures. Edges before the carrier's first beat
-are ignored.
+raised. Edges before the carrier's first beat are ignored.
+
+A start clears the count and voids the earlier captures. No record uses them,
+and ``PPS0_COUNT`` and ``PPS1_COUNT`` read zero until the first and the second
+new capture. The first capture after a start therefore has count 1, and from
+the second on ``PPS1_COUNT`` is ``PPS0_COUNT`` - 1. The index and phase words
+are not cleared by a start and hold earlier values until the new captures
+replace them.
 
 The time of sample n is taken as tick(n). The PPS-relative time of a frame
 start in the record is then
@@ -794,8 +802,9 @@ Global registers
      - ``RING_STATUS``
      - RO
      - 0
-     - [0] ``STOPPED`` on an error response, [2:1] ``BRESP`` of that
-       response, [3] ``BUSY`` (a burst outstanding), [4] ``FULL``.
+     - [0] ``STOPPED`` on an error response, [2:1] ``BRESP`` of the last
+       error response, kept after ``RING_CLEAR``, [3] ``BUSY`` (a burst
+       outstanding), [4] ``FULL``.
    * - 0x11C
      - ``RING_CLEAR``
      - WO
@@ -1176,7 +1185,8 @@ Offsets from ``0x04000 + 0x40*cell``.
      - 0
      - [1:0] ``RESULT`` (0 none, 1 accepted, 2 rejected), [3:2] ``OP``,
        [6:4] ``REASON`` (0 none, 1 generation, 2 state, 3 identity in use,
-       4 carrier stopped).
+       4 carrier stopped). When several rules fail, ``REASON`` gives the
+       first of carrier stopped, generation, state and identity in use.
 
 A carrier is active while its ``ENABLE`` is 1 and its ``SOFT_RESET`` is 0.
 ``STATE`` uses the cell state codes FREE 0, CONFIRM 1, PENDING 2, TRACK 3 and
@@ -1186,8 +1196,9 @@ the total offset (integer and fractional parts together), both as last updated
 by confirmation, seed or the loops. ``SERVING`` is set for cell 0 of the
 receiver only, whose ``CELL_STATUS`` therefore resets to ``0x0008_0000``. Seed registers of a cell keep their values across commands and
 soft reset. ``SEED_TIMING`` may name the start of any radio frame of the cell
-within 2^46 samples of the current index, because the hardware uses it modulo
-the frame length.
+within 2^46 samples of the current index. Table-ready takes the frame phase
+from it and compares the frame it names with the index (see Cell table
+commands).
 
 SSS candidate and root sign tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1335,7 +1346,10 @@ entry's frame start lies after m or when m lies past the end of the last
 downlink slot of the entry's ``DL_MASK`` in the frame around it, and otherwise
 the last frame start at or before m. The last downlink slot is the second slot
 of the highest subframe set in the mask, slot 19 for mask ``0x3FF`` or an empty
-mask. The first slot measured is the first downlink slot of that frame whose
+mask. The entry's frame start is compared with m as written, by the sign of
+the 48-bit difference, so a seed that names a later frame starts the loops at
+the first frame start after m. The first slot measured is the first downlink
+slot of that frame whose
 last reference window (symbol 4, or 3 with extended prefix) is not yet complete
 when the scheduler takes the timing, or the last downlink slot of that frame at
 the latest. Records start with the first slot whose ``last_index`` follows the
@@ -1344,7 +1358,9 @@ command, so the records before the first measured slot carry ``NO_MEAS``.
 The pending timeout counts the frame wraps of the entry's carrier after the
 cycle in which the entry entered PENDING, using the active copy of
 ``PENDING_TIMEOUT`` at each wrap, and the entry is freed at the wrap that
-reaches it. The time before the first counted wrap is a partial frame, so an
+reaches it. A wrap compares the count with the active copy from before its own
+load, so a new ``PENDING_TIMEOUT`` is first used at the wrap after the one
+that loads it. The time before the first counted wrap is a partial frame, so an
 entry stays in PENDING for more than ``PENDING_TIMEOUT`` - 1 and at most
 ``PENDING_TIMEOUT`` frames, plus the 2 cycles of the command pipeline.
 
@@ -1488,7 +1504,9 @@ words, word 0 at the lowest address, each little endian (``hoh_record_t``).
    * - 5
      - [63:48]
      - ``delay_spread``
-     - RMS delay spread, unsigned, 1/256 sample.
+     - RMS delay spread of the band-limited CIR, not corrected for its own
+       width, unsigned, 1/256 sample (channel-estimator manual, First path
+       and delay spread).
    * - 6
      - [15:0]
      - ``timing_error``
@@ -1510,6 +1528,10 @@ All other bits are reserved and zero. ``frame_start``, ``frame_frac``,
 this slot's measurement. When the slot has no loop result, they are the
 entry's last frame start, fraction and offset (as in ``CELL_TIMING`` and
 ``CELL_FREQ``) and the last ``freq_word`` the loops reported for the entry.
+Before the entry's first loop result the word is the load word, formed from
+f = IFO 65,536 less the frequency (1/65,536 subcarrier) as f 2^16 / N by a
+shift at the power-of-two sizes and as floor(f 43,691 / 1,024) at 1536
+points, modulo 2^32.
 Sample means the carrier's own sample throughout.
 
 Powers are referred to the input scale, in LSB^2, with H(k) the LS estimate
@@ -1621,7 +1643,10 @@ the settled timing error is at most ``LOCK_ERRORS.TIMING`` in magnitude, the
 settled frequency error at most ``LOCK_ERRORS.FREQ`` and ``sinr`` at least
 ``LOCK_SINR``. The settled errors are leaky means of ``timing_error`` and
 ``freq_error`` with the rule of the tracking-loop manual. It is lost after
-``UNLOCK_SLOTS`` consecutive slots that fail that test or have no measurement.
+``UNLOCK_SLOTS`` consecutive slots that fail that test, and a slot without a
+measurement fails it. A slot of a subframe outside the cell's ``DL_MASK`` is
+skipped by the lock test. It neither passes nor fails and leaves both runs as
+they are, and a locked cell reports it as ``HOLDOVER``.
 
 Sequence numbers come from one 16-bit counter for the whole block, cleared by
 reset and not by soft reset. Every record takes the next number at its

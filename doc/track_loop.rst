@@ -182,6 +182,10 @@ as zero before its first update) and ``sinr`` >= ``LOCK_SINR``.
        fails). At ``UNLOCK_SLOTS`` the cell is LOST. Otherwise it is LOCKED
        when the slot was measured and HOLDOVER when not.
 
+A slot of a subframe outside the cell's ``DL_MASK`` is skipped by the lock
+test. It neither passes nor fails and leaves both runs as they are, and a
+locked cell reports it as ``HOLDOVER``.
+
 Until its first frequency pair a cell can lock on the timing part alone, as
 a slot without ``FREQ_VALID`` could before.
 

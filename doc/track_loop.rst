@@ -211,11 +211,12 @@ as zero before its first update) and ``sinr`` >= ``LOCK_SINR``.
        fails). At ``UNLOCK_SLOTS`` the cell is LOST. Otherwise it is LOCKED
        when the slot was measured and HOLDOVER when not.
 
-A masked slot is not tested. It leaves both runs and both sums as they are,
-and a LOCKED cell reports it as HOLDOVER.
+A slot of a subframe outside the cell's ``DL_MASK`` is skipped by the lock
+test. It neither passes nor fails and leaves both runs and both settled sums
+as they are, and a locked cell reports it as ``HOLDOVER``.
 
-Until its first frequency pair a cell can lock on the timing part alone, as
-a slot without ``FREQ_VALID`` could before.
+Because ``S_f`` counts as zero before its first update, a cell can lock on its
+timing alone until its first frequency pair.
 
 The reset values (``DLL_ACQ`` KP 1/4 and KI 1/32, ``LOCK_ERRORS`` 1/16 sample
 and 0.002 subcarrier, ``LOCK_SLOTS`` 20) keep a 0.4 sample seed error from

@@ -295,7 +295,6 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Noise with a strong late path | at 25 dB a second path 3 dB down and 46 samples late still reads the noise 3.9 dB high at 20 MHz and 6.1 dB at 10 MHz (`noise_delay_spread`) |
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
-| Masked subframes hold the loops | the records of a TDD cell's masked slots repeat the previous record's frame start, frequency and word instead of coasting by the loop rates, which the frame-start tolerance of 16/256 sample hides while the rates are small (`top_tdd_coast`) |
 | First record after table-ready | when the last index of slot s follows the table-ready command by a few samples, no record is released for slot s and the first record is of slot s + 1 (`top_first_record`) |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |

@@ -147,7 +147,13 @@ from the carrier's bandwidth, because a carrier can be stopped and started at
 another bandwidth while elements of its earlier windows are still on the
 element bus. A firmware access and a hardware read
 of one cell's table never meet, because firmware reaches a table only in FREE
-or PENDING and the hardware only in TRACK and LOST (asserted).
+or PENDING and the hardware only in TRACK and LOST (both asserted). A cell that
+is dropped or soft reset can still have windows on the element bus, so the
+generation of each pilot is compared with the cell's in the cycle of the table
+read. A stale pilot skips the read and goes on with a zero code, which keeps
+the pilot count of its job for the noise estimate, and the store discards the
+job. The cell turns FREE in the cycle in which its generation changes, so no
+read of a FREE cell's table is ever issued.
 
 Previous symbol and frequency statistic
 ---------------------------------------

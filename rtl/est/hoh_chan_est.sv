@@ -109,6 +109,7 @@ module hoh_chan_est
   ) u_ls (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .cell_cfg_i           (cell_cfg_i),
       .post_elem_valid_i    (post_elem_valid_i),
       .post_elem_beat_i     (post_elem_beat_i),
       .regs_pilot_wr_valid_i(regs_pilot_wr_valid_i),

@@ -10,9 +10,10 @@ module hoh_chan_est_chk
     localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
     localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [NUM_CARRIERS-1:0] soft_reset_i,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic          [NUM_CARRIERS-1:0] soft_reset_i,
+    input hoh_cell_cfg_t [   NUM_CELLS-1:0] cell_cfg_i,
 
     input logic                            post_elem_valid_i,
     input hoh_elem_beat_t                  post_elem_beat_i,
@@ -153,6 +154,12 @@ module hoh_chan_est_chk
       !ls_table_read[regs_pilot_cell_i])
   else $error("hoh_chan_est: pilot table access while the hardware reads it");
 
+  for (genvar number = 0; number < NUM_CELLS; number++) begin : g_table_state
+    assert property (@(posedge clk) rst_n && ls_table_read[number] |->
+        cell_cfg_i[number].state inside {CELL_TRACK, CELL_LOST})
+    else $error("hoh_chan_est: pilot table %0d read outside TRACK and LOST", number);
+  end
+
   // handshakes
   // A stalled job and snapshot word are kept in registers and compared outside the assertions,
   // which see one bit each, because an assertion that reads a wide word is slow in simulation.
@@ -225,6 +232,7 @@ bind hoh_chan_est hoh_chan_est_chk #(
     .clk                       (clk),
     .rst_n                     (rst_n),
     .soft_reset_i              (soft_reset_i),
+    .cell_cfg_i                (cell_cfg_i),
     .post_elem_valid_i         (post_elem_valid_i),
     .post_elem_beat_i          (post_elem_beat_i),
     .regs_pilot_wr_valid_i     (regs_pilot_wr_valid_i),

@@ -12,6 +12,8 @@ module hoh_chan_ls
     input logic clk,
     input logic rst_n,
 
+    input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
+
     input logic           post_elem_valid_i,
     input hoh_elem_beat_t post_elem_beat_i,
 
@@ -62,6 +64,7 @@ module hoh_chan_ls
   logic                             s5_valid_q;
   hoh_chan_ls_t                     s5_q;
   logic         [              3:0] s5_lane_q;
+  logic                             s5_read_q;
   logic         [   CELL_IDX_W-1:0] s5_cell_q;
   logic                             s6_valid_q;
   hoh_chan_ls_t                     s6_q;
@@ -163,6 +166,10 @@ module hoh_chan_ls
   end
 
   // pilot tables
+  // A pilot whose cell has changed generation skips the table, compared in the cycle of the read.
+  // The cell turns FREE in the cycle its generation changes, so the hardware reads a table only in
+  // TRACK and LOST and never meets a firmware access. The skipped pilot goes on with a zero code
+  // to keep the job's pilot count for the noise estimate, and the store discards the job.
   logic [ NUM_CELLS-1:0]       table_read;
   logic [ NUM_CELLS-1:0][31:0] table_data;
   logic                        fw_read_q;
@@ -176,7 +183,8 @@ module hoh_chan_ls
     always_comb begin
       fw_access = (regs_pilot_wr_valid_i || regs_pilot_rd_valid_i) &&
           regs_pilot_cell_i == CELL_IDX_W'(cell_index);
-      hw_read = s4_valid_q && s4_q.pilot_valid && s4_cell_q == CELL_IDX_W'(cell_index);
+      hw_read = s4_valid_q && s4_q.pilot_valid && s4_cell_q == CELL_IDX_W'(cell_index) &&
+          s4_q.job.gen == cell_cfg_i[cell_index].gen;
       address = fw_access ? regs_pilot_addr_i : PILOT_ADDR_W'(s4_index_q >> 4);
       table_read[cell_index] = hw_read;
     end
@@ -215,6 +223,7 @@ module hoh_chan_ls
   always_ff @(posedge clk) begin
     if (s4_valid_q) begin
       s5_q <= s4_q;
+      s5_read_q <= |table_read;
       s5_lane_q <= s4_index_q[3:0];
       s5_cell_q <= s4_cell_q;
     end
@@ -226,7 +235,7 @@ module hoh_chan_ls
       logic [31:0] word;
       word = table_data[s5_cell_q];
       s6_q <= s5_q;
-      s6_code_q <= word[{s5_lane_q, 1'b0}+:2];
+      s6_code_q <= s5_read_q ? word[{s5_lane_q, 1'b0}+:2] : 2'b00;
     end
   end
 

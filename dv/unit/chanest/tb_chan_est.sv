@@ -967,12 +967,64 @@ module tb_chan_est;
     end
   endtask
 
+  // A cell dropped during one of its windows, with firmware table traffic from the first cycle in
+  // which the cell reads FREE. The register block can access the table one cycle later at the
+  // earliest, so this is one cycle ahead of any real firmware.
+  localparam int unsigned DROP_DELAY = 24;
+  localparam int unsigned DROP_WORDS = 48;
+
+  int drop_slot = -1;
+  bit drop_done = 0;
+  int drop_reads = 0;
+  logic [31:0] drop_expected[$];
+
+  task automatic wait_released();
+    bit busy;
+    do begin
+      @(negedge clk);
+      busy = cir_queue.size() != 0;
+      foreach (grid_busy[index]) busy |= grid_busy[index];
+      foreach (pdp_busy[index]) busy |= pdp_busy[index];
+    end while (busy);
+  endtask
+
+  task automatic drop_with_table_traffic();
+    repeat (DROP_DELAY) @(negedge clk);
+    cell_cfg[CELL].gen   = gen + 1'b1;
+    cell_cfg[CELL].state = CELL_FREE;
+    for (int index = 0; index < DROP_WORDS; index++) begin
+      pilot_cell = 4'(CELL);
+      pilot_addr = 10'(index);
+      pilot_data = ~pilot_words[index];
+      pilot_wr   = 1'b1;
+      @(negedge clk);
+      pilot_wr = 1'b0;
+      pilot_rd = 1'b1;
+      drop_expected.push_back(~pilot_words[index]);
+      @(negedge clk);
+      pilot_rd = 1'b0;
+    end
+    drop_done = 1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && pilot_rd_valid && drop_expected.size() != 0) begin
+      checks++;
+      drop_reads++;
+      if (pilot_rd_data != drop_expected.pop_front()) fail("pilot table read after the drop");
+    end
+  end
+
   initial begin
     int expected_meas;
     rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors");
     cancel_case = $test$plusargs("cancel_after_capture");
     load(vectors);
+    // no slot from the drop on is measured
+    if ($value$plusargs("drop_slot=%d", drop_slot)) begin
+      foreach (expected[slot]) if (slot >= drop_slot) expected[slot].stale = 1;
+    end
     post_beat = '0;
     drop = '0;
     start_job = '0;
@@ -1045,10 +1097,19 @@ module tb_chan_est;
             drop_valid = 1'b0;
           end else begin
             if (item.symbol != 0) reserve(item, grid, pdp);
+            if (item.slot == drop_slot) begin
+              // the earlier slot is finished first, so that only the pilot path holds the cell
+              wait_released();
+              fork
+                drop_with_table_traffic();
+              join_none
+            end
             drive_forward(item, grid, pdp);
           end
         end
       endcase
+      if (drop_slot >= 0 && steps[index].kind == STEP_JOB && jobs[steps[index].job].slot == drop_slot)
+        break;
     end
     wait_idle();
 
@@ -1062,6 +1123,11 @@ module tb_chan_est;
     checks++;
     if (meas_count != expected_meas) begin
       fail($sformatf("%0d measurements, expected %0d", meas_count, expected_meas));
+    end
+    if (drop_slot >= 0) begin
+      checks++;
+      if (!drop_done || drop_reads != DROP_WORDS)
+        fail($sformatf("%0d of %0d table reads after the drop", drop_reads, DROP_WORDS));
     end
     foreach (grid_busy[index])
     if (grid_busy[index]) fail($sformatf("grid %0d never released", index));

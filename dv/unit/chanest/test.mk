@@ -11,9 +11,16 @@ build/chanest/%.txt: dv/unit/chanest/gen_vectors.py $(wildcard dv/model/hoh_mode
 $(addprefix test-chanest_,$(CHANEST_CASES)): test-chanest_%: build/chanest/%.txt
 	$(call sim_run,chanest_$*,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/$*.txt)
 
-.SECONDARY: $(addprefix build/chanest/,$(addsuffix .txt,$(CHANEST_CASES)))
+.SECONDARY: $(addprefix build/chanest/,$(addsuffix .txt,$(CHANEST_CASES) drop_table))
 
 TESTS += chanest_snapshot_cancel
 
 test-chanest_snapshot_cancel: build/chanest/snapshot.txt
 	$(call sim_run,chanest_snapshot_cancel,tb_chan_est,dv/unit/chanest/tb.f,2,+vectors=build/chanest/snapshot.txt +cancel_after_capture)
+
+# The cell is dropped while its window is on the element bus, and firmware writes and reads its
+# pilot table in the following cycles.
+TESTS += chanest_drop_table
+
+test-chanest_drop_table: build/chanest/drop_table.txt
+	$(call sim_run,chanest_drop_table,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/drop_table.txt +drop_slot=3)

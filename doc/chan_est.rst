@@ -503,6 +503,10 @@ model's interpolation, checks every release, and has a cycle watchdog.
      - Invalid symbol-4 and symbol-0 windows, grid release and unmeasured slots
    * - ``test-chanest_gen_discard``
      - Two slots of a stale generation
+   * - ``test-chanest_drop_table``
+     - Cell dropped during a window of its last slot, firmware writes and reads
+       of its pilot table in the following cycles, read data against the
+       written words
    * - ``test-chanest_reset_mid``
      - Reset and soft reset during a forward job, pilot access in the first
        cycle after reset

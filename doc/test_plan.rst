@@ -263,10 +263,22 @@ loaded about five times over.
      - 1,338,000
      - 476
      - passes
+   * - ``top_queue_drops``
+     - Eight seeded cells on each carrier at 1.4 MHz on a ring of 64 slots.
+       Once every released record is written, ``awready`` is held low until
+       at least 37 records have been released. ``RING_QUEUE_DROPS`` must
+       count every release beyond the first 33 (one in the master and 32
+       queued), read with ``SEQ_NEXT`` unchanged around it. With ``awready``
+       back, the 33 kept records must be written next, in order of their
+       sequence numbers, and the missing sequence numbers must equal the drop
+       counters. The record balance assertion of the core checker is on.
+     - 695,000
+     - 66
+     - passes
 
-Per landing, ``make test`` runs ``top_dma_ring``, ``top_irq`` and
-``top_soft_reset_each``, and the three runs that ``top_dma_ring`` holds are
-runs of ``make measure``. The hard reset in mid-traffic is
+Per landing, ``make test`` runs ``top_dma_ring``, ``top_irq``,
+``top_soft_reset_each`` and ``top_queue_drops``, and the three runs that
+``top_dma_ring`` holds are runs of ``make measure``. The hard reset in mid-traffic is
 ``top_reset_traffic`` above. ``DEADLINE_DROP``
 and ``CELL_PENDING`` are not raised by these tests, because one seeded cell
 misses no deadline and a seed raises no interrupt, so their bits are checked

@@ -918,6 +918,89 @@ class hoh_test_soft_reset_each extends hoh_test_short;
   endtask
 endclass
 
+// Eight seeded cells on each carrier, and awready held low until records have been released into
+// the full record queue. The oldest 33 records after the stall starts (one in the master, 32 in
+// the queue) are written and every later one released during the stall is dropped.
+class hoh_scn_queue_drops extends hoh_scn_short;
+  constraint c_seeded { bw0 == BW_1M4; bw1 == BW_1M4; tdd0 == 0; tdd1 == 0; cells0 == 8; cells1 == 8;
+                        gap_bursts == 0; overflow_bursts == 0; }
+endclass
+
+class hoh_test_queue_drops extends hoh_test_short;
+  localparam int unsigned KEPT = 33;
+
+  function new(hoh_env env);
+    super.new(env);
+    both_carriers = 1'b1;
+  endfunction
+
+  virtual function hoh_scenario make_scenario();
+    hoh_scn_queue_drops scenario;
+    scenario = new();
+    return scenario;
+  endfunction
+
+  virtual function void configure();
+    env.firmware.ring_size = 64;
+  endfunction
+
+  // SEQ_NEXT and RING_QUEUE_DROPS read with no release between them
+  task read_settled(output int unsigned released, output int unsigned drops);
+    logic [31:0] seq_first;
+    logic [31:0] seq_second;
+    logic [31:0] queue;
+    do begin
+      read(HOH_SEQ_NEXT, seq_first);
+      read(HOH_RING_QUEUE_DROPS, queue);
+      read(HOH_SEQ_NEXT, seq_second);
+    end while (seq_first != seq_second);
+    released = seq_second & HOH_SEQ_NEXT_MASK;
+    drops = queue;
+  endtask
+
+  virtual task body();
+    int unsigned first;
+    int unsigned released;
+    int unsigned drops;
+    int unsigned drops_before;
+    int unsigned aw_ready;
+    hoh_tb_log::require("record_drops");
+    bring_up_carriers();
+    seed_planted_cells();
+
+    // every cell reporting, and every record released so far written
+    service(now() + 6 * slot_cycles(), 1);
+    service_slots(1.2);
+    do begin
+      read_settled(released, drops_before);
+      service(now() + 200);
+    end while (env.memory.bursts.size() != released);
+    first = released;
+
+    // the master stalls on its next address until the queue has overflowed
+    aw_ready = env.memory.aw_ready_percent;
+    env.memory.aw_ready_percent = 0;
+    do begin
+      service_slots(0.25);
+      read_settled(released, drops);
+    end while (released < first + KEPT + 4);
+    void'(hoh_tb_log::check(drops == drops_before + (released - first - KEPT), "queue_drops",
+                            $sformatf("%0d records released into the stalled master, %0d dropped, %0d expected",
+                                      released - first, drops - drops_before, released - first - KEPT)));
+
+    // the kept records drain in order of release
+    env.memory.aw_ready_percent = aw_ready;
+    service(now() + slot_cycles(), first + KEPT);
+    void'(hoh_tb_log::check(env.memory.bursts.size() >= first + KEPT, "queue_drops",
+                            $sformatf("%0d of %0d kept records written", env.memory.bursts.size() - first, KEPT)));
+    for (int n = 0; n < int'(KEPT) && first + n < env.memory.bursts.size(); n++)
+      void'(hoh_tb_log::check(env.memory.bursts[first + n].data[0][15:0] == 16'(first + n), "queue_drops",
+                              $sformatf("burst %0d holds record %0d, expected %0d", first + n,
+                                        env.memory.bursts[first + n].data[0][15:0], first + n)));
+    wind_down_now();
+  endtask
+endclass
+
 function automatic hoh_top_test hoh_make_test_dma(string name, hoh_env env);
   hoh_test_dma_error dma_error;
   hoh_test_ring_full ring_full;
@@ -925,6 +1008,7 @@ function automatic hoh_top_test hoh_make_test_dma(string name, hoh_env env);
   hoh_test_irq irq;
   hoh_test_soft_reset_each soft_reset;
   hoh_test_dma_ring dma_ring;
+  hoh_test_queue_drops queue_drops;
   case (name)
     "top_dma_ring": begin
       dma_ring = new(env);
@@ -949,6 +1033,10 @@ function automatic hoh_top_test hoh_make_test_dma(string name, hoh_env env);
     "top_snapshot": begin
       snapshot = new(env);
       return snapshot;
+    end
+    "top_queue_drops": begin
+      queue_drops = new(env);
+      return queue_drops;
     end
     default: return null;
   endcase

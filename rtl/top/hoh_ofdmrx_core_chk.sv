@@ -138,8 +138,12 @@ module hoh_ofdmrx_core_chk
     end
   end
 
+  // A drop counter is a register and steps one cycle after the release it drops, as specified,
+  // so the step is taken off in the cycle it shows rather than a cycle later. A record released
+  // into the full queue then never counts as outstanding, and the bound stays exact.
   a_records_balance :
-  assert property (core_rst_n |-> (released_q - settled_q) <= OUTSTANDING_MAX);
+  assert property (core_rst_n |->
+      (released_q - settled_q - COUNT_W'(drop_steps)) <= OUTSTANDING_MAX);
 
   a_records_settled_released :
   assert property (core_rst_n |-> settled_q <= released_q);

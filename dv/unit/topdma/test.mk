@@ -1,4 +1,4 @@
-TOPDMA_NAMES := top_dma_ring top_irq top_soft_reset_each
+TOPDMA_NAMES := top_dma_ring top_irq top_soft_reset_each top_queue_drops
 TESTS += $(TOPDMA_NAMES)
 
 # The DMA error, ring full and snapshot cases share top_dma_ring per landing, with the backpressure
@@ -18,6 +18,7 @@ TOPDMA_CYCLES_top_ring_full = 4000000
 TOPDMA_CYCLES_top_snapshot = 5000000
 TOPDMA_CYCLES_top_irq = 5000000
 TOPDMA_CYCLES_top_soft_reset_each = 4000000
+TOPDMA_CYCLES_top_queue_drops = 4000000
 
 # As the scanner's end-to-end tests, with the model's CIR snapshots of every measured slot.
 define topdma_rule

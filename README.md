@@ -303,4 +303,5 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Gate-level top-level test | no top-level test has run on a synthesized netlist, which simulates about 75 cycles a CPU second; both builds leave reset from unknown values with every control output known (`gate_top`) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command` (whose case runs in `top_load_reset`), `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
+| Drop during the CIR work of a slot | in the estimator's unit testbench a generation change while the CIRs of the previous slot were still in the estimator released that slot's PDP buffer twice and left two staging grids reserved; not yet reproduced at the top level (`estimator_drop_mid_cir`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

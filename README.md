@@ -125,7 +125,17 @@ sums of the tracking-loop manual. What works at the top level:
   reaching TRACK (`top_restart_soft_reset`), and cells seeded with a first window before their
   carrier's first sample, which comes out invalid as in a gap (`top_seed_before_start`); both
   carriers through every bandwidth, prefix and duplex up to each cell's first window, for the
-  cover points (`top_cover_walk`).
+  cover points (`top_cover_walk`);
+- a TDD cell's loops step in every slot, so the records of its masked subframes carry the
+  frame start, frequency and rotator word coasted by the loop rates, while the lock test skips
+  those slots (`top_tdd_coast`, `loop_masked`);
+- records start with the first slot whose last index is at or after the table-ready command,
+  with none skipped after it and each released exactly D_bw after its last tick, also when that
+  slot ends a few samples after the command (`ctrl_record_first`, `top_first_record`);
+- a record released into the full record queue is dropped and counted with no checker firing,
+  and the ring resumes in order (`top_record_queue_full`, `top_queue_drops`), and a dropped
+  cell's pilot table is no longer read by the estimator, so firmware can rewrite it at once
+  (`top_pilot_drop`, `chanest_drop_table`).
 
 Outside CI, the held answer and one seeded cell also run alone (`make test-top_pending_delay`,
 `make test-top_seeded_track`, both passing when they last ran in `make test`), as do the runs

@@ -174,7 +174,10 @@ Command line
        identity, ``last_index``, first path and M, then a line of M taps per
        CIR q = 2a + p), and ``--mask`` replaces the duplex's subframe mask.
        A ``seed.json`` in DIR moves a cell's seed off its truth and starts it
-       at a later slot (testbench manual, File formats).
+       at a later slot (testbench manual, File formats). ``--unmeasured N``
+       makes the first N slots of each cell without windows, reported as
+       unmeasured slots in which the loops coast, and ``--records NAME``
+       writes ``NAME_c<c>`` in place of ``records_c<c>``.
    * - ``python3 -m hoh_model receiver DIR``
      - ``elements_c0.txt``, the serving cell's equalized symbols (a line per
        symbol with slot count, slot, symbol, invalid flag, mode and element

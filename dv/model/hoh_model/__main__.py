@@ -124,14 +124,15 @@ def command_track(args):
         slots = min(args.slots, int((info["start_index"] + info["length"] - first_frame) // num.slot_samples)
                     - 1 - first_count)
         for result in track.track(cell, captures, slots, first_slot=first_count % lte.SLOTS_PER_FRAME,
-                                  pps_captures=pps_captures, late_slots=late.get(entry, ())):
+                                  pps_captures=pps_captures, late_slots=late.get(entry, ()),
+                                  unmeasured=args.unmeasured):
             output.append({"entry": entry, "slot_count": result["slot_count"], "fields": result["fields"],
                            "record": result["record"].hex(), "lock": result["lock"]})
             if args.snapshots:
                 snapshots += snapshot.lines(num, result["fields"], result["meas"])
-    with open(os.path.join(args.run, f"records_c{args.carrier}.json"), "w") as handle:
+    with open(os.path.join(args.run, f"{args.records}_c{args.carrier}.json"), "w") as handle:
         json.dump(output, handle, indent=1)
-    with open(os.path.join(args.run, f"records_c{args.carrier}.hex"), "w") as handle:
+    with open(os.path.join(args.run, f"{args.records}_c{args.carrier}.hex"), "w") as handle:
         for item in output:
             data = bytes.fromhex(item["record"])
             handle.writelines(f"{int.from_bytes(data[8 * w:8 * w + 8], 'little'):016x}\n" for w in range(8))
@@ -234,6 +235,8 @@ def main(argv=None):
     sub.add_argument("--backoff", type=int, default=0)
     sub.add_argument("--snapshots", action="store_true", help="also the CIR snapshot of every measured slot")
     sub.add_argument("--mask", type=lambda text: int(text, 0), help="downlink subframe mask instead of the duplex's")
+    sub.add_argument("--unmeasured", type=int, default=0, help="first slots of each cell made without windows")
+    sub.add_argument("--records", default="records", help="name of the record files before _c<carrier>")
     sub.set_defaults(handler=command_track)
 
     sub = commands.add_parser("receiver", help="expected equalized elements of the serving cell")

@@ -71,11 +71,13 @@ def pps_fields(frame_index, pps_captures):
             "pps_offset": ingress.signed_difference(frame_index, chosen["index"])}, True
 
 
-def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None, next_late=False):
+def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None, next_late=False, unmeasured=False):
     """one slot of a seeded cell
 
     With next_late the slot's loop command reaches the scheduler after the next slot has begun, so
-    the next slot is made on this slot's set and the command acts from the slot after it.
+    the next slot is made on this slot's set and the command acts from the slot after it. An
+    unmeasured downlink slot gets no windows, as when the scheduler takes the timing after its last
+    reference window, and is reported like a masked slot except for the lock runs.
     """
     num = cell.num
     late = cell.held_timing is not None
@@ -90,7 +92,8 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None, next
     last_index = 0
     meas = None
 
-    if cell.mask >> subframe & 1:
+    masked = not cell.mask >> subframe & 1
+    if not masked and not unmeasured:
         for symbol in references:
             symbol_spectra, bad, start, useful = cell.window(captures, slot_count, symbol)
             invalid |= bad
@@ -141,8 +144,7 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None, next
     else:
         cell.timing.coast()
         cell.freq.coast()
-    state = cell.lock.update(measured, timing_code, freq_code, sinr_code, freq_error is not None,
-                             masked=not cell.mask >> subframe & 1)
+    state = cell.lock.update(measured, timing_code, freq_code, sinr_code, freq_error is not None, masked=masked)
 
     # loop command for the next slot, or from the first slot the scheduler has not begun
     effective = int(np.floor(cell.timing.value + (slot_count + 1) * num.slot_samples))
@@ -182,7 +184,8 @@ def track_slot(cell, captures, slot_count, first_slot=0, pps_captures=None, next
             "lock": loops.LOCK_NAMES[state], "meas": meas}
 
 
-def track(cell, captures, slots, first_slot=0, pps_captures=None, late_slots=()):
-    """late_slots: slot counts made on the set before the loop's latest"""
-    return [track_slot(cell, captures, count, first_slot, pps_captures, count + 1 in late_slots)
+def track(cell, captures, slots, first_slot=0, pps_captures=None, late_slots=(), unmeasured=0):
+    """late_slots: slot counts made on the set before the loop's latest; unmeasured: leading slots
+    without windows"""
+    return [track_slot(cell, captures, count, first_slot, pps_captures, count + 1 in late_slots, count < unmeasured)
             for count in range(slots)]

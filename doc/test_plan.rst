@@ -912,16 +912,18 @@ start and with ``NO_MEAS``.
      - 1.4 MHz FDD, one cell on each carrier at 30 dB, seeded a quarter sample
        late and 66/65,536 subcarrier off. Table-ready is offered in the cycle
        that puts its B response 10 samples before the last index of slot 11
-       (carrier 0) and 6 samples before that of slot 14 (carrier 1). Each
-       cell's first record must be of that slot, with the model's
-       ``last_index``, released exactly D\ :sub:`1.4` after the tick of that
-       index, and carry the model's first measurement (about -64/256).
-       Three records a cell.
-     - 3,255,354
-     - 134
-     - fails on the current design (known issue): the first records are of
-       slots 12 and 15, and slot 12 reads -47/256, one loop update after the
-       lost slot's measurement
+       (carrier 0) and 6 samples before that of slot 14 (carrier 1). The
+       model tracks each cell with that slot measured and with it unmeasured,
+       and the flags of the cell's first record choose the model for every
+       record of the cell (testbench manual, Scoreboard). The first record
+       must be of that slot, with the model's ``last_index``, released
+       exactly D\ :sub:`1.4` after the tick of that index, and the cell's
+       first measurement must be the model's (about -64/256). Three records
+       a cell.
+     - 3,075,322
+     - 153
+     - passes. Carrier 0 measures slot 11 (-63/256). Carrier 1 reports
+       slot 14 with ``NO_MEAS`` and measures slot 15 (-65/256)
    * - ``top_load_reset``
      - The cases of ``top_load_spread``, ``top_soft_reset_load``,
        ``top_disable_load`` and ``top_late_command`` in one run: three slots

@@ -141,6 +141,9 @@ The generator's and the model's files are used as they are.
      - The 1,000 pilot table words of a cell.
    * - ``records_c<c>.hex``
      - Expected records, eight 64-bit hex words each, word 0 first.
+   * - ``records_unmeasured_c<c>.hex``
+     - The same with each cell's first slot unmeasured (model option
+       ``--unmeasured 1``), for tests whose first slot can go either way.
    * - ``seed.json``
      - Written by tests that seed a cell off its planted values, as
        ``[carrier, entry, timing offset, frequency offset, first slot]``
@@ -221,6 +224,14 @@ any other burst fails. For each record it checks:
   planted truth and the design's from the confirmation
 - identity and frame type against the truth, and from the first ``LOCKED``
   record of a cell on, frame start and frequency against the truth
+
+The interface manual allows a cell's first slot to be measured or not when its
+last reference window completes shortly after table-ready, so a test can load
+``records_unmeasured_c<c>.hex`` beside the usual records. The cell's first
+record must then be of the first slot of both sets, and its flags choose the
+set for every record of the cell: ``TIMING_VALID`` the model that measures the
+slot, ``NO_MEAS`` the model in which the slot coasts from the seed and the next
+slot carries the first measurement (``model_alternative``).
 
 Timing and frequency errors after lock are summed per carrier for the RMS
 figures of the targets. Firmware reads of the ring are checked word by word

@@ -79,4 +79,20 @@ class hoh_expected_records;
     if (n != 0) hoh_tb_log::fail("expected_records", $sformatf("%s ends inside a record", path));
     return n == 0;
   endfunction
+
+  // earliest record of a cell by last_index, or its earliest with TIMING_VALID
+  function hoh_record first(int c, int unsigned cell_id, bit measured = 1'b0);
+    hoh_record earliest;
+    earliest = null;
+    foreach (by_key[key]) begin
+      hoh_record candidate;
+      candidate = by_key[key];
+      if (candidate.fields.w0.carrier != c || candidate.fields.w0.cell_id != cell_id) continue;
+      if (measured && !candidate.flag(REC_FLAG_TIMING_VALID)) continue;
+      if (earliest == null
+          || ((candidate.fields.w7.last_index - earliest.fields.w7.last_index) & INDEX_MASK) >= (64'd1 << (INDEX_W - 1)))
+        earliest = candidate;
+    end
+    return earliest;
+  endfunction
 endclass

@@ -4,6 +4,11 @@ class hoh_scoreboard;
   hoh_expected_records expected;
   hoh_truth truth;
 
+  // The same cells modelled with their first slot unmeasured. A cell of both sets whose first slot
+  // may be measured or not is held to the set that the flags of its first record name.
+  hoh_expected_records unmeasured_first;
+  bit took_unmeasured[string];
+
   // ring as firmware set it up
   bit ring_known = 1'b0;
   longint unsigned ring_base;
@@ -259,6 +264,7 @@ class hoh_scoreboard;
       check_lock_rule(record);
     end
     check_flags(record);
+    if (unmeasured_first != null) choose_alternative(record);
     if (check_model) compare_model(record);
     if (check_truth && truth != null) compare_truth(record);
   endfunction
@@ -398,18 +404,58 @@ class hoh_scoreboard;
                               {"EARLIER_SET needs either TIMING_VALID or NO_MEAS: ", record.describe()}));
   endfunction
 
+  function hoh_expected_records model_set(int c, int unsigned cell_id);
+    string cell_key;
+    cell_key = $sformatf("%0d/%0d", c, cell_id);
+    return (took_unmeasured.exists(cell_key) && took_unmeasured[cell_key]) ? unmeasured_first : expected;
+  endfunction
+
+  function hoh_record model_record(hoh_record record);
+    hoh_expected_records set;
+    set = model_set(record.fields.w0.carrier, record.fields.w0.cell_id);
+    if (set == null || !set.by_key.exists(record.key())) return null;
+    return set.by_key[record.key()];
+  endfunction
+
+  // The cell's first record must be the first slot of both sets. TIMING_VALID keeps the cell on
+  // the set that measures that slot and NO_MEAS moves it to the set that starts a slot later.
+  function void choose_alternative(hoh_record record);
+    hoh_record measured;
+    hoh_record unmeasured;
+    hoh_record first_measured;
+    string cell_key;
+    bit no_meas;
+    int c;
+    c = record.fields.w0.carrier;
+    cell_key = $sformatf("%0d/%0d", c, record.fields.w0.cell_id);
+    if (took_unmeasured.exists(cell_key)) return;
+    unmeasured = unmeasured_first.first(c, record.fields.w0.cell_id);
+    if (unmeasured == null) return;
+    measured = expected.first(c, record.fields.w0.cell_id);
+    no_meas = record.flag(REC_FLAG_NO_MEAS);
+    took_unmeasured[cell_key] = no_meas;
+    void'(hoh_tb_log::check(measured != null && record.key() == measured.key() && record.key() == unmeasured.key()
+                            && record.flag(REC_FLAG_TIMING_VALID) != no_meas, "model_alternative",
+                            $sformatf("%s: first record of the cell, the model's first slot %0d with last_index %0d",
+                                      record.describe(), unmeasured.fields.w0.slot, unmeasured.fields.w7.last_index)));
+    first_measured = model_set(c, record.fields.w0.cell_id).first(c, record.fields.w0.cell_id, 1'b1);
+    hoh_tb_log::note($sformatf("carrier %0d cell %0d: first record of slot %0d has %s, held to the model whose first measured slot is %0d",
+                               c, record.fields.w0.cell_id, record.fields.w0.slot, no_meas ? "NO_MEAS" : "TIMING_VALID",
+                               (first_measured == null) ? -1 : int'(first_measured.fields.w0.slot)));
+  endfunction
+
   function void compare_model(hoh_record record);
     hoh_record model;
     hoh_record_t e;
     hoh_record_t a;
     longint difference;
     longint unsigned word_difference;
-    if (expected == null || !expected.by_key.exists(record.key())) begin
+    model = (expected == null) ? null : model_record(record);
+    if (model == null) begin
       unmatched++;
       return;
     end
     matched++;
-    model = expected.by_key[record.key()];
     e = model.fields;
     a = record.fields;
     void'(hoh_tb_log::check(e.w0.cell_id == a.w0.cell_id && e.w0.slot == a.w0.slot && e.w0.extended_cp == a.w0.extended_cp
@@ -667,8 +713,8 @@ class hoh_scoreboard;
     if (handle == 0) return;
     foreach (records[n]) begin
       $fdisplay(handle, "design %s burst %0d aw %0d", records[n].describe(), records[n].burst, records[n].aw_first_cycle);
-      if (expected != null && expected.by_key.exists(records[n].key()))
-        $fdisplay(handle, "model  %s", expected.by_key[records[n].key()].describe());
+      if (expected != null && model_record(records[n]) != null)
+        $fdisplay(handle, "model  %s", model_record(records[n]).describe());
     end
     $fclose(handle);
   endfunction

@@ -128,7 +128,7 @@ class hoh_top_test_sized extends hoh_top_test;
       hoh_record record;
       hoh_truth_cell planted;
       record = env.scoreboard.records[n];
-      if (env.expected.by_key.exists(record.key())) continue;
+      if (env.scoreboard.model_record(record) != null) continue;
       planted = env.truth.find(record.fields.w0.carrier, record.fields.w0.cell_id);
       void'(hoh_tb_log::check(planted != null && record.flag(REC_FLAG_NO_MEAS)
                               && hoh_signed48(record.fields.w7.last_index - planted.first_index) < 0, "model_exact",

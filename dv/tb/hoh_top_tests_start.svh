@@ -74,16 +74,8 @@ class hoh_test_start extends hoh_top_test_sized;
   endfunction
 
   // the model's first record of the cell, which names the slot the cell must start with
-  function hoh_record model_first(int c, int unsigned cell_id);
-    hoh_record first;
-    first = null;
-    foreach (env.expected.by_key[key]) begin
-      hoh_record candidate;
-      candidate = env.expected.by_key[key];
-      if (candidate.fields.w0.carrier != c || candidate.fields.w0.cell_id != cell_id) continue;
-      if (first == null || hoh_signed48(candidate.fields.w7.last_index - first.fields.w7.last_index) < 0) first = candidate;
-    end
-    return first;
+  function hoh_record model_first(int c, int unsigned cell_id, bit measured = 1'b0);
+    return env.scoreboard.model_set(c, cell_id).first(c, cell_id, measured);
   endfunction
 
   function hoh_record design_first(int c, int unsigned cell_id);
@@ -135,25 +127,48 @@ class hoh_test_start extends hoh_top_test_sized;
     void'(hoh_tb_log::check(distance >= lead_min[c] && distance <= lead_max[c] && first.fields.w0.slot == start.first_slot[c] % 20,
                             "start_case", $sformatf("carrier %0d: last_index %0d samples after the B response, slot %0d",
                                                     c, distance, first.fields.w0.slot)));
+    if (env.scoreboard.unmeasured_first != null) begin
+      hoh_record unmeasured;
+      unmeasured = env.scoreboard.unmeasured_first.first(c, env.truth.cells[n].cell_id);
+      void'(hoh_tb_log::check(unmeasured != null && unmeasured.key() == first.key() && unmeasured.flag(REC_FLAG_NO_MEAS),
+                              "start_case", $sformatf("carrier %0d: the unmeasured model does not start with slot %0d unmeasured",
+                                                      c, first.fields.w0.slot)));
+    end
   endtask
 
-  // the cell's first record is the model's first, released exactly on time
+  // The cell's first record is the model's first, released exactly on time, and the cell's first
+  // measurement is the model's. The model is the scoreboard's choice for the cell.
   function void check_first_record(int c);
     hoh_record model;
+    hoh_record model_measured;
     hoh_record first;
+    hoh_record measured;
     int n;
     longint release_cycle;
     n = planted_on(c);
     model = model_first(c, env.truth.cells[n].cell_id);
+    model_measured = model_first(c, env.truth.cells[n].cell_id, 1'b1);
     first = design_first(c, env.truth.cells[n].cell_id);
-    if (!hoh_tb_log::check(first != null && model != null, "first_record", $sformatf("carrier %0d: no record", c))) return;
+    if (!hoh_tb_log::check(first != null && model != null && model_measured != null, "first_record",
+                           $sformatf("carrier %0d: no record", c))) return;
     release_cycle = env.sync[c].grid.index_tick(model.fields.w7.last_index) + hoh_spec_latency(BW_1M4);
-    hoh_tb_log::note($sformatf("carrier %0d first record: %s, timing_error %0d (model slot %0d: %0d)", c, first.describe(),
-                               $signed(first.fields.w6.timing_error), model.fields.w0.slot, $signed(model.fields.w6.timing_error)));
+    hoh_tb_log::note($sformatf("carrier %0d first record: %s, timing_error %0d (model slot %0d: %0d, first measured slot %0d)", c,
+                               first.describe(), $signed(first.fields.w6.timing_error), model.fields.w0.slot,
+                               $signed(model.fields.w6.timing_error), model_measured.fields.w0.slot));
     // the seed error must show in the model's first measurement
-    void'(hoh_tb_log::check(model.flag(REC_FLAG_TIMING_VALID) && $signed(model.fields.w6.timing_error) <= -48
-                            && $signed(model.fields.w6.timing_error) >= -80, "start_case",
-                            $sformatf("carrier %0d: model's first record %s", c, model.describe())));
+    void'(hoh_tb_log::check($signed(model_measured.fields.w6.timing_error) <= -48
+                            && $signed(model_measured.fields.w6.timing_error) >= -80, "start_case",
+                            $sformatf("carrier %0d: model's first measured record %s", c, model_measured.describe())));
+    measured = null;
+    foreach (env.scoreboard.records[r])
+      if (env.scoreboard.records[r].key() == model_measured.key()) measured = env.scoreboard.records[r];
+    if (hoh_tb_log::check(measured != null && measured.flag(REC_FLAG_TIMING_VALID), "first_record",
+                          $sformatf("carrier %0d: no measured record of slot %0d", c, model_measured.fields.w0.slot)))
+      void'(hoh_tb_log::check(longint'($signed(measured.fields.w6.timing_error)) - longint'($signed(model_measured.fields.w6.timing_error)) <= TOL_TIMING_ERROR
+                              && longint'($signed(model_measured.fields.w6.timing_error)) - longint'($signed(measured.fields.w6.timing_error)) <= TOL_TIMING_ERROR,
+                              "first_record", $sformatf("carrier %0d: timing error %0d/256 in slot %0d, the model's first measurement %0d/256",
+                                                        c, $signed(measured.fields.w6.timing_error), measured.fields.w0.slot,
+                                                        $signed(model_measured.fields.w6.timing_error))));
     void'(hoh_tb_log::check(first.fields.w0.slot == model.fields.w0.slot && first.fields.w7.last_index == model.fields.w7.last_index,
                             "first_record", $sformatf("carrier %0d: first record of slot %0d (last_index %0d), the model's of slot %0d (last_index %0d)",
                                                       c, first.fields.w0.slot, first.fields.w7.last_index, model.fields.w0.slot,
@@ -164,11 +179,6 @@ class hoh_test_start extends hoh_top_test_sized;
     void'(hoh_tb_log::check(first.flag(REC_FLAG_TIMING_VALID) == model.flag(REC_FLAG_TIMING_VALID), "first_record",
                             $sformatf("carrier %0d: first record TIMING_VALID %0d, the model's %0d", c,
                                       first.flag(REC_FLAG_TIMING_VALID), model.flag(REC_FLAG_TIMING_VALID))));
-    if (model.flag(REC_FLAG_TIMING_VALID))
-      void'(hoh_tb_log::check(longint'($signed(first.fields.w6.timing_error)) - longint'($signed(model.fields.w6.timing_error)) <= TOL_TIMING_ERROR
-                              && longint'($signed(model.fields.w6.timing_error)) - longint'($signed(first.fields.w6.timing_error)) <= TOL_TIMING_ERROR,
-                              "first_record", $sformatf("carrier %0d: first timing error %0d/256, the model's first measurement %0d/256",
-                                                        c, $signed(first.fields.w6.timing_error), $signed(model.fields.w6.timing_error))));
   endfunction
 
   task start_cells();
@@ -216,7 +226,10 @@ class hoh_test_tdd_coast extends hoh_test_start;
 endclass
 
 // FDD cells whose table-ready comes a few samples before the last index of slot 11 (carrier 0) and
-// slot 14 (carrier 1). The first record must be of that slot and carry its measurement.
+// slot 14 (carrier 1). The first record must be of that slot. The scheduler may take the timing
+// before or after that slot's last window, so the slot is measured, or it coasts from the seed and
+// the next slot carries the first measurement. The model's records of both cases are loaded and
+// the scoreboard holds each cell to the one its first record names.
 class hoh_test_first_record extends hoh_test_start;
   function new(hoh_env env);
     super.new(env);
@@ -231,11 +244,18 @@ class hoh_test_first_record extends hoh_test_start;
     scenario.first_slot = '{11, 14};
   endfunction
 
+  virtual function void configure();
+    env.scoreboard.unmeasured_first = new();
+    for (int c = 0; c < 2; c++)
+      void'(env.scoreboard.unmeasured_first.load($sformatf("%s/records_unmeasured_c%0d.hex", env.folder, c)));
+  endfunction
+
   virtual task body();
     int unsigned exact[6];
     int unsigned records[6];
     hoh_tb_log::require("start_case");
     hoh_tb_log::require("first_record");
+    hoh_tb_log::require("model_alternative");
     hoh_tb_log::require("model_exact");
     hoh_tb_log::require("spec_latency");
     bring_up();

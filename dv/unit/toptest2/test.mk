@@ -5,6 +5,7 @@ TOPTEST2_BENCH = $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/unit/toptest2/test.mk
 # One scanner run: kind (test or measure), run name, test, seed, watchdog cycles, model slots and
 # plusargs. The run's log and verdict are in $(SIM_DIR)/<run name>, its files in $(TOPTEST2)/<run name>.
 # TOPTEST2_MODEL0_<run name> and TOPTEST2_MODEL1_<run name> add options to the model of each carrier.
+# TOPTEST2_UNMEASURED_<run name> set to 1 also models each cell with its first slot unmeasured.
 define toptest2_run
 $(TOPTEST2)/$(2)/truth.txt: $(TOPTEST2_MODEL) $(TOPTEST2_BENCH)
 	@mkdir -p $(TOPTEST2)/$(2) $(SIM_DIR)/$(2)
@@ -14,6 +15,8 @@ $(TOPTEST2)/$(2)/truth.txt: $(TOPTEST2_MODEL) $(TOPTEST2_BENCH)
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model waveform $(TOPTEST2)/$(2)/scenario.json $(TOPTEST2)/$(2)
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 0 --slots $(6) $$(TOPTEST2_MODEL0_$(2))
 	PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 1 --slots $(6) $$(TOPTEST2_MODEL1_$(2))
+	$$(if $$(TOPTEST2_UNMEASURED_$(2)),PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 0 --slots $(6) $$(TOPTEST2_MODEL0_$(2)) --unmeasured 1 --records records_unmeasured)
+	$$(if $$(TOPTEST2_UNMEASURED_$(2)),PYTHONPATH=dv/model $(PYTHON) -m hoh_model track $(TOPTEST2)/$(2) --carrier 1 --slots $(6) $$(TOPTEST2_MODEL1_$(2)) --unmeasured 1 --records records_unmeasured)
 	$(PYTHON) dv/tb/truth_table.py $(TOPTEST2)/$(2)
 
 $(1)-$(2): $(TOPTEST2)/$(2)/truth.txt
@@ -57,6 +60,7 @@ $(eval $(call toptest2_run,test,top_load_reset,top_load_reset,1,4000000,20,+fram
 # sample index: a TDD cell whose uplink slots must coast, and FDD cells whose first slot ends a few
 # samples after the command.
 TESTS += top_tdd_coast top_first_record
+TOPTEST2_UNMEASURED_top_first_record = 1
 $(eval $(call toptest2_run,test,top_tdd_coast,top_tdd_coast,1,3000000,10,+frames=1 +slots=6))
 $(eval $(call toptest2_run,test,top_first_record,top_first_record,1,4500000,8,+frames=2 +slots=3))
 

@@ -296,7 +296,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Delay spread at low SINR | the spread is specified against the model only from 5 dB SINR (channel-estimator manual), so the full-load tests, whose records lie at -2 to -17 dB, compare no spread |
 | CP correlator | one invalid sample spoils up to three of the four CP symbols of an average, because the flag is kept per job |
 | Masked subframes hold the loops | the records of a TDD cell's masked slots repeat the previous record's frame start, frequency and word instead of coasting by the loop rates, which the frame-start tolerance of 16/256 sample hides while the rates are small (`top_tdd_coast`) |
-| First record after table-ready | when the last index of slot s follows the table-ready command by a few samples, no record is released for slot s and the first record is of slot s + 1 (`top_first_record`) |
+| First slot after table-ready | the interface manual gives no bound on the delay from table-ready to the scheduler's taking of the timing, so a first slot whose last reference window completes within it may be measured or reported with `NO_MEAS`, the next slot then carrying the first measurement; `top_first_record` accepts either and holds the cell to the model of the case its first record names (`first_record_window`) |
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
 | Cover bins not reached | in the last `.ci/run` `make coverage-points` counted 124 of 127 cover bins hit over 94 runs; the other three (all four PDP buffers busy, a drop meeting a confirmation's pass or failure, a seed meeting a confirmation of its identity on another entry) are legal cases that no test lines up, each listed with its reason in `dv/coverage/unreached_bins.txt` (`cover_points_unreached`) |

@@ -854,8 +854,7 @@ start and with ``NO_MEAS``.
        the model by identity and ``last_index`` only.
      - 637,538
      - 85 CPU s
-     - fails, known issue: ``a_records_balance`` in the cycle after each of
-       the three releases into the full queue, every other check passes
+     - passes
    * - ``top_pilot_drop``
      - Two seeded FDD cells of equal power at 1.4 MHz on each carrier. Entry
        0 of carrier 0 is dropped 1,000 cycles and entry 0 of carrier 1 2,000
@@ -869,9 +868,7 @@ start and with ``NO_MEAS``.
        the model.
      - 480,286
      - 68 CPU s
-     - fails, known issue: the channel estimator's checker reports a pilot
-       table access while the hardware reads it, about 2,550 cycles after
-       the tick, for both cells. Every other check passes
+     - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the
@@ -917,9 +914,7 @@ start and with ``NO_MEAS``.
        (``model_coast``), with the lock rule's masked-slot skip. Six records.
      - 1,169,905
      - 66
-     - fails on the current design (known issue): every uplink record holds
-       the previous record's values, 0 against the model's -3 to -4/256 sample
-       and -3 to -4/65,536 subcarrier
+     - passes, 12 coasting checks
    * - ``top_first_record``
      - 1.4 MHz FDD, one cell on each carrier at 30 dB, seeded a quarter sample
        late and 66/65,536 subcarrier off. Table-ready is offered in the cycle

@@ -286,7 +286,6 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 
 | issue | reason |
 |---|---|
-| Bound checkers on legal input | two tests of `make test` fail on an assertion alone, with every check at the ports passing: `a_records_balance` of the core checker fires in the cycle after a record is released into the full record queue (`top_record_queue_full`), and the channel estimator's checker reports a pilot table access while the hardware reads it when firmware rewrites the table of a cell dropped while its window is in the transform (`top_pilot_drop`). The design fixes are not merged |
 | Acquisition trial of seed 6 | 7 of 8 trials are right within 25 ms, from runs made one at a time. On seed 6 the cell's delay-Doppler alias leads the list and is confirmed ahead of the cell's own peak, ends in the wrong identity 218, which is tracked, and leaves the cell's first record after 25 ms (`target_cold`). The first record of seed 4's cell differs from the model at 0 dB SINR (`target_cold_4`) |
 | Level target on the design | the mean of power, noise and SINR over 20 records against the planted values from 0 to 25 dB is measured in the reference model only; the top-level tests hold the design to the model record by record (`level_target_design`) |
 | Alias rule of the peak walk | checked against the model and the control unit tests by its designer only, with no outside review and no synthesis of the cell control after it (`alias_walk_review`) |

@@ -35,23 +35,46 @@ every unit alone.
    * - Clock ``clk``
      - 2,959 ps (2,659 ps for the units alone)
    * - Input delay, every input but ``clk`` (``rst_n`` included)
-     - a quarter period maximum (739.75 ps), 20 ps minimum
+     - 0.35 of the period plus 40 ps maximum (1,075.65 ps), 0 ps minimum
    * - Output delay, every output
-     - a quarter period maximum, 20 ps minimum
+     - 0.65 of the period maximum (1,923.35 ps), -40 ps minimum
+   * - Clock uncertainty, whole build only
+     - 40 ps for setup
    * - Slew limit on the design
      - 320 ps, the library's own limit
-   * - Exception
-     - recovery at the asynchronous reset pins is not timed
+   * - Exception, unit alone only
+     - setup from an input to an output is not timed
+   * - Exception, synthesis only
+     - recovery and removal at the asynchronous reset pins are not timed
 
-A path from a port to a port has half the period left. A run can set the Tcl
-variable ``clock_period`` before the constraints are read, and the port delays
-scale with it. The recovery checks at the asynchronous reset pins are cut
-because the reset net is not buffered before placement, so its timing means
-nothing until the reset tree is built. The reset synchronizer's data pins and
-every other data pin stay timed. The slew limit makes synthesis buffer wide
-nets itself instead of leaving them to layout, so most nets are timed as they
-will be driven. Nets to many register data pins or macro pins are still left
-to layout, and their delay in the static report is that of an unbuffered net.
+The port delays give every unit the same budget at its ports, with an
+allowance of 40 ps for the clock skew between two units. A path from a
+register to an output must arrive within 0.35 of the period, and a path from
+an input to a register gets the remaining 0.65 of the period less the
+allowance, so a path between two units has one period less 40 ps in all. For
+hold, an output must not change sooner than 40 ps after its clock edge, and
+an input is taken to change at the edge, so the two windows overlap by the
+allowance. A run can set the Tcl variable ``clock_period`` before the
+constraints are read, and the port delays scale with it. The constraints tell
+a whole build from a unit alone by the name of the top (``hoh_scanner_top``
+or ``hoh_receiver_top``).
+
+A path from an input straight to an output, such as a ready that follows a
+valid of the same cycle, cannot meet both budgets. A unit alone therefore does
+not time its setup, and the whole build, which sees both ends, times it. Its
+hold is covered in the unit alone, because the driving unit holds its output
+for the allowance and the path adds no negative delay. The whole build has a
+setup uncertainty of 40 ps for the skew between units.
+
+Recovery and removal at the asynchronous reset pins are cut in synthesis,
+because the reset net is not buffered there and its timing means nothing. The
+layout buffers the reset net in its repair after placement, and times
+recovery and removal at both corners from the clock tree on (Port timing). The reset
+synchronizer's data pins and every other data pin are timed throughout. The
+slew limit makes synthesis buffer wide nets itself instead of leaving them to
+layout, so most nets are timed as they will be driven. Nets to many register
+data pins or macro pins are still left to layout, and their delay in the
+static report is that of an unbuffered net.
 
 Slack is read from the static timing report of the synthesized netlist, with
 ideal clocks and wire loads estimated from fan-out and die area. Synthesis
@@ -90,7 +113,9 @@ CP correlator (+153.7 ps, a cross sum of its sliding window) and the FFT
 (+156.1 ps, a read enable of the reorder buffer's macros), and no unit has less
 than 300 ps of slack at 2,959 ps alone.
 The search decimator's row includes its band stage, from ``make synth-unit
-UNIT=hoh_search_decim`` at both periods after it was added.
+UNIT=hoh_search_decim`` at both periods after it was added. The run was made
+with the earlier port budgets, a quarter period at every port and 20 ps
+minimum, and has not been repeated with the budgets above.
 
 .. list-table:: Units alone, ``make synth-unit SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -210,11 +235,17 @@ UNIT=hoh_search_decim`` at both periods after it was added.
 Scanner
 ~~~~~~~
 
-The whole scanner meets the clock. Its worst setup slack in the static timing
-report is +59.7 ps, at a halfband product of the search decimator, and no
-endpoint misses. Synthesis' own estimate of the placed design meets the clock
-with 4 ps to spare. The design has 1,126,661 cells, 262,438 of them registers,
-on an area of 406,302 um2, with 592 RAM macros holding 5,837,568 bits.
+The whole scanner misses the clock by 341.9 ps, with the port budgets and the
+40 ps setup uncertainty above, on the RTL of ead6a87. Its 25 failing
+endpoints lie in two units. Nineteen lie in the SSS detector's PSS check,
+most of them its ramp slope registers (``u_sss/u_pss/slope_re_q``,
+``slope_im_q``), behind a carry chain of some 36 bits that starts at the PSS
+alignment flags. Six are the expansion products of the channel estimator's
+grid (``u_grid/g_expand[0].u_expand/p3_*``, -123.7 ps), whose path starts at
+the bandwidth register of a carrier's timebase and fans out through the
+bandwidth decode. Synthesis' own estimate of the placed design meets the clock
+with 1 ps to spare. The design has 1,187,210 cells, 275,429 of them registers,
+on an area of 414,785 um2, with 592 RAM macros holding 5,837,568 bits.
 
 .. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -227,170 +258,173 @@ on an area of 406,302 um2, with 592 RAM macros holding 5,837,568 bits.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 4
-     - +1,900.3
-     - 5,330
-     - 54,432
+     - +1,673.0
+     - 5,850
+     - 54,536
      - 16
      - 1,277,952
    * - ``hoh_cell_ctrl``
-     - +302.8
-     - 88,621
-     - 15,469
+     - +157.2
+     - 89,241
+     - 15,550
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +79.6
-     - 171,267
-     - 97,646
+     - -123.7
+     - 173,622
+     - 97,752
      - 240
      - 1,966,080
    * - ``hoh_core_carrier`` (its own logic) x 2
      - not timed
-     - 4,906
+     - 4,958
      - 307
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 831
-     - 58
+     - 905
+     - 60
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 52
+     - 45
      - 3
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 191
-     - 9
+     - 214
+     - 10
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +499.2
-     - 101,185
-     - 45,088
+     - +251.6
+     - 108,547
+     - 45,135
      - 84
      - 688,128
    * - ``hoh_fft``
-     - +252.7
-     - 111,130
-     - 36,643
+     - +150.8
+     - 110,346
+     - 36,578
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,563.2
-     - 585
-     - 115
+     - +2,492.4
+     - 586
+     - 116
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +928.2
-     - 3,384
-     - 610
+     - +526.0
+     - 3,800
+     - 683
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 5,240
-     - 542
+     - 5,309
+     - 560
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +396.0
-     - 32,021
-     - 5,309
+     - +442.3
+     - 32,379
+     - 5,306
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,179.6
-     - 25,605
-     - 3,826
+     - +1,329.3
+     - 25,726
+     - 3,842
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - +177.8
-     - 156,390
-     - 76,361
+     - +242.0
+     - 157,764
+     - 76,322
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +234.5
-     - 20,492
-     - 3,384
+     - +422.7
+     - 20,337
+     - 3,374
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +606.4
-     - 11,164
-     - 2,754
+     - +728.4
+     - 11,112
+     - 2,764
      - 12
      - 17,664
    * - ``hoh_reset_sync``
-     - +2,816.7
+     - +2,776.7
      - 3
      - 1
      - 0
      - 0
    * - ``hoh_scanner_top`` (ports and top level)
-     - +1,162.5
-     - 692
-     - 85
+     - +377.0
+     - 655
+     - 73
      - 0
      - 0
    * - ``hoh_search_decim`` x 4
-     - +59.7
-     - 61,564
-     - 11,903
+     - +71.1
+     - 82,808
+     - 15,868
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +137.4
-     - 192,288
-     - 29,281
+     - -341.9
+     - 219,222
+     - 33,351
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
-     - +2,189.3
+     - +1,813.4
      - 3
      - 1
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,436.6
-     - 2,324
-     - 424
+     - +1,435.1
+     - 2,360
+     - 425
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +147.6
-     - 16,661
-     - 3,341
+     - +54.1
+     - 16,492
+     - 3,334
      - 8
      - 11,776
    * - ``hoh_window_reader``
-     - +200.4
-     - 23,138
-     - 3,728
+     - +3.7
+     - 22,860
+     - 3,703
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +179.2
-     - 91,594
-     - 14,984
+     - +69.2
+     - 92,066
+     - 15,130
      - 2
      - 8,192
 
 Receiver
 ~~~~~~~~
 
-The whole receiver meets the clock. Its worst setup slack in the static timing
-report is +25.8 ps, at the loop parameters of the window scheduler, and no
-endpoint misses. Synthesis' own estimate of the placed design meets the clock
-with 226 ps to spare. The design has 968,690 cells, 222,640 of them registers,
-on an area of 333,764 um2, with 543 RAM macros holding 4,916,480 bits.
+The whole receiver misses the clock by 272.8 ps, with the same constraints and
+RTL. Its 68 failing endpoints are 31 in the SSS detector's PSS check, the
+same slope registers as in the scanner, 31 in the channel estimator's first
+path (``u_path``, at most -14.3 ps) and six in the equalizer, its reader's
+output product (``u_reader/c_product_q``, -49.1 ps) and its capture (-46.6
+ps). Synthesis' own estimate of the placed design meets the clock with 49 ps
+to spare. The design has 1,021,354 cells, 232,300 of them registers, on an
+area of 340,582 um2, with 543 RAM macros holding 4,916,480 bits.
 
 .. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -403,165 +437,165 @@ on an area of 333,764 um2, with 543 RAM macros holding 4,916,480 bits.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 2
-     - +2,106.1
-     - 2,610
-     - 27,215
+     - +1,469.3
+     - 2,921
+     - 27,268
      - 8
      - 638,976
    * - ``hoh_cell_ctrl``
-     - +264.1
-     - 34,824
-     - 6,372
+     - +290.4
+     - 35,383
+     - 6,445
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +133.1
-     - 127,653
-     - 50,847
+     - -14.3
+     - 128,334
+     - 50,927
      - 108
      - 884,736
    * - ``hoh_core_carrier`` (its own logic)
      - not timed
-     - 166
-     - 10
+     - 225
+     - 14
      - 0
      - 0
    * - ``hoh_core_control`` (its own logic)
      - not timed
-     - 669
-     - 57
+     - 527
+     - 52
      - 0
      - 0
    * - ``hoh_core_measure`` (its own logic)
      - not timed
-     - 144
-     - 8
+     - 128
+     - 7
      - 0
      - 0
    * - ``hoh_core_windows`` (its own logic)
      - not timed
-     - 317
-     - 14
+     - 251
+     - 12
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +413.1
-     - 100,977
-     - 45,061
+     - +370.2
+     - 108,412
+     - 45,111
      - 84
      - 688,128
    * - ``hoh_equalizer``
-     - +161.0
-     - 104,189
-     - 63,403
+     - -49.1
+     - 104,400
+     - 63,420
      - 174
      - 1,425,408
    * - ``hoh_fft``
-     - +287.0
-     - 110,083
-     - 36,568
+     - +244.1
+     - 110,697
+     - 36,599
      - 74
      - 589,824
    * - ``hoh_fft_in_mux``
-     - +2,521.5
-     - 587
-     - 116
+     - +2,525.5
+     - 585
+     - 115
      - 0
      - 0
    * - ``hoh_ingress`` x 2
-     - +1,296.6
-     - 1,978
-     - 328
+     - +1,104.4
+     - 2,144
+     - 361
      - 0
      - 0
    * - ``hoh_ofdmrx_core`` (its own logic)
      - not timed
-     - 4,659
-     - 424
+     - 4,789
+     - 449
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +457.2
-     - 32,070
-     - 5,286
+     - +373.6
+     - 32,365
+     - 5,306
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,203.2
-     - 22,892
-     - 3,425
+     - +1,135.4
+     - 23,118
+     - 3,436
      - 0
      - 0
    * - ``hoh_pss_search``
-     - +254.2
-     - 78,008
-     - 38,153
+     - +115.0
+     - 79,076
+     - 38,233
      - 75
      - 614,400
    * - ``hoh_receiver_top`` (ports and top level)
-     - +1,340.3
-     - 694
-     - 69
+     - +387.3
+     - 714
+     - 71
      - 0
      - 0
    * - ``hoh_regs``
-     - +384.2
-     - 9,776
-     - 1,653
+     - +258.2
+     - 9,856
+     - 1,656
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +1,076.4
-     - 11,084
-     - 2,752
+     - +1,001.7
+     - 11,380
+     - 2,764
      - 12
      - 17,664
    * - ``hoh_reset_sync``
-     - +2,816.7
+     - +2,776.7
      - 3
      - 1
      - 0
      - 0
    * - ``hoh_search_decim`` x 2
-     - +125.6
-     - 31,940
-     - 5,967
+     - +40.0
+     - 41,240
+     - 7,930
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +46.5
-     - 191,830
-     - 29,256
+     - -272.8
+     - 220,634
+     - 33,392
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
-     - +2,189.3
+     - +1,813.4
      - 3
      - 1
      - 0
      - 0
    * - ``hoh_timebase``
-     - +1,293.3
-     - 1,148
+     - +1,221.6
+     - 1,163
      - 211
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +256.8
-     - 15,947
-     - 2,597
+     - +246.9
+     - 15,744
+     - 2,586
      - 0
      - 0
    * - ``hoh_window_reader``
-     - +234.8
-     - 22,395
-     - 3,652
+     - +16.7
+     - 23,028
+     - 3,689
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +25.8
-     - 62,044
-     - 10,319
+     - +75.9
+     - 64,234
+     - 10,529
      - 2
      - 8,192
 
@@ -575,12 +609,15 @@ each output that arrives 300 ps or more after the clock edge in the unit
 alone. Such an output is registered, or given here as an exception with its
 reason.
 
-The run over every unit in the table above lists outputs in ten of the 21
-units. Most of them are handshakes that follow an input of the same cycle, a
-ready that drops with the reset input or a valid that is gated by a carrier's
-enable, and their arrival includes the quarter period of input delay. The
-others are data outputs that leave a register through a select or a small
-sum. The table gives the latest arrival of each kind in the unit alone.
+The run over every unit in the table above, made with the earlier port
+budgets, lists outputs in ten of the 21 units. Most of them are handshakes
+that follow an input of the same cycle, a ready that drops with the reset
+input or a valid that is gated by a carrier's enable, and their arrival
+includes the quarter period of input delay of that run. With the budgets
+above a unit alone no longer times these paths, and only the whole build
+does. The others are data outputs that leave a register through a select or
+a small sum, which must now arrive within 0.35 of the period (1,035.65 ps).
+The table gives the latest arrival of each kind in the unit alone.
 
 .. list-table:: Outputs that arrive 300 ps or more after the clock edge, ``make synth-unit SYNTH_EFFORT=medium``
    :header-rows: 1
@@ -902,22 +939,21 @@ None of these changes a result or a latency.
 Margins
 -------
 
-The last run of each build meets the clock, the scanner by 59.7 ps and the
-receiver by 25.8 ps, both on the RTL of this document. The two runs before,
-which lacked the ridge test of the peak walk, met it as well: the scanner by
-36.1 ps and the receiver by 53.8 ps and then 59.9 ps. The scanner run before
-the changes to the peak walk and the slot hand-over missed by 73.0 ps at the
-slot hand-over. At the start of this round the same targets gave -78.6 ps in
-the scanner (the SSS products, 1,616 endpoints) and -128.1 ps in the receiver
-(the register read data). All runs are ``make synth-build-scanner
-SYNTH_EFFORT=medium`` and ``make synth-build-receiver SYNTH_EFFORT=medium``.
+The last runs of both builds, ``make synth-build-scanner SYNTH_EFFORT=medium``
+and ``make synth-build-receiver SYNTH_EFFORT=medium``, miss the clock by 341.9
+ps and 272.8 ps. The runs before, on the RTL before the SSS detector's ramp
+removal, the capture store and the channel estimator's bandwidth field, and
+with a quarter period at every port and no clock uncertainty, met it by 59.7
+ps and 25.8 ps. Without the 40 ps uncertainty each build would miss by 40 ps
+less. The SSS detector's slope registers would still miss by about 300 ps and
+must be split in the RTL. The channel estimator's grid expansion and the equalizer's paths
+miss by less than the uncertainty in one build or the other.
 
 Slack in a whole build moves by up to a few hundred picoseconds when other
-units change. The equalizer's pilot power went from +58.6 ps to -234.0 ps
-between two receiver runs with no change of its own, and the window
-scheduler's loop parameters from +279.3 ps to +25.8 ps between the last two
-receiver runs, which differ only in the control logic. A path that meets by less than about 150 ps can therefore fail
-in the next run, and these paths of the last runs have not been split:
+units change. The equalizer's pilot power once went from +58.6 ps to -234.0
+ps between two receiver runs with no change of its own. A path that meets by
+less than about 150 ps can therefore fail in the next run. These paths of the
+last runs meet by less than that, or miss:
 
 .. list-table::
    :header-rows: 1
@@ -926,72 +962,89 @@ in the next run, and these paths of the last runs have not been split:
    * - Path
      - Scanner (ps)
      - Receiver (ps)
-   * - Window scheduler, loop parameters
-     - +179.2
-     - +25.8
-   * - SSS detector, PSS check accumulators
-     - +137.4
-     - +46.5
+   * - SSS detector, PSS check slope
+     - -341.9
+     - -272.8
+   * - Channel estimator, grid expansion (scanner) and first path (receiver)
+     - -123.7
+     - -14.3
+   * - Equalizer, reader's output product
+     - not in the build
+     - -49.1
+   * - Window reader, rotator
+     - +3.7
+     - +16.7
    * - Search decimator, halfband product
-     - +59.7
-     - +125.6
-   * - Channel estimator, CIR grid timing (scanner) and moments (receiver)
-     - +79.6
-     - +133.1
+     - +71.1
+     - +40.0
+   * - Window scheduler, slot queue (scanner) and job generator (receiver)
+     - +69.2
+     - +75.9
    * - Tracking loop
-     - +147.6
-     - +256.8
+     - +54.1
+     - +246.9
+   * - Search, hypothesis product
+     - +242.0
+     - +115.0
 
 Layout
 ------
 
 The layout is run unit by unit, because each build has about a million cells,
 far past what one layout of the whole design can take. ``make pnr`` lays out
-the units of ``PNR_UNITS`` one after another, largest first: the channel
-estimator, the SSS detector, the search, the FFT, the CP correlator, the
-window scheduler, the cell control and the equalizer. ``make pnr-unit
-UNIT=<module>`` lays out one unit. ``make pnr`` then runs the synthesized
-netlist of each build through reset (Gate-level runs). Every unit is synthesized alone at 2,959 ps
-and taken through floorplan, placement, clock tree, routing and the final
-reports of the ASAP7 flow from one configuration (``syn/config.mk``, with the
-unit as ``UNIT``) and the constraints above. A unit alone takes its default
-parameters, which are the scanner's sizes (two carriers, eight cells each),
-so the receiver's smaller copies of the shared units are not laid out apart.
+every unit of ``PNR_UNITS`` one after another, largest first by cells in
+synthesis: the 21 units of synthesis and ``hoh_irq``, which is also laid out
+on its own. ``make pnr-unit UNIT=<module>`` lays out one unit. ``make pnr``
+then runs the synthesized netlist of each build through reset (Gate-level
+runs). Every unit is synthesized alone at 2,959 ps and taken through
+floorplan, placement, clock tree, routing and the final reports of the ASAP7
+flow from one configuration (``syn/config.mk``, with the unit as ``UNIT``) and
+the constraints above. A unit alone takes its default parameters, which are
+the scanner's sizes (two carriers, eight cells each), so the receiver's
+smaller copies of the shared units are not laid out apart. The two
+synchronizers (``hoh_sync_2ff``, ``hoh_reset_sync``) have five cells, too few
+for a core that holds one pitch of the power straps, so they get a fixed core
+of 10 um.
 
 Every array over 4,096 bits is a RAM macro behind the RAM wrappers, so the
 configuration reads the macros from the unit's netlist and gives their LEF and
 Liberty views to the flow. The macros have one Liberty view, which serves both
-corners. The flow works at the slow corner (``WC``), and setup and hold are
-then read at both the slow and the fast corner (``BC``) from the routed layout
-with its extracted parasitics. The routed netlist is proved equal to the
-unit's RTL, with the macros compared at their pins. The proof takes the
-registers free of each other rather than paired by name, and shows that every
-start state of the netlist acts as some start state of the RTL. Where the RTL
-leaves a value unknown, the netlist may give any value there. The inner stages
-of the unit's synthesis guide the proof and are not trusted by it.
+corners. The flow works at the slow corner (``WC``), and setup, hold, recovery
+and removal are then read at both the slow and the fast corner (``BC``) from
+the routed layout with its extracted parasitics. The routed netlist is proved
+equal to the unit's RTL, with the macros compared at their pins. The proof
+takes the registers free of each other rather than paired by name, and shows
+that every start state of the netlist acts as some start state of the RTL.
+Where the RTL leaves a value unknown, the netlist may give any value there.
+The inner stages of the unit's synthesis guide the proof and are not trusted
+by it.
 
 Port timing
 ~~~~~~~~~~~
 
-A unit alone has the port delays of the constraints, which are measured from
-the ideal clock at the port. Its own registers see the clock after a tree of
-up to 800 ps, so against the ideal clock every input path misses hold by about
-the tree's delay. In a build the registers that drive and take a unit's ports
-sit on the same tree. The layout therefore runs its timing repair after the
-clock tree by its own hook (``syn/cts_io_budget.tcl``) rather than the flow's.
-The hook picks the register whose clock arrival is nearest the mean over the
-unit's registers, reads the constraints again with every port delay counted
-from the clock at that register's clock pin (``-reference_pin``), and then
-repairs setup and hold. Each corner thus gets its own clock arrival at the
-ports. Synthesis times the ports against the ideal clock. The skew between
-units in a build is not covered by this.
+A unit's own registers see the clock after a tree of up to 800 ps, while the
+port delays of the constraints are measured from the ideal clock at the port.
+In a build the registers that drive and take a unit's ports sit on the same
+tree. The layout therefore runs its timing repair after the clock tree by its
+own hook (``syn/cts_io_budget.tcl``) rather than the flow's. The hook picks
+the register whose clock arrival is nearest the mean over the unit's
+registers, reads the constraints again with every port delay counted from the
+clock at that register's clock pin (``-reference_pin``), and then repairs
+setup and hold. Each corner thus gets its own clock arrival at the ports.
+Synthesis times the ports against the ideal clock. The skew between the
+reference registers of two units is covered by the 40 ps allowance of the
+port budgets.
 
-The second attempts of the equalizer and the FFT were made with an earlier
-form of the hook, which moved every port delay by the mean clock arrival at
-the slow corner and kept the same amount at the fast corner, where the clock
-reaches the registers far earlier. At the fast corner that check wanted an
-output to hold longer than a register of the next unit would, and let an
-input hold for less.
+The reset input takes the input budget like any other input. Its net is
+buffered by the repair after placement, as every net over the slew limit is.
+Before it reads the constraints again, the hook lifts the cut at the
+asynchronous reset pins (``unset_path_exceptions``), because reading the file
+a second time does not remove an exception that is already in force. The
+constraints that the later stages write therefore carry no such cut, and the
+repair, the routing and the final reports time recovery and removal. The final
+report (``syn/corners.tcl``) gives the worst recovery and removal slack at each
+corner from the paths that end at the asynchronous pins, and writes ``none``
+where no such path is timed, which the results table counts as a failure.
 
 Macro placement
 ~~~~~~~~~~~~~~~
@@ -1018,20 +1071,372 @@ macro's own M4 obstruction, so that every pin is reached on M4 from the channel
 and the vias are made in the channel where the router can stagger them. The
 channel estimator, the equalizer and the FFT, whose macros are mostly register
 files, are floorplanned at 30 % core utilization instead of 40 % for wider
-channels. With both, the channel estimator, the equalizer and the FFT routed
-with no violation.
+channels. With both, the equalizer and the FFT route with no violation, as
+the channel estimator did in its earlier layout.
 
 Results
 ~~~~~~~
 
 A unit passes when every net is routed, the router reports no DRC violation,
-no setup or hold slack is negative at either corner and the netlist is proved
-equal. ``make pnr`` prints one table over all units and fails if any unit
-fails or any report is missing or cannot be read. ``make pnr-table`` prints the
-table again from the last runs, with the RTL commit that each netlist was
-synthesized from and the last stage that each run reached.
+no setup, hold, recovery or removal slack is negative at either corner and
+the netlist is proved equal. ``make pnr`` prints one table over all units and
+fails if any unit fails or any report is missing or cannot be read. ``make
+pnr-table`` prints the table again from the last runs, with the RTL commit
+that each netlist was synthesized from and the last stage that each run
+reached.
 
-.. list-table:: ``make pnr-unit``, slack in ps at 2,959 ps
+The table gives every unit laid out with the constraints above. Their RTL is
+the same in every run, last changed in 3c514db, and the RTL column gives the
+commit that each run recorded. The run time is the wall time of ``make
+pnr-unit PNR_CORES=2``, with the unit's synthesis and the proof, while a
+second layout ran beside it.
+
+.. list-table:: ``make pnr-unit PNR_CORES=2``, slack in ps at 2,959 ps
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup
+     - WC hold
+     - WC recovery
+     - WC removal
+     - BC setup
+     - BC hold
+     - BC recovery
+     - BC removal
+     - DRC
+     - Equivalence
+     - Run time (min)
+   * - ``hoh_sss_detect``
+     - ddd05ad
+     - 270,571
+     - 37,230.8
+     - 6
+     - 726.1
+     - 28.3
+     - 1,171.9
+     - 79.6
+     - 890.1
+     - 16.8
+     - 1,521.4
+     - 46.2
+     - 0
+     - proved
+     - 30
+   * - ``hoh_equalizer``
+     - ddd05ad
+     - 212,799
+     - 70,526.4
+     - 174
+     - 776.1
+     - 19.4
+     - 908.2
+     - 74.4
+     - 923.3
+     - 13.4
+     - 1,401.3
+     - 48.1
+     - 0
+     - proved
+     - 22
+   * - ``hoh_fft``
+     - ddd05ad
+     - 167,397
+     - 40,770.0
+     - 74
+     - 846.1
+     - 41.9
+     - 973.2
+     - 243.3
+     - 941.2
+     - 10.5
+     - 1,451.0
+     - 110.0
+     - 0
+     - proved
+     - 26
+   * - ``hoh_pss_search``
+     - ddd05ad
+     - 123,191
+     - 42,403.4
+     - 75
+     - 803.9
+     - 13.7
+     - 1,216.3
+     - 58.3
+     - 933.0
+     - 11.6
+     - 1,541.0
+     - 30.4
+     - 0
+     - proved
+     - 19
+   * - ``hoh_cp_corr``
+     - ddd05ad
+     - 149,800
+     - 47,529.9
+     - 84
+     - 794.9
+     - 36.0
+     - 1,015.2
+     - 60.5
+     - 925.7
+     - 14.1
+     - 1,457.4
+     - 35.5
+     - 0
+     - proved
+     - 17
+   * - ``hoh_window_sched``
+     - ddd05ad
+     - 116,322
+     - 17,118.0
+     - 2
+     - 12.6
+     - 15.1
+     - 586.4
+     - 70.2
+     - 540.8
+     - 8.8
+     - 1,246.0
+     - 32.6
+     - 0
+     - proved
+     - 24
+   * - ``hoh_pss_gen``
+     - ddd05ad
+     - 67,778
+     - 9,466.2
+     - 0
+     - 691.2
+     - 33.4
+     - 1,483.3
+     - 54.9
+     - 865.6
+     - 8.2
+     - 1,681.4
+     - 25.6
+     - 0
+     - proved
+     - 7
+   * - ``hoh_post_fft``
+     - ddd05ad
+     - 46,014
+     - 6,189.2
+     - 0
+     - 874.3
+     - 40.1
+     - 1,515.6
+     - 46.6
+     - 957.4
+     - 14.0
+     - 1,704.6
+     - 21.4
+     - 0
+     - proved
+     - 7
+   * - ``hoh_window_reader``
+     - ddd05ad
+     - 33,009
+     - 4,496.7
+     - 0
+     - 838.2
+     - 22.4
+     - 1,345.7
+     - 90.7
+     - 942.4
+     - 5.0
+     - 1,616.3
+     - 44.5
+     - 0
+     - proved
+     - 6
+   * - ``hoh_search_decim``
+     - a615726
+     - 30,677
+     - 4,777.4
+     - 0
+     - 882.6
+     - 27.9
+     - 1,125.1
+     - 33.9
+     - 964.0
+     - 11.2
+     - 1,519.8
+     - 16.9
+     - 0
+     - proved
+     - 6
+   * - ``hoh_regs``
+     - a615726
+     - 29,754
+     - 4,047.7
+     - 0
+     - 639.6
+     - 9.3
+     - 1,123.4
+     - 47.1
+     - 846.3
+     - 3.8
+     - 1,507.3
+     - 27.2
+     - 0
+     - proved
+     - 8
+   * - ``hoh_capture_ram``
+     - d099e35
+     - 8,746
+     - 14,012.5
+     - 4
+     - 894.8
+     - 23.5
+     - 1,594.7
+     - 32.6
+     - 967.5
+     - 9.5
+     - 1,738.8
+     - 15.9
+     - 0
+     - proved
+     - 3
+   * - ``hoh_timebase``
+     - d099e35
+     - 1,960
+     - 259.5
+     - 0
+     - 810.9
+     - 8.8
+     - 1,754.5
+     - 45.0
+     - 931.2
+     - 3.3
+     - 1,823.3
+     - 20.9
+     - 0
+     - proved
+     - 3
+   * - ``hoh_ingress``
+     - d099e35
+     - 1,704
+     - 215.9
+     - 0
+     - 859.8
+     - 15.8
+     - 1,769.5
+     - 57.3
+     - 955.6
+     - 4.9
+     - 1,827.4
+     - 27.3
+     - 0
+     - proved
+     - 4
+   * - ``hoh_fft_in_mux``
+     - d099e35
+     - 2,390
+     - 269.9
+     - 0
+     - 896.3
+     - 44.0
+     - 1,784.1
+     - 48.2
+     - 972.1
+     - 13.7
+     - 1,835.3
+     - 21.1
+     - 0
+     - proved
+     - 4
+   * - ``hoh_irq``
+     - a615726
+     - 229
+     - 22.7
+     - 0
+     - 790.5
+     - 16.8
+     - 1,808.2
+     - 32.2
+     - 919.1
+     - 5.8
+     - 1,849.5
+     - 15.2
+     - 0
+     - proved
+     - 4
+   * - ``hoh_reset_sync``
+     - d099e35
+     - 83
+     - 3.4
+     - 0
+     - 910.4
+     - 12.5
+     - 1,851.7
+     - 12.5
+     - 979.3
+     - 5.1
+     - 1,865.6
+     - 5.1
+     - 0
+     - proved
+     - 3
+   * - ``hoh_sync_2ff``
+     - d099e35
+     - 84
+     - 3.5
+     - 0
+     - 907.7
+     - 14.0
+     - 1,851.6
+     - 14.0
+     - 978.2
+     - 5.8
+     - 1,864.9
+     - 5.8
+     - 0
+     - proved
+     - 3
+
+Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
+included), area includes the macros, and every net of the units above is
+routed. Every unit has its least hold slack at the fast corner. The two
+synchronizers have the same hold and removal slack, because their worst hold
+path is the removal check from ``rst_n``.
+
+The window scheduler misses the port budgets in its synthesis alone by 161.8
+ps at seven endpoints. Its ``loop_cmd_ready_o`` arrives 1,197 ps after the
+edge, from the queue level through the ready logic, against 1,035.65 ps, and
+the input ``carrier_index_i`` feeds the job generator's lag subtract behind a
+carry chain. The layout's repair after the clock tree meets both, and its
+worst setup slack at the slow corner is +12.6 ps at ``loop_cmd_ready_o``. A
+register at that output would give it the margin that the other units have.
+
+The CP correlator (72 ``fakeram7_256x32`` and 12 ``fakeregfile_128x64``) is
+placed in 12 columns with channels of 18.2 um, the window scheduler's two
+macros in one column and the capture store's four in four.
+
+The SSS detector's six ``fakeregfile_128x64`` stand in one column, the
+search's 75 macros in 6 columns with channels of 31.3 um, and the FFT's 70
+``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` in 8 columns with
+channels of 32.5 um. The equalizer's 174 ``fakeregfile_128x64`` stand in 14
+columns with channels of 23.7 um. The SSS detector meets setup alone by
+726.1 ps at the slow corner, while its PSS check slope misses by 341.9 ps in
+the whole scanner (Margins), where synthesis builds that sum as a ripple-carry
+chain.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The channel estimator, the cell control and the report DMA were laid out
+before, with a quarter period of port delay at every port, 20 ps minimum
+delay and the asynchronous reset pins cut, and are not laid out again in this
+round because their RTL is being changed. Their figures below are not a
+sign-off under the current constraints, because neither the port budgets nor
+recovery and removal were checked. The tracking loop has never been laid out.
+
+.. list-table:: ``make pnr-unit``, earlier constraints, slack in ps at 2,959 ps
    :header-rows: 1
 
    * - Unit
@@ -1045,48 +1450,15 @@ synthesized from and the last stage that each run reached.
      - BC hold
      - DRC
      - Equivalence
-   * - ``hoh_irq``
-     - 0a0e24b
-     - 232
-     - 23.3
-     - 0
-     - 2,000.9
-     - 42.2
-     - 2,104.2
-     - 46.5
-     - 0
-     - proved
-   * - ``hoh_report_dma``
-     - not recorded
-     - 21,624
-     - 3,789.6
-     - 12
-     - 1,103.8
-     - 55.1
-     - 1,306.9
-     - 1.3
-     - 0
-     - proved
-   * - ``hoh_cp_corr``
-     - f2cbed4
-     - 158,120
-     - 47,870.7
-     - 84
-     - 491.2
-     - 58.5
-     - 1,576.9
-     - 14.2
-     - 0
-     - proved
-   * - ``hoh_window_sched``
-     - f2cbed4
-     - 124,858
-     - 17,986.0
-     - 2
-     - 631.5
-     - 44.2
-     - 1,074.1
-     - 13.8
+   * - ``hoh_chan_est``
+     - 6faef95
+     - 311,733
+     - 106,441.0
+     - 240
+     - 864.4
+     - 36.7
+     - 1,156.7
+     - 15.5
      - 0
      - proved
    * - ``hoh_cell_ctrl``
@@ -1100,127 +1472,26 @@ synthesized from and the last stage that each run reached.
      - 16.7
      - 0
      - proved
-   * - ``hoh_sss_detect``
-     - e02d2af
-     - 294,224
-     - 38,225.6
-     - 6
-     - 708.4
-     - 50.8
-     - 1,232.9
-     - 19.8
-     - 0
-     - proved
-   * - ``hoh_chan_est``
-     - 6faef95
-     - 311,733
-     - 106,441.0
-     - 240
-     - 864.4
-     - 36.7
-     - 1,156.7
-     - 15.5
-     - 0
-     - proved
-   * - ``hoh_equalizer``
-     - 6faef95
-     - 214,939
-     - 70,819.8
-     - 174
-     - 1,302.9
-     - 37.1
-     - 1,769.8
-     - 16.6
-     - 0
-     - proved
-   * - ``hoh_fft``
-     - 6faef95
-     - 170,443
-     - 41,087.7
-     - 74
-     - 1,104.4
-     - 44.9
-     - 1,655.6
-     - -3.9
+   * - ``hoh_report_dma``
+     - not recorded
+     - 21,624
+     - 3,789.6
+     - 12
+     - 1,103.8
+     - 55.1
+     - 1,306.9
+     - 1.3
      - 0
      - proved
 
-Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
-included), area includes the macros, and every net of the units above is
-routed. The report DMA holds its record queue in twelve ``fakeregfile_32x46``
-macros and was laid out with the macro placer, before the column placement.
-The CP correlator (72 ``fakeram7_256x32`` and 12 ``fakeregfile_128x64``) is
-placed in 12 columns with channels of 18.2 um in a core of 113,779 um2. Its
-netlist misses the clock by 79.7 ps in synthesis (``make synth-unit
-UNIT=hoh_cp_corr``, at the energy register of each of the three CP averages),
-and the routed layout, after its own repair, meets it by 491.2 ps. Its proof
-took about four minutes with the stages of synthesis as guides, and ran out of
-its 30 minutes with four compare points open without them. With the macro
-placer instead of the columns the router had left 1,018 violations on M4 at
-the macros' pin edges, and 817 with a 5 um halo.
-
-The window scheduler was laid out before the ports were allowed on every track
-of the die edge. The window scheduler and the cell control were proved without
-the stages of synthesis, in about 14 and 5 minutes. The cell control has about
-8,800 ports, which need every track. After its clock tree the cell control
-missed hold by 250 ps at 1,114 endpoints. The worst path runs straight from an
-input port to a register of the peak list (``search_ctrl_peaks_i``), whose
-minimum input delay of 20 ps is measured against the ideal clock at the port
-while the register sees the clock after its tree. The hold repair after global
-routing inserted 9,066 buffers (4.3 % of the area) and met hold.
-
-The SSS detector (six ``fakeregfile_128x64`` in one column, core of 84,606
-um2) was laid out before the port timing above, with the port delays measured
-from the ideal clock. Its hold repair after the clock tree inserted 45,697
-buffers (11 % of the area) against 20,816 endpoints that missed hold by up to
-411.8 ps, and it met hold. The router cleared its last violations in its sixth
-pass, and the proof took about ten minutes with the stages of synthesis as
-guides.
-
-The channel estimator (``make pnr-unit UNIT=hoh_chan_est``, RTL of 6faef95)
-passes in its second attempt, with the port timing above. Its 64
-``fakeram7_256x32`` and 176 ``fakeregfile_128x64`` stand in 16 columns with
-channels of 26.3 um. The hold repair inserted 710 buffers after the clock tree
-and 2,313 after global routing, against 60,098 and 14,372 in the first
-attempt. The router cleared its last violations in its seventh pass, and the
-proof took about 15 minutes with the stages of synthesis as guides.
-
-Its first attempt, on the RTL of e02d2af, was made with the port delays
-measured from the ideal clock. After its clock tree, whose insertion delay
-reached 818 ps, 15,339 endpoints missed hold by up to 753.5 ps from the input
-ports, and the hold repair stopped at its limit of 60,098 buffers. The router
-left no violation, but on the routed wires the unit missed setup by 81.8 ps
-at the slow corner, from the input port ``carrier_bw_i[0]``, and hold by
-38.6 ps, from the read data of a ``fakeram7_256x32`` in the LS stage to the
-hold register of its wrapper.
-
-The equalizer (``make pnr-unit UNIT=hoh_equalizer``, RTL of 6faef95) passes in
-its third attempt, with the pin edge blockage, 30 % core utilization and the
-port timing above. Its 174 ``fakeregfile_128x64`` stand in 14 columns with
-channels of 23.8 um. The hold repair inserted 245 buffers after the clock tree
-and 1,950 after global routing, the router cleared its last violations in its
-sixth pass, and the proof took about two minutes with the stages of synthesis
-as guides.
-
-The FFT (``make pnr-unit UNIT=hoh_fft``, RTL of 6faef95) does not pass in two
-attempts. In the second, with the pin edge blockage, 30 % core utilization and
-the earlier form of the port timing, its 70 ``fakeregfile_128x64`` and 4
-``fakeregfile_64x64`` stand in 8 columns with channels of 32.5 um. It routes
-with no violation and was proved equal in about four minutes, but misses hold
-at the fast corner by 3.9 ps. The worst path runs from a register to an output
-port (``out_q[180]`` to ``fft_out_o[180]``). The port delays had been moved by
-the mean clock arrival at the slow corner (385.1 ps), so the check at the fast
-corner asked the output to change no sooner than 365.1 ps after the edge,
-while the register sees the clock at 191.9 ps there. The equalizer's second
-attempt, made the same way, missed hold at the fast corner by 17.5 ps on the
-same kind of path (``eq_drop_o``), and its third, with the port timing above,
-meets it by 16.6 ps. The FFT has not been laid out with the port timing above.
-
-Their first attempts, on the RTL of f2cbed4 at 40 % core utilization and
-without the blockage, did not route. The equalizer's router stopped with 4,425
-violations, mostly cut spacing on V4 and V5 and end-of-line rules on M4 and
-M5, and the FFT's with 6,487, mostly spacing faults and shorts on M4 at the
-macros' pin edges.
+The channel estimator's 64 ``fakeram7_256x32`` and 176
+``fakeregfile_128x64`` stand in 16 columns with channels of 26.3 um. Its
+first attempt, with the port delays measured from the ideal clock, left
+15,339 endpoints missing hold after a clock tree of 818 ps and stopped the
+hold repair at its limit of 60,098 buffers. The cell control has about 8,800
+ports, which need every track of the die edge, and its layout measured the
+port delays from the ideal clock. The report DMA holds its record queue in
+twelve ``fakeregfile_32x46`` macros placed by the macro placer.
 
 Gate-level runs
 ---------------
@@ -1248,12 +1519,12 @@ What was not run
 ----------------
 
 The figures by build and by unit above come from synthesis alone, with the
-wire and clock-tree estimates of the synthesis tool. Routed timing, hold at
-both corners and the equivalence proof were run only on the units of the
-layout table. The search has not been laid out, and the FFT misses hold at
-the fast corner in its second attempt. Only the channel estimator's second
-attempt and the equalizer's third have been laid out with the port timing
-above.
-``hoh_irq`` and the FFT were laid out with its earlier form, which raised the
-worst hold slack of ``hoh_irq`` at the slow corner from 9.2 ps to 42.2 ps.
-The reset tree and its recovery timing are not covered.
+wire and clock-tree estimates of the synthesis tool, except those of the
+layout tables. Routed timing at both corners, recovery and removal and the
+equivalence proof were run with the current constraints on the 18 units of
+the first layout table. The channel estimator, the cell control and the report
+DMA were laid out only with the earlier constraints, and the tracking loop
+never, because their RTL is being changed. No unit laid out before this round
+is signed off under the current constraints. The paths between units are
+timed for setup only in the whole-build synthesis, with ideal clocks. Hold
+between units rests on the port budgets and has no run that sees both ends.

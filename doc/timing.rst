@@ -1085,9 +1085,12 @@ pnr-table`` prints the table again from the last runs, with the RTL commit
 that each netlist was synthesized from and the last stage that each run
 reached.
 
-The table gives every unit laid out with the constraints above. Their RTL is
-the same in every run, last changed in 3c514db, and the RTL column gives the
-commit that each run recorded. The run time is the wall time of ``make
+The table gives every unit of both builds, each laid out with the constraints
+above. The RTL column gives the commit that each run recorded. The channel
+estimator, the cell control, the tracking loop and the report DMA were laid
+out on the RTL with the masked-slot coasting, the record schedule and the
+pilot-table read fixes, and the other units, whose RTL those changes leave
+alone, on the RTL before them. The run time is the wall time of ``make
 pnr-unit PNR_CORES=2``, with the unit's synthesis and the proof, while a
 second layout ran beside it.
 
@@ -1110,6 +1113,70 @@ second layout ran beside it.
      - DRC
      - Equivalence
      - Run time (min)
+   * - ``hoh_chan_est``
+     - 190f204
+     - 303,047
+     - 105,469.0
+     - 240
+     - 239.6
+     - 21.4
+     - 729.2
+     - 221.1
+     - 630.0
+     - 15.2
+     - 1,324.1
+     - 108.9
+     - 0
+     - proved
+     - 44
+   * - ``hoh_cell_ctrl``
+     - f648326
+     - 132,839
+     - 19,668.9
+     - 0
+     - 484.4
+     - 22.5
+     - 985.3
+     - 71.4
+     - 769.4
+     - 7.2
+     - 1,444.9
+     - 38.4
+     - 0
+     - proved
+     - 21
+   * - ``hoh_track_loop``
+     - f648326
+     - 28,065
+     - 4,546.3
+     - 8
+     - 636.5
+     - 25.8
+     - 1,393.2
+     - 42.7
+     - 841.4
+     - 3.3
+     - 1,642.8
+     - 22.4
+     - 0
+     - proved
+     - 8
+   * - ``hoh_report_dma``
+     - 190f204
+     - 17,505
+     - 3,474.0
+     - 12
+     - 545.5
+     - 16.2
+     - 1,406.4
+     - 60.1
+     - 798.7
+     - 2.7
+     - 1,657.3
+     - 25.9
+     - 0
+     - proved
+     - 6.5
    * - ``hoh_sss_detect``
      - ddd05ad
      - 270,571
@@ -1413,6 +1480,14 @@ carry chain. The layout's repair after the clock tree meets both, and its
 worst setup slack at the slow corner is +12.6 ps at ``loop_cmd_ready_o``. A
 register at that output would give it the margin that the other units have.
 
+In every unit the worst setup path at the slow corner now ends at an output
+port, against the output share of the period. The channel estimator has the
+least of them, +239.6 ps from its CIR job queue's read pointer to
+``chest_job_valid_o``. Its 64 ``fakeram7_256x32`` and 176
+``fakeregfile_128x64`` stand in 16 columns. The cell control needed 2,860 hold
+buffers after the clock tree and 1,035 after global routing, where the
+earlier port timing against the ideal clock had needed 9,066.
+
 The CP correlator (72 ``fakeram7_256x32`` and 12 ``fakeregfile_128x64``) is
 placed in 12 columns with channels of 18.2 um, the window scheduler's two
 macros in one column and the capture store's four in four.
@@ -1425,73 +1500,6 @@ columns with channels of 23.7 um. The SSS detector meets setup alone by
 726.1 ps at the slow corner, while its PSS check slope misses by 341.9 ps in
 the whole scanner (Margins), where synthesis builds that sum as a ripple-carry
 chain.
-
-Earlier layouts
-~~~~~~~~~~~~~~~
-
-The channel estimator, the cell control and the report DMA were laid out
-before, with a quarter period of port delay at every port, 20 ps minimum
-delay and the asynchronous reset pins cut, and are not laid out again in this
-round because their RTL is being changed. Their figures below are not a
-sign-off under the current constraints, because neither the port budgets nor
-recovery and removal were checked. The tracking loop has never been laid out.
-
-.. list-table:: ``make pnr-unit``, earlier constraints, slack in ps at 2,959 ps
-   :header-rows: 1
-
-   * - Unit
-     - RTL
-     - Cells
-     - Area (um2)
-     - Macros
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - DRC
-     - Equivalence
-   * - ``hoh_chan_est``
-     - 6faef95
-     - 311,733
-     - 106,441.0
-     - 240
-     - 864.4
-     - 36.7
-     - 1,156.7
-     - 15.5
-     - 0
-     - proved
-   * - ``hoh_cell_ctrl``
-     - f2cbed4
-     - 150,947
-     - 20,803.1
-     - 0
-     - 294.0
-     - 48.5
-     - 903.0
-     - 16.7
-     - 0
-     - proved
-   * - ``hoh_report_dma``
-     - not recorded
-     - 21,624
-     - 3,789.6
-     - 12
-     - 1,103.8
-     - 55.1
-     - 1,306.9
-     - 1.3
-     - 0
-     - proved
-
-The channel estimator's 64 ``fakeram7_256x32`` and 176
-``fakeregfile_128x64`` stand in 16 columns with channels of 26.3 um. Its
-first attempt, with the port delays measured from the ideal clock, left
-15,339 endpoints missing hold after a clock tree of 818 ps and stopped the
-hold repair at its limit of 60,098 buffers. The cell control has about 8,800
-ports, which need every track of the die edge, and its layout measured the
-port delays from the ideal clock. The report DMA holds its record queue in
-twelve ``fakeregfile_32x46`` macros placed by the macro placer.
 
 Gate-level runs
 ---------------
@@ -1520,11 +1528,8 @@ What was not run
 
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool, except those of the
-layout tables. Routed timing at both corners, recovery and removal and the
-equivalence proof were run with the current constraints on the 18 units of
-the first layout table. The channel estimator, the cell control and the report
-DMA were laid out only with the earlier constraints, and the tracking loop
-never, because their RTL is being changed. No unit laid out before this round
-is signed off under the current constraints. The paths between units are
-timed for setup only in the whole-build synthesis, with ideal clocks. Hold
-between units rests on the port budgets and has no run that sees both ends.
+layout table. Routed timing at both corners, recovery and removal and the
+equivalence proof were run with the current constraints on all 22 units of
+the layout table. The paths between units are timed for setup only in the
+whole-build synthesis, with ideal clocks. Hold between units rests on the port
+budgets and has no run that sees both ends.

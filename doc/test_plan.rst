@@ -1841,8 +1841,11 @@ machine that two other jobs shared.
      - 70
 
 The last two rows come from their own make targets (run and scenario
-passes, on a loaded machine) and were added after that run, which they would
-take to about 96 CPU-minutes.
+passes, on a loaded machine) and were added after that run. The latest
+``.ci/run``, with these two and ``top_tdd_coast``, ``top_first_record``,
+``top_queue_drops``, ``loop_masked``, ``ctrl_record_first`` and
+``chanest_drop_table`` added, took 6,221 CPU-seconds (103 CPU-minutes) for
+``make test``, in 1,129 s on 8 cores that layout runs shared.
 
 In that run the top-level tests took 3,351 CPU-seconds, the unit tests
 799 and the mutants 1,013, and ``make test`` took 5,624 CPU-seconds (93
@@ -2243,8 +2246,9 @@ unit test and both top-level tests to 600,000 cycles.
 
 ``make coverage`` meets the goal. Its builds take most of its time, about
 1,230 CPU seconds in a run on a loaded machine, the receiver's top-level
-bench, the scanner's smoke bench and the cell-control bench 727 of them. The
-whole last ``.ci/run`` took 8,142 CPU seconds, about two thirds of the 12,000
+bench, the scanner's smoke bench and the cell-control bench 727 of them. In the
+latest ``.ci/run`` it took 1,950 CPU seconds, and ``make test``, ``make
+formal`` and ``make coverage`` together about 8,540, about 71 % of the 12,000
 that two cores give in 100 minutes (Cost of make test).
 
 ``make coverage-full`` itself, with ``top_bw_1m4_3m`` and 600,000

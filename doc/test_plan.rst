@@ -869,6 +869,26 @@ start and with ``NO_MEAS``.
      - 480,286
      - 68 CPU s
      - passes
+   * - ``top_release_drop``
+     - Four seeded FDD cells on one frame start on each carrier, at 20 MHz
+       on carrier 0 and 1.4 MHz on carrier 1, with every sample a gap, so
+       that the four records of each slot fall due in one cycle and carry
+       ``NO_MEAS``. In the first slot that every cell tracks, the lowest
+       entry of each carrier is dropped halfway between the tick of the
+       slot's ``last_index`` and the release, and in the next slot the new
+       lowest entry. The records left must be the model's, in order of
+       carrier and entry, the first of each group with ``m_axi_awvalid`` in
+       the release cycle and each later one 4 cycles after the B handshake
+       before it, and no record of a dropped entry may be written.
+     - 426,818
+     - 41 CPU s
+     - fails (known issues)
+   * - ``top_rx_release_drop``
+     - The same on the receiver at 10 MHz, with the serving cell (entry 0)
+       and three neighbours, dropping the serving cell and then entry 1.
+     - 389,490
+     - 27 CPU s
+     - fails (known issues)
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the
@@ -994,6 +1014,8 @@ The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
 processes on its 8 cores. ``top_record_queue_full`` and ``top_pilot_drop``
 run from ``dv/unit/topdrop/test.mk`` and give the CPU time of their run pass.
+``top_release_drop`` and ``top_rx_release_drop`` run from
+``dv/unit/toprelease/test.mk`` and give the CPU time of their run pass.
 ``make test`` runs ``top_load_reset`` in place of
 the four runs it holds and ``top_gap_window`` in place of
 ``top_offset_half``, which are runs of ``make measure``. ``top_wrap_pps`` ends four slots after its records

@@ -376,8 +376,11 @@ Assembly
 Measurements (``meas_i``), loop results and deadline drops are held per entry
 with their slot and generation and used when they match the released slot.
 Entries due in one cycle form a batch and are assembled in ascending cell
-order, one per cycle. A later due cycle waits for the batch. The fields are
-filled as follows.
+order, one per cycle. A later due cycle waits for the batch. A pending release
+whose entry's generation has changed is left out of the due set, the batch and
+the waiting set in the first cycle the table shows the new generation, and is
+cleared in the next, so a dropped entry takes no selection cycle and the rest
+of its batch moves up. The fields are filled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -413,9 +416,10 @@ the load port (``ctrl_load_freq_word_o``), which the assembler takes while the
 load is offered. Loop results and loads of an older generation are ignored, so
 a new occupant never reports the word of the entry it replaced.
 
-In the release cycle the record is discarded when its entry's generation has
-changed or its carrier has stopped. A drop applied in the release cycle itself
-does not discard it.
+A record already selected when the drop is applied stays in the assembly
+pipeline. In the release cycle the record is discarded when its entry's
+generation has changed or its carrier has stopped, and that cycle passes with
+no record. A drop applied in the release cycle itself does not discard it.
 
 Report DMA
 ----------

@@ -1399,7 +1399,9 @@ later against the new state. The outcomes follow from that rule:
      - Applied in successive cycles. The order is free.
 
 A record of the entry whose release cycle is at or before the cycle in which a
-drop is applied is released. No later record of that generation is released.
+drop is applied is released. No later record of that generation is released,
+and the release cycles of the other records of its group are given under
+Record latency.
 The command result is in ``CELL_CMD_STATUS`` when the B response of the
 ``CELL_CMD`` write arrives, and every rejection counts in ``COMMAND_REJECTS``.
 
@@ -1692,9 +1694,21 @@ Both variants use the same values.
 
 The derivation from the full-load budget is in the architecture manual.
 
-Only one record is released per cycle. Records due in the same cycle are
-released in consecutive cycles in ascending order of carrier, then entry, and a
-record that falls due while such a group is being released follows the group.
+Only one record is released per cycle. Records due in the same cycle form a
+group and are released in consecutive cycles in ascending order of carrier,
+then entry, and a record that falls due while a group is being released follows
+the group. Each release cycle t is given 8 cycles ahead, in cycle t - 8, to the
+first record in that order not yet given one.
+
+A drop applied before the cycle in which the entry's record is given its
+release cycle withdraws the record, which takes no cycle, so every later record
+of the group is released one cycle earlier. A record already given its release
+cycle keeps it, and when the drop is applied before the release cycle, that
+cycle passes with no record released and the rest of the group keeps its
+cycles. For example,
+with entries 0 to 3 of one carrier due in cycle R and entry 0 dropped in cycle
+c, entries 1 to 3 are released in cycles R to R + 2 when c < R - 8, and in
+cycles R + 1 to R + 3 when R - 8 <= c < R, with no record in cycle R.
 
 Record ring
 -----------

@@ -173,22 +173,29 @@ module hoh_record_asm
   logic [NUM_CELLS-1:0][PHASE_W-1:0] word_q;
 
   // release selection in ascending cell_index order
+  logic [NUM_CELLS-1:0] live;
   logic [NUM_CELLS-1:0] due;
   logic [NUM_CELLS-1:0] waiting_q;
   logic [NUM_CELLS-1:0] batch_q;
+  logic [NUM_CELLS-1:0] batch_live;
   logic [NUM_CELLS-1:0] candidates;
   logic select_valid;
   logic [CELL_IDX_W-1:0] select_cell;
 
+  // A release whose entry has changed generation is withdrawn in the cycle the table shows it, so
+  // that it takes neither a release cycle nor a place in its group.
   always_comb begin
     for (int index = 0; index < NUM_CELLS; index++) begin
-      due[index] = rel_pending_q[index] && rel_cycle_q[index] == now_q;
+      live[index] = rel_pending_q[index] && table_entries_i[index].gen == rel_gen_q[index] &&
+          !stop[carrier_of(index)];
+      due[index] = live[index] && rel_cycle_q[index] == now_q;
     end
-    candidates   = (batch_q != '0) ? batch_q : (waiting_q | due);
+    batch_live   = batch_q & live;
+    candidates   = (batch_live != '0) ? batch_live : ((waiting_q & live) | due);
     select_valid = 1'b0;
     select_cell  = '0;
     for (int index = NUM_CELLS - 1; index >= 0; index--) begin
-      if (candidates[index] && !stop[carrier_of(index)]) begin
+      if (candidates[index]) begin
         select_valid = 1'b1;
         select_cell  = CELL_IDX_W'(index);
       end
@@ -218,12 +225,15 @@ module hoh_record_asm
       waiting_q <= '0;
       batch_q <= '0;
     end else begin
-      if (batch_q != '0) waiting_q <= waiting_q | due;
+      if (batch_live != '0) waiting_q <= (waiting_q & live) | due;
       else waiting_q <= '0;
       batch_q <= candidates & ~(select_valid ? (NUM_CELLS'(1) << select_cell) : '0);
 
       for (int index = 0; index < NUM_CELLS; index++) begin
         if (select_valid && select_cell == CELL_IDX_W'(index)) rel_pending_q[index] <= 1'b0;
+        if (rel_pending_q[index] && table_entries_i[index].gen != rel_gen_q[index]) begin
+          rel_pending_q[index] <= 1'b0;
+        end
         if (fire[index]) begin
           rel_pending_q[index] <= 1'b1;
           rel_cycle_q[index] <= now_q + bw_record_latency(

@@ -3115,6 +3115,127 @@ task automatic test_record_first();
   check(late_fires > 0, "no first slot found passed at its tick");
 endtask
 
+// cycle in which each entry's last generation change was applied, seen one cycle later
+longint gen_applied[NUM_CELLS];
+always @(negedge clk) begin
+  static int last_gen[NUM_CELLS];
+  for (int index = 0; index < NUM_CELLS; index++) begin
+    if (rst_n && table_entries[index].gen != last_gen[index]) gen_applied[index] = now - 1;
+    last_gen[index] = table_entries[index].gen;
+  end
+end
+
+// release cycles of a group due at one cycle, interface manual (Record latency): each record is
+// placed 8 cycles before its release cycle, the lowest entry not yet placed first, a drop applied
+// before the placement withdraws the record, and a placed record is released unless the drop is
+// applied before its release cycle; -1 marks a record not released
+function automatic void model_group(input int members[$], input longint due,
+                                    input longint dropped[int], output longint released[int]);
+  int remaining[$];
+  int position;
+  remaining = members;
+  position  = 0;
+  released.delete();
+  while (remaining.size() > 0) begin
+    longint place;
+    int kept[$];
+    place = due - 8 + position;
+    foreach (remaining[index]) begin
+      if (dropped.exists(remaining[index]) && dropped[remaining[index]] < place) begin
+        released[remaining[index]] = -1;
+      end else begin
+        kept.push_back(remaining[index]);
+      end
+    end
+    remaining = kept;
+    if (remaining.size() > 0) begin
+      int entry;
+      longint cycle;
+      entry = remaining.pop_front();
+      cycle = due + position;
+      released[entry] = (dropped.exists(entry) && dropped[entry] < cycle) ? -1 : cycle;
+      position++;
+    end
+  end
+endfunction
+
+// check every member's record of the slot ending at last against the model
+task automatic check_group(input int members[$], input longint last, input longint dropped[int],
+                           input string phase);
+  longint released[int];
+  longint due;
+  while (signed48(tb_index[0] - last) < 0) @(negedge clk);
+  due = tick_cycle[0][last] + manual_latency(BW_20M);
+  model_group(members, due, dropped, released);
+  while (now < due + 20) @(negedge clk);
+  foreach (released[entry]) begin
+    int found;
+    found = 0;
+    foreach (records_seen[index]) begin
+      if (records_seen[index].record.w7.last_index == last &&
+          records_seen[index].record.w0.entry == entry) begin
+        found++;
+        check_equal(records_seen[index].cycle, released[entry], $sformatf(
+                    "%s: release cycle of entry %0d (group due at %0d)", phase, entry, due));
+      end
+    end
+    check_equal(found, released[entry] >= 0 ? 1 : 0, $sformatf(
+                "%s: records of entry %0d", phase, entry));
+  end
+endtask
+
+// test: four entries on one timing make a group of records due in one cycle, and a drop of the
+// lowest between the tick and the release takes no release cycle from the others
+task automatic test_drop_group();
+  int members[$] = '{0, 1, 2, 3};
+  longint dropped[int];
+  longint frame_start;
+  longint slot_samples;
+  longint last;
+  longint due;
+  logic [31:0] status;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_20M;
+  write_ok(car_reg(0, 16'h030), 0);
+  index_load[0] = 48'h10_0000;
+  tb_run[0] = 1'b1;
+  tb_running[0] = 1'b1;
+  cycles(4);
+  frame_start  = 48'h0F_0000;
+  slot_samples = bw_slot_samples(BW_20M);
+  foreach (members[index]) seed_to_track(0, members[index], 101 + index, frame_start, 1'b0);
+
+  // every entry is tracked before this slot ends
+  last = first_slot_end(BW_20M, 1'b0, 0, frame_start, wrap48(tb_index[0] + 64));
+  check_group(members, last, dropped, "whole group");
+
+  // the lowest entry dropped well after the tick of the next slot's last index
+  last = wrap48(last + slot_samples);
+  while (signed48(tb_index[0] - last) < 0) @(negedge clk);
+  cycles(20000);
+  cell_command(0, 0, 3, gen_of(0, 0), status);
+  check_equal(status, status_word(1, 3, 0), "drop of entry 0 accepted");
+  dropped[0] = gen_applied[0];
+  due = tick_cycle[0][last] + manual_latency(BW_20M);
+  check(dropped[0] > tick_cycle[0][last] && dropped[0] < due - 8,
+        "drop of entry 0 between the tick and the placement");
+  check_group(members, last, dropped, "lowest dropped");
+
+  // the next lowest dropped inside the assembly lead keeps its cycle, unreleased
+  last = wrap48(last + slot_samples);
+  while (signed48(tb_index[0] - last) < 0) @(negedge clk);
+  due = tick_cycle[0][last] + manual_latency(BW_20M);
+  while (now < due - 60) @(negedge clk);
+  held_write_begin(cell_reg(0, 1, 16'h20), (gen_of(0, 1) << 4) | 3);
+  while (now < due - 8) @(negedge clk);
+  held_write_release();
+  expect_status(0, 1, status_word(1, 3, 0), "drop of entry 1 accepted");
+  dropped[1] = gen_applied[1];
+  check(dropped[1] >= due - 8 && dropped[1] < due, $sformatf(
+        "drop of entry 1 in cycle %0d, inside the lead of the group due at %0d", dropped[1], due));
+  check_group(members, last, dropped, "dropped inside the lead");
+endtask
+
 // ring tests: records fed to the master, firmware reads them back
 hoh_rec_entry_t injected[$];
 int consumed;
@@ -3510,6 +3631,7 @@ initial begin
     "ctrl_record_15m": test_record_release(BW_15M, 1'b0, 200, 6);
     "ctrl_record_borrow": test_record_release(BW_20M, 1'b0, 20, 4, 48'h1234_0500_0000, -5000, 1'b1);
     "ctrl_record_first": test_record_first();
+    "ctrl_drop_group": test_drop_group();
     "ctrl_ring_backpressure": test_ring_backpressure();
     "ctrl_ring_full": test_ring_full();
     "ctrl_ring_error": test_ring_error();

@@ -1,6 +1,6 @@
 CTRL_CASES := regs shadow irq cmd_meet drop_meet \
   pending_timeout confirm_flow dr6_pending_match dr8_confirm_room \
-  record_20m record_1m4 record_15m record_borrow record_first ring_backpressure \
+  record_20m record_1m4 record_15m record_borrow record_first drop_group ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame load_frame_tdd confirm_pair \
   confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order \
   confirm_sectors confirm_alias seed_during_walk
@@ -50,6 +50,9 @@ test-ctrl_record_borrow:
 
 test-ctrl_record_first:
 	$(call sim_run,ctrl_record_first,tb_ctrl,dv/unit/ctrl/tb.f,29,+test=ctrl_record_first)
+
+test-ctrl_drop_group:
+	$(call sim_run,ctrl_drop_group,tb_ctrl,dv/unit/ctrl/tb.f,30,+test=ctrl_drop_group)
 
 test-ctrl_ring_backpressure:
 	$(call sim_run,ctrl_ring_backpressure,tb_ctrl,dv/unit/ctrl/tb.f,12,+test=ctrl_ring_backpressure)

@@ -718,6 +718,12 @@ test also runs in Verilator with assertions.
        index wrap: the first record is of that slot, at exactly D\ :sub:`bw`
        after its tick, with the slot's measurement. At least one first slot is
        found passed at its tick.
+   * - ``test-ctrl_drop_group``
+     - Entries 0 to 3 on one timing at 20 MHz, their records of a slot due in
+       one cycle. Each record's release cycle for the whole group, with entry
+       0 dropped between the tick and the hand-out of the first release cycle,
+       and with entry 1 dropped inside the 8-cycle lead, against the rule of
+       the interface manual.
    * - ``test-ctrl_record_borrow``
      - The same at 20 MHz with the frame base 5,000 samples below a multiple
        of 2\ :sup:`24` and the index above it, so that the split subtractions

@@ -1300,7 +1300,7 @@ and give its measured results.
        ``ctrl_drop_meet``, ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
        ``ctrl_dr6_pending_match``, ``ctrl_dr8_confirm_room``,
        ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
-       ``ctrl_record_borrow``, ``ctrl_record_first``,
+       ``ctrl_record_borrow``, ``ctrl_record_first``, ``ctrl_drop_group``,
        ``ctrl_ring_backpressure``, ``ctrl_ring_full``, ``ctrl_ring_error``,
        ``ctrl_snapshot``,
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
@@ -1314,7 +1314,8 @@ and give its measured results.
        which a list's peaks take confirmations, a seed during a walk,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), the first record after table-ready a
-       few samples before its slot ends, ring, snapshot, reset during a burst,
+       few samples before its slot ends, a drop within a group of records
+       due in one cycle, ring, snapshot, reset during a burst,
        frame of the initial load with and without a downlink mask, every
        command in every state and the meetings of the cover points
    * - Model and framework

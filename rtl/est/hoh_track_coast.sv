@@ -32,6 +32,8 @@ module hoh_track_coast
 );
 
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(19);
+  localparam int unsigned SUBFRAMES = 10;
+  localparam int unsigned SUBFRAME_CODES = 2 ** SUBFRAME_W;
 
   function automatic logic [CARRIER_W-1:0] carrier_of(logic [CELL_IDX_W-1:0] cell_index);
     return CARRIER_W'(32'(cell_index) >> ENTRY_BITS);
@@ -112,14 +114,17 @@ module hoh_track_coast
     end else begin
       logic [DUE_W-1:0] difference;
       logic [SUBFRAME_W-1:0] subframe;
+      logic [SUBFRAME_CODES-1:0] downlink;
       walk_q <= (walk_q == CELL_IDX_W'(NUM_CELLS - 1)) ? '0 : walk_q + 1'b1;
 
-      // stage 1: a cell whose next slot is masked
+      // Stage 1: a cell whose next slot is masked. Slots stop at 19, so the subframe code stops
+      // at 9. The mask is widened to every code, the ones past 9 downlink, so that no index can
+      // leave it and a code past 9 never coasts.
       subframe = SUBFRAME_W'(slot_q[walk_q] >> 1);
+      downlink = {{(SUBFRAME_CODES - SUBFRAMES) {1'b1}}, cell_cfg_i[walk_q].dl_subframe_mask};
       walk1_valid_q <= armed_q[walk_q] && !pending_q[walk_q] && !touched[walk_q] &&
           cell_cfg_i[walk_q].gen == gen_q[walk_q] &&
-          cell_cfg_i[walk_q].state inside {CELL_TRACK, CELL_LOST} &&
-          !cell_cfg_i[walk_q].dl_subframe_mask[subframe];
+          cell_cfg_i[walk_q].state inside {CELL_TRACK, CELL_LOST} && !downlink[subframe];
       walk1_cell_q <= walk_q;
       walk1_index_q <= carrier_index_i[carrier_of(walk_q)][DUE_W-1:0];
       walk1_due_q <= due_q[walk_q];

@@ -2,21 +2,23 @@
 module hoh_track_loop_chk
   import hoh_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                load_valid_i,
-    input logic                load_ready_o,
-    input logic                meas_accept,
-    input logic                sequence_idle,
-    input logic                sequence_push,
-    input logic                loop_cmd_valid_o,
-    input logic                loop_cmd_ready_i,
-    input hoh_loop_cmd_t       loop_cmd_o,
-    input logic                track_valid_o,
-    input hoh_lock_e           track_lock_o,
-    input logic                track_timing_valid_o,
-    input logic                track_freq_valid_o,
-    input logic          [4:0] step
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       load_valid_i,
+    input logic                       load_ready_o,
+    input logic                       meas_accept,
+    input logic                       sequence_idle,
+    input logic                       sequence_push,
+    input logic                       loop_cmd_valid_o,
+    input logic                       loop_cmd_ready_i,
+    input hoh_loop_cmd_t              loop_cmd_o,
+    input logic                       track_valid_o,
+    input hoh_lock_e                  track_lock_o,
+    input logic                       track_timing_valid_o,
+    input logic                       track_freq_valid_o,
+    input logic          [       4:0] step,
+    input logic                       step_done,
+    input logic          [SLOT_W-1:0] step_slot
 );
 
   localparam logic [4:0] STEP_LAST = 5'd30;
@@ -63,6 +65,10 @@ module hoh_track_loop_chk
   a_step_range :
   assert property (@(posedge clk) rst_n |-> step <= STEP_LAST);
 
+  // the masked-slot walk reads subframes 0 to 9 only
+  a_step_slot_range :
+  assert property (@(posedge clk) rst_n && step_done |-> step_slot <= SLOT_W'(19));
+
   a_frequency_needs_timing :
   assert property (@(posedge clk) rst_n && track_valid_o && track_freq_valid_o |->
       track_timing_valid_o);
@@ -93,5 +99,7 @@ bind hoh_track_loop hoh_track_loop_chk u_hoh_track_loop_chk (
     .track_lock_o        (track_lock_o),
     .track_timing_valid_o(track_timing_valid_o),
     .track_freq_valid_o  (track_freq_valid_o),
-    .step                (step_q)
+    .step                (step_q),
+    .step_done           (step_done),
+    .step_slot           (meas_q.slot)
 );

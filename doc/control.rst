@@ -127,7 +127,10 @@ entry that is not FREE, has the same root and lies within two search samples
 free entry (never entry 0 of the receiver) while fewer than ``CONFIRM_MAX``
 entries have been taken from the list. An entry seeded by firmware while a
 peak is walked gets its position before the peak is compared, also when the
-seed lands while the walk waits to take the peak. A list that arrives while
+seed lands while the walk waits to take the peak. A position is found from
+the frame start and generation of one cycle and is kept under that generation,
+so an entry dropped and seeded again while its position is found gets the
+position of its new seed in a second walk. A list that arrives while
 the previous list of the carrier is walked is dropped. The walk of a list
 takes at most about 2,500 cycles and lists come a search cycle apart, so this
 happens only when firmware restarts the search during a walk.
@@ -702,6 +705,10 @@ test also runs in Verilator with assertions.
      - A firmware seed landing at each of 64 cycles after a one-peak list,
        while the walk steps, compares and waits to take the peak: the seeded
        entry gets its position and the peak is confirmed every time.
+   * - ``test-ctrl_reseed_walk``
+     - An entry seeded, then dropped and seeded again at another timing 0 to
+       15 cycles later, while the walk finds its first position: a peak at
+       the position of the second seed takes no entry every time.
    * - ``test-ctrl_dr8_confirm_room``
      - CP and FD jobs held until the room covers all of them, also when their
        windows are captured, FD windows moved to the next occurrence when

@@ -1307,11 +1307,12 @@ and give its measured results.
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
        ``ctrl_confirm_order``, ``ctrl_confirm_sectors``, ``ctrl_confirm_alias``,
-       ``ctrl_seed_during_walk``, ``ctrl_cover_states``
+       ``ctrl_seed_during_walk``, ``ctrl_reseed_walk``, ``ctrl_cover_states``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once, the order in
-       which a list's peaks take confirmations, a seed during a walk,
+       which a list's peaks take confirmations, a seed during a walk, a drop
+       and a new seed while the entry's position is found,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), the first record after table-ready a
        few samples before its slot ends, a drop within a group of records

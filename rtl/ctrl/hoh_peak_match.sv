@@ -122,6 +122,8 @@ module hoh_peak_match
   logic [MOD_W-1:0] peak_mod_q;
   logic [CELL_IDX_W-1:0] take_cell_q;
   logic [24:0] seed_lo_q;
+  logic [INDEX_W-25:0] seed_hi_q;
+  logic [GEN_W-1:0] mod_gen_q;
   logic matched_q;
   logic near_q;
   logic free_found_q;
@@ -145,8 +147,12 @@ module hoh_peak_match
     end
   end
 
-  // start of an entry's position: its PSS in the frame named by the seed
+  // Start of an entry's position, its PSS in the frame named by the seed. The whole seed and its
+  // generation are taken in one cycle, so that a drop and a new seed during the walk, or a loop
+  // result moving the frame start, leave a position of the old seed that is found again.
   logic [24:0] entry_seed_lo;
+  logic [INDEX_W-25:0] entry_seed_hi;
+  assign entry_seed_hi = table_entries_i[entry_need_cell].params.frame_start[INDEX_W-1:24];
   assign entry_seed_lo = {1'b0, table_entries_i[entry_need_cell].params.frame_start[23:0]} +
       25'(pss_offset(
       carrier_bw_i[carrier_of(
@@ -287,6 +293,8 @@ module hoh_peak_match
       peak_mod_q <= '0;
       take_cell_q <= '0;
       seed_lo_q <= '0;
+      seed_hi_q <= '0;
+      mod_gen_q <= '0;
       matched_q <= 1'b0;
       near_q <= 1'b0;
       free_found_q <= 1'b0;
@@ -306,6 +314,8 @@ module hoh_peak_match
             mod_carrier_q <= CARRIER_W'(carrier_of(int'(entry_need_cell)));
             carrier_q <= CARRIER_W'(carrier_of(int'(entry_need_cell)));
             seed_lo_q <= entry_seed_lo;
+            seed_hi_q <= entry_seed_hi;
+            mod_gen_q <= table_entries_i[entry_need_cell].gen;
             state_q <= WALK_ENTRY_ADD;
           end else if (list_any) begin
             for_entry_q <= 1'b0;
@@ -319,11 +329,8 @@ module hoh_peak_match
           end
         end
         WALK_ENTRY_ADD: begin
-          rem_q <= WIDE_W'({
-            table_entries_i[mod_cell_q].params.frame_start[INDEX_W-1:24] + 24'(seed_lo_q[24]),
-            seed_lo_q[23:0]
-          });
-          step_q <= WIDE_W'(half_frame(carrier_bw_i[mod_carrier_q])) << LAST_STEP;
+          rem_q   <= WIDE_W'({seed_hi_q + (INDEX_W - 24)'(seed_lo_q[24]), seed_lo_q[23:0]});
+          step_q  <= WIDE_W'(half_frame(carrier_bw_i[mod_carrier_q])) << LAST_STEP;
           count_q <= '0;
           state_q <= WALK_STEP_LO;
         end
@@ -351,7 +358,7 @@ module hoh_peak_match
           if (for_entry_q) begin
             entry_mod_q[mod_cell_q] <= rem_q[MOD_W-1:0];
             entry_mod_valid_q[mod_cell_q] <= 1'b1;
-            entry_mod_gen_q[mod_cell_q] <= table_entries_i[mod_cell_q].gen;
+            entry_mod_gen_q[mod_cell_q] <= mod_gen_q;
             for_entry_q <= 1'b0;
             resume_q <= 1'b0;
             state_q <= resume_q ? WALK_COMPARE : WALK_IDLE;
@@ -379,6 +386,8 @@ module hoh_peak_match
             mod_cell_q <= entry_need_cell;
             mod_carrier_q <= CARRIER_W'(carrier_of(int'(entry_need_cell)));
             seed_lo_q <= entry_seed_lo;
+            seed_hi_q <= entry_seed_hi;
+            mod_gen_q <= table_entries_i[entry_need_cell].gen;
             state_q <= WALK_ENTRY_ADD;
           end else if (!matched_q && near_q && !second_pass_q) begin
             deferred_q <= 1'b1;

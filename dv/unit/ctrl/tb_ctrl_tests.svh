@@ -2237,6 +2237,55 @@ task automatic test_seed_during_walk();
                                     seed_in_take));
 endtask
 
+int reseed_in_walk;
+
+// test: an entry dropped and seeded again at a new timing while the walk finds its old position
+// gets the position of the new seed, so a peak there is the entry's own and takes no confirmation
+task automatic test_reseed_walk();
+  logic [31:0] status;
+  longint base;
+  longint pss;
+  int confirmed;
+  enable_carriers(2'b01);
+  tb_bw[0] = BW_1M4;
+  tb_run[0] = 1'b1;
+  base = 48'h0000_0100_0000;
+  index_load[0] = base;
+  axil_stall = 0;
+  cycles(4);
+  pss = base + 20000 + model_pss_in_frame(BW_1M4, 0, 0) + 4 * model_half_frame(BW_1M4);
+  for (int delay = 0; delay < 16; delay++) begin
+    longint seeded;
+    seed_values(0, 5, 302, base + 50000, 0, 1'b0, 1'b0, 10'h3FF);
+    cell_command(0, 5, 1, gen_of(0, 5), status);
+    check_equal(status, status_word(1, 1, 0), "first seed accepted");
+    seeded = state_applied[5];
+    cycles(delay);
+
+    // only the timing and the identity change, in as few writes as the commands allow
+    write_ok(cell_reg(0, 5, 16'h10), 32'(base + 20000));
+    write_ok(cell_reg(0, 5, 16'h1C), 303 | (10'h3FF << 16));
+    write_ok(cell_reg(0, 5, 16'h20), (gen_of(0, 5) << 4) | 3);
+    write_ok(cell_reg(0, 5, 16'h20), (gen_of(0, 5) << 4) | 1);
+    expect_status(0, 5, status_word(1, 1, 0), "second seed accepted");
+    check(state_of(0, 5) == CELL_PENDING, "entry pending with the second seed");
+    if (state_applied[5] - seeded < 50) reseed_in_walk++;
+    cycles(200);
+    send_peaks(0, '{make_peak(0, pss, 0)});
+    confirmed = 0;
+    for (int wait_cycles = 0; wait_cycles < 4000 && confirmed == 0; wait_cycles++) begin
+      @(negedge clk);
+      if (state_of(0, 0) != CELL_FREE) confirmed = 1;
+    end
+    check(confirmed == 0, $sformatf(
+          "seed again %0d cycles after the first: the peak of the new seed takes no entry", delay));
+    if (confirmed != 0) cell_command(0, 0, 3, gen_of(0, 0), status);
+    cell_command(0, 5, 3, gen_of(0, 5), status);
+    cycles(100);
+  end
+  check(reseed_in_walk > 0, "no second seed within 50 cycles of the first");
+endtask
+
 hoh_lock_e cover_locks[2] = '{LOCK_LOST, LOCK_LOCKED};
 
 // test: every command in CONFIRM, TRACK and LOST, and a LOST entry locked again
@@ -3115,13 +3164,17 @@ task automatic test_record_first();
   check(late_fires > 0, "no first slot found passed at its tick");
 endtask
 
-// cycle in which each entry's last generation change was applied, seen one cycle later
+// cycle in which each entry's last generation and state change was applied, seen one cycle later
 longint gen_applied[NUM_CELLS];
+longint state_applied[NUM_CELLS];
 always @(negedge clk) begin
   static int last_gen[NUM_CELLS];
+  static hoh_cell_state_e last_state[NUM_CELLS];
   for (int index = 0; index < NUM_CELLS; index++) begin
     if (rst_n && table_entries[index].gen != last_gen[index]) gen_applied[index] = now - 1;
+    if (rst_n && table_entries[index].state != last_state[index]) state_applied[index] = now - 1;
     last_gen[index] = table_entries[index].gen;
+    last_state[index] = table_entries[index].state;
   end
 end
 
@@ -3648,6 +3701,7 @@ initial begin
     "ctrl_confirm_sectors": test_confirm_sectors();
     "ctrl_confirm_alias": test_confirm_alias();
     "ctrl_seed_during_walk": test_seed_during_walk();
+    "ctrl_reseed_walk": test_reseed_walk();
     "ctrl_confirm_owed": test_confirm_owed();
     "ctrl_cover_states": test_cover_states();
     default: $fatal(1, "unknown test %s", test_name);

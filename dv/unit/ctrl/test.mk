@@ -3,7 +3,7 @@ CTRL_CASES := regs shadow irq cmd_meet drop_meet \
   record_20m record_1m4 record_15m record_borrow record_first drop_group ring_backpressure \
   ring_full ring_error ring_settle snapshot reset_traffic load_frame load_frame_tdd confirm_pair \
   confirm_expiry confirm_carriers cp_symbols confirm_owed confirm_order \
-  confirm_sectors confirm_alias seed_during_walk
+  confirm_sectors confirm_alias seed_during_walk reseed_walk
 CTRL_CASES += cover_states
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
@@ -104,6 +104,9 @@ test-ctrl_confirm_alias:
 
 test-ctrl_seed_during_walk:
 	$(call sim_run,ctrl_seed_during_walk,tb_ctrl,dv/unit/ctrl/tb.f,26,+test=ctrl_seed_during_walk)
+
+test-ctrl_reseed_walk:
+	$(call sim_run,ctrl_reseed_walk,tb_ctrl,dv/unit/ctrl/tb.f,31,+test=ctrl_reseed_walk)
 
 test-ctrl_cover_states:
 	$(call sim_run,ctrl_cover_states,tb_ctrl,dv/unit/ctrl/tb.f,27,+test=ctrl_cover_states)

@@ -127,7 +127,10 @@ entry that is not FREE, has the same root and lies within two search samples
 free entry (never entry 0 of the receiver) while fewer than ``CONFIRM_MAX``
 entries have been taken from the list. An entry seeded by firmware while a
 peak is walked gets its position before the peak is compared, also when the
-seed lands while the walk waits to take the peak. A list that arrives while
+seed lands while the walk waits to take the peak. A position is found from
+the frame start and generation of one cycle and is kept under that generation,
+so an entry dropped and seeded again while its position is found gets the
+position of its new seed in a second walk. A list that arrives while
 the previous list of the carrier is walked is dropped. The walk of a list
 takes at most about 2,500 cycles and lists come a search cycle apart, so this
 happens only when firmware restarts the search during a walk.
@@ -376,8 +379,11 @@ Assembly
 Measurements (``meas_i``), loop results and deadline drops are held per entry
 with their slot and generation and used when they match the released slot.
 Entries due in one cycle form a batch and are assembled in ascending cell
-order, one per cycle. A later due cycle waits for the batch. The fields are
-filled as follows.
+order, one per cycle. A later due cycle waits for the batch. A pending release
+whose entry's generation has changed is left out of the due set, the batch and
+the waiting set in the first cycle the table shows the new generation, and is
+cleared in the next, so a dropped entry takes no selection cycle and the rest
+of its batch moves up. The fields are filled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -413,9 +419,10 @@ the load port (``ctrl_load_freq_word_o``), which the assembler takes while the
 load is offered. Loop results and loads of an older generation are ignored, so
 a new occupant never reports the word of the entry it replaced.
 
-In the release cycle the record is discarded when its entry's generation has
-changed or its carrier has stopped. A drop applied in the release cycle itself
-does not discard it.
+A record already selected when the drop is applied stays in the assembly
+pipeline. In the release cycle the record is discarded when its entry's
+generation has changed or its carrier has stopped, and that cycle passes with
+no record. A drop applied in the release cycle itself does not discard it.
 
 Report DMA
 ----------
@@ -698,6 +705,10 @@ test also runs in Verilator with assertions.
      - A firmware seed landing at each of 64 cycles after a one-peak list,
        while the walk steps, compares and waits to take the peak: the seeded
        entry gets its position and the peak is confirmed every time.
+   * - ``test-ctrl_reseed_walk``
+     - An entry seeded, then dropped and seeded again at another timing 0 to
+       15 cycles later, while the walk finds its first position: a peak at
+       the position of the second seed takes no entry every time.
    * - ``test-ctrl_dr8_confirm_room``
      - CP and FD jobs held until the room covers all of them, also when their
        windows are captured, FD windows moved to the next occurrence when
@@ -714,6 +725,12 @@ test also runs in Verilator with assertions.
        index wrap: the first record is of that slot, at exactly D\ :sub:`bw`
        after its tick, with the slot's measurement. At least one first slot is
        found passed at its tick.
+   * - ``test-ctrl_drop_group``
+     - Entries 0 to 3 on one timing at 20 MHz, their records of a slot due in
+       one cycle. Each record's release cycle for the whole group, with entry
+       0 dropped between the tick and the hand-out of the first release cycle,
+       and with entry 1 dropped inside the 8-cycle lead, against the rule of
+       the interface manual.
    * - ``test-ctrl_record_borrow``
      - The same at 20 MHz with the frame base 5,000 samples below a multiple
        of 2\ :sup:`24` and the index above it, so that the split subtractions

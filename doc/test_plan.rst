@@ -1322,21 +1322,23 @@ and give its measured results.
        ``ctrl_drop_meet``, ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,
        ``ctrl_dr6_pending_match``, ``ctrl_dr8_confirm_room``,
        ``ctrl_record_20m``, ``ctrl_record_1m4``, ``ctrl_record_15m``,
-       ``ctrl_record_borrow``, ``ctrl_record_first``,
+       ``ctrl_record_borrow``, ``ctrl_record_first``, ``ctrl_drop_group``,
        ``ctrl_ring_backpressure``, ``ctrl_ring_full``, ``ctrl_ring_error``,
        ``ctrl_snapshot``,
        ``ctrl_reset_traffic``, ``ctrl_load_frame``, ``ctrl_load_frame_tdd``,
        ``ctrl_confirm_pair``, ``ctrl_confirm_expiry``,
        ``ctrl_confirm_carriers``, ``ctrl_cp_symbols``, ``ctrl_confirm_owed``,
        ``ctrl_confirm_order``, ``ctrl_confirm_sectors``, ``ctrl_confirm_alias``,
-       ``ctrl_seed_during_walk``, ``ctrl_cover_states``
+       ``ctrl_seed_during_walk``, ``ctrl_reseed_walk``, ``ctrl_cover_states``
      - Register map, shadows, interrupts, command meetings, pending
        timeout, confirmation windows and rotator words against the model,
        confirmation expiry, both carriers confirming at once, the order in
-       which a list's peaks take confirmations, a seed during a walk,
+       which a list's peaks take confirmations, a seed during a walk, a drop
+       and a new seed while the entry's position is found,
        record release and fields (with a slot one set behind and one on a
        set the loops no longer keep), the first record after table-ready a
-       few samples before its slot ends, ring, snapshot, reset during a burst,
+       few samples before its slot ends, a drop within a group of records
+       due in one cycle, ring, snapshot, reset during a burst,
        frame of the initial load with and without a downlink mask, every
        command in every state and the meetings of the cover points
    * - Model and framework

@@ -869,6 +869,29 @@ start and with ``NO_MEAS``.
      - 480,286
      - 68 CPU s
      - passes
+   * - ``top_reseed_window``, ``top_rx_reseed_window``
+     - Two FDD cells at 20 MHz on carrier 0 whose identities are 0 and 2
+       modulo 3, so that their pilots lie on other subcarriers. Entry 0
+       (the serving entry on the receiver) is dropped three times, 2,314
+       cycles (receiver 2,271) after the nominal tick of the last sample of
+       its cell's symbol-4 window, and seeded with the other cell, the seed
+       command 106 cycles after the drop and one cycle later at each drop, so
+       that the change falls on bins of every residue modulo 3. The entry
+       must read FREE with its generation advanced after each drop, every
+       command must be accepted, every bound checker must hold, no record may
+       be released after the drop of its cell, and the cell seeded last must
+       match the model from its first slot.
+     - 1,073,601
+     - 88 and 68 CPU s
+     - fail (known issues)
+   * - ``top_reseed_sweep``
+     - The same drop and seed at 10 MHz, both cells 10 subcarriers low,
+       six times, at 2,150 to 3,400 cycles after the tick of a symbol-0 or
+       symbol-4 window, with the seed at once after the drop. The checks of
+       the two tests above, without the model.
+     - 1,272,153
+     - 113 CPU s
+     - fail (known issues)
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the
@@ -993,7 +1016,8 @@ start and with ``NO_MEAS``.
 The cycles are those simulated and the wall times those of the make target,
 model and compile included, measured while the machine ran 40 to 50 other
 processes on its 8 cores. ``top_record_queue_full`` and ``top_pilot_drop``
-run from ``dv/unit/topdrop/test.mk`` and give the CPU time of their run pass.
+run from ``dv/unit/topdrop/test.mk`` and the reseed tests from
+``dv/unit/topreseed/test.mk``, and these give the CPU time of their run pass.
 ``make test`` runs ``top_load_reset`` in place of
 the four runs it holds and ``top_gap_window`` in place of
 ``top_offset_half``, which are runs of ``make measure``. ``top_wrap_pps`` ends four slots after its records

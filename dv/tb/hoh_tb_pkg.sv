@@ -77,4 +77,5 @@ package hoh_tb_pkg;
   `include "hoh_top_tests_restart.svh"
   `include "hoh_top_tests_drop.svh"
   `include "hoh_top_tests_start.svh"
+  `include "hoh_top_tests_reseed.svh"
 endpackage

@@ -150,6 +150,7 @@ task automatic hoh_run_top(hoh_env env);
   if (test == null) test = hoh_make_restart_test(name, env);
   if (test == null) test = hoh_make_drop_test(name, env);
   if (test == null) test = hoh_make_start_test(name, env);
+  if (test == null) test = hoh_make_reseed_test(name, env);
   if (test == null) $fatal(1, "no test named %s", name);
   fork
     hoh_watchdog::run(env.pins, max_cycles);

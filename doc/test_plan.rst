@@ -882,13 +882,13 @@ start and with ``NO_MEAS``.
        before it, and no record of a dropped entry may be written.
      - 426,818
      - 41 CPU s
-     - fails (known issues)
+     - passes
    * - ``top_rx_release_drop``
      - The same on the receiver at 10 MHz, with the serving cell (entry 0)
        and three neighbours, dropping the serving cell and then entry 1.
      - 389,490
      - 27 CPU s
-     - fails (known issues)
+     - passes
    * - ``top_reseed_window``, ``top_rx_reseed_window``
      - Two FDD cells at 20 MHz on carrier 0 whose identities are 0 and 2
        modulo 3, so that their pilots lie on other subcarriers. Entry 0

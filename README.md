@@ -318,6 +318,5 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Masked slots stepped in order | a masked slot is stepped only after the cell's update for the slot before it, so a downlink slot with neither a measurement nor a drop report would leave the masked slots after it unstepped; no such case is known (`coast_chain`) |
 | Element SINR in deep fades | the element SINR code is held to its formula only from -2.4 to 28.3 dB; a top-level element in a deep fade read -20.6 dB against -14.2 dB from the planted channel, not yet traced to the estimate or the SINR path (`element_sinr_low`) |
 | Drop during the CIR work of a slot | in the estimator's unit testbench a generation change while the CIRs of the previous slot were still in the estimator released that slot's PDP buffer twice and left two staging grids reserved; not yet reproduced at the top level (`estimator_drop_mid_cir`) |
-| Dropped cell at the head of a record group | when the lowest entry of records due in one cycle is dropped before their release, the next entry's record raises `m_axi_awvalid` one cycle after the release cycle, on the scanner at 20 and 1.4 MHz and on the receiver at 10 MHz; the dropped record still takes the first place of the group (`top_release_drop`, `top_rx_release_drop`) |
 | Window in flight at a drop and a new seed | a tracked cell dropped while a window of its own leaves the transform, and its entry seeded at once with an identity whose pilots lie on other subcarriers, gives that window pilots of both identities, so the post-FFT element count and the noise stage's triple count fail on both builds (`top_reseed_window`, `top_rx_reseed_window`, `top_reseed_sweep`); the 10 MHz sweep also reports a grid pair handed over twice after drops in the transform of a symbol-4 window, not yet traced |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

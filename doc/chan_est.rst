@@ -80,9 +80,9 @@ Ports
    * - ``cell_cfg_i[cell]``
      - in
      - Cell table view: generation, identity (v_shift), prefix, state
-   * - ``carrier_bw_i``, ``carrier_index_i``, ``carrier_tick_i``
+   * - ``carrier_index_i``, ``carrier_tick_i``
      - in
-     - Bandwidth code, sample index and tick of each carrier (CIR deadline)
+     - Sample index and tick of each carrier (CIR deadline)
    * - ``carrier_firstpath_cfg_i``, ``carrier_noise_cfg_i``
      - in
      - Active ``FIRSTPATH_CFG`` [15:0] and ``NOISE_CFG`` [7:0]
@@ -141,16 +141,17 @@ m = floor(re/6), where re is the resource-element index of k (k + 6 N_RB below
 DC, k + 6 N_RB - 1 above it). The 2-bit code is read from the pilot table at
 the bit position of the interface manual. The estimate is
 (Y (s0 - j s1)) / 2 with s0 = 1 - 2 b0 and s1 = 1 - 2 b1, stored as 16-bit I
-and Q with the job's exponent plus one. N_RB, the pilot count and the
-slot span units of a job follow from the transform size in its tag rather than
-from the carrier's bandwidth, because a carrier can be stopped and started at
-another bandwidth while elements of its earlier windows are still on the
-element bus. A firmware access and a hardware read
-of one cell's table never meet, because firmware reaches a table only in FREE
-or PENDING and the hardware only in TRACK and LOST (both asserted). A cell that
-is dropped or soft reset can still have windows on the element bus, so the
-generation of each pilot is compared with the cell's in the cycle of the table
-read. A stale pilot skips the read and goes on with a zero code, which keeps
+and Q with the job's exponent plus one. Every figure of a job that depends on
+the bandwidth (N_RB, the pilot count, the span units, the grid step, gain and
+band edge, the CIR size and deadline, the levels and the snapshot exponents)
+follows from the transform size in its tag, and the estimator has no bandwidth
+input, because a carrier can be stopped and started at another bandwidth while
+elements of its earlier windows are still on the element bus. A firmware
+access and a hardware read of one cell's table never meet, because firmware
+reaches a table only in FREE or PENDING and the hardware only in TRACK and
+LOST (both asserted). A cell that is dropped or soft reset can still have
+windows on the element bus, so the generation of each pilot is compared with
+the cell's in the cycle of the table read. A stale pilot skips the read and goes on with a zero code, which keeps
 the pilot count of its job for the noise estimate, and the store discards the
 job. The cell turns FREE in the cycle in which its generation changes, so no
 read of a FREE cell's table is ever issued.
@@ -452,7 +453,7 @@ Releases, drops and resets
        scheduler frees its reservations, and later releases that name the
        old owner are ignored there.
    * - Carrier started again at another bandwidth
-     - Elements of windows read before the stop keep the bandwidth of their
+     - Jobs of windows read before the stop keep the bandwidth of their
        transform size (``top_restart_soft_reset``).
    * - All CIRs of a slot accounted
      - PDP buffer released with the slot's owner after the measurement.

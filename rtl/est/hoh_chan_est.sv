@@ -15,7 +15,6 @@ module hoh_chan_est
 
     // cell_index table and carrier configuration
     input hoh_cell_cfg_t [   NUM_CELLS-1:0]              cell_cfg_i,
-    input hoh_bw_e       [NUM_CARRIERS-1:0]              carrier_bw_i,
     input logic          [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_i,
     input logic          [NUM_CARRIERS-1:0]              carrier_tick_i,
     input logic          [NUM_CARRIERS-1:0][       15:0] carrier_firstpath_cfg_i,
@@ -168,7 +167,6 @@ module hoh_chan_est
       .rst_n                     (rst_n),
       .soft_reset_i              (soft_reset_i),
       .cell_cfg_i                (cell_cfg_i),
-      .carrier_bw_i              (carrier_bw_i),
       .carrier_index_i           (carrier_index_i),
       .carrier_tick_i            (carrier_tick_i),
       .now_i                     (now_q),
@@ -273,7 +271,6 @@ module hoh_chan_est
       .rst_n                    (rst_n),
       .soft_reset_i             (soft_reset_i),
       .cell_cfg_i               (cell_cfg_i),
-      .carrier_bw_i             (carrier_bw_i),
       .carrier_thresholds_i     (thresholds),
       .slot_valid_i             (slot_valid),
       .slot_ready_o             (slot_ready),
@@ -304,7 +301,6 @@ module hoh_chan_est
       .rst_n                       (rst_n),
       .soft_reset_i                (soft_reset_i),
       .cell_cfg_i                  (cell_cfg_i),
-      .carrier_bw_i                (carrier_bw_i),
       .regs_snap_request_i         (regs_snap_request_i),
       .regs_snap_cell_i            (regs_snap_cell_i),
       .regs_snap_cancel_i          (regs_snap_cancel_i),

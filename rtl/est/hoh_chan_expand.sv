@@ -2,12 +2,9 @@ module hoh_chan_expand
   import hoh_pkg::*;
   import hoh_chan_pkg::*;
   import hoh_chan_tables_pkg::*;
-#(
-    parameter int unsigned NUM_CARRIERS = 2
-) (
+(
     input logic clk,
     input logic rst_n,
-    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
 
     input  logic           item_valid_i,
     input  hoh_chan_item_t item_i,
@@ -25,7 +22,7 @@ module hoh_chan_expand
   localparam logic signed [SUBC_W:0] ONE = 1;
 
   logic           [$clog2(ITEM_QUEUE_DEPTH+1)-1:0] unused_level;
-  logic                                            unused_lowest;
+  logic                                            unused_fields;
   logic                                            queue_valid;
   logic                                            queue_pop;
   logic                                            queue_ready;
@@ -69,7 +66,7 @@ module hoh_chan_expand
   logic signed    [SUBC_W:0] run_end_q;
   logic                      run_finishing;
 
-  assign unused_lowest = ^{run_q.lowest, run_q.highest};
+  assign unused_fields = ^{run_q.carrier, run_q.lowest, run_q.highest};
   assign run_finishing = run_valid_q && (run_q.marker || run_point_q + ONE >= run_end_q);
   assign run_take = !run_valid_q || run_finishing;
   assign b2_advance = !b2_valid_q || run_take;
@@ -109,7 +106,7 @@ module hoh_chan_expand
           logic signed [SUBC_W:0] k;
           logic signed [SUBC_W:0] half;
           k = (SUBC_W + 1)'(head.k);
-          half = (SUBC_W + 1)'(chan_half_band(carrier_bw_i[head.carrier]));
+          half = (SUBC_W + 1)'(chan_half_band(head.bw));
           b1_q <= head;
           // the dc element has no subcarrier, so spans across it reach one further
           b1_low_q <= head.lowest ? -half :
@@ -122,7 +119,7 @@ module hoh_chan_expand
         b2_valid_q <= b1_valid_q;
         if (b1_valid_q) begin
           logic [2:0] step;
-          step = 3'(bw_cir_step(carrier_bw_i[b1_q.carrier]));
+          step = 3'(bw_cir_step(b1_q.bw));
           b2_q <= b1_q;
           b2_first_q <= ceil_div(b1_low_q, step);
           b2_end_q <= ceil_div(b1_high_q, step);
@@ -148,14 +145,14 @@ module hoh_chan_expand
   end
 
   // interpolation weights in sixths of the pilot spacing
-  logic                      p1_valid_q;
-  logic      [   GRID_W-1:0] p1_grid_q;
-  logic      [    TAP_W-1:0] p1_index_q;
-  logic      [          2:0] p1_weight_current_q;
-  logic      [          2:0] p1_weight_side_q;
-  hoh_cplx_t                 p1_current_q;
-  hoh_cplx_t                 p1_side_q;
-  logic      [CARRIER_W-1:0] p1_carrier_q;
+  logic                   p1_valid_q;
+  logic      [GRID_W-1:0] p1_grid_q;
+  logic      [ TAP_W-1:0] p1_index_q;
+  logic      [       2:0] p1_weight_current_q;
+  logic      [       2:0] p1_weight_side_q;
+  hoh_cplx_t              p1_current_q;
+  hoh_cplx_t              p1_side_q;
+  hoh_bw_e                p1_bw_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +163,7 @@ module hoh_chan_expand
       p1_weight_side_q <= '0;
       p1_current_q <= '0;
       p1_side_q <= '0;
-      p1_carrier_q <= '0;
+      p1_bw_q <= BW_1M4;
     end else begin
       p1_valid_q <= run_valid_q && !run_q.marker;
       if (run_valid_q && !run_q.marker) begin
@@ -178,7 +175,7 @@ module hoh_chan_expand
         logic [2:0] step;
         logic side_upper;
         logic [2:0] weight;
-        step = 3'(bw_cir_step(carrier_bw_i[run_q.carrier]));
+        step = 3'(bw_cir_step(run_q.bw));
         k = (SUBC_W + 3)'(run_point_q) * $signed((SUBC_W + 3)'(step));
         pilot = (SUBC_W + 3)'(run_q.k);
         point_half = (k <<< 1) - (k > 0 ? (SUBC_W + 3)'(2) : '0) - (k == 0 ? (SUBC_W + 3)'(1) : '0);
@@ -189,22 +186,22 @@ module hoh_chan_expand
         else weight = -distance > 6 ? 3'd6 : 3'(-distance);
         if (side_upper ? !run_q.upper_valid : !run_q.lower_valid) weight = '0;
         p1_grid_q <= run_q.grid;
-        p1_index_q <= TAP_W'(run_point_q) & TAP_W'(bw_cir_points(carrier_bw_i[run_q.carrier]) - 1);
+        p1_index_q <= TAP_W'(run_point_q) & TAP_W'(bw_cir_points(run_q.bw) - 1);
         p1_weight_current_q <= 3'd6 - weight;
         p1_weight_side_q <= weight;
         p1_current_q <= run_q.current;
         p1_side_q <= side_upper ? run_q.upper : run_q.lower;
-        p1_carrier_q <= run_q.carrier;
+        p1_bw_q <= run_q.bw;
       end
     end
   end
 
-  logic                        p2_valid_q;
-  logic        [   GRID_W-1:0] p2_grid_q;
-  logic        [    TAP_W-1:0] p2_index_q;
-  logic signed [ SAMPLE_W-1:0] p2_re_q;
-  logic signed [ SAMPLE_W-1:0] p2_im_q;
-  logic        [CARRIER_W-1:0] p2_carrier_q;
+  logic                       p2_valid_q;
+  logic        [  GRID_W-1:0] p2_grid_q;
+  logic        [   TAP_W-1:0] p2_index_q;
+  logic signed [SAMPLE_W-1:0] p2_re_q;
+  logic signed [SAMPLE_W-1:0] p2_im_q;
+  logic signed [SAMPLE_W-1:0] p2_gain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +210,7 @@ module hoh_chan_expand
       p2_index_q <= '0;
       p2_re_q <= '0;
       p2_im_q <= '0;
-      p2_carrier_q <= '0;
+      p2_gain_q <= '0;
     end else begin
       p2_valid_q <= p1_valid_q;
       if (p1_valid_q) begin
@@ -227,7 +224,7 @@ module hoh_chan_expand
         p2_index_q <= p1_index_q;
         p2_re_q <= SAMPLE_W'(sum_re >>> 3);
         p2_im_q <= SAMPLE_W'(sum_im >>> 3);
-        p2_carrier_q <= p1_carrier_q;
+        p2_gain_q <= $signed(chan_grid_gain(p1_bw_q));
       end
     end
   end
@@ -249,12 +246,10 @@ module hoh_chan_expand
     end else begin
       p3_valid_q <= p2_valid_q;
       if (p2_valid_q) begin
-        logic signed [SAMPLE_W-1:0] gain;
-        gain = $signed(chan_grid_gain(carrier_bw_i[p2_carrier_q]));
         p3_grid_q <= p2_grid_q;
         p3_index_q <= p2_index_q;
-        p3_re_q <= p2_re_q * gain;
-        p3_im_q <= p2_im_q * gain;
+        p3_re_q <= p2_re_q * p2_gain_q;
+        p3_im_q <= p2_im_q * p2_gain_q;
       end
     end
   end

@@ -54,24 +54,20 @@ module hoh_chan_first
       strongest_q <= '0;
       peak_seen_q <= 1'b0;
     end else if (peak_valid_i) begin
-      logic [PDP_WORD_W-1:0] best;
-      logic signed [TAP_W:0] best_tap;
-      logic best_seen;
-      best = peak_q;
-      best_tap = strongest_q;
-      best_seen = peak_seen_q;
-      for (int lane = 0; lane < 2; lane++) begin
-        logic [TAP_W-1:0] tap;
-        tap = {address_i, lane[0]};
-        if (!best_seen || data_i[lane] > best) begin
-          best = data_i[lane];
-          best_tap = signed_tap(tap, points_i);
-          best_seen = 1'b1;
-        end
+      // the three compares run side by side, and the second lane picks the one against the
+      // first lane's choice, so the compares are not chained through that choice
+      logic take_first;
+      logic take_second;
+      take_first  = !peak_seen_q || data_i[0] > peak_q;
+      take_second = take_first ? data_i[1] > data_i[0] : data_i[1] > peak_q;
+      if (take_second) begin
+        peak_q <= data_i[1];
+        strongest_q <= signed_tap({address_i, 1'b1}, points_i);
+      end else if (take_first) begin
+        peak_q <= data_i[0];
+        strongest_q <= signed_tap({address_i, 1'b0}, points_i);
       end
-      peak_q <= best;
-      strongest_q <= best_tap;
-      peak_seen_q <= best_seen;
+      peak_seen_q <= 1'b1;
     end
   end
 

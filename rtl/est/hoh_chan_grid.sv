@@ -15,7 +15,6 @@ module hoh_chan_grid
     input logic rst_n,
     input logic [NUM_CARRIERS-1:0] soft_reset_i,
     input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
-    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
     input logic [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_i,
     input logic [NUM_CARRIERS-1:0] carrier_tick_i,
     input logic [CYCLE_W-1:0] now_i,
@@ -73,6 +72,7 @@ module hoh_chan_grid
     return owner;
   endfunction
 
+
   // grid points of both ports
   logic      [1:0]             write_valid;
   logic      [1:0][GRID_W-1:0] write_grid;
@@ -82,12 +82,9 @@ module hoh_chan_grid
   logic      [1:0]             expand_overflow;
 
   for (genvar port = 0; port < 2; port++) begin : g_expand
-    hoh_chan_expand #(
-        .NUM_CARRIERS(NUM_CARRIERS)
-    ) u_expand (
+    hoh_chan_expand u_expand (
         .clk               (clk),
         .rst_n             (rst_n),
-        .carrier_bw_i      (carrier_bw_i),
         .item_valid_i      (store_item_valid_i[port]),
         .item_i            (store_item_i),
         .item_overflow_o   (expand_overflow[port]),
@@ -160,18 +157,21 @@ module hoh_chan_grid
     end
   end
 
-  // grid exponents, set when the forward job is summarised
-  hoh_xexp_t [NUM_GRIDS-1:0] grid_exponent_q;
+  // grid exponents and band edges, set when the forward job is summarised
+  hoh_xexp_t [NUM_GRIDS-1:0]          grid_exponent_q;
+  logic      [NUM_GRIDS-1:0][TAP_W:0] grid_keep_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grid_exponent_q <= '0;
+      grid_keep_q <= '0;
     end else if (store_summary_valid_i && store_summary_i.built) begin
       hoh_xexp_t exponent;
-      exponent = store_summary_i.grid_exponent -
-          chan_grid_shift(carrier_bw_i[store_summary_i.job.carrier]);
+      exponent = store_summary_i.grid_exponent - chan_grid_shift(store_summary_i.job.bw);
       grid_exponent_q[store_summary_i.job.grid] <= exponent;
       grid_exponent_q[store_summary_i.job.grid|GRID_W'(1)] <= exponent;
+      grid_keep_q[store_summary_i.job.grid] <= keep_distance(store_summary_i.job.bw);
+      grid_keep_q[store_summary_i.job.grid|GRID_W'(1)] <= keep_distance(store_summary_i.job.bw);
     end
   end
 
@@ -216,10 +216,9 @@ module hoh_chan_grid
       if (store_summary_valid_i && store_summary_i.built) begin
         logic [STAMP_W-1:0] last;
         logic [STAMP_W-1:0] lag;
-        hoh_bw_e bw;
-        bw   = carrier_bw_i[store_summary_i.job.carrier];
-        last = store_summary_i.job.start_index[STAMP_W-1:0] + STAMP_W'(bw_fft_points(bw) - 1);
-        lag  = carrier_index_i[store_summary_i.job.carrier][STAMP_W-1:0] - last;
+        last = store_summary_i.job.start_index[STAMP_W-1:0] +
+            STAMP_W'(bw_fft_points(store_summary_i.job.bw) - 1);
+        lag = carrier_index_i[store_summary_i.job.carrier][STAMP_W-1:0] - last;
         d1_q <= store_summary_i;
         d1_lag_q <= lag > STAMP_W'(16'hffff) ? 16'hffff : lag[15:0];
         d1_since_q <= since_tick_q[store_summary_i.job.carrier];
@@ -227,7 +226,7 @@ module hoh_chan_grid
       d2_valid_q <= d1_valid_q;
       if (d1_valid_q) begin
         d2_q <= d1_q;
-        d2_elapsed_q <= 32'(d1_lag_q) * 32'(chan_cycles_fixed(carrier_bw_i[d1_q.job.carrier]));
+        d2_elapsed_q <= 32'(d1_lag_q) * 32'(chan_cycles_fixed(d1_q.job.bw));
         d2_since_q <= d1_since_q;
         d2_now_q <= now_i;
       end
@@ -248,12 +247,10 @@ module hoh_chan_grid
   logic     pending_ready;
 
   always_comb begin
-    hoh_bw_e bw;
-    bw = carrier_bw_i[d2_q.job.carrier];
     pending_push = d2_valid_q;
     pending_in.job = d2_q.job;
     pending_in.deadline = d2_now_q - (d2_elapsed_q >> 8) - CYCLE_W'(d2_since_q) +
-        chan_cir_budget(bw);
+        chan_cir_budget(d2_q.job.bw);
   end
 
   hoh_fifo #(
@@ -282,8 +279,7 @@ module hoh_chan_grid
 
   assign both_done = done_count_q[0] != '0 && done_count_q[1] != '0;
 
-  function automatic hoh_job_t cir_job(pending_t entry, logic port, hoh_bw_e bw,
-                                       logic [CYCLE_W-1:0] now);
+  function automatic hoh_job_t cir_job(pending_t entry, logic port, logic [CYCLE_W-1:0] now);
     hoh_job_t job;
     job = '0;
     job.job_type = JOB_CIR;
@@ -294,7 +290,7 @@ module hoh_chan_grid
     job.slot = entry.job.slot;
     job.symbol = entry.job.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4);
     job.start_index = entry.job.start_index;
-    job.size = chan_cir_size(bw);
+    job.size = chan_cir_size(entry.job.bw);
     job.inverse = 1'b1;
     job.extended_cp = entry.job.extended_cp;
     job.grid_valid = 1'b1;
@@ -307,10 +303,8 @@ module hoh_chan_grid
   endfunction
 
   always_comb begin
-    hoh_bw_e bw;
-    bw = carrier_bw_i[pending_head.job.carrier];
     job_push = pending_valid && (push_second_q || both_done);
-    job_in = cir_job(pending_head, push_second_q, bw, now_i);
+    job_in = cir_job(pending_head, push_second_q, now_i);
     pending_pop = job_push && push_second_q && job_ready;
   end
 
@@ -388,7 +382,7 @@ module hoh_chan_grid
           logic [TAP_W:0] points;
           logic [TAP_W:0] distance;
           points   = (TAP_W + 1)'(fft_size_points(pending_job_q.size));
-          distance = keep_distance(carrier_bw_i[pending_job_q.carrier]);
+          distance = grid_keep_q[pending_job_q.grid];
           active_half_q <= points >> 1;
           active_keep_low_q <= distance;
           active_keep_high_q <= distance >= points ? '0 : points - distance;

@@ -14,7 +14,6 @@ module hoh_chan_path
     input logic rst_n,
     input logic [NUM_CARRIERS-1:0] soft_reset_i,
     input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
-    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
     input hoh_chan_thresholds_t [NUM_CARRIERS-1:0] carrier_thresholds_i,
 
     input  logic           slot_valid_i,
@@ -397,11 +396,9 @@ module hoh_chan_path
       case (state_q)
         PATH_IDLE: begin
           if (slot_valid_i) begin
-            hoh_bw_e bw;
-            bw = carrier_bw_i[slot_i.carrier];
             slot_q <= slot_i;
-            bw_q <= bw;
-            points_q <= (TAP_W + 1)'(bw_cir_points(bw));
+            bw_q <= slot_i.bw;
+            points_q <= (TAP_W + 1)'(bw_cir_points(slot_i.bw));
             limits_q <= carrier_thresholds_i[slot_i.carrier];
             step_q <= '0;
             first_db_seen_q <= 1'b0;

@@ -68,6 +68,7 @@ package hoh_chan_pkg;
   typedef struct packed {
     logic                     marker;
     logic [CARRIER_W-1:0]     carrier;
+    hoh_bw_e                  bw;
     logic [GRID_W-1:0]        grid;
     logic                     lower_valid;
     logic                     upper_valid;
@@ -109,6 +110,7 @@ package hoh_chan_pkg;
   // a finished cell_index and slot, handed to the measurement stage
   typedef struct packed {
     logic [CARRIER_W-1:0]    carrier;
+    hoh_bw_e                 bw;
     logic [ENTRY_W-1:0]      entry;
     logic [GEN_W-1:0]        gen;
     logic [SLOT_W-1:0]       slot;
@@ -155,12 +157,10 @@ package hoh_chan_pkg;
     return SUBC_W'(6 * bw_resource_blocks(bw));
   endfunction
 
-  function automatic logic [3:0] chan_log_points(hoh_bw_e bw);
-    case (bw_cir_points(
-        bw
-    ))
-      128: return 4'd7;
-      256: return 4'd8;
+  function automatic logic [3:0] chan_log_points(hoh_fft_size_e size);
+    case (size)
+      FFT_128: return 4'd7;
+      FFT_256: return 4'd8;
       default: return 4'd9;
     endcase
   endfunction

@@ -159,6 +159,7 @@ module hoh_chan_slot
   logic      [NUM_CONTEXTS-1:0]                               sent_q;
   logic      [NUM_CONTEXTS-1:0][ GEN_W-1:0]                   gen_q;
   logic      [NUM_CONTEXTS-1:0][SLOT_W-1:0]                   slot_q;
+  hoh_bw_e   [NUM_CONTEXTS-1:0]                               bw_q;
   logic      [NUM_CONTEXTS-1:0][       3:0]                   seen_q;
   logic      [NUM_CONTEXTS-1:0]                               invalid_q;
   logic      [NUM_CONTEXTS-1:0]                               dropped_q;
@@ -509,6 +510,7 @@ module hoh_chan_slot
       );
       read_slot_q.carrier <= CARRIER_W'(32'(ctx) / (2 * NUM_ENTRIES));
       read_slot_q.entry <= ENTRY_W'((32'(ctx) / 2) % NUM_ENTRIES);
+      read_slot_q.bw <= bw_q[ctx];
       read_slot_q.gen <= gen_q[ctx];
       read_slot_q.slot <= slot_q[ctx];
       read_slot_q.discard <= choice_discard_q;
@@ -546,6 +548,7 @@ module hoh_chan_slot
       sent_q <= '0;
       gen_q <= '0;
       slot_q <= '0;
+      bw_q <= '0;
       seen_q <= '0;
       invalid_q <= '0;
       dropped_q <= '0;
@@ -594,6 +597,7 @@ module hoh_chan_slot
         case (event_now.kind)
           EVENT_SUMMARY: begin
             param_set_q[ctx] <= summary.job.param_set;
+            bw_q[ctx] <= summary.job.bw;
             seen_q[ctx][index] <= 1'b1;
             if (event_fresh) seen_q[ctx] <= 4'(1) << index;
             if (summary.job.invalid) invalid_q[ctx] <= 1'b1;

@@ -13,7 +13,6 @@ module hoh_chan_snap
     input logic rst_n,
     input logic [NUM_CARRIERS-1:0] soft_reset_i,
     input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
-    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
 
     input logic                  regs_snap_request_i,
     input logic [CELL_IDX_W-1:0] regs_snap_cell_i,
@@ -195,7 +194,7 @@ module hoh_chan_snap
         exponent_q[beat_cir] <= XEXP_W'(post_elem_beat_i.exponent) +
             grid_exponent_q[post_elem_beat_i.tag.pdp][beat_cir] -
             XEXP_W'(chan_log_points(
-            carrier_bw_i[post_elem_beat_i.tag.carrier]
+            post_elem_beat_i.tag.size
         ));
       end
       // The register block cancels a snapshot whose record was never released, which can happen
@@ -217,7 +216,7 @@ module hoh_chan_snap
             if (beat_ours) begin
               slot_q <= post_elem_beat_i.tag.slot;
               gen_q <= post_elem_beat_i.tag.gen;
-              points_q <= (TAP_W + 1)'(bw_cir_points(carrier_bw_i[carrier_q]));
+              points_q <= (TAP_W + 1)'(fft_size_points(post_elem_beat_i.tag.size));
               state_q <= SNAP_CAPTURE;
             end
           end

@@ -450,6 +450,7 @@ module hoh_chan_store
     item.lowest = r1_q.lowest;
     item.highest = r1_q.highest;
     item.carrier = job_q.carrier;
+    item.bw = job_q.bw;
     item.grid = job_q.grid | GRID_W'(r1_q.port);
     item.k = r1_q.k;
     item.current = r1_q.current;
@@ -564,6 +565,7 @@ module hoh_chan_store
         store_item_o <= '0;
         store_item_o.marker <= 1'b1;
         store_item_o.carrier <= job_q.carrier;
+        store_item_o.bw <= job_q.bw;
       end
     end
   end

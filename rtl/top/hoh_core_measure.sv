@@ -237,7 +237,6 @@ module hoh_core_measure
       .rst_n                       (core_rst_n),
       .soft_reset_i                (carrier_stop),
       .cell_cfg_i                  (cell_cfg),
-      .carrier_bw_i                (timebase_bw),
       .carrier_index_i             (timebase_index),
       .carrier_tick_i              (timebase_tick),
       .carrier_firstpath_cfg_i     (regs_firstpath_cfg),

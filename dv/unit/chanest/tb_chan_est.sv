@@ -26,7 +26,6 @@ module tb_chan_est;
   logic rst_n;
   logic [NUM_CARRIERS-1:0] soft_reset = '0;
   hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg;
-  hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw;
   logic [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index;
   logic [NUM_CARRIERS-1:0] carrier_tick = '0;
   logic [NUM_CARRIERS-1:0][15:0] firstpath_cfg;
@@ -82,7 +81,6 @@ module tb_chan_est;
       .rst_n                       (rst_n),
       .soft_reset_i                (soft_reset),
       .cell_cfg_i                  (cell_cfg),
-      .carrier_bw_i                (carrier_bw),
       .carrier_index_i             (carrier_index),
       .carrier_tick_i              (carrier_tick),
       .carrier_firstpath_cfg_i     (firstpath_cfg),
@@ -1029,7 +1027,6 @@ module tb_chan_est;
     drop = '0;
     start_job = '0;
     cell_cfg = '0;
-    carrier_bw = {NUM_CARRIERS{hoh_bw_e'(bw_code)}};
     carrier_index = '0;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       firstpath_cfg[carrier] = {8'(thresholds[1]), 8'(thresholds[0])};

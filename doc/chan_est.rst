@@ -446,8 +446,13 @@ Releases, drops and resets
    * - CIR job dropped
      - Counted as finished. Slot reported with ``dropped``.
    * - Result of a stale generation
-     - Discarded, grids released with its owner, and the slot's PDP buffer
-       released once (by its first symbol-4 result).
+     - Discarded and its grids released with its owner. The slot's PDP
+       buffer is released once, when the slot is discarded if a result of
+       the slot had opened it before the generation changed, else with its
+       first symbol-4 result.
+   * - CIR job of a stale generation still in the estimator
+     - Removed at the head of the CIR job queue, its grid released with its
+       owner (``test-chanest_drop_mid_cir``).
    * - Soft reset of a carrier
      - Its stored symbols, slots and queued CIR jobs are dropped. The
        scheduler frees its reservations, and later releases that name the
@@ -547,6 +552,9 @@ model's interpolation, checks every release, and has a cycle watchdog.
      - Cell dropped during a window of its last slot, firmware writes and reads
        of its pilot table in the following cycles, read data against the
        written words
+   * - ``test-chanest_drop_mid_cir``
+     - As above, while the CIR jobs of the slot before are still in the
+       estimator, every grid and PDP buffer released exactly once
    * - ``test-chanest_reset_mid``
      - Reset and soft reset during a forward job, pilot access in the first
        cycle after reset

@@ -72,6 +72,9 @@ module hoh_chan_grid
     return owner;
   endfunction
 
+  function automatic hoh_owner_t cir_owner(hoh_job_t job);
+    return {job.carrier, job.entry, job.gen, job.slot, job.antenna};
+  endfunction
 
   // grid points of both ports
   logic      [1:0]             write_valid;
@@ -322,10 +325,11 @@ module hoh_chan_grid
     end
   end
 
-  // cir job queue; jobs of a stale cell_index are dropped at its head
+  // cir job queue; jobs of a stale cell_index are dropped at its head and give their grid back
   logic     job_valid;
   hoh_job_t job_head;
   logic     job_stale;
+  logic     job_discard;
 
   hoh_fifo #(
       .WIDTH($bits(hoh_job_t)),
@@ -338,7 +342,7 @@ module hoh_chan_grid
       .in_ready_o (job_ready),
       .in_data_i  (job_in),
       .out_valid_o(job_valid),
-      .out_ready_i((job_valid && job_stale) || chest_job_ready_i),
+      .out_ready_i(job_stale ? job_discard : chest_job_ready_i),
       .out_data_o (job_head),
       .level_o    (unused_job_level)
   );
@@ -475,21 +479,25 @@ module hoh_chan_grid
 
   assign stream_release = read_valid_q && read_last_q;
 
+  // A stale cir job waits at the queue head while another release is pushed. Its slot's pdp
+  // buffer is not released here, because the slot bookkeeping discards the slot and does that.
+  assign job_discard = job_valid && job_stale && !stream_release && pair_count_q == '0;
+
   always_comb begin
     release_push = 1'b0;
     release_in   = '0;
     if (stream_release) begin
       release_push = 1'b1;
       release_in.grid = read_job_q.grid;
-      release_in.owner.carrier = read_job_q.carrier;
-      release_in.owner.entry = read_job_q.entry;
-      release_in.owner.gen = read_job_q.gen;
-      release_in.owner.slot = read_job_q.slot;
-      release_in.owner.antenna = read_job_q.antenna;
+      release_in.owner = cir_owner(read_job_q);
     end else if (pair_count_q != '0) begin
       release_push = 1'b1;
       release_in = pair_q;
       release_in.grid = pair_q.grid | GRID_W'(pair_count_q == 2'd1);
+    end else if (job_discard) begin
+      release_push = 1'b1;
+      release_in.grid = job_head.grid;
+      release_in.owner = cir_owner(job_head);
     end
   end
 

@@ -333,18 +333,23 @@ module hoh_chan_slot
     end
   end
 
-  // one release per stale slot, although both antennas carry the buffer
+  // One release per stale slot, although both antennas carry the buffer. A slot that its
+  // context already holds releases the buffer when the context is discarded, so a stale result
+  // of that slot releases nothing.
   logic [        NUM_CELLS-1:0]             memo_valid_q;
   logic [        NUM_CELLS-1:0][SLOT_W-1:0] memo_slot_q;
   logic [        NUM_CELLS-1:0][ GEN_W-1:0] memo_gen_q;
   logic [$clog2(NUM_CELLS)-1:0]             event_cell;
+  logic                                     context_holds;
 
   always_comb begin
     hoh_chan_job_t job;
     job = event_now.summary.job;
     event_cell = ($clog2(NUM_CELLS))'(job.carrier * NUM_ENTRIES + 32'(job.entry));
+    context_holds = active_q[event_context] && pdp_valid_q[event_context] &&
+        gen_q[event_context] == job.gen && slot_q[event_context] == job.slot;
     stale_release = event_valid_q && event_stale && event_now.kind == EVENT_SUMMARY &&
-        job.second && job.pdp_valid &&
+        job.second && job.pdp_valid && !context_holds &&
         !(memo_valid_q[event_cell] && memo_slot_q[event_cell] == job.slot &&
           memo_gen_q[event_cell] == job.gen);
   end

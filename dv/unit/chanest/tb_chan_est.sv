@@ -739,6 +739,7 @@ module tb_chan_est;
           int'(meas.delay_spread));
       if (meas.carrier != '0 || meas.entry != ENTRY_W'(ENTRY)) fail("measurement of another cell");
       if (meas_seen.exists(slot)) fail($sformatf("second measurement of slot %0d", slot));
+      if (drop_applied) fail($sformatf("measurement of slot %0d after the drop", slot));
       meas_seen[slot] = 1;
       if (!expected.exists(slot)) begin
         fail($sformatf("measurement of unexpected slot %0d", slot));
@@ -972,6 +973,8 @@ module tb_chan_est;
   localparam int unsigned DROP_WORDS = 48;
 
   int drop_slot = -1;
+  bit drop_mid_cir = 0;
+  bit drop_applied = 0;
   bit drop_done = 0;
   int drop_reads = 0;
   logic [31:0] drop_expected[$];
@@ -988,8 +991,9 @@ module tb_chan_est;
 
   task automatic drop_with_table_traffic();
     repeat (DROP_DELAY) @(negedge clk);
-    cell_cfg[CELL].gen   = gen + 1'b1;
+    cell_cfg[CELL].gen = gen + 1'b1;
     cell_cfg[CELL].state = CELL_FREE;
+    drop_applied = 1;
     for (int index = 0; index < DROP_WORDS; index++) begin
       pilot_cell = 4'(CELL);
       pilot_addr = 10'(index);
@@ -1019,9 +1023,11 @@ module tb_chan_est;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors");
     cancel_case = $test$plusargs("cancel_after_capture");
     load(vectors);
-    // no slot from the drop on is measured
+    // no slot from the drop on is measured, and the slot before it only if it finishes first
+    drop_mid_cir = $test$plusargs("drop_mid_cir");
     if ($value$plusargs("drop_slot=%d", drop_slot)) begin
       foreach (expected[slot]) if (slot >= drop_slot) expected[slot].stale = 1;
+      if (drop_mid_cir && expected.exists(drop_slot - 1)) expected[drop_slot-1].optional = 1;
     end
     post_beat = '0;
     drop = '0;
@@ -1095,8 +1101,9 @@ module tb_chan_est;
           end else begin
             if (item.symbol != 0) reserve(item, grid, pdp);
             if (item.slot == drop_slot) begin
-              // the earlier slot is finished first, so that only the pilot path holds the cell
-              wait_released();
+              // the earlier slot is finished first, so that only the pilot path holds the cell,
+              // unless the drop is to meet the earlier slot's cir work
+              if (!drop_mid_cir) wait_released();
               fork
                 drop_with_table_traffic();
               join_none

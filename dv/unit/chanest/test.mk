@@ -24,3 +24,11 @@ TESTS += chanest_drop_table
 
 test-chanest_drop_table: build/chanest/drop_table.txt
 	$(call sim_run,chanest_drop_table,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/drop_table.txt +drop_slot=3)
+
+# As chanest_drop_table, but the cell is dropped while the CIR jobs of the slot before are still in
+# the estimator, whose grids and PDP buffer must each be released exactly once.
+TESTS += chanest_drop_mid_cir
+
+test-chanest_drop_mid_cir: build/chanest/drop_table.txt
+	$(call sim_run,chanest_drop_mid_cir,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/drop_table.txt +drop_slot=3 +drop_mid_cir)
+

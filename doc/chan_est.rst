@@ -141,20 +141,17 @@ m = floor(re/6), where re is the resource-element index of k (k + 6 N_RB below
 DC, k + 6 N_RB - 1 above it). The 2-bit code is read from the pilot table at
 the bit position of the interface manual. The estimate is
 (Y (s0 - j s1)) / 2 with s0 = 1 - 2 b0 and s1 = 1 - 2 b1, stored as 16-bit I
-and Q with the job's exponent plus one. Every figure of a job that depends on
-the bandwidth (N_RB, the pilot count, the span units, the grid step, gain and
-band edge, the CIR size and deadline, the levels and the snapshot exponents)
-follows from the transform size in its tag, and the estimator has no bandwidth
-input, because a carrier can be stopped and started at another bandwidth while
-elements of its earlier windows are still on the element bus. A firmware
-access and a hardware read of one cell's table never meet, because firmware
-reaches a table only in FREE or PENDING and the hardware only in TRACK and
-LOST (both asserted). A cell that is dropped or soft reset can still have
-windows on the element bus, so the generation of each pilot is compared with
-the cell's in the cycle of the table read. A stale pilot skips the read and goes on with a zero code, which keeps
-the pilot count of its job for the noise estimate, and the store discards the
-job. The cell turns FREE in the cycle in which its generation changes, so no
-read of a FREE cell's table is ever issued.
+and Q with the job's exponent plus one. N_RB and the pilot count of a job
+follow from the transform size in its tag, as every bandwidth figure of a job
+in flight does (Releases, drops and resets). A firmware access and a hardware
+read of one cell's table never meet, because firmware reaches a table only in
+FREE or PENDING and the hardware only in TRACK and LOST (both asserted). A cell
+that is dropped or soft reset can still have windows on the element bus, so
+the generation of each pilot is compared with the cell's in the cycle of the
+table read. A stale pilot skips the read and goes on with a zero code, which
+keeps the pilot count of its job for the noise estimate, and the store
+discards the job. The cell turns FREE in the cycle in which its generation
+changes, so no read of a FREE cell's table is ever issued.
 
 Previous symbol and frequency statistic
 ---------------------------------------
@@ -432,6 +429,24 @@ SINR is at least 5 dB, and the top-level scoreboard compares it only there.
 Releases, drops and resets
 --------------------------
 
+A cell can be dropped, and its entry seeded again with another identity,
+prefix, duplex, mask or offset, while windows, CIRs or slots of the earlier
+generation are still in the estimator. A job in flight therefore takes no
+setting from the cell table or the carrier. It carries its own generation,
+slot, prefix and parameter set, and its bandwidth follows from the transform
+size in its tag, also for the grid, the CIR size and deadline, the levels and
+the snapshot. The cell table is read to compare a job's generation with the
+entry's, and a job whose generation no longer matches is discarded and
+releases each grid and PDP buffer it holds exactly once. A CIR job that the
+scheduler removes as stale has its grid and PDP buffer freed there instead,
+and the estimator's later release of the buffer is ignored (see the known
+issues for the clear that goes with it). Three other reads remain. An armed
+snapshot is cancelled when the entry reads FREE, and the snapshot takes the
+cell identity for its header in the cycle in which it compares the generation
+of its first tap. Drop reports are classified as reference symbols with the
+entry's prefix, which is that of the report's generation because the
+scheduler removes a stale job without a report.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 64
@@ -563,6 +578,9 @@ model's interpolation, checks every release, and has a cycle watchdog.
        model's slot
    * - ``test-chanest_snapshot_cancel``
      - Register cancel right after the capture, no word offered after it
+   * - ``test-chanest_snapshot_reseed``
+     - Cell dropped and seeded with another identity, prefix, duplex, mask
+       and offset right after the capture, header naming the captured cell
    * - ``test-chanest_noise_edge``
      - 20 MHz, single path at 25 dB with 0.4 sample timing, where a triple
        across the band edge would dominate the noise

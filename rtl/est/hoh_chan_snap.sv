@@ -57,6 +57,7 @@ module hoh_chan_snap
   logic        [CELL_IDX_W-1:0]      cell_q;
   logic        [     GEN_W-1:0]      gen_q;
   logic        [    SLOT_W-1:0]      slot_q;
+  logic        [ CELL_ID_W-1:0]      identity_q;
   logic        [ CARRIER_W-1:0]      carrier_q;
   logic        [   ENTRY_W-1:0]      entry_q;
   hoh_xexp_t   [   NUM_PDP-1:0][3:0] grid_exponent_q;
@@ -176,6 +177,7 @@ module hoh_chan_snap
       cell_q <= '0;
       gen_q <= '0;
       slot_q <= '0;
+      identity_q <= '0;
       carrier_q <= '0;
       entry_q <= '0;
       grid_exponent_q <= '0;
@@ -189,8 +191,11 @@ module hoh_chan_snap
       chest_snap_cancel_o <= cancel;
       if (grid_cir_valid_i)
         grid_exponent_q[grid_cir_pdp_i][grid_cir_index_i] <= grid_cir_exponent_i;
+      // the identity is taken with the taps, because the entry can be seeded again before the
+      // header leaves
       if (beat_ours && post_elem_beat_i.first) begin
         captured_q[beat_cir] <= 1'b1;
+        identity_q <= cell_cfg_i[cell_q].cell_id;
         exponent_q[beat_cir] <= XEXP_W'(post_elem_beat_i.exponent) +
             grid_exponent_q[post_elem_beat_i.tag.pdp][beat_cir] -
             XEXP_W'(chan_log_points(
@@ -272,7 +277,7 @@ module hoh_chan_snap
         if (fetch_header_q) begin
           chest_snap_data_o <= '0;
           if (fetch_word_q == '0) begin
-            chest_snap_data_o[24:16] <= cell_cfg_i[cell_q].cell_id;
+            chest_snap_data_o[24:16] <= identity_q;
             chest_snap_data_o[25] <= carrier_q;
             chest_snap_data_o[28:26] <= entry_q;
             chest_snap_data_o[36:32] <= slot_q;

@@ -811,6 +811,31 @@ module tb_chan_est;
   int words_after_cancel = 0;
   int estimator_cancels = 0;
 
+  // With +reseed_after_capture the cell is dropped and seeded with other settings in the two
+  // cycles after the capture, while the snapshot header has still to leave.
+  bit reseed_case;
+
+  task automatic reseed_cell();
+    @(negedge clk);
+    cell_cfg[CELL].gen   = gen + 1'b1;
+    cell_cfg[CELL].state = CELL_FREE;
+    @(negedge clk);
+    cell_cfg[CELL].state = CELL_PENDING;
+    cell_cfg[CELL].cell_id = CELL_ID_W'((cell_id + 1) % 504);
+    cell_cfg[CELL].extended_cp = !cell_cfg[CELL].extended_cp;
+    cell_cfg[CELL].tdd = !cell_cfg[CELL].tdd;
+    cell_cfg[CELL].dl_subframe_mask = 10'b0000110011;
+    cell_cfg[CELL].ifo = cell_cfg[CELL].ifo + 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && capture_valid && reseed_case) begin
+      fork
+        reseed_cell();
+      join_none
+    end
+  end
+
   // with +cancel_after_capture the register block cancels the snapshot once it is captured
   always @(posedge clk) begin
     regs_cancel <= cancel_case && rst_n && capture_valid;
@@ -849,6 +874,7 @@ module tb_chan_est;
            snap_slot_model
            ));
     if (int'(snap_words[0][36:32]) != snap_slot_model) fail("snapshot header slot");
+    if (int'(snap_words[0][24:16]) != cell_id) fail("snapshot header identity");
     first = int'($signed(snap_words[2][15:0]));
     if (int'(snap_words[2][31:16]) != points) fail("snapshot cir size");
     if (first > snap_first_model + 1 || first < snap_first_model - 1) begin
@@ -1022,7 +1048,9 @@ module tb_chan_est;
     rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors");
     cancel_case = $test$plusargs("cancel_after_capture");
+    reseed_case = $test$plusargs("reseed_after_capture");
     load(vectors);
+    if (reseed_case) foreach (expected[slot]) if (slot > snap_slot_model) expected[slot].stale = 1;
     // no slot from the drop on is measured, and the slot before it only if it finishes first
     drop_mid_cir = $test$plusargs("drop_mid_cir");
     if ($value$plusargs("drop_slot=%d", drop_slot)) begin

@@ -32,3 +32,9 @@ TESTS += chanest_drop_mid_cir
 test-chanest_drop_mid_cir: build/chanest/drop_table.txt
 	$(call sim_run,chanest_drop_mid_cir,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/drop_table.txt +drop_slot=3 +drop_mid_cir)
 
+# The cell is dropped and seeded with another identity and other settings right after the
+# capture, and the snapshot header must still name the captured cell.
+TESTS += chanest_snapshot_reseed
+
+test-chanest_snapshot_reseed: build/chanest/snapshot.txt
+	$(call sim_run,chanest_snapshot_reseed,tb_chan_est,dv/unit/chanest/tb.f,2,+vectors=build/chanest/snapshot.txt +reseed_after_capture)

@@ -217,13 +217,21 @@ module hoh_chan_grid
     end else begin
       d1_valid_q <= store_summary_valid_i && store_summary_i.built;
       if (store_summary_valid_i && store_summary_i.built) begin
+        logic [STAMP_W-1:0] index;
         logic [STAMP_W-1:0] last;
-        logic [STAMP_W-1:0] lag;
+        logic [16:0] low;
+        logic in_range;
+        // The carrier index arrives late, so only the low 16 bits are subtracted after it. The
+        // lag fits 16 bits when the high bits differ by the low half's borrow, which is found
+        // with two compares against values formed from the window alone.
+        index = carrier_index_i[store_summary_i.job.carrier][STAMP_W-1:0];
         last = store_summary_i.job.start_index[STAMP_W-1:0] +
             STAMP_W'(bw_fft_points(store_summary_i.job.bw) - 1);
-        lag = carrier_index_i[store_summary_i.job.carrier][STAMP_W-1:0] - last;
+        low = {1'b0, index[15:0]} - {1'b0, last[15:0]};
+        in_range = low[16] ? index[STAMP_W-1:16] == last[STAMP_W-1:16] + 1'b1 :
+            index[STAMP_W-1:16] == last[STAMP_W-1:16];
         d1_q <= store_summary_i;
-        d1_lag_q <= lag > STAMP_W'(16'hffff) ? 16'hffff : lag[15:0];
+        d1_lag_q <= in_range ? low[15:0] : 16'hffff;
         d1_since_q <= since_tick_q[store_summary_i.job.carrier];
       end
       d2_valid_q <= d1_valid_q;

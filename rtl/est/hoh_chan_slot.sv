@@ -159,6 +159,7 @@ module hoh_chan_slot
   logic      [NUM_CONTEXTS-1:0]                               sent_q;
   logic      [NUM_CONTEXTS-1:0][ GEN_W-1:0]                   gen_q;
   logic      [NUM_CONTEXTS-1:0][SLOT_W-1:0]                   slot_q;
+  hoh_bw_e   [NUM_CONTEXTS-1:0]                               bw_q;
   logic      [NUM_CONTEXTS-1:0][       3:0]                   seen_q;
   logic      [NUM_CONTEXTS-1:0]                               invalid_q;
   logic      [NUM_CONTEXTS-1:0]                               dropped_q;
@@ -332,18 +333,23 @@ module hoh_chan_slot
     end
   end
 
-  // one release per stale slot, although both antennas carry the buffer
+  // One release per stale slot, although both antennas carry the buffer. A slot that its
+  // context already holds releases the buffer when the context is discarded, so a stale result
+  // of that slot releases nothing.
   logic [        NUM_CELLS-1:0]             memo_valid_q;
   logic [        NUM_CELLS-1:0][SLOT_W-1:0] memo_slot_q;
   logic [        NUM_CELLS-1:0][ GEN_W-1:0] memo_gen_q;
   logic [$clog2(NUM_CELLS)-1:0]             event_cell;
+  logic                                     context_holds;
 
   always_comb begin
     hoh_chan_job_t job;
     job = event_now.summary.job;
     event_cell = ($clog2(NUM_CELLS))'(job.carrier * NUM_ENTRIES + 32'(job.entry));
+    context_holds = active_q[event_context] && pdp_valid_q[event_context] &&
+        gen_q[event_context] == job.gen && slot_q[event_context] == job.slot;
     stale_release = event_valid_q && event_stale && event_now.kind == EVENT_SUMMARY &&
-        job.second && job.pdp_valid &&
+        job.second && job.pdp_valid && !context_holds &&
         !(memo_valid_q[event_cell] && memo_slot_q[event_cell] == job.slot &&
           memo_gen_q[event_cell] == job.gen);
   end
@@ -509,6 +515,7 @@ module hoh_chan_slot
       );
       read_slot_q.carrier <= CARRIER_W'(32'(ctx) / (2 * NUM_ENTRIES));
       read_slot_q.entry <= ENTRY_W'((32'(ctx) / 2) % NUM_ENTRIES);
+      read_slot_q.bw <= bw_q[ctx];
       read_slot_q.gen <= gen_q[ctx];
       read_slot_q.slot <= slot_q[ctx];
       read_slot_q.discard <= choice_discard_q;
@@ -546,6 +553,7 @@ module hoh_chan_slot
       sent_q <= '0;
       gen_q <= '0;
       slot_q <= '0;
+      bw_q <= '0;
       seen_q <= '0;
       invalid_q <= '0;
       dropped_q <= '0;
@@ -594,6 +602,7 @@ module hoh_chan_slot
         case (event_now.kind)
           EVENT_SUMMARY: begin
             param_set_q[ctx] <= summary.job.param_set;
+            bw_q[ctx] <= summary.job.bw;
             seen_q[ctx][index] <= 1'b1;
             if (event_fresh) seen_q[ctx] <= 4'(1) << index;
             if (summary.job.invalid) invalid_q[ctx] <= 1'b1;

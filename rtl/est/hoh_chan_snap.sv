@@ -13,7 +13,6 @@ module hoh_chan_snap
     input logic rst_n,
     input logic [NUM_CARRIERS-1:0] soft_reset_i,
     input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
-    input hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw_i,
 
     input logic                  regs_snap_request_i,
     input logic [CELL_IDX_W-1:0] regs_snap_cell_i,
@@ -58,6 +57,7 @@ module hoh_chan_snap
   logic        [CELL_IDX_W-1:0]      cell_q;
   logic        [     GEN_W-1:0]      gen_q;
   logic        [    SLOT_W-1:0]      slot_q;
+  logic        [ CELL_ID_W-1:0]      identity_q;
   logic        [ CARRIER_W-1:0]      carrier_q;
   logic        [   ENTRY_W-1:0]      entry_q;
   hoh_xexp_t   [   NUM_PDP-1:0][3:0] grid_exponent_q;
@@ -177,6 +177,7 @@ module hoh_chan_snap
       cell_q <= '0;
       gen_q <= '0;
       slot_q <= '0;
+      identity_q <= '0;
       carrier_q <= '0;
       entry_q <= '0;
       grid_exponent_q <= '0;
@@ -190,12 +191,15 @@ module hoh_chan_snap
       chest_snap_cancel_o <= cancel;
       if (grid_cir_valid_i)
         grid_exponent_q[grid_cir_pdp_i][grid_cir_index_i] <= grid_cir_exponent_i;
+      // the identity is taken with the taps, because the entry can be seeded again before the
+      // header leaves
       if (beat_ours && post_elem_beat_i.first) begin
         captured_q[beat_cir] <= 1'b1;
+        identity_q <= cell_cfg_i[cell_q].cell_id;
         exponent_q[beat_cir] <= XEXP_W'(post_elem_beat_i.exponent) +
             grid_exponent_q[post_elem_beat_i.tag.pdp][beat_cir] -
             XEXP_W'(chan_log_points(
-            carrier_bw_i[post_elem_beat_i.tag.carrier]
+            post_elem_beat_i.tag.size
         ));
       end
       // The register block cancels a snapshot whose record was never released, which can happen
@@ -217,7 +221,7 @@ module hoh_chan_snap
             if (beat_ours) begin
               slot_q <= post_elem_beat_i.tag.slot;
               gen_q <= post_elem_beat_i.tag.gen;
-              points_q <= (TAP_W + 1)'(bw_cir_points(carrier_bw_i[carrier_q]));
+              points_q <= (TAP_W + 1)'(fft_size_points(post_elem_beat_i.tag.size));
               state_q <= SNAP_CAPTURE;
             end
           end
@@ -273,7 +277,7 @@ module hoh_chan_snap
         if (fetch_header_q) begin
           chest_snap_data_o <= '0;
           if (fetch_word_q == '0) begin
-            chest_snap_data_o[24:16] <= cell_cfg_i[cell_q].cell_id;
+            chest_snap_data_o[24:16] <= identity_q;
             chest_snap_data_o[25] <= carrier_q;
             chest_snap_data_o[28:26] <= entry_q;
             chest_snap_data_o[36:32] <= slot_q;

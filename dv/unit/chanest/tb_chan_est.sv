@@ -26,7 +26,6 @@ module tb_chan_est;
   logic rst_n;
   logic [NUM_CARRIERS-1:0] soft_reset = '0;
   hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg;
-  hoh_bw_e [NUM_CARRIERS-1:0] carrier_bw;
   logic [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index;
   logic [NUM_CARRIERS-1:0] carrier_tick = '0;
   logic [NUM_CARRIERS-1:0][15:0] firstpath_cfg;
@@ -82,7 +81,6 @@ module tb_chan_est;
       .rst_n                       (rst_n),
       .soft_reset_i                (soft_reset),
       .cell_cfg_i                  (cell_cfg),
-      .carrier_bw_i                (carrier_bw),
       .carrier_index_i             (carrier_index),
       .carrier_tick_i              (carrier_tick),
       .carrier_firstpath_cfg_i     (firstpath_cfg),
@@ -741,6 +739,7 @@ module tb_chan_est;
           int'(meas.delay_spread));
       if (meas.carrier != '0 || meas.entry != ENTRY_W'(ENTRY)) fail("measurement of another cell");
       if (meas_seen.exists(slot)) fail($sformatf("second measurement of slot %0d", slot));
+      if (drop_applied) fail($sformatf("measurement of slot %0d after the drop", slot));
       meas_seen[slot] = 1;
       if (!expected.exists(slot)) begin
         fail($sformatf("measurement of unexpected slot %0d", slot));
@@ -812,6 +811,31 @@ module tb_chan_est;
   int words_after_cancel = 0;
   int estimator_cancels = 0;
 
+  // With +reseed_after_capture the cell is dropped and seeded with other settings in the two
+  // cycles after the capture, while the snapshot header has still to leave.
+  bit reseed_case;
+
+  task automatic reseed_cell();
+    @(negedge clk);
+    cell_cfg[CELL].gen   = gen + 1'b1;
+    cell_cfg[CELL].state = CELL_FREE;
+    @(negedge clk);
+    cell_cfg[CELL].state = CELL_PENDING;
+    cell_cfg[CELL].cell_id = CELL_ID_W'((cell_id + 1) % 504);
+    cell_cfg[CELL].extended_cp = !cell_cfg[CELL].extended_cp;
+    cell_cfg[CELL].tdd = !cell_cfg[CELL].tdd;
+    cell_cfg[CELL].dl_subframe_mask = 10'b0000110011;
+    cell_cfg[CELL].ifo = cell_cfg[CELL].ifo + 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && capture_valid && reseed_case) begin
+      fork
+        reseed_cell();
+      join_none
+    end
+  end
+
   // with +cancel_after_capture the register block cancels the snapshot once it is captured
   always @(posedge clk) begin
     regs_cancel <= cancel_case && rst_n && capture_valid;
@@ -850,6 +874,7 @@ module tb_chan_est;
            snap_slot_model
            ));
     if (int'(snap_words[0][36:32]) != snap_slot_model) fail("snapshot header slot");
+    if (int'(snap_words[0][24:16]) != cell_id) fail("snapshot header identity");
     first = int'($signed(snap_words[2][15:0]));
     if (int'(snap_words[2][31:16]) != points) fail("snapshot cir size");
     if (first > snap_first_model + 1 || first < snap_first_model - 1) begin
@@ -974,6 +999,8 @@ module tb_chan_est;
   localparam int unsigned DROP_WORDS = 48;
 
   int drop_slot = -1;
+  bit drop_mid_cir = 0;
+  bit drop_applied = 0;
   bit drop_done = 0;
   int drop_reads = 0;
   logic [31:0] drop_expected[$];
@@ -990,8 +1017,9 @@ module tb_chan_est;
 
   task automatic drop_with_table_traffic();
     repeat (DROP_DELAY) @(negedge clk);
-    cell_cfg[CELL].gen   = gen + 1'b1;
+    cell_cfg[CELL].gen = gen + 1'b1;
     cell_cfg[CELL].state = CELL_FREE;
+    drop_applied = 1;
     for (int index = 0; index < DROP_WORDS; index++) begin
       pilot_cell = 4'(CELL);
       pilot_addr = 10'(index);
@@ -1020,16 +1048,19 @@ module tb_chan_est;
     rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors");
     cancel_case = $test$plusargs("cancel_after_capture");
+    reseed_case = $test$plusargs("reseed_after_capture");
     load(vectors);
-    // no slot from the drop on is measured
+    if (reseed_case) foreach (expected[slot]) if (slot > snap_slot_model) expected[slot].stale = 1;
+    // no slot from the drop on is measured, and the slot before it only if it finishes first
+    drop_mid_cir = $test$plusargs("drop_mid_cir");
     if ($value$plusargs("drop_slot=%d", drop_slot)) begin
       foreach (expected[slot]) if (slot >= drop_slot) expected[slot].stale = 1;
+      if (drop_mid_cir && expected.exists(drop_slot - 1)) expected[drop_slot-1].optional = 1;
     end
     post_beat = '0;
     drop = '0;
     start_job = '0;
     cell_cfg = '0;
-    carrier_bw = {NUM_CARRIERS{hoh_bw_e'(bw_code)}};
     carrier_index = '0;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       firstpath_cfg[carrier] = {8'(thresholds[1]), 8'(thresholds[0])};
@@ -1098,8 +1129,9 @@ module tb_chan_est;
           end else begin
             if (item.symbol != 0) reserve(item, grid, pdp);
             if (item.slot == drop_slot) begin
-              // the earlier slot is finished first, so that only the pilot path holds the cell
-              wait_released();
+              // the earlier slot is finished first, so that only the pilot path holds the cell,
+              // unless the drop is to meet the earlier slot's cir work
+              if (!drop_mid_cir) wait_released();
               fork
                 drop_with_table_traffic();
               join_none

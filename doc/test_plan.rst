@@ -1280,7 +1280,8 @@ and give its measured results.
    * - Equalizer
      - ``eq_mmse``, ``eq_mrc``, ``eq_extended``, ``eq_held``,
        ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``,
-       ``eq_scale``, ``eq_gain``, ``eq_half``, ``eq_reach``
+       ``eq_scale``, ``eq_gain``, ``eq_half``, ``eq_reach``,
+       ``eq_cell_change``
      - Every element and its SINR against a NumPy implementation of the
        interface manual's equalization and held-symbol rules: MMSE and MRC,
        both prefixes, 1.4 to 20 MHz, TDD mask with an invalid, a dropped and
@@ -1294,7 +1295,10 @@ and give its measured results.
        against the model must be within 1e-5, a reference and a data
        symbol whose antenna-0 window never came, left out as if dropped, and
        windows at index 0x12_3456_7000 whose only record is 2^24 - 2^12
-       samples older, which must count
+       samples older, which must count, and the serving entry dropped with
+       three data symbols held and seeded with an extended-prefix cell whose
+       first window, symbol 3, is a data symbol of the first cell and a
+       reference symbol of the second
    * - Control
      - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
        ``ctrl_drop_meet``, ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,

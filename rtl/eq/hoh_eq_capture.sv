@@ -109,39 +109,45 @@ module hoh_eq_capture
   end
 
   // reference symbol positions
+  // The prefix and mask are passed as arguments, because simulation does not evaluate a
+  // continuous assignment again when only a signal read inside its function changes.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic is_reference(logic [SYMBOL_W-1:0] symbol);
-    return symbol == '0 || symbol == (cfg_i.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4));
+  function automatic logic [SYMBOL_W-1:0] second_reference(logic extended);
+    return extended ? SYMBOL_W'(3) : SYMBOL_W'(4);
+  endfunction
+
+  function automatic logic is_reference(logic [SYMBOL_W-1:0] symbol, logic extended);
+    return symbol == '0 || symbol == second_reference(extended);
   endfunction
 
   function automatic logic [SLOT_W+SYMBOL_W-1:0] next_reference(logic [SLOT_W-1:0] slot,
-                                                               logic [SYMBOL_W-1:0] symbol);
-    logic [SYMBOL_W-1:0] second;
-    second = cfg_i.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4);
-    if (symbol < second) return {slot, second};
+                                                               logic [SYMBOL_W-1:0] symbol,
+                                                               logic extended);
+    if (symbol < second_reference(extended)) return {slot, second_reference(extended)};
     return {slot == SLOT_W'(19) ? SLOT_W'(0) : slot + SLOT_W'(1), SYMBOL_W'(0)};
   endfunction
 
   // the reference symbol before a reference symbol
   function automatic logic [SLOT_W+SYMBOL_W-1:0] previous_reference(logic [SLOT_W-1:0] slot,
-                                                                   logic [SYMBOL_W-1:0] symbol);
+                                                                   logic [SYMBOL_W-1:0] symbol,
+                                                                   logic extended);
     if (symbol != '0) return {slot, SYMBOL_W'(0)};
-    return {slot == '0 ? SLOT_W'(19) : slot - SLOT_W'(1),
-            cfg_i.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4)};
+    return {slot == '0 ? SLOT_W'(19) : slot - SLOT_W'(1), second_reference(extended)};
   endfunction
 
   function automatic logic next_reference_masked(logic [SLOT_W-1:0] slot,
-                                                 logic [SYMBOL_W-1:0] symbol);
+                                                 logic [SYMBOL_W-1:0] symbol, logic extended,
+                                                 logic [9:0] dl_mask);
     logic [SLOT_W-1:0] next_slot;
     logic [15:0] mask;
     next_slot = slot == SLOT_W'(19) ? SLOT_W'(0) : slot + SLOT_W'(1);
-    mask = 16'(cfg_i.dl_subframe_mask);
-    return !is_reference(symbol) && symbol > (cfg_i.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4)) &&
-        slot[0] && !mask[next_slot[SLOT_W-1:1]];
+    mask = 16'(dl_mask);
+    return !is_reference(symbol, extended) && symbol > second_reference(extended) && slot[0] &&
+        !mask[next_slot[SLOT_W-1:1]];
   endfunction
 
-  function automatic logic [15:0] time_weight(logic [SYMBOL_W-1:0] symbol);
-    return cfg_i.extended_cp ? eq_weight_extended(3'(symbol)) : eq_weight_normal(3'(symbol));
+  function automatic logic [15:0] time_weight(logic [SYMBOL_W-1:0] symbol, logic extended);
+    return extended ? eq_weight_extended(3'(symbol)) : eq_weight_normal(3'(symbol));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -240,7 +246,7 @@ module hoh_eq_capture
 
   assign beat_first = beat_valid_q && beat_q.first;
   assign beat_last = beat_valid_q && beat_q.last;
-  assign beat_reference = is_reference(beat_q.tag.symbol);
+  assign beat_reference = is_reference(beat_q.tag.symbol, cfg_i.extended_cp);
   assign beat_position = {beat_q.tag.slot, beat_q.tag.symbol};
   assign new_symbol = beat_first &&
       !(open_q.valid && {open_q.slot, open_q.symbol} == beat_position);
@@ -445,7 +451,8 @@ module hoh_eq_capture
         // a symbol outside the held group means its reference never came
         if (held_count_q != '0 && !flush_active_q &&
             !(ref_q.valid && {ref_q.slot, ref_q.symbol} == awaited_q) &&
-            (beat_reference ? beat_position : next_reference(beat_q.tag.slot, beat_q.tag.symbol))
+            (beat_reference ? beat_position :
+                 next_reference(beat_q.tag.slot, beat_q.tag.symbol, cfg_i.extended_cp))
             != awaited_q) begin
           start_flush = 1'b1;
           start_mode = FLUSH_LAST;
@@ -464,7 +471,8 @@ module hoh_eq_capture
           done_next == 2'b11) begin
         if (!last_valid_q) begin
           alloc_q[open_q.buffer] <= 1'b0;
-        end else if (next_reference_masked(open_q.slot, open_q.symbol)) begin
+        end else if (next_reference_masked(open_q.slot, open_q.symbol, cfg_i.extended_cp,
+                                           cfg_i.dl_subframe_mask)) begin
           start_final = 1'b1;
           start_job.buffer = open_q.buffer;
           start_job.earlier = last_pbuf_q;
@@ -480,7 +488,7 @@ module hoh_eq_capture
           held_q[held_count_q[HELD_W-1:0]].symbol <= open_q.symbol;
           held_q[held_count_q[HELD_W-1:0]].invalid <= open_q.invalid | beat_q.tag.invalid;
           held_count_q <= held_count_q + 1'b1;
-          awaited_q <= next_reference(open_q.slot, open_q.symbol);
+          awaited_q <= next_reference(open_q.slot, open_q.symbol, cfg_i.extended_cp);
         end
       end
 
@@ -496,7 +504,8 @@ module hoh_eq_capture
           fail_invalid = 1'b1;
         end else begin
           start_flush = held_count_q != '0;
-          start_mode = last_valid_q && last_position_q == previous_reference(ref_q.slot, ref_q.symbol) ?
+          start_mode = last_valid_q && last_position_q ==
+              previous_reference(ref_q.slot, ref_q.symbol, cfg_i.extended_cp) ?
               FLUSH_INTERP : FLUSH_FOLLOWING;
           start_pbuf = ref_q.pbuf;
           start_final = 1'b1;
@@ -518,7 +527,7 @@ module hoh_eq_capture
           open_q.discard <= 1'b1;
           if (!open_q.reference_symbol && open_q.done != 2'b11) alloc_q[open_q.buffer] <= 1'b0;
         end
-        if (is_reference(drop_position_q[SYMBOL_W-1:0])) begin
+        if (is_reference(drop_position_q[SYMBOL_W-1:0], cfg_i.extended_cp)) begin
           fail_reference = 1'b1;
           fail_position = drop_position_q;
           if (ref_q.valid && {ref_q.slot, ref_q.symbol} == drop_position_q) begin
@@ -559,7 +568,7 @@ module hoh_eq_capture
             FLUSH_INTERP: begin
               queue_in.earlier = flush_last_q;
               queue_in.later = flush_pbuf_q;
-              queue_in.weight = time_weight(held_q[0].symbol);
+              queue_in.weight = time_weight(held_q[0].symbol, cfg_i.extended_cp);
             end
             FLUSH_FOLLOWING: begin
               queue_in.earlier = flush_pbuf_q;

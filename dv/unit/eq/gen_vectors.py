@@ -40,6 +40,11 @@ CASES = {
     # Windows far into the index range, and the one record 2^24 - 2^12 samples before the first
     # window's end, so that a compare of the low 24 bits takes the record for one released after
     # the windows.
+    # The serving entry is dropped with three data symbols held and seeded with an extended-prefix
+    # cell whose first window is symbol 3, a data symbol of the first cell and a reference symbol
+    # of the second.
+    "cell_change": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=3, stop_symbol=3,
+                        change=dict(extended=1, start_slot=5, start_symbol=3, slots=3)),
     "reach": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=2, index_base=0x12_3456_7000,
                   record_age=(1 << 24) - (1 << 12)),
 }
@@ -67,9 +72,9 @@ def db_code(value):
 
 
 class Case:
-    def __init__(self, name, seed):
-        self.cfg = dict(CASES[name])
-        self.rng = np.random.default_rng(seed)
+    def __init__(self, cfg, rng):
+        self.cfg = cfg
+        self.rng = rng
         self.bw_code, self.n, self.n_rb = BANDWIDTHS[self.cfg["bw"]]
         self.half = 6 * self.n_rb
         self.elements = 12 * self.n_rb
@@ -127,12 +132,14 @@ def qam16(rng, size):
     return rng.choice(levels, size) + 1j * rng.choice(levels, size)
 
 
-def build(name, seed, out):
-    case = Case(name, seed)
+def capture(case, stimulus):
+    """beats and pilots of one cell, appended to the stimulus, and its symbols in time order"""
     cfg = case.cfg
     rng = case.rng
     slots = cfg["slots"]
     start_slot = cfg.get("start_slot", 0)
+    start_symbol = cfg.get("start_symbol", 0)
+    stop_symbol = cfg.get("stop_symbol", case.symbols_per_slot - 1)
     invalid = set(cfg.get("invalid", []))
     dropped = {(slot, symbol): antenna for slot, symbol, antenna in cfg.get("dropped", [])}
     missing = set(cfg.get("missing", []))
@@ -140,23 +147,17 @@ def build(name, seed, out):
     gap = cfg.get("gap", 40)
     refs = reference_symbols(case.extended)
     noise_power = 10 ** (-cfg.get("snr", 25) / 10)
-
-    # tolerances: per element relative to the estimate in 1e-4, the gain error of the case in
-    # 1e-6, SINR in 1/256 dB, and the least implementation SNR in dB
-    stimulus = [f"7 {case.bw_code} {cfg['mrc']} {case.extended} {cfg['mask']} {case.cell_id} "
-                f"{cfg.get('ready', 100)} {cfg.get('relative', 40)} {cfg.get('gain_limit', 0)} "
-                f"{cfg.get('sinr_tolerance', 16)} {cfg.get('min_snr', 45)}"]
-    if "index_base" in cfg:
-        base = cfg["index_base"]
-        record_index = base + case.n - 1 - RECORD_LAG[case.bw_code] - cfg["record_age"]
-        stimulus.append(f"9 {base >> 24} {base & 0xFFFFFF} {record_index >> 24} {record_index & 0xFFFFFF}")
-    stimulus.append(f"5 10 {case.sinr_code}")
     symbols = []
+    reset_at = None
     for count in range(slots):
         slot = (start_slot + count) % 20
         if not cfg["mask"] >> (slot // 2) & 1:
             continue
         for symbol in range(case.symbols_per_slot):
+            if count == 0 and symbol < start_symbol:
+                continue
+            if count == slots - 1 and symbol > stop_symbol:
+                continue
             time = count * case.symbols_per_slot + symbol
             h = case.channel(time)
             layers = 1 if cfg["mrc"] else 2
@@ -233,14 +234,41 @@ def build(name, seed, out):
                 # soft reset of the carrier, held for 200 cycles, then a new measured SINR
                 stimulus += ["8 50 200", f"5 10 {case.sinr_code}"]
                 reset_at = len(symbols)
-    stimulus.append("0")
+    return symbols, reset_at
+
+
+def build(name, seed, out):
+    cfg = dict(CASES[name])
+    case = Case(cfg, np.random.default_rng(seed))
+
+    # tolerances: per element relative to the estimate in 1e-4, the gain error of the case in
+    # 1e-6, SINR in 1/256 dB, and the least implementation SNR in dB
+    stimulus = [f"7 {case.bw_code} {cfg['mrc']} {case.extended} {cfg['mask']} {case.cell_id} "
+                f"{cfg.get('ready', 100)} {cfg.get('relative', 40)} {cfg.get('gain_limit', 0)} "
+                f"{cfg.get('sinr_tolerance', 16)} {cfg.get('min_snr', 45)}"]
+    if "index_base" in cfg:
+        base = cfg["index_base"]
+        record_index = base + case.n - 1 - RECORD_LAG[case.bw_code] - cfg["record_age"]
+        stimulus.append(f"9 {base >> 24} {base & 0xFFFFFF} {record_index >> 24} {record_index & 0xFFFFFF}")
+    stimulus.append(f"5 10 {case.sinr_code}")
+    symbols, reset_at = capture(case, stimulus)
 
     # what was sent before a soft reset may be lost with it, and the equalizer starts afresh
-    if "reset_after" in cfg:
+    if reset_at is not None:
         expected = [dict(item, optional=True) for item in equalize_all(case, symbols[:reset_at])]
         expected += equalize_all(case, symbols[reset_at:])
     else:
         expected = equalize_all(case, symbols)
+
+    # a new cell in the entry once the first one's last symbol is out, with its own record
+    if "change" in cfg:
+        later = Case(dict(cfg, **cfg["change"]), case.rng)
+        stimulus += [f"10 2000 100 {later.cell_id} {later.extended} {later.cfg['mask']}",
+                     f"5 10 {later.sinr_code}"]
+        later_symbols, _ = capture(later, stimulus)
+        expected += equalize_all(later, later_symbols)
+    stimulus.append("0")
+
     pathlib.Path(out + ".in").write_text("\n".join(stimulus) + "\n")
     lines = []
     for item in expected:

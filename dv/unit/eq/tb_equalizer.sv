@@ -153,6 +153,7 @@ module tb_equalizer;
           repeat (gap) @(posedge clk);
           drop <= '0;
           drop.job_type <= JOB_DATA;
+          drop.gen <= cfg.gen;
           drop.slot <= SLOT_W'(slot);
           drop.symbol <= SYMBOL_W'(symbol);
           drop.antenna <= antenna[0];
@@ -174,6 +175,7 @@ module tb_equalizer;
           tag.symbol = SYMBOL_W'(symbol);
           tag.invalid = invalid[0];
           tag.extended_cp = cfg.extended_cp;
+          tag.gen = cfg.gen;
           for (int beat = 0; beat < beats; beat++) begin
             int marker;
             int lane_valid[2], kind[2], port[2], k[2], re[2], im[2];
@@ -209,6 +211,7 @@ module tb_equalizer;
           job.second = second[0];
           job.invalid = invalid[0];
           job.extended_cp = cfg.extended_cp;
+          job.gen = cfg.gen;
           job.exponent = hoh_xexp_t'(exponent);
           ls_valid <= 1'b1;
           ls <= '0;
@@ -238,6 +241,21 @@ module tb_equalizer;
           if (items != 4) $fatal(1, "TEST FAILED: unreadable index line");
           window_start_index = {24'(window_high), 24'(window_low)};
           record_sinr_index <= {24'(record_high), 24'(record_low)};
+        end
+        // the serving entry dropped, then seeded with another cell and back in TRACK
+        10: begin
+          int gap, hold, cell_id, extended, mask;
+          items = $fscanf(fd, "%d %d %d %d %d", gap, hold, cell_id, extended, mask);
+          if (items != 5) $fatal(1, "TEST FAILED: unreadable cell change line");
+          repeat (gap) @(posedge clk);
+          cfg.state <= CELL_FREE;
+          cfg.gen <= cfg.gen + 1'b1;
+          repeat (hold) @(posedge clk);
+          cfg.state <= CELL_TRACK;
+          cfg.extended_cp <= extended[0];
+          cfg.dl_subframe_mask <= 10'(mask);
+          cfg.cell_id <= CELL_ID_W'(cell_id);
+          @(posedge clk);
         end
         8: begin
           int gap, hold;

@@ -1,4 +1,5 @@
-EQ_CASES := mmse mrc extended held bandwidth backpressure rounding reset scale gain half reach
+EQ_CASES := mmse mrc extended held bandwidth backpressure rounding reset scale gain half reach \
+  cell_change
 TESTS += $(addprefix eq_,$(EQ_CASES))
 LINT_TOPS += hoh_equalizer
 

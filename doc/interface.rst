@@ -459,6 +459,12 @@ symbols around it. The equalizer keeps six symbol buffers, enough
 for the held symbols, the reference symbol and those that arrive while they
 are sent. A symbol that finds no free buffer is discarded (see Backpressure).
 
+When cell 0 leaves TRACK or changes generation, its held and queued symbols
+are discarded, and a symbol whose equalization has begun is sent whole. Every
+symbol is equalized with the prefix, subframe mask, pilots and SINR of the
+generation whose windows it was captured from, never with those of a cell
+seeded into the entry later.
+
 Backpressure
 ^^^^^^^^^^^^
 

@@ -1281,7 +1281,7 @@ and give its measured results.
      - ``eq_mmse``, ``eq_mrc``, ``eq_extended``, ``eq_held``,
        ``eq_bandwidth``, ``eq_backpressure``, ``eq_rounding``, ``eq_reset``,
        ``eq_scale``, ``eq_gain``, ``eq_half``, ``eq_reach``,
-       ``eq_cell_change``
+       ``eq_cell_change``, ``eq_change_queued``
      - Every element and its SINR against a NumPy implementation of the
        interface manual's equalization and held-symbol rules: MMSE and MRC,
        both prefixes, 1.4 to 20 MHz, TDD mask with an invalid, a dropped and
@@ -1298,7 +1298,8 @@ and give its measured results.
        samples older, which must count, and the serving entry dropped with
        three data symbols held and seeded with an extended-prefix cell whose
        first window, symbol 3, is a data symbol of the first cell and a
-       reference symbol of the second
+       reference symbol of the second, and once more in the cycle in which
+       the reader ends a symbol with two more queued, which are not sent
    * - Control
      - ``ctrl_regs``, ``ctrl_shadow``, ``ctrl_irq``, ``ctrl_cmd_meet``,
        ``ctrl_drop_meet``, ``ctrl_pending_timeout``, ``ctrl_confirm_flow``,

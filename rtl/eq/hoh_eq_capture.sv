@@ -629,7 +629,9 @@ module hoh_eq_capture
     end
   end
 
-  assign job_valid_o = queue_count_q != '0;
+  // A job is not handed over in the cycle that clears the queue, because its buffer is released
+  // in that cycle.
+  assign job_valid_o = queue_count_q != '0 && !clear;
   assign job_o = queue_q[queue_head_q];
   assign pbuf_o = pbuf_q;
 

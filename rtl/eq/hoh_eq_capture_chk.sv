@@ -17,7 +17,10 @@ module hoh_eq_capture_chk
     input logic [3:0] queue_count_q,
     input logic [2:0] held_count_q,
     input logic       job_valid_o,
-    input logic       job_ready_i
+    input logic       job_ready_i,
+    input logic [NUM_BUFS-1:0] alloc_q,
+    input logic       reader_active_i,
+    input logic [BUF_W-1:0] reader_buffer
 );
 
   // six buffers and three pilot stores suffice at the specified symbol rate
@@ -44,6 +47,10 @@ module hoh_eq_capture_chk
   a_job_pop_valid :
   assert property (@(posedge clk) rst_n && job_ready_i && queue_count_q == '0 |-> !job_valid_o);
 
+  // a symbol buffer stays allocated while the reader reads it
+  a_read_buffer_held :
+  assert property (@(posedge clk) rst_n && reader_active_i |-> alloc_q[reader_buffer]);
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -63,5 +70,8 @@ bind hoh_eq_capture hoh_eq_capture_chk u_hoh_eq_capture_chk (
     .queue_count_q    (queue_count_q),
     .held_count_q     (held_count_q),
     .job_valid_o      (job_valid_o),
-    .job_ready_i      (job_ready_i)
+    .job_ready_i      (job_ready_i),
+    .alloc_q          (alloc_q),
+    .reader_active_i  (reader_active_i),
+    .reader_buffer    (reader_job_i.buffer)
 );

@@ -45,6 +45,11 @@ CASES = {
     # of the second.
     "cell_change": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=3, stop_symbol=3,
                         change=dict(extended=1, start_slot=5, start_symbol=3, slots=3)),
+    # The same change in the cycle in which the reader finishes slot 1 symbol 5 and takes symbol 6,
+    # with slot 2 symbol 0 still queued behind it, so neither of those two is sent.
+    "change_queued": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=3, stop_symbol=0,
+                          change_at_take=2,
+                          change=dict(extended=1, start_slot=5, start_symbol=3, slots=3)),
     "reach": dict(bw="1m4", mrc=0, extended=0, mask=0x3FF, slots=2, index_base=0x12_3456_7000,
                   record_age=(1 << 24) - (1 << 12)),
 }
@@ -263,7 +268,11 @@ def build(name, seed, out):
     # a new cell in the entry once the first one's last symbol is out, with its own record
     if "change" in cfg:
         later = Case(dict(cfg, **cfg["change"]), case.rng)
-        stimulus += [f"10 2000 100 {later.cell_id} {later.extended} {later.cfg['mask']}",
+        gap = 2000
+        if "change_at_take" in cfg:
+            gap = -1
+            expected = expected[:-cfg["change_at_take"]]
+        stimulus += [f"10 {gap} 100 {later.cell_id} {later.extended} {later.cfg['mask']}",
                      f"5 10 {later.sinr_code}"]
         later_symbols, _ = capture(later, stimulus)
         expected += equalize_all(later, later_symbols)

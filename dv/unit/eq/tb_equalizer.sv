@@ -242,11 +242,16 @@ module tb_equalizer;
           window_start_index = {24'(window_high), 24'(window_low)};
           record_sinr_index <= {24'(record_high), 24'(record_low)};
         end
-        // the serving entry dropped, then seeded with another cell and back in TRACK
+        // The serving entry dropped, then seeded with another cell and back in TRACK. A gap of -1
+        // drops it in the cycle in which the reader finishes a symbol with another queued.
         10: begin
           int gap, hold, cell_id, extended, mask;
           items = $fscanf(fd, "%d %d %d %d %d", gap, hold, cell_id, extended, mask);
           if (items != 5) $fatal(1, "TEST FAILED: unreadable cell change line");
+          if (gap < 0) begin
+            @(posedge clk iff u_dut.u_reader.issue && u_dut.u_reader.phase_q &&
+                              u_dut.u_reader.last_element && u_dut.u_capture.queue_count_q != '0);
+          end
           repeat (gap) @(posedge clk);
           cfg.state <= CELL_FREE;
           cfg.gen <= cfg.gen + 1'b1;

@@ -1,5 +1,5 @@
 EQ_CASES := mmse mrc extended held bandwidth backpressure rounding reset scale gain half reach \
-  cell_change
+  cell_change change_queued
 TESTS += $(addprefix eq_,$(EQ_CASES))
 LINT_TOPS += hoh_equalizer
 

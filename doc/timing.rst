@@ -932,9 +932,12 @@ estimator registers each context's order and shift of its two frequency sums
 from the context's exponents, so its context read only selects them. An event
 that writes a context keeps the context out of that cycle's choice, so the
 registered order and shift are current when the context is read. In the
-equalizer each antenna's pilot power has its own add, and the first pilot is
-selected after the add, so the 44-bit carry chain starts at the sum register.
-None of these changes a result or a latency.
+equalizer each antenna's pilot power has its own write enables and is summed
+in 32 low bits, whose carry is added into the high bits with the next pilot or
+when the sum is read, because one register that chose the antenna for both
+44-bit sums missed by 127.6 ps in the receiver. The sum of both antennas is
+added in two halves, the high half on its way into the input register of the
+dB conversion. None of these changes a result or a latency.
 
 Margins
 -------

@@ -38,9 +38,13 @@ module hoh_eq_pilots
   // pilot power, aligned across antennas, then in dB
   // The block exponent is left out of the conversion, because with it a strong channel reads
   // above the top of the dB range. The reader adds it back from the pilot buffer exponents.
-  logic [1:0][POWER_W-1:0] power_q;
+  localparam int unsigned HIGH_W = POWER_W - 32;
+  logic [1:0][31:0] power_low_q;
+  logic [1:0] power_carry_q;
+  logic [1:0][HIGH_W-1:0] power_high_q;
+  logic [1:0][POWER_W-1:0] power;
   logic power_start_q;
-  logic [39:0] power_sum_q;
+  logic [39:0] power_sum;
   logic power_sum_valid_q;
   logic signed [15:0] power_db;
 
@@ -50,7 +54,7 @@ module hoh_eq_pilots
       .clk          (clk),
       .rst_n        (rst_n),
       .in_valid_i   (power_sum_valid_q),
-      .in_value_i   (power_sum_q),
+      .in_value_i   (power_sum),
       .in_exponent_i(8'(POWER_W - 39)),
       .out_valid_o  (power_valid_o),
       .out_db_o     (power_db)
@@ -100,9 +104,8 @@ module hoh_eq_pilots
   // cycle for the last pilot.
   logic [31:0] pilot_re_square;
   logic [31:0] pilot_im_square;
-  logic square_valid_q;
-  logic square_first_q;
-  logic square_antenna_q;
+  logic [1:0] square_start_q;
+  logic [1:0] square_add_q;
   logic [32:0] square_sum_q;
   logic complete_q;
 
@@ -111,16 +114,18 @@ module hoh_eq_pilots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_valid_q <= 1'b0;
+      square_start_q <= '0;
+      square_add_q <= '0;
     end else begin
-      square_valid_q <= ls_hit_i;
+      for (int antenna = 0; antenna < 2; antenna++) begin
+        square_start_q[antenna] <= ls_hit_i && ls_i.job.antenna == 1'(antenna) && ls_i.first;
+        square_add_q[antenna] <= ls_hit_i && ls_i.job.antenna == 1'(antenna) && !ls_i.first;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (ls_hit_i) begin
-      square_first_q <= ls_i.first;
-      square_antenna_q <= ls_i.job.antenna;
       square_sum_q <= ls_i.pilot_valid ? 33'(pilot_re_square) + 33'(pilot_im_square) : '0;
     end
   end
@@ -146,12 +151,17 @@ module hoh_eq_pilots
       if (ls_i.first) pbuf_o[pbuf_i].exponent[ls_i.job.antenna] <= ls_i.job.exponent;
       if (ls_i.pilot_valid) pbuf_o[pbuf_i].offset[ls_i.pilot.port] <= ls_i.pilot.offset;
     end
-    // each antenna adds to its own sum and the first pilot is selected after the add, so the
-    // 44-bit carry chain starts at the sum register
+    // Each antenna adds to its own sum, in 32 low bits whose carry is owed to the high bits
+    // until the next pilot, so no carry chain is longer than 32 bits. The first pilot is selected
+    // after the add.
     for (int antenna = 0; antenna < 2; antenna++) begin
-      if (square_valid_q && square_antenna_q == 1'(antenna)) begin
-        power_q[antenna] <= square_first_q ? POWER_W'(square_sum_q) :
-            power_q[antenna] + POWER_W'(square_sum_q);
+      if (square_start_q[antenna] || square_add_q[antenna]) begin
+        logic [32:0] low_sum;
+        low_sum = {1'b0, power_low_q[antenna]} + {1'b0, square_sum_q[31:0]};
+        power_low_q[antenna] <= square_start_q[antenna] ? square_sum_q[31:0] : low_sum[31:0];
+        power_carry_q[antenna] <= square_start_q[antenna] ? 1'b0 : low_sum[32];
+        power_high_q[antenna] <= square_start_q[antenna] ? HIGH_W'(square_sum_q[32]) :
+            power_high_q[antenna] + HIGH_W'(power_carry_q[antenna]) + HIGH_W'(square_sum_q[32]);
       end
     end
     if (power_valid_o) begin
@@ -161,11 +171,25 @@ module hoh_eq_pilots
   end
 
   // sum of both antennas: order and shift from the exponents, then the alignment, then the add
+  // in two halves, the high half on the way into the dB conversion
   logic power_add_q;
   logic power_order_q;
   logic [5:0] power_shift_q;
   logic [POWER_W:0] power_larger_q;
   logic [POWER_W:0] power_smaller_q;
+  localparam int unsigned SUM_HIGH_W = POWER_W - 31;
+  logic [31:POWER_W-39] sum_low_q;
+  logic sum_carry_q;
+  logic [SUM_HIGH_W-1:0] larger_high_q;
+  logic [SUM_HIGH_W-1:0] smaller_high_q;
+  logic [SUM_HIGH_W-1:0] sum_high;
+
+  always_comb begin
+    for (int antenna = 0; antenna < 2; antenna++)
+      power[antenna] = {
+        power_high_q[antenna] + HIGH_W'(power_carry_q[antenna]), power_low_q[antenna]
+      };
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,6 +205,7 @@ module hoh_eq_pilots
     end
   end
 
+  // verilator lint_off UNUSEDSIGNAL
   always_ff @(posedge clk) begin
     if (complete_q) begin
       hoh_eq_exp_t exp0;
@@ -193,19 +218,21 @@ module hoh_eq_pilots
       power_shift_q <= difference > (HEXP_W + 1)'(31) ? 6'd63 : {difference[4:0], 1'b0};
     end
     if (power_start_q) begin
-      power_larger_q <= (POWER_W + 1)'(power_order_q ? power_q[0] : power_q[1]);
-      power_smaller_q <= (POWER_W + 1)'(power_order_q ? power_q[1] : power_q[0]) >> power_shift_q;
+      power_larger_q <= (POWER_W + 1)'(power_order_q ? power[0] : power[1]);
+      power_smaller_q <= (POWER_W + 1)'(power_order_q ? power[1] : power[0]) >> power_shift_q;
     end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  always_ff @(posedge clk) begin
-    logic [POWER_W:0] sum;
     if (power_add_q) begin
-      sum = power_larger_q + power_smaller_q;
-      power_sum_q <= sum[POWER_W-:40];
+      logic [32:0] low_sum;
+      low_sum = {1'b0, power_larger_q[31:0]} + {1'b0, power_smaller_q[31:0]};
+      sum_carry_q <= low_sum[32];
+      sum_low_q <= low_sum[31:POWER_W-39];
+      larger_high_q <= power_larger_q[POWER_W:32];
+      smaller_high_q <= power_smaller_q[POWER_W:32];
     end
   end
   // verilator lint_on UNUSEDSIGNAL
+
+  assign sum_high = larger_high_q + smaller_high_q + SUM_HIGH_W'(sum_carry_q);
+  assign power_sum = {sum_high, sum_low_q};
 
 endmodule

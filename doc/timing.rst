@@ -937,7 +937,12 @@ in 32 low bits, whose carry is added into the high bits with the next pilot or
 when the sum is read, because one register that chose the antenna for both
 44-bit sums missed by 127.6 ps in the receiver. The sum of both antennas is
 added in two halves, the high half on its way into the input register of the
-dB conversion. None of these changes a result or a latency.
+dB conversion. The equalizer's reader registers the frequency interpolation
+product as the partials of the fraction's four nibbles and joins them with the
+left pilot in a stage of its own, and the time interpolation joins its two
+partials with the earlier estimate in the output stage, so an element leaves
+the reader in the same cycle as before. None of these changes a result or a
+latency.
 
 Margins
 -------

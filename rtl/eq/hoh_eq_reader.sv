@@ -41,8 +41,10 @@ module hoh_eq_reader
 
   typedef logic signed [15:0] value_t;
   typedef logic signed [16:0] difference_t;
-  typedef logic signed [33:0] product_t;
   typedef logic signed [25:0] weighted_t;
+  typedef logic signed [20:0] partial_t;
+  typedef logic signed [35:0] joined_t;
+  typedef logic signed [26:0] interpolated_t;
 
   typedef enum logic [2:0] {
     READ_IDLE,
@@ -375,10 +377,11 @@ module hoh_eq_reader
     b_y_q.im <= round_shift(17'(a_y_q.im), a_tag_q.y_shift);
   end
 
+  // the fraction times the difference, registered as the partials of the fraction's four nibbles
   logic c_valid_q;
   tag_t c_tag_q;
   value_t [1:0][1:0][1:0] c_left_q;
-  product_t [1:0][1:0][1:0] c_product_q;
+  partial_t [1:0][1:0][1:0][3:0] c_partial_q;
   hoh_cplx_t c_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -393,12 +396,39 @@ module hoh_eq_reader
     for (int antenna = 0; antenna < 2; antenna++)
       for (int port = 0; port < 2; port++)
         for (int part = 0; part < 2; part++)
-          c_product_q[antenna][port][part] <= 34'(b_diff_q[antenna][port][part]) *
-              $signed({1'b0, b_tag_q.fraction[port]});
+          for (int nibble = 0; nibble < 4; nibble++)
+            c_partial_q[antenna][port][part][nibble] <= partial_t'(b_diff_q[antenna][port][part]) *
+                $signed({1'b0, b_tag_q.fraction[port][4*nibble+:4]});
   end
 
-  localparam product_t HALF_Q15 = product_t'(1) <<< 14;
-  localparam product_t HALF_Q16 = product_t'(1) <<< 15;
+  // left + round(difference x fraction / 2^15), the partials joined
+  localparam joined_t JOIN_HALF = joined_t'(1) <<< 14;
+
+  logic join_valid_q;
+  tag_t join_tag_q;
+  logic signed [1:0][1:0][1:0][16:0] join_value_q;
+  hoh_cplx_t join_y_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) join_valid_q <= 1'b0;
+    else join_valid_q <= c_valid_q;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  always_ff @(posedge clk) begin
+    join_tag_q <= c_tag_q;
+    join_y_q <= c_y_q;
+    for (int antenna = 0; antenna < 2; antenna++)
+      for (int port = 0; port < 2; port++)
+        for (int part = 0; part < 2; part++) begin
+          joined_t sum;
+          sum = (joined_t'(c_left_q[antenna][port][part]) <<< 15) + JOIN_HALF;
+          for (int nibble = 0; nibble < 4; nibble++)
+            sum = sum + (joined_t'(c_partial_q[antenna][port][part][nibble]) <<< (4 * nibble));
+          join_value_q[antenna][port][part] <= 17'(sum >>> 15);
+        end
+  end
+  // verilator lint_on UNUSEDSIGNAL
 
   // a shift that rounds to nearest, so no bias builds up in the channel
   // verilator lint_off UNUSEDSIGNAL
@@ -419,19 +449,18 @@ module hoh_eq_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) d_valid_q <= 1'b0;
-    else d_valid_q <= c_valid_q;
+    else d_valid_q <= join_valid_q;
   end
 
   always_ff @(posedge clk) begin
-    logic signed [16:0] value;
-    d_tag_q <= c_tag_q;
-    d_y_q <= c_y_q;
+    d_tag_q <= join_tag_q;
+    d_y_q <= join_y_q;
     for (int antenna = 0; antenna < 2; antenna++) begin
       for (int port = 0; port < 2; port++) begin
-        value = 17'(c_left_q[antenna][port][0]) + 17'((c_product_q[antenna][port][0] + HALF_Q15) >>> 15);
-        d_h_q[antenna][port].re <= round_shift(value, c_tag_q.h_shift[antenna]);
-        value = 17'(c_left_q[antenna][port][1]) + 17'((c_product_q[antenna][port][1] + HALF_Q15) >>> 15);
-        d_h_q[antenna][port].im <= round_shift(value, c_tag_q.h_shift[antenna]);
+        d_h_q[antenna][port].re <= round_shift(join_value_q[antenna][port][0],
+                                               join_tag_q.h_shift[antenna]);
+        d_h_q[antenna][port].im <= round_shift(join_value_q[antenna][port][1],
+                                               join_tag_q.h_shift[antenna]);
       end
     end
   end
@@ -468,8 +497,7 @@ module hoh_eq_reader
     end
   end
 
-  // the weighted difference, registered as the partials of the weight's two bytes, then joined
-  // and rounded a stage ahead of the interpolated sum
+  // the weighted difference, registered as the partials of the weight's two bytes
   logic f_valid_q;
   hoh_eq_meta_t f_meta_q;
   hoh_cplx_t [1:0][1:0] f_before_q;
@@ -496,43 +524,29 @@ module hoh_eq_reader
         end
   end
 
-  logic g_valid_q;
-  hoh_eq_meta_t g_meta_q;
-  hoh_cplx_t [1:0][1:0] g_before_q;
-  logic [1:0][1:0][1:0][15:0] g_delta_q;
-  hoh_cplx_t [1:0] g_y_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) g_valid_q <= 1'b0;
-    else g_valid_q <= f_valid_q;
-  end
-
-  always_ff @(posedge clk) begin
-    g_meta_q <= f_meta_q;
-    g_before_q <= f_before_q;
-    g_y_q <= f_y_q;
-    for (int antenna = 0; antenna < 2; antenna++)
-      for (int port = 0; port < 2; port++)
-        for (int part = 0; part < 2; part++) begin
-          product_t product;
-          product = (product_t'(f_high_q[antenna][port][part]) <<< 8) +
-              product_t'(f_low_q[antenna][port][part]);
-          g_delta_q[antenna][port][part] <= 16'((product + HALF_Q16) >>> 16);
-        end
-  end
+  // before + round(weighted difference / 2^16), as one sum over 2^8 of the value before, the
+  // high partial, the low partial over 2^8 and the rounding half
+  function automatic interpolated_t delta_sum(value_t earlier, weighted_t high, weighted_t low);
+    return (interpolated_t'(earlier) <<< 8) + interpolated_t'(high) + (interpolated_t'(low) >>> 8) +
+        (interpolated_t'(1) <<< 7);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) elem_valid_o <= 1'b0;
-    else elem_valid_o <= g_valid_q;
+    else elem_valid_o <= f_valid_q;
   end
 
   always_ff @(posedge clk) begin
-    elem_o.meta <= g_meta_q;
-    elem_o.y <= g_y_q;
+    elem_o.meta <= f_meta_q;
+    elem_o.y <= f_y_q;
     for (int antenna = 0; antenna < 2; antenna++) begin
       for (int port = 0; port < 2; port++) begin
-        elem_o.h[antenna][port].re <= g_before_q[antenna][port].re + g_delta_q[antenna][port][0];
-        elem_o.h[antenna][port].im <= g_before_q[antenna][port].im + g_delta_q[antenna][port][1];
+        elem_o.h[antenna][port].re <= 16'(delta_sum(f_before_q[antenna][port].re,
+                                                    f_high_q[antenna][port][0],
+                                                    f_low_q[antenna][port][0]) >>> 8);
+        elem_o.h[antenna][port].im <= 16'(delta_sum(f_before_q[antenna][port].im,
+                                                    f_high_q[antenna][port][1],
+                                                    f_low_q[antenna][port][1]) >>> 8);
       end
     end
   end

@@ -78,12 +78,13 @@ module hoh_edf_queue
 
   // the rest of a descriptor, in the 1r1w ram
   typedef struct packed {
-    logic [1:0]              position;
-    logic [INDEX_W-1:0]      start_index;
-    logic                    inverse;
-    logic signed [IFO_W-1:0] ifo;
-    logic [PHASE_W-1:0]      ramp_step;
-    logic [CYCLE_W-1:0]      ready_time;
+    logic [1:0]               position;
+    logic [INDEX_W-1:0]       start_index;
+    logic                     inverse;
+    logic [PILOT_SHIFT_W-1:0] pilot_shift;
+    logic signed [IFO_W-1:0]  ifo;
+    logic [PHASE_W-1:0]       ramp_step;
+    logic [CYCLE_W-1:0]       ready_time;
   } slot_rest_t;
 
   typedef struct packed {
@@ -128,6 +129,7 @@ module hoh_edf_queue
     job.size        = fields.size;
     job.inverse     = rest.inverse;
     job.extended_cp = fields.extended_cp;
+    job.pilot_shift = rest.pilot_shift;
     job.ifo         = rest.ifo;
     job.ramp_step   = rest.ramp_step;
     job.grid_valid  = fields.grid_valid;
@@ -164,6 +166,7 @@ module hoh_edf_queue
     rest.position    = job.position;
     rest.start_index = job.start_index;
     rest.inverse     = job.inverse;
+    rest.pilot_shift = job.pilot_shift;
     rest.ifo         = job.ifo;
     rest.ramp_step   = job.ramp_step;
     rest.ready_time  = job.ready_time;

@@ -68,15 +68,16 @@ module hoh_job_gen
   } visit_back_t;
 
   typedef struct packed {
-    visit_back_t             back;
-    logic [CARRIER_W-1:0]    carrier;
-    logic [ENTRY_W-1:0]      entry;
-    logic                    serving;
-    logic                    extended_cp;
-    logic signed [IFO_W-1:0] ifo;
-    hoh_bw_e                 bw;
-    logic [SLOT_W-1:0]       slot;
-    logic                    catchup;
+    visit_back_t              back;
+    logic [CARRIER_W-1:0]     carrier;
+    logic [ENTRY_W-1:0]       entry;
+    logic                     serving;
+    logic                     extended_cp;
+    logic [PILOT_SHIFT_W-1:0] pilot_shift;
+    logic signed [IFO_W-1:0]  ifo;
+    hoh_bw_e                  bw;
+    logic [SLOT_W-1:0]        slot;
+    logic                     catchup;
   } visit_job_t;
 
   typedef struct packed {
@@ -176,6 +177,7 @@ module hoh_job_gen
       visit0.window.decide.job.serving = cell_cfg_i[cell_index].serving;
       visit0.window.decide.job.extended_cp = cell_cfg_i[cell_index].extended_cp;
       visit0.window.decide.job.ifo = cell_cfg_i[cell_index].ifo;
+      visit0.window.decide.job.pilot_shift = pilot_shift_of(cell_cfg_i[cell_index].cell_id);
       visit0.window.decide.job.bw = carrier_bw_i[carrier_of(cell_index)];
       visit0.window.decide.job.slot = slot[cell_index];
       visit0.window.decide.job.catchup = catchup[cell_index];
@@ -539,6 +541,7 @@ module hoh_job_gen
     job_o.start_index = start4_q;
     job_o.size = bw_fft_size(visit.bw);
     job_o.extended_cp = visit.extended_cp;
+    job_o.pilot_shift = visit.pilot_shift;
     job_o.ifo = visit.ifo;
     job_o.ramp_step = ramp4_q;
     job_o.ready_time = now_i;

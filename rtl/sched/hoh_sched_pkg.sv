@@ -171,6 +171,20 @@ package hoh_sched_pkg;
         (symbol == (extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4)));
   endfunction
 
+  // identity modulo 6, from its residue modulo 3 (the sum of its base-4 digits) and its parity
+  function automatic logic [PILOT_SHIFT_W-1:0] pilot_shift_of(logic [CELL_ID_W-1:0] cell_id);
+    logic [3:0] digits;
+    logic [2:0] folded;
+    logic [1:0] third;
+    digits = 4'(cell_id[1:0]) + 4'(cell_id[3:2]) + 4'(cell_id[5:4]) + 4'(cell_id[7:6]) +
+        4'(cell_id[8]);
+    folded = 3'(digits[1:0]) + 3'(digits[3:2]);
+    if (folded >= 3'd6) third = 2'(folded - 3'd6);
+    else if (folded >= 3'd3) third = 2'(folded - 3'd3);
+    else third = folded[1:0];
+    return PILOT_SHIFT_W'(third) + ((cell_id[0] ^ third[0]) ? PILOT_SHIFT_W'(3) : '0);
+  endfunction
+
   function automatic hoh_owner_t job_owner(hoh_job_t job);
     hoh_owner_t owner;
     owner.carrier = job.carrier;

@@ -123,6 +123,7 @@ module tb_fft;
     tag.size        = hoh_fft_size_e'(job_size_code[job]);
     tag.inverse     = job_inverse[job] != 0;
     tag.extended_cp = 1'($urandom);
+    tag.pilot_shift = PILOT_SHIFT_W'($urandom_range(5, 0));
     tag.ifo         = IFO_W'($urandom);
     tag.ramp_step   = 32'($urandom);
     tag.grid_valid  = 1'($urandom);

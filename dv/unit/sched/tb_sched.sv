@@ -304,7 +304,17 @@ module tb_sched;
     end
   end
 
-  // capture read ports, two cycles
+  // pilot shift of every started window, from the identity of its cell
+  always @(posedge clk) begin
+    int identity;
+    identity = int'(cell_cfg[reader_job.carrier*NUM_ENTRIES+reader_job.entry].cell_id);
+    if (rst_n && reader_start && reader_job.job_type inside {JOB_TRACK, JOB_DATA} &&
+        reader_job.pilot_shift != PILOT_SHIFT_W'(identity % 6)) begin
+      $error("window of cell %0d carries pilot shift %0d, expected %0d", identity,
+             reader_job.pilot_shift, identity % 6);
+    end
+  end
+
   hoh_capture_word_t [NUM_STREAMS-1:0][1:0] rd_stage;
   logic [NUM_STREAMS-1:0][1:0] rd_stage_valid;
   always @(posedge clk) begin

@@ -1,15 +1,12 @@
 module hoh_post_fft
   import hoh_pkg::*;
   import hoh_post_pkg::*;
-#(
-    parameter int unsigned NUM_CELLS = NUM_CELLS_MAX
-) (
+(
     input logic clk,
     input logic rst_n,
 
-    input logic                          fft_post_valid_i,
-    input hoh_fft_out_t                  fft_post_beat_i,
-    input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
+    input logic         fft_post_valid_i,
+    input hoh_fft_out_t fft_post_beat_i,
 
     output logic           post_elem_valid_o,
     output hoh_elem_beat_t post_elem_beat_o
@@ -83,9 +80,7 @@ module hoh_post_fft
   post_beat_t setup_beat;
   post_phase_t setup_phase;
 
-  hoh_post_setup #(
-      .NUM_CELLS(NUM_CELLS)
-  ) u_setup (
+  hoh_post_setup u_setup (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid_i  (fft_valid_q),
@@ -95,7 +90,6 @@ module hoh_post_fft
       .in_bin_i    (bin_q),
       .in_tag_i    (fft_beat_q.tag),
       .in_value_i  ({fft_beat_q.bin1, fft_beat_q.bin0}),
-      .cell_cfg_i  (cell_cfg_i),
       .out_valid_o (setup_valid),
       .out_beat_o  (setup_beat),
       .out_phase_o (setup_phase)

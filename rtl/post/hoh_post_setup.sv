@@ -2,30 +2,27 @@ module hoh_post_setup
   import hoh_pkg::*;
   import hoh_post_pkg::*;
 #(
-    parameter int unsigned NUM_CELLS = NUM_CELLS_MAX,
     localparam int unsigned STAGES = 8
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                          in_valid_i,
-    input logic                          in_first_i,
-    input logic                          in_last_i,
-    input logic                          in_job_sel_i,
-    input logic          [    BIN_W-1:0] in_bin_i,
+    input logic                  in_valid_i,
+    input logic                  in_first_i,
+    input logic                  in_last_i,
+    input logic                  in_job_sel_i,
+    input logic      [BIN_W-1:0] in_bin_i,
     // only the fields that set the phase and the extraction are read
     // verilator lint_off UNUSEDSIGNAL
-    input hoh_tag_t                      in_tag_i,
+    input hoh_tag_t              in_tag_i,
     // verilator lint_on UNUSEDSIGNAL
-    input hoh_cplx_t     [          1:0] in_value_i,
-    input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg_i,
+    input hoh_cplx_t [      1:0] in_value_i,
 
     output logic        out_valid_o,
     output post_beat_t  out_beat_o,
     output post_phase_t out_phase_o
 );
 
-  localparam int unsigned CELL_IDX_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1;
   localparam int unsigned KW = SUBC_W + 1;
 
   // beat that travels the whole setup pipeline
@@ -49,9 +46,7 @@ module hoh_post_setup
     else valid_q <= {valid_q[STAGES-2:0], in_valid_i};
   end
 
-  // stage 1: size, window start and cell decode
-  logic [CELL_IDX_W-1:0] cell_index;
-  logic [CELL_ID_W-1:0] cell_id;
+  // stage 1: size and window start
   logic [SYMBOL_W-1:0] second_reference;
   logic [WRAPS_W-1:0] wrap_digit;
   logic [INDEX_W-1:0] start_blocks;
@@ -61,14 +56,11 @@ module hoh_post_setup
   logic is_1536_s1_q;
   logic [BIN_W-1:0] start_low_s1_q;
   logic [DIGIT_SUM_W-1:0] start_digits_s1_q;
-  logic [4:0] cell_digits_s1_q;
-  logic cell_parity_s1_q;
+  logic [PILOT_SHIFT_W-1:0] pilot_shift_s1_q;
   logic signed [KW-1:0] lane_k_raw_s1_q[2];
   logic signed [IFO_W:0] ifo_neg_s1_q;
   logic [PHASE_W-1:0] step_s1_q;
 
-  assign cell_index = CELL_IDX_W'(32'({in_tag_i.carrier, in_tag_i.entry}));
-  assign cell_id = cell_cfg_i[cell_index].cell_id;
   assign second_reference = in_tag_i.extended_cp ? SYMBOL_W'(3) : SYMBOL_W'(4);
 
   // 2^48 is 2^39 blocks of 512 and 2^39 is 2 modulo 3, so every index wrap adds 2 to
@@ -94,8 +86,7 @@ module hoh_post_setup
       is_1536_s1_q <= in_tag_i.size == FFT_1536;
       start_low_s1_q <= in_tag_i.start_index[BIN_W-1:0];
       start_digits_s1_q <= digit_sum_48(start_blocks);
-      cell_digits_s1_q <= digit_sum_12(12'(cell_id));
-      cell_parity_s1_q <= cell_id[0];
+      pilot_shift_s1_q <= in_tag_i.pilot_shift;
       lane_k_raw_s1_q[0] <= KW'({1'b0, in_bin_i}) - KW'(in_tag_i.ifo);
       lane_k_raw_s1_q[1] <= KW'({1'b0, in_bin_i}) + KW'(1) - KW'(in_tag_i.ifo);
       ifo_neg_s1_q <= -(IFO_W + 1)'(in_tag_i.ifo);
@@ -103,7 +94,7 @@ module hoh_post_setup
     end
   end
 
-  // stage 2: window start modulo N, subcarrier wrap, cell shift
+  // stage 2: window start modulo N, subcarrier wrap
   logic [BIN_W-1:0] start_mod_s2_q;
   logic [1:0] start_third_s2_q;
   logic is_1536_s2_q;
@@ -111,7 +102,7 @@ module hoh_post_setup
   logic [HALF_BAND_W-1:0] half_band_s2_q;
   logic signed [KW-1:0] lane_k_s2_q[2];
   logic [1:0] lane_wrap_s2_q;
-  logic [2:0] cell_shift_s2_q;
+  logic [PILOT_SHIFT_W-1:0] pilot_shift_s2_q;
   logic signed [IFO_W:0] ifo_neg_s2_q;
   logic [PHASE_W-1:0] step_s2_q;
   logic [PHASE_W-1:0] wrap_step_s2_q;
@@ -136,7 +127,7 @@ module hoh_post_setup
         lane_k_s2_q[lane] <= wrap ? lane_k_raw_s1_q[lane] - signed'(KW'(points_s1_q)) :
             lane_k_raw_s1_q[lane];
       end
-      cell_shift_s2_q <= mod6_join(mod3_small(6'(cell_digits_s1_q)), cell_parity_s1_q);
+      pilot_shift_s2_q <= pilot_shift_s1_q;
       ifo_neg_s2_q <= ifo_neg_s1_q;
       step_s2_q <= step_s1_q;
       if (is_1536_s1_q) wrap_step_s2_q <= (step_s1_q << 10) + (step_s1_q << 9);
@@ -189,7 +180,7 @@ module hoh_post_setup
       lane_k_s3_q <= lane_k_s2_q;
       lane_wrap_s3_q <= lane_wrap_s2_q;
       // port 0 sits on v_shift in symbol 0 and three subcarriers on in the second reference symbol
-      port0_residue_s3_q <= beat_q[1].symbol_zero ? cell_shift_s2_q : mod6_add3(cell_shift_s2_q);
+      port0_residue_s3_q <= beat_q[1].symbol_zero ? pilot_shift_s2_q : mod6_add3(pilot_shift_s2_q);
       ifo_neg_s3_q <= ifo_neg_s2_q;
       step_s3_q <= step_s2_q;
       wrap_step_s3_q <= wrap_step_s2_q;

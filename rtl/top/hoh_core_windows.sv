@@ -221,14 +221,11 @@ module hoh_core_windows
   );
 
 
-  hoh_post_fft #(
-      .NUM_CELLS(NUM_CELLS)
-  ) u_post (
+  hoh_post_fft u_post (
       .clk              (clk),
       .rst_n            (core_rst_n),
       .fft_post_valid_i (fft_out_valid),
       .fft_post_beat_i  (fft_out),
-      .cell_cfg_i       (cell_cfg),
       .post_elem_valid_o(post_elem_valid),
       .post_elem_beat_o (post_elem_beat)
   );

@@ -216,8 +216,29 @@ def case_wrap(rng, cells):
     return jobs
 
 
+def case_reseed(rng, cells):
+    """an entry dropped and seeded with another identity while one of its windows leaves the FFT;
+    that window keeps the pilots of the identity it was made for, and the next window of the entry
+    takes the new one"""
+    jobs = []
+    identity = list(cells)
+    plan = ((2048, "track", 4, False, 0), (1024, "track", 0, False, -10), (2048, "data", 0, False, 3),
+            (1536, "track", 3, True, 1), (128, "data", 4, False, -2))
+    for n, kind, symbol, extended, ifo in plan:
+        entry = int(rng.integers(0, NUM_CELLS))
+        new = int(rng.integers(0, 504))
+        while new % 6 == identity[entry] % 6:
+            new = int(rng.integers(0, 504))
+        identity[entry] = new
+        for reseed in ((new, int(rng.integers(1, n // 2 - 1))), None):
+            job = make_job(rng, cells, n, kind, ifo=ifo, symbol=symbol, extended=extended, entry=entry)
+            job["reseed"] = reseed
+            jobs.append((job, None))
+    return jobs
+
+
 CASES = {"shift": case_shift, "half": case_half, "pilots": case_pilots, "inverse": case_inverse,
-         "mixed": case_mixed, "wrap": case_wrap}
+         "mixed": case_mixed, "wrap": case_wrap, "reseed": case_reseed}
 
 
 def main():
@@ -239,6 +260,9 @@ def main():
             if mantissa is None:
                 mantissa = random_bins(rng, n)
             kind_code = JOB[job["type"]]
+            reseed = job.get("reseed")
+            if reseed is not None:
+                stimulus.write(f"4 {job['entry']} {reseed[0]} {reseed[1]}\n")
             stimulus.write(f"1 {kind_code} {SIZES[n]} {int(job['inverse'])} {job['ifo']} "
                            f"{job['start'] % INDEX_SPAN} {job['ramp']} {job['symbol']} {int(job['extended'])} "
                            f"{job['entry'] // 8} {job['entry'] % 8} {job['exponent']} {job['gap']} "
@@ -247,6 +271,8 @@ def main():
                 b0, b1 = mantissa[2 * j], mantissa[2 * j + 1]
                 stimulus.write(f"2 {int(b0.real)} {int(b0.imag)} {int(b1.real)} {int(b1.imag)}\n")
             elements = expected_elements(job, mantissa, cells[job["entry"]])
+            if reseed is not None:
+                cells[job["entry"]] = reseed[0]
             skip = int(job["reset"] >= 0)
             exponent = job["exponent"] + (0 if job["inverse"] else 1)
             expect.write(f"1 {skip} {len(elements)} {kind_code} {job['entry'] % 8} {exponent} "

@@ -27,7 +27,6 @@ module tb_post_fft;
       .rst_n            (rst_n),
       .fft_post_valid_i (fft_valid),
       .fft_post_beat_i  (fft_beat),
-      .cell_cfg_i       (cell_cfg),
       .post_elem_valid_o(elem_valid),
       .post_elem_beat_o (elem_beat)
   );
@@ -64,9 +63,15 @@ module tb_post_fft;
     @(posedge clk);
   endtask
 
+  // The cell table is modelled here, because a job takes its pilot shift from the table when it
+  // is made. A reseed line changes an identity at one beat of the next job.
   initial begin : drive_beats
     int code;
     int items;
+    int reseed_index;
+    int reseed_id;
+    int reseed_beat;
+    reseed_index = -1;
     cell_cfg  = '0;
     fft_valid = 1'b0;
     fft_beat  = '0;
@@ -87,6 +92,9 @@ module tb_post_fft;
         if (items != 2) $fatal(1, "TEST FAILED: unreadable cell line");
         cell_cfg[index].cell_id = CELL_ID_W'(cell_id);
         cell_cfg[index].state   = CELL_TRACK;
+      end else if (code == 4) begin
+        items = $fscanf(stimulus_fd, "%d %d %d", reseed_index, reseed_id, reseed_beat);
+        if (items != 3) $fatal(1, "TEST FAILED: unreadable reseed line");
       end else if (code == 1) begin
         int
             job_type,
@@ -137,12 +145,17 @@ module tb_post_fft;
         tag.entry = ENTRY_W'(entry);
         tag.slot = SLOT_W'($urandom_range(0, 19));
         tag.gen = GEN_W'($urandom_range(0, 15));
+        tag.pilot_shift = PILOT_SHIFT_W'(cell_cfg[carrier*8+entry].cell_id % 6);
         beats = fft_size_points(tag.size) / 2;
         repeat (gap) drive_idle();
         for (int j = 0; j < beats; j++) begin
           int re0, im0, re1, im1;
           items = $fscanf(stimulus_fd, "%d %d %d %d %d", code, re0, im0, re1, im1);
           if (items != 5 || code != 2) $fatal(1, "TEST FAILED: unreadable beat line");
+          if (reseed_index >= 0 && j == reseed_beat) begin
+            cell_cfg[reseed_index].cell_id = CELL_ID_W'(reseed_id);
+            reseed_index = -1;
+          end
           if (j == reset_beat) begin
             // reset in mid-job, then start the next job in the first cycle after it
             fft_valid <= 1'b0;

@@ -1,4 +1,4 @@
-POST_CASES := shift half pilots inverse mixed wrap
+POST_CASES := shift half pilots inverse mixed wrap reseed
 TESTS += $(addprefix post_,$(POST_CASES))
 LINT_TOPS += hoh_post_fft
 

@@ -281,7 +281,7 @@ EDF queue
 
 The queue has 64 places. Ready time, deadline and flags of every place sit in
 registers (64 x 64 bits) for the comparator tree, and the rest of each
-descriptor sits in a 1R1W RAM, because the full descriptors (185 bits each)
+descriptor sits in a 1R1W RAM, because the full descriptors (194 bits each)
 exceed the register array limit. A pipelined tree picks the ready, eligible job
 with the earliest deadline, ties going to the lower place. Deadlines are 32-bit
 cycle times compared modulo 2^32.
@@ -352,7 +352,9 @@ without the wrap of the 48-bit index, from ``tag.start_index`` and the index
 wraps modulo 3 in ``tag.start_wraps``, which the scheduler sets when it starts
 the window, because 2^48 is not a multiple of 1,536. The ramp is the phase step
 per subcarrier in 2^-32 turn that the scheduler sets from the backoff and the
-frame fraction, and it moves CIR tap 0 onto the cell's timing. Inverse jobs
+frame fraction, and it moves CIR tap 0 onto the cell's timing. Pilots are
+placed by ``tag.pilot_shift``, which the job generator takes from the cell
+table with the generation, so no window in flight reads the table. Inverse jobs
 pass through as ``ELEM_TAP`` elements with k = tap index. Every consumer of the
 element bus relies on these rules:
 
@@ -798,7 +800,7 @@ Memory
      - 3 x 128 x 32
      - 12 kbit
    * - EDF queue
-     - 64 x 185
+     - 64 x 194
      - 12 kbit
    * - Equalizer symbol buffers (receiver)
      - 6 x 2 x 1,200 x 32

@@ -88,9 +88,13 @@ Extraction
      -
      - 0
 
-Reference signal positions follow 3GPP TS 36.211, section 6.10.1.2. The cell
-identity comes from ``cell_cfg_i[8 carrier + entry].cell_id`` and
-v_shift = N\ :sub:`ID` mod 6. The reference symbols are symbol 0 and symbol 4
+Reference signal positions follow 3GPP TS 36.211, section 6.10.1.2, with
+v_shift = ``tag.pilot_shift``. That field is N\ :sub:`ID` mod 6 of the entry as
+the scheduler's job generator read it when it made the job, together with the
+generation. The unit reads no cell table, so a window keeps the pilots of the
+cell it was made for from its first bin to its last, even when its entry is
+dropped and seeded with another identity while the window is in flight. The
+reference symbols are symbol 0 and symbol 4
 (normal prefix) or 3 (extended prefix, from ``tag.extended_cp``). Counting
 subcarriers from the band edge as k' = k + 6 N\ :sub:`RB` for k < 0 and
 k' = k + 6 N\ :sub:`RB` - 1 for k > 0, an element is a pilot of port p when
@@ -166,10 +170,6 @@ mix of sizes therefore leave in the order and spacing they came in.
      - in
      - ``hoh_fft_out_t``
      - Two bins, tag, block exponent, first and last
-   * - ``cell_cfg_i``
-     - in
-     - ``hoh_cell_cfg_t`` x ``NUM_CELLS``
-     - Cell table view, read for the cell identity
    * - ``post_elem_valid_o``
      - out
      - 1
@@ -179,9 +179,8 @@ mix of sizes therefore leave in the order and spacing they came in.
      - ``hoh_elem_beat_t``
      - Up to two elements, tag, exponent, first and last
 
-``NUM_CELLS`` (default 16) sets the depth of ``cell_cfg_i``. The tag and the
-exponent are held for two jobs, which is enough because the shortest job (64
-beats) is longer than the latency.
+The tag and the exponent are held for two jobs, which is enough because the
+shortest job (64 beats) is longer than the latency.
 
 Reset clears every valid bit, so a job cut by reset produces nothing after it,
 and a job may start in the first cycle after reset.
@@ -227,6 +226,11 @@ job type.
        and after the second, third and fourth, IFO -5 to 31 with most not a
        multiple of 3, and 128 and 2048 points after the wrap
      - 78.96 dB, worst 1.36 LSB
+   * - ``make test-post_reseed``
+     - track and data jobs at 128, 1024 (IFO -10), 1536 and 2048 points whose
+       entry changes identity (another v_shift) at a random beat, each followed
+       by the entry's next job with the new identity
+     - 78.89 dB, worst 1.23 LSB
 
 The element SNR is measured against the unquantized product of the input
 bins and the ideal phase, with bins of about 7,000 rms per component. It is

@@ -172,6 +172,9 @@ generator with its entry table has 957.9 ps of slack in 26,982 cells.
      - (backoff + frame fraction) x 2^32 / N, the phase step per subcarrier
        in 2^-32 turn that moves tap 0 from the window start onto the cell's
        timing (at 1536 points two rounded constant products)
+   * - ``pilot_shift``
+     - ``cell_id`` mod 6 (v_shift), read in the same cycle as the entry's
+       generation, prefix and IFO
 
 After a timing load the cursor skips, without jobs or drops, every slot whose
 last reference window (symbol 4, or 3 with extended prefix) is already complete

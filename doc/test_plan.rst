@@ -1241,14 +1241,16 @@ and give its measured results.
        number on every window of a cell with a set history (a command held
        past its slot's first window in ``sched_loop_cmd_late``, commands
        100, 5,000 and 1,000 samples before the index wrap in the three wrap
-       cases), and the index wraps modulo 3 of every started window's start,
-       with a symbol-0 window across the wrap in ``sched_loop_cmd_wrap_window``
+       cases), the index wraps modulo 3 of every started window's start,
+       with a symbol-0 window across the wrap in ``sched_loop_cmd_wrap_window``,
+       and the pilot shift of every started track and data window
    * - Post-FFT
      - ``post_shift``, ``post_half``, ``post_pilots``, ``post_inverse``,
-       ``post_mixed``, ``post_wrap``
+       ``post_mixed``, ``post_wrap``, ``post_reseed``
      - Relabelling, common phase and ramp, both splits of a half
        subcarrier, pilot extraction, inverse pass-through, mixed jobs,
-       common phase of 1536-point windows on both sides of the index wraps
+       common phase of 1536-point windows on both sides of the index wraps,
+       pilots of a window whose entry takes another identity in mid-window
    * - CP correlator
      - ``cp_snr``, ``cp_half``, ``cp_average``, ``cp_invalid``, ``cp_prefix_1m4``,
        ``cp_metric``, ``cp_frame_start``, ``cp_frame_start_k4``

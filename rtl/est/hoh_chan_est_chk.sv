@@ -48,10 +48,12 @@ module hoh_chan_est_chk
 );
 
   // grids handed over by symbol-4 results, each given back once
-  logic [NUM_GRIDS-1:0]                held_q;
-  logic [NUM_GRIDS-1:0][CARRIER_W-1:0] held_carrier_q;
-  logic [NUM_GRIDS-1:0]                orphan_q;
-  logic                                grid_arrives;
+  logic [NUM_GRIDS-1:0]                 held_q;
+  logic [NUM_GRIDS-1:0][ CARRIER_W-1:0] held_carrier_q;
+  logic [NUM_GRIDS-1:0][CELL_IDX_W-1:0] held_cell_q;
+  logic [NUM_GRIDS-1:0][     GEN_W-1:0] held_gen_q;
+  logic [NUM_GRIDS-1:0]                 orphan_q;
+  logic                                 grid_arrives;
 
   always_comb begin
     hoh_tag_t tag;
@@ -64,11 +66,15 @@ module hoh_chan_est_chk
     if (!rst_n) begin
       held_q <= '0;
       held_carrier_q <= '0;
+      held_cell_q <= '0;
+      held_gen_q <= '0;
       orphan_q <= '0;
     end else begin
       for (int grid = 0; grid < NUM_GRIDS; grid++) begin
-        // a soft reset frees the grid in the scheduler, so one late release is still allowed
-        if (held_q[grid] && soft_reset_i[held_carrier_q[grid]]) begin
+        // A soft reset frees the grid in the scheduler, as does the removal of a stale cir job, so
+        // one late release is still allowed.
+        if (held_q[grid] && (soft_reset_i[held_carrier_q[grid]] ||
+                             cell_cfg_i[held_cell_q[grid]].gen != held_gen_q[grid])) begin
           held_q[grid]   <= 1'b0;
           orphan_q[grid] <= 1'b1;
         end
@@ -80,6 +86,9 @@ module hoh_chan_est_chk
         begin
           held_q[grid] <= 1'b1;
           held_carrier_q[grid] <= post_elem_beat_i.tag.carrier;
+          held_cell_q[grid] <= CELL_IDX_W'(post_elem_beat_i.tag.carrier * NUM_ENTRIES +
+                                          32'(post_elem_beat_i.tag.entry));
+          held_gen_q[grid] <= post_elem_beat_i.tag.gen;
           orphan_q[grid] <= 1'b0;
         end
       end

@@ -62,6 +62,7 @@ CASES = {
     "full_scale_1m4": Case(0, 4, snr_db=30.0, seed=25, amplitude=full_scale_amplitude(0)),
     "full_scale_20m": Case(5, 4, snr_db=30.0, seed=27, amplitude=full_scale_amplitude(5)),
     "drop_table": Case(2, 4, snr_db=20.0, seed=29),
+    "pdp_late_clear": Case(0, 2, snr_db=20.0, seed=31),
 }
 
 

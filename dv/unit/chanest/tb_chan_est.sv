@@ -9,6 +9,10 @@ module tb_chan_est;
   localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES;
   localparam int unsigned CELL = 3;
   localparam int unsigned ENTRY = CELL % NUM_ENTRIES;
+  // entries of carrier 0 that carry the same cell in the late-clear case, ahead of CELL in the
+  // estimator's hand-over order
+  localparam int unsigned NEXT_ENTRY = 1;
+  localparam int unsigned BUSY_ENTRY = 2;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned RESULT_DELAY = 40;
 
@@ -370,6 +374,11 @@ module tb_chan_est;
   int pdp_releases = 0;
   logic [GEN_W-1:0] gen = 4'd5;
 
+  // buffers freed with a stale cir job, whose later release from the estimator is ignored
+  hoh_owner_t stale_freed[$];
+  int ignored_releases = 0;
+  longint ignored_release_cycle = -1;
+
   function automatic bit same_owner(hoh_owner_t a, hoh_owner_t b, bit with_antenna);
     return a.carrier == b.carrier && a.entry == b.entry && a.gen == b.gen && a.slot == b.slot &&
         (!with_antenna || a.antenna == b.antenna);
@@ -392,8 +401,16 @@ module tb_chan_est;
           )) begin
         pdp_busy[pdp_release_pdp] = 0;
         pdp_releases++;
-      end else if (!reset_seen) begin
-        fail($sformatf("pdp %0d released without its reservation", pdp_release_pdp));
+      end else begin
+        int found[$];
+        found = stale_freed.find_first_index(owner) with (same_owner(owner, pdp_release_owner, 0));
+        if (found.size() != 0) begin
+          stale_freed.delete(found[0]);
+          ignored_releases++;
+          ignored_release_cycle = cycle;
+        end else if (!reset_seen) begin
+          fail($sformatf("pdp %0d released without its reservation", pdp_release_pdp));
+        end
       end
     end
   end
@@ -403,7 +420,8 @@ module tb_chan_est;
   int epoch = 0;
   int pending_reset = 0;
 
-  task automatic drive_forward(fwd_job_t item, int grid, int pdp);
+  task automatic drive_forward(fwd_job_t item, int entry, logic [GEN_W-1:0] job_gen, int grid,
+                               int pdp);
     int points;
     hoh_elem_beat_t beats[];
     points = bw_fft_points(hoh_bw_e'(bw_code));
@@ -413,8 +431,8 @@ module tb_chan_est;
       beats[index].tag.job_type = JOB_TRACK;
       beats[index].tag.carrier = '0;
       beats[index].tag.antenna = item.antenna[0];
-      beats[index].tag.entry = ENTRY_W'(ENTRY);
-      beats[index].tag.gen = item.stale ? gen - 1'b1 : gen;
+      beats[index].tag.entry = ENTRY_W'(entry);
+      beats[index].tag.gen = job_gen;
       beats[index].tag.slot = SLOT_W'(item.slot);
       beats[index].tag.symbol = SYMBOL_W'(item.symbol);
       beats[index].tag.start_index = INDEX_W'(item.start_index);
@@ -474,6 +492,27 @@ module tb_chan_est;
   hoh_job_t cir_queue[$];
   int cir_started = 0;
   int cir_results = 0;
+  bit cir_hold[NUM_ENTRIES];
+  bit result_hold = 0;
+  bit last_cir_hold = 0;
+
+  // power delay profile of each owner, the sum of the |h|^2 of the cir results it was given
+  real pdp_model[int][];
+
+  function automatic int owner_key(hoh_owner_t owner);
+    return ((int'(owner.carrier) * NUM_ENTRIES + int'(owner.entry)) * 16 + int'(owner.gen)) * 64 +
+        int'(owner.slot);
+  endfunction
+
+  function automatic hoh_owner_t job_owner(hoh_job_t item);
+    hoh_owner_t owner;
+    owner.carrier = item.carrier;
+    owner.entry = item.entry;
+    owner.gen = item.gen;
+    owner.slot = item.slot;
+    owner.antenna = item.antenna;
+    return owner;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready) begin
@@ -548,6 +587,7 @@ module tb_chan_est;
     int beat;
     hoh_elem_beat_t beats[];
     int job_epoch;
+    int scale_exponent;
     points = fft_size_points(item.size);
     re = new[points];
     im = new[points];
@@ -577,13 +617,12 @@ module tb_chan_est;
     if (epoch != job_epoch) return;
     if (fft_valid) fail("fft input beyond the last beat");
     cir_started++;
+    scale_exponent = int'($signed(dut.u_grid.grid_exponent_q[item.grid]));
     if (grid_known.exists(int'(item.slot))) begin
-      int  scale_exponent;
       real worst;
       real largest;
       int  cir;
       cir = 2 * item.antenna + item.grid[0];
-      scale_exponent = int'($signed(dut.u_grid.grid_exponent_q[item.grid]));
       worst = 0.0;
       largest = 0.0;
       for (int index = 0; index < points; index++) begin
@@ -641,35 +680,130 @@ module tb_chan_est;
           SAMPLE_W'($rtoi($floor(im[2*index+1] / (2.0 ** exponent) + 0.5)));
     end
     fork
-      automatic int started_epoch = epoch;
+      automatic int  started_epoch = epoch;
+      automatic int  key = owner_key(job_owner(item));
+      automatic real scale = 2.0 ** (2 * (exponent + scale_exponent));
       begin
         repeat (RESULT_DELAY) @(negedge clk);
-        if (started_epoch == epoch) begin
+        forever begin
+          while (result_hold || (last_cir_hold && item.antenna && item.grid[0])) @(negedge clk);
           bus.get(1);
+          if (!result_hold && !(last_cir_hold && item.antenna && item.grid[0])) break;
+          bus.put(1);
+        end
+        if (started_epoch == epoch) begin
           foreach (beats[index]) begin
             @(negedge clk);
             post_valid = started_epoch == epoch;
             post_beat  = beats[index];
+            // the estimator takes no result of a stale generation into a buffer
+            if (post_valid && !soft_reset[item.carrier] && item.gen ==
+                cell_cfg[int'(item.carrier) * NUM_ENTRIES + int'(item.entry)].gen &&
+                pdp_model.exists(
+                    key
+                )) begin
+              pdp_model[key][2*index] += scale * ($itor(
+                  $signed(beats[index].elem0.value.re)
+              ) ** 2 + $itor(
+                  $signed(beats[index].elem0.value.im)
+              ) ** 2);
+              pdp_model[key][2*index+1] += scale * ($itor(
+                  $signed(beats[index].elem1.value.re)
+              ) ** 2 + $itor(
+                  $signed(beats[index].elem1.value.im)
+              ) ** 2);
+            end
           end
           @(negedge clk);
           post_valid = 1'b0;
           post_beat  = '0;
-          bus.put(1);
           cir_results++;
         end
+        bus.put(1);
       end
     join_none
+  endtask
+
+  // The scheduler removes a queued cir job whose cell has changed generation and frees its grid
+  // and its slot's pdp buffer at once, without a drop report.
+  task automatic remove_stale_jobs();
+    for (int index = cir_queue.size() - 1; index >= 0; index--) begin
+      hoh_job_t   item;
+      hoh_owner_t owner;
+      item  = cir_queue[index];
+      owner = job_owner(item);
+      if (item.gen == cell_cfg[int'(item.carrier)*NUM_ENTRIES+int'(item.entry)].gen) continue;
+      if (grid_busy[item.grid] && same_owner(grid_owner[item.grid], owner, 1)) begin
+        grid_busy[item.grid] = 0;
+      end
+      if (item.pdp_valid && pdp_busy[item.pdp] && same_owner(pdp_owner[item.pdp], owner, 0)) begin
+        pdp_busy[item.pdp] = 0;
+        stale_freed.push_back(owner);
+      end
+      cir_queue.delete(index);
+    end
   endtask
 
   initial begin
     forever begin
       @(negedge clk);
-      if (rst_n && cir_queue.size() != 0 && reader_ready) begin
-        hoh_job_t item;
-        item = cir_queue.pop_front();
-        if (item.gen == gen) run_cir(item);
+      if (rst_n) remove_stale_jobs();
+      if (rst_n && reader_ready) begin
+        for (int index = 0; index < cir_queue.size(); index++) begin
+          hoh_job_t item;
+          item = cir_queue[index];
+          if (cir_hold[item.entry]) continue;
+          cir_queue.delete(index);
+          run_cir(item);
+          break;
+        end
       end
     end
+  end
+
+  // every pdp word that the measurement stage reads against the owner's sum of cir powers
+  logic             pdp_read_pending = 1'b0;
+  logic [PDP_W-1:0] pdp_read_buffer;
+  int               pdp_read_tap;
+  int               pdp_checks = 0;
+  real              pdp_error_worst = 0.0;
+
+  always @(posedge clk) begin
+    if (rst_n && pdp_read_pending) begin
+      if (!pdp_busy[pdp_read_buffer]) begin
+        if (!reset_seen) fail($sformatf("pdp %0d read while it has no owner", pdp_read_buffer));
+      end else begin
+        int  key;
+        real unit;
+        key  = owner_key(pdp_owner[pdp_read_buffer]);
+        unit = 2.0 ** int'($signed(dut.pdp_exponent[pdp_read_buffer]));
+        for (int bank = 0; bank < 2; bank++) begin
+          real stored;
+          real wanted;
+          real error;
+          stored = $itor(dut.pdp_read_data[bank]) * unit;
+          wanted = pdp_model.exists(key) ? pdp_model[key][pdp_read_tap+bank] : 0.0;
+          error  = absolute(stored - wanted) / unit;
+          if (error > pdp_error_worst) pdp_error_worst = error;
+          checks++;
+          pdp_checks++;
+          // each of the four sums truncates the shifted terms by less than one word unit
+          if (error > 8.0) begin
+            fail($sformatf(
+                 "slot %0d pdp %0d tap %0d holds %e, its cirs sum to %e",
+                 pdp_owner[pdp_read_buffer].slot,
+                 pdp_read_buffer,
+                 pdp_read_tap + bank,
+                 stored,
+                 wanted
+                 ));
+          end
+        end
+      end
+    end
+    pdp_read_pending <= rst_n && dut.path_read_valid;
+    pdp_read_buffer  <= dut.path_read_pdp;
+    pdp_read_tap     <= 2 * int'(dut.path_read_address);
   end
 
   // latencies: last symbol-4 beat to its second cir job, last cir beat to the measurement
@@ -703,6 +837,7 @@ module tb_chan_est;
   // measurements
   int meas_count = 0;
   bit meas_seen[int];
+  bit late_clear_case;
 
   function automatic void check_near(string name, int slot, int actual, int wanted, int tolerance);
     checks++;
@@ -731,15 +866,19 @@ module tb_chan_est;
       expect_t entry;
       slot = int'(meas.slot);
       meas_count++;
+      if (late_clear_case) slot += 64 * int'(meas.entry);
       $display(
           "meas slot %0d invalid %0d dropped %0d timing %0d/%0d freq %0d/%0d span %0d power %0d noise %0d sinr %0d spread %0d",
           slot, meas.invalid, meas.dropped, meas.timing_valid, int'($signed(meas.timing_error)),
           meas.freq_valid, int'($signed(meas.freq_angle)), int'(meas.freq_span), int'($signed
           (meas.rs_power)), int'($signed(meas.noise)), int'($signed(meas.sinr)),
           int'(meas.delay_spread));
-      if (meas.carrier != '0 || meas.entry != ENTRY_W'(ENTRY)) fail("measurement of another cell");
+      if (meas.carrier != '0 || !(meas.entry == ENTRY_W'(ENTRY) ||
+                                  (late_clear_case && meas.entry inside {NEXT_ENTRY, BUSY_ENTRY})))
+        fail("measurement of another cell");
       if (meas_seen.exists(slot)) fail($sformatf("second measurement of slot %0d", slot));
-      if (drop_applied) fail($sformatf("measurement of slot %0d after the drop", slot));
+      if (drop_applied && meas.entry == ENTRY_W'(ENTRY))
+        fail($sformatf("measurement of slot %0d after the drop", slot));
       meas_seen[slot] = 1;
       if (!expected.exists(slot)) begin
         fail($sformatf("measurement of unexpected slot %0d", slot));
@@ -954,11 +1093,13 @@ module tb_chan_est;
   endtask
 
   // a grid pair and, for the first symbol-4 job of a slot, a pdp buffer
-  task automatic reserve(fwd_job_t item, output int grid, output int pdp);
+  task automatic reserve(fwd_job_t item, int entry, logic [GEN_W-1:0] job_gen, output int grid,
+                         output int pdp);
     hoh_owner_t owner;
+    int slot_key;
     owner.carrier = '0;
-    owner.entry = ENTRY_W'(ENTRY);
-    owner.gen = item.stale ? gen - 1'b1 : gen;
+    owner.entry = ENTRY_W'(entry);
+    owner.gen = job_gen;
     owner.slot = SLOT_W'(item.slot);
     owner.antenna = item.antenna[0];
     grid = -1;
@@ -972,12 +1113,13 @@ module tb_chan_est;
     grid_busy[grid+1] = 1;
     grid_owner[grid] = owner;
     grid_owner[grid+1] = owner;
+    slot_key = entry * 64 + item.slot;
     if (slot_pdp.exists(
-            item.slot
-        ) && pdp_busy[slot_pdp[item.slot]] && same_owner(
-            pdp_owner[slot_pdp[item.slot]], owner, 0
+            slot_key
+        ) && pdp_busy[slot_pdp[slot_key]] && same_owner(
+            pdp_owner[slot_pdp[slot_key]], owner, 0
         )) begin
-      pdp = slot_pdp[item.slot];
+      pdp = slot_pdp[slot_key];
     end else begin
       pdp = -1;
       while (pdp < 0) begin
@@ -988,7 +1130,8 @@ module tb_chan_est;
       end
       pdp_busy[pdp] = 1;
       pdp_owner[pdp] = owner;
-      slot_pdp[item.slot] = pdp;
+      slot_pdp[slot_key] = pdp;
+      pdp_model[owner_key(owner)] = new[hoh_chan_pkg::CIR_MAX];
     end
   endtask
 
@@ -1043,13 +1186,104 @@ module tb_chan_est;
     end
   end
 
+  // With +pdp_late_clear the cell is dropped while its slot 0 cir jobs wait in the scheduler's
+  // queue, which frees the slot's pdp buffer at once. The estimator discards the slot only after
+  // the three measurements ahead of it, and the buffer goes straight to slot 1 of NEXT_ENTRY,
+  // whose later cirs wait until the estimator has released the discarded slot.
+  localparam logic [GEN_W-1:0] NEXT_GEN = 4'd9;
+  localparam logic [GEN_W-1:0] BUSY_GEN = 4'd12;
+  localparam int unsigned LATE_RELEASE_CYCLES = 5000;
+
+  int late_pdp = -1;
+  hoh_owner_t late_owner;
+  longint late_first_cir = -1;
+
+  function automatic int find_job(int slot, int symbol, int antenna);
+    foreach (jobs[index]) begin
+      if (jobs[index].slot == slot && jobs[index].symbol == symbol &&
+          jobs[index].antenna == antenna)
+        return index;
+    end
+    $fatal(1, "no job of slot %0d symbol %0d antenna %0d", slot, symbol, antenna);
+  endfunction
+
+  task automatic drive_reference(int entry, logic [GEN_W-1:0] job_gen, int slot, int reference,
+                                 output int pdp);
+    pdp = -1;
+    for (int antenna = 0; antenna < 2; antenna++) begin
+      fwd_job_t item;
+      int grid;
+      item = jobs[find_job(slot, reference==0?0 : jobs[find_job(slot, 0, 0)+2].symbol, antenna)];
+      grid = -1;
+      carrier_index[0] = INDEX_W'(item.start_index + bw_fft_points(hoh_bw_e'(bw_code)) + 40);
+      if (reference != 0) reserve(item, entry, job_gen, grid, pdp);
+      drive_forward(item, entry, job_gen, grid, pdp);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && late_clear_case && post_valid && post_beat.first && post_beat.tag.inverse &&
+        post_beat.tag.entry == ENTRY_W'(NEXT_ENTRY) && post_beat.tag.slot == SLOT_W'(1) &&
+        late_first_cir < 0) begin
+      late_first_cir = cycle;
+      if (ignored_release_cycle < 0) result_hold = 1;
+    end
+    if (result_hold && late_first_cir >= 0 &&
+        (ignored_release_cycle >= 0 || cycle > late_first_cir + LATE_RELEASE_CYCLES))
+      result_hold = 0;
+  end
+
+  task automatic late_clear_run();
+    int pdp;
+    cir_hold[ENTRY] = 1;
+    result_hold = 1;
+    drive_reference(ENTRY, gen, 0, 0, pdp);
+    drive_reference(ENTRY, gen, 0, 1, pdp);
+    drive_reference(NEXT_ENTRY, NEXT_GEN, 0, 0, pdp);
+    drive_reference(NEXT_ENTRY, NEXT_GEN, 0, 1, pdp);
+    drive_reference(BUSY_ENTRY, BUSY_GEN, 0, 0, pdp);
+    drive_reference(BUSY_ENTRY, BUSY_GEN, 0, 1, pdp);
+    drive_reference(BUSY_ENTRY, BUSY_GEN, 1, 0, pdp);
+    drive_reference(BUSY_ENTRY, BUSY_GEN, 1, 1, pdp);
+    drive_reference(NEXT_ENTRY, NEXT_GEN, 1, 0, pdp);
+    // the last cir of each slot is held back, so that the three slots complete together
+    last_cir_hold = 1;
+    while (cir_started < 12) @(negedge clk);
+    result_hold = 0;
+    while (cir_results < 9) @(negedge clk);
+    last_cir_hold = 0;
+    while (cir_results < 12) @(negedge clk);
+
+    late_pdp = slot_pdp[ENTRY*64];
+    late_owner = pdp_owner[late_pdp];
+    cell_cfg[CELL].gen = gen + 1'b1;
+    cell_cfg[CELL].state = CELL_FREE;
+    drop_applied = 1;
+    $display("chanest: cell dropped at cycle %0d with pdp %0d", cycle, late_pdp);
+    @(negedge clk);
+    drive_reference(NEXT_ENTRY, NEXT_GEN, 1, 1, pdp);
+    checks++;
+    if (pdp != late_pdp)
+      fail($sformatf("slot 1 took pdp %0d, not the freed pdp %0d", pdp, late_pdp));
+  endtask
+
   initial begin
     int expected_meas;
+    int table_cells[$];
     rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors");
     cancel_case = $test$plusargs("cancel_after_capture");
     reseed_case = $test$plusargs("reseed_after_capture");
+    late_clear_case = $test$plusargs("pdp_late_clear");
     load(vectors);
+    if (late_clear_case) begin
+      expected[NEXT_ENTRY*64]   = expected[0];
+      expected[BUSY_ENTRY*64]   = expected[0];
+      expected[BUSY_ENTRY*64+1] = expected[1];
+      expected[NEXT_ENTRY*64+1] = expected[1];
+      expected.delete(0);
+      expected.delete(1);
+    end
     if (reseed_case) foreach (expected[slot]) if (slot > snap_slot_model) expected[slot].stale = 1;
     // no slot from the drop on is measured, and the slot before it only if it finishes first
     drop_mid_cir = $test$plusargs("drop_mid_cir");
@@ -1070,17 +1304,27 @@ module tb_chan_est;
     cell_cfg[CELL].gen = gen;
     cell_cfg[CELL].cell_id = CELL_ID_W'(cell_id);
     cell_cfg[CELL].dl_subframe_mask = '1;
+    if (late_clear_case) begin
+      cell_cfg[NEXT_ENTRY] = cell_cfg[CELL];
+      cell_cfg[NEXT_ENTRY].gen = NEXT_GEN;
+      cell_cfg[BUSY_ENTRY] = cell_cfg[CELL];
+      cell_cfg[BUSY_ENTRY].gen = BUSY_GEN;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     job_ready = 1'b1;
 
-    // pilot table, written and read back
-    foreach (pilot_words[index]) begin
-      @(negedge clk);
-      pilot_wr   = 1'b1;
-      pilot_cell = 4'(CELL);
-      pilot_addr = 10'(index);
-      pilot_data = pilot_words[index];
+    // pilot tables, written and read back
+    table_cells.push_back(CELL);
+    if (late_clear_case) table_cells = {table_cells, NEXT_ENTRY, BUSY_ENTRY};
+    foreach (table_cells[number]) begin
+      foreach (pilot_words[index]) begin
+        @(negedge clk);
+        pilot_wr   = 1'b1;
+        pilot_cell = 4'(table_cells[number]);
+        pilot_addr = 10'(index);
+        pilot_data = pilot_words[index];
+      end
     end
     @(negedge clk);
     pilot_wr = 1'b0;
@@ -1094,6 +1338,10 @@ module tb_chan_est;
       if (!pilot_rd_valid || pilot_rd_data != pilot_words[index]) fail("pilot table read back");
     end
     cell_cfg[CELL].state = CELL_TRACK;
+    if (late_clear_case) begin
+      cell_cfg[NEXT_ENTRY].state = CELL_TRACK;
+      cell_cfg[BUSY_ENTRY].state = CELL_TRACK;
+    end
     if (snapshot_case) begin
       @(negedge clk);
       snap_request = 1'b1;
@@ -1102,47 +1350,49 @@ module tb_chan_est;
       snap_request = 1'b0;
     end
 
-    foreach (steps[index]) begin
-      case (steps[index].kind)
-        STEP_HARD_RESET: pending_reset = 1;
-        STEP_SOFT_RESET: pending_reset = 2;
-        default: begin
-          fwd_job_t item;
-          int grid;
-          int pdp;
-          item = jobs[steps[index].job];
-          grid = -1;
-          pdp = -1;
-          carrier_index[0] = INDEX_W'(item.start_index + bw_fft_points(hoh_bw_e'(bw_code)) + 40);
-          if (item.dropped) begin
-            @(negedge clk);
-            drop_valid = 1'b1;
-            drop.job_type = JOB_TRACK;
-            drop.carrier = '0;
-            drop.antenna = item.antenna[0];
-            drop.entry = ENTRY_W'(ENTRY);
-            drop.gen = gen;
-            drop.slot = SLOT_W'(item.slot);
-            drop.symbol = SYMBOL_W'(item.symbol);
-            @(negedge clk);
-            drop_valid = 1'b0;
-          end else begin
-            if (item.symbol != 0) reserve(item, grid, pdp);
-            if (item.slot == drop_slot) begin
-              // the earlier slot is finished first, so that only the pilot path holds the cell,
-              // unless the drop is to meet the earlier slot's cir work
-              if (!drop_mid_cir) wait_released();
-              fork
-                drop_with_table_traffic();
-              join_none
+    if (late_clear_case) late_clear_run();
+    else
+      foreach (steps[index]) begin
+        case (steps[index].kind)
+          STEP_HARD_RESET: pending_reset = 1;
+          STEP_SOFT_RESET: pending_reset = 2;
+          default: begin
+            fwd_job_t item;
+            int grid;
+            int pdp;
+            item = jobs[steps[index].job];
+            grid = -1;
+            pdp = -1;
+            carrier_index[0] = INDEX_W'(item.start_index + bw_fft_points(hoh_bw_e'(bw_code)) + 40);
+            if (item.dropped) begin
+              @(negedge clk);
+              drop_valid = 1'b1;
+              drop.job_type = JOB_TRACK;
+              drop.carrier = '0;
+              drop.antenna = item.antenna[0];
+              drop.entry = ENTRY_W'(ENTRY);
+              drop.gen = gen;
+              drop.slot = SLOT_W'(item.slot);
+              drop.symbol = SYMBOL_W'(item.symbol);
+              @(negedge clk);
+              drop_valid = 1'b0;
+            end else begin
+              if (item.symbol != 0) reserve(item, ENTRY, item.stale ? gen - 1'b1 : gen, grid, pdp);
+              if (item.slot == drop_slot) begin
+                // the earlier slot is finished first, so that only the pilot path holds the cell,
+                // unless the drop is to meet the earlier slot's cir work
+                if (!drop_mid_cir) wait_released();
+                fork
+                  drop_with_table_traffic();
+                join_none
+              end
+              drive_forward(item, ENTRY, item.stale ? gen - 1'b1 : gen, grid, pdp);
             end
-            drive_forward(item, grid, pdp);
           end
-        end
-      endcase
-      if (drop_slot >= 0 && steps[index].kind == STEP_JOB && jobs[steps[index].job].slot == drop_slot)
-        break;
-    end
+        endcase
+        if (drop_slot >= 0 && steps[index].kind == STEP_JOB && jobs[steps[index].job].slot == drop_slot)
+          break;
+      end
     wait_idle();
 
     expected_meas = 0;
@@ -1160,6 +1410,13 @@ module tb_chan_est;
       checks++;
       if (!drop_done || drop_reads != DROP_WORDS)
         fail($sformatf("%0d of %0d table reads after the drop", drop_reads, DROP_WORDS));
+    end
+    if (late_clear_case) begin
+      checks++;
+      $display("chanest: first cir of the next owner at cycle %0d, late release at cycle %0d",
+               late_first_cir, ignored_release_cycle);
+      if (late_first_cir < 0 || ignored_release_cycle < 0 || ignored_release_cycle < late_first_cir)
+        fail("the discarded slot was released before the next owner's first cir");
     end
     foreach (grid_busy[index])
     if (grid_busy[index]) fail($sformatf("grid %0d never released", index));
@@ -1189,8 +1446,10 @@ module tb_chan_est;
       fail($sformatf("cir jobs %0d cycles after the last beat", grid_latency_worst));
     if (meas_latency_worst > 1024)
       fail($sformatf("measurement %0d cycles after the last cir beat", meas_latency_worst));
-    $display("chanest: %0d measurements, %0d cir jobs, %0d grid and %0d pdp releases", meas_count,
-             cir_started, grid_releases, pdp_releases);
+    $display("chanest: %0d measurements, %0d cir jobs, %0d grid and %0d pdp releases, %0d ignored",
+             meas_count, cir_started, grid_releases, pdp_releases, ignored_releases);
+    $display("chanest: %0d pdp words read, worst %0.2f word units from the sum of their cirs",
+             pdp_checks, pdp_error_worst);
     $display(
         "chanest: worst against the model: timing %0d/256, power %0d/256 dB, noise %0d/256 dB, spread %0d/256, angle %0d/65536",
         timing_worst, power_worst, noise_worst, spread_worst, angle_worst);

@@ -11,7 +11,7 @@ build/chanest/%.txt: dv/unit/chanest/gen_vectors.py $(wildcard dv/model/hoh_mode
 $(addprefix test-chanest_,$(CHANEST_CASES)): test-chanest_%: build/chanest/%.txt
 	$(call sim_run,chanest_$*,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/$*.txt)
 
-.SECONDARY: $(addprefix build/chanest/,$(addsuffix .txt,$(CHANEST_CASES) drop_table))
+.SECONDARY: $(addprefix build/chanest/,$(addsuffix .txt,$(CHANEST_CASES) drop_table pdp_late_clear))
 
 TESTS += chanest_snapshot_cancel
 
@@ -38,3 +38,11 @@ TESTS += chanest_snapshot_reseed
 
 test-chanest_snapshot_reseed: build/chanest/snapshot.txt
 	$(call sim_run,chanest_snapshot_reseed,tb_chan_est,dv/unit/chanest/tb.f,2,+vectors=build/chanest/snapshot.txt +reseed_after_capture)
+
+# The cell is dropped while the scheduler holds its CIR jobs, and the PDP buffer that the scheduler
+# frees goes at once to another entry's slot, whose first CIR is in before the estimator discards
+# the dropped slot. Every PDP word the measurements read must be the sum of its owner's CIRs.
+TESTS += chanest_pdp_late_clear
+
+test-chanest_pdp_late_clear: build/chanest/pdp_late_clear.txt
+	$(call sim_run,chanest_pdp_late_clear,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/pdp_late_clear.txt +pdp_late_clear)

@@ -439,8 +439,12 @@ the snapshot. The cell table is read to compare a job's generation with the
 entry's, and a job whose generation no longer matches is discarded and
 releases each grid and PDP buffer it holds exactly once. A CIR job that the
 scheduler removes as stale has its grid and PDP buffer freed there instead,
-and the estimator's later release of the buffer is ignored (see the known
-issues for the clear that goes with it). Three other reads remain. An armed
+and the estimator's later release of the buffer is ignored. The buffer can
+then belong to another slot, and can hold a CIR of that slot, before the
+estimator discards the stale one. A buffer's CIR count is therefore cleared
+only by a release that names the carrier, entry, generation and slot of the
+CIRs the buffer holds, and the first CIR of another slot starts the buffer
+afresh (``test-chanest_pdp_late_clear``). Three other reads remain. An armed
 snapshot is cancelled when the entry reads FREE, and the snapshot takes the
 cell identity for its header in the cycle in which it compares the generation
 of its first tap. Drop reports are classified as reference symbols with the
@@ -536,10 +540,13 @@ Verification
 The testbench ``dv/unit/chanest/tb_chan_est.sv`` drives pilot beats as the
 post-FFT unit gives them, keeps the grid and PDP reservations as the scheduler
 does, computes each inverse transform in real arithmetic with a block exponent,
-and returns ``ELEM_TAP`` beats. ``dv/unit/chanest/gen_vectors.py`` writes the
-pilot elements and the reference model's expected values (``hoh_model.chanest``
+and returns ``ELEM_TAP`` beats. As the scheduler does, it removes a queued
+CIR job of a stale generation and frees its grid and PDP buffer at once.
+``dv/unit/chanest/gen_vectors.py`` writes the pilot elements and the reference model's expected values (``hoh_model.chanest``
 and ``hoh_model.loops``). The testbench also compares every CIR grid with the
-model's interpolation, checks every release, and has a cycle watchdog.
+model's interpolation and every PDP word that the measurement stage reads with
+its own sum of the owner's CIR powers (at most 8 word units apart), checks
+every release, and has a cycle watchdog.
 
 .. list-table::
    :header-rows: 1
@@ -570,6 +577,12 @@ model's interpolation, checks every release, and has a cycle watchdog.
    * - ``test-chanest_drop_mid_cir``
      - As above, while the CIR jobs of the slot before are still in the
        estimator, every grid and PDP buffer released exactly once
+   * - ``test-chanest_pdp_late_clear``
+     - Cell dropped while the scheduler holds its CIR jobs, its PDP buffer
+       given at once to another entry's slot, whose first CIR is in before
+       the dropped slot is discarded behind three measurements. Every PDP
+       word read by the measurement stage against the sum of its owner's
+       CIRs
    * - ``test-chanest_reset_mid``
      - Reset and soft reset during a forward job, pilot access in the first
        cycle after reset

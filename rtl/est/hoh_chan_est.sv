@@ -220,6 +220,7 @@ module hoh_chan_est
       .grid_cir_exponent_i(grid_cir_exponent),
       .pdp_clear_valid_i  (pdp_clear_valid),
       .pdp_clear_pdp_i    (pdp_clear_pdp),
+      .pdp_clear_owner_i  (chest_pdp_release_owner_o),
       .pdp_done_valid_o   (pdp_done_valid),
       .pdp_done_o         (pdp_done),
       .path_read_valid_i  (path_read_valid),

@@ -2,6 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module hoh_chan_pdp
   import hoh_pkg::*;
+  import hoh_sched_pkg::hoh_owner_t;
   import hoh_chan_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = 2,
@@ -22,9 +23,10 @@ module hoh_chan_pdp
     input logic      [      1:0] grid_cir_index_i,
     input hoh_xexp_t             grid_cir_exponent_i,
 
-    // buffer freed by the measurement stage
-    input logic             pdp_clear_valid_i,
-    input logic [PDP_W-1:0] pdp_clear_pdp_i,
+    // buffer freed by the measurement stage, with the slot that held it
+    input logic                   pdp_clear_valid_i,
+    input logic       [PDP_W-1:0] pdp_clear_pdp_i,
+    input hoh_owner_t             pdp_clear_owner_i,
 
     output logic               pdp_done_valid_o,
     output hoh_chan_cir_done_t pdp_done_o,
@@ -61,22 +63,29 @@ module hoh_chan_pdp
       !soft_reset_i[post_elem_beat_i.tag.carrier];
 
   // per-buffer state
-  hoh_xexp_t          [    NUM_PDP-1:0]      exponent_q;
-  logic               [    NUM_PDP-1:0][2:0] count_q;
-  hoh_chan_cir_done_t [    NUM_PDP-1:0]      owner_q;
-  hoh_xexp_t          [    NUM_PDP-1:0][3:0] cir_exponent_q;
+  hoh_xexp_t          [NUM_PDP-1:0]      exponent_q;
+  logic               [NUM_PDP-1:0][2:0] count_q;
+  hoh_chan_cir_done_t [NUM_PDP-1:0]      owner_q;
+  hoh_xexp_t          [NUM_PDP-1:0][3:0] cir_exponent_q;
+
+  logic                                  clear_owned;
+
+  assign clear_owned = owner_q[pdp_clear_pdp_i].carrier == pdp_clear_owner_i.carrier &&
+      owner_q[pdp_clear_pdp_i].entry == pdp_clear_owner_i.entry &&
+      owner_q[pdp_clear_pdp_i].gen == pdp_clear_owner_i.gen &&
+      owner_q[pdp_clear_pdp_i].slot == pdp_clear_owner_i.slot;
 
   // job being accumulated
-  logic               [            4:0]      shift_old_q;
-  logic               [            4:0]      shift_new_q;
-  logic                                      overwrite_q;
+  logic               [            4:0] shift_old_q;
+  logic               [            4:0] shift_new_q;
+  logic                                 overwrite_q;
 
-  logic                                      a_valid_q;
-  logic                                      a_last_q;
-  logic               [      PDP_W-1:0]      a_pdp_q;
-  logic               [BANK_ADDR_W-1:0]      a_beat_q;
-  hoh_cplx_t          [            1:0]      a_tap_q;
-  hoh_chan_cir_done_t                        a_done_q;
+  logic                                 a_valid_q;
+  logic                                 a_last_q;
+  logic               [      PDP_W-1:0] a_pdp_q;
+  logic               [BANK_ADDR_W-1:0] a_beat_q;
+  hoh_cplx_t          [            1:0] a_tap_q;
+  hoh_chan_cir_done_t                   a_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,6 +106,12 @@ module hoh_chan_pdp
       if (grid_cir_valid_i) begin
         cir_exponent_q[grid_cir_pdp_i][grid_cir_index_i] <= grid_cir_exponent_i;
       end
+
+      // The scheduler frees the buffer of a stale slot before the estimator discards the slot, so
+      // the clear of a discarded slot can come after a CIR of the buffer's next owner. Only a clear
+      // naming the slot whose CIRs the buffer holds is applied, and a first beat of the next owner
+      // in the same cycle is written after it.
+      if (pdp_clear_valid_i && clear_owned) count_q[pdp_clear_pdp_i] <= '0;
 
       a_valid_q <= accept;
       a_last_q  <= accept && post_elem_beat_i.last;
@@ -149,8 +164,6 @@ module hoh_chan_pdp
           end
         end
       end
-
-      if (pdp_clear_valid_i) count_q[pdp_clear_pdp_i] <= '0;
     end
   end
 

@@ -318,5 +318,4 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Masked slots stepped in order | a masked slot is stepped only after the cell's update for the slot before it, so a downlink slot with neither a measurement nor a drop report would leave the masked slots after it unstepped; no such case is known (`coast_chain`) |
 | Element SINR in deep fades | the element SINR code is held to its formula only from -2.4 to 28.3 dB; a top-level element in a deep fade read -20.6 dB against -14.2 dB from the planted channel, not yet traced to the estimate or the SINR path (`element_sinr_low`) |
 | Window in flight at a drop and a new seed | a tracked cell dropped while a window of its own leaves the transform, and its entry seeded at once with an identity whose pilots lie on other subcarriers, gives that window pilots of both identities, so the post-FFT element count and the noise stage's triple count fail on both builds (`top_reseed_window`, `top_rx_reseed_window`, `top_reseed_sweep`); the 10 MHz sweep also reports a grid pair handed over twice after drops in the transform of a symbol-4 window, not yet traced |
-| Late PDP clear after a drop | a PDP buffer that the scheduler frees when it removes a stale CIR job can be given to another slot before the estimator discards the dropped slot and clears the buffer's CIR count, which would make that slot's next CIR overwrite the earlier ones; `test-chanest_pdp_late_clear` fails on it (`chanest_pdp_late_clear`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

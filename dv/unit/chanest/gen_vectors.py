@@ -17,7 +17,7 @@ class Case:
     def __init__(self, bw, slots, snr_db=None, seed=1, paths=((0.0, 0.0),), delays=None,
                  offset=0.0, mask=None, invalid=(), dropped=(), stale=(), reset_after=None,
                  soft_reset_after=None, snapshot=False, thresholds=(16, 64, 32), planted=False,
-                 amplitude=2000.0):
+                 amplitude=2000.0, reseed_before=None):
         self.bw = bw
         self.slots = slots
         self.snr_db = snr_db
@@ -35,6 +35,7 @@ class Case:
         self.thresholds = thresholds
         self.planted = planted
         self.amplitude = amplitude
+        self.reseed_before = reseed_before
 
 
 def full_scale_amplitude(bw):
@@ -62,6 +63,7 @@ CASES = {
     "full_scale_1m4": Case(0, 4, snr_db=30.0, seed=25, amplitude=full_scale_amplitude(0)),
     "full_scale_20m": Case(5, 4, snr_db=30.0, seed=27, amplitude=full_scale_amplitude(5)),
     "drop_table": Case(2, 4, snr_db=20.0, seed=29),
+    "store_stale_drop": Case(2, 4, snr_db=20.0, seed=31, reseed_before=2),
 }
 
 
@@ -131,6 +133,12 @@ def main():
             lines.append("r hard")
         if case.soft_reset_after == slot - 1:
             lines.append("r soft")
+        # The cell is dropped and seeded again before this slot, and a late drop report of the
+        # old generation's symbol-0 window follows the new generation's symbol-0 windows.
+        reseeded = slot == case.reseed_before
+        if reseeded:
+            lines.append("r reseed")
+            pairs.make_stale()
         for reference, symbol in enumerate(references):
             useful = start_index + num.useful_start(slot, symbol)
             symbol_spectra = []
@@ -163,6 +171,8 @@ def main():
                 symbol_spectra.append(spectrum)
                 for port in range(2):
                     ls[(antenna, port)] = chanest.ls_pilots(spectrum, num, cell_id, slot, symbol, port, codes)
+            if reseeded and reference == 0:
+                lines.append(f"j {slot} {symbol} 0 {useful} 0 0 1 1")
             bad |= symbol_bad
             spectra.append(symbol_spectra)
             if stale:

@@ -164,7 +164,8 @@ module tb_chan_est;
   typedef enum {
     STEP_JOB,
     STEP_HARD_RESET,
-    STEP_SOFT_RESET
+    STEP_SOFT_RESET,
+    STEP_RESEED
   } step_kind_e;
 
   typedef struct {
@@ -344,7 +345,8 @@ module tb_chan_est;
             have_job = 0;
           end
           void'($sscanf(line, "r %s", word));
-          steps.push_back('{word == "hard" ? STEP_HARD_RESET : STEP_SOFT_RESET, 0});
+          steps.push_back('{word == "hard" ? STEP_HARD_RESET :
+                              word == "reseed" ? STEP_RESEED : STEP_SOFT_RESET, 0});
         end
         "end": begin
           if (have_job) begin
@@ -943,6 +945,20 @@ module tb_chan_est;
     soft_reset[0] = 1'b0;
   endtask
 
+  // The cell is dropped once its slots are measured and seeded again with the same settings, so
+  // that the new generation's slots follow the model.
+  task automatic drop_and_seed();
+    wait_released();
+    @(negedge clk);
+    gen = gen + 1'b1;
+    cell_cfg[CELL].gen = gen;
+    cell_cfg[CELL].state = CELL_FREE;
+    @(negedge clk);
+    cell_cfg[CELL].state = CELL_PENDING;
+    @(negedge clk);
+    cell_cfg[CELL].state = CELL_TRACK;
+  endtask
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
@@ -997,6 +1013,7 @@ module tb_chan_est;
   // earliest, so this is one cycle ahead of any real firmware.
   localparam int unsigned DROP_DELAY = 24;
   localparam int unsigned DROP_WORDS = 48;
+  localparam int unsigned LATE_DROP_DELAY = 200;
 
   int drop_slot = -1;
   bit drop_mid_cir = 0;
@@ -1106,6 +1123,7 @@ module tb_chan_est;
       case (steps[index].kind)
         STEP_HARD_RESET: pending_reset = 1;
         STEP_SOFT_RESET: pending_reset = 2;
+        STEP_RESEED: drop_and_seed();
         default: begin
           fwd_job_t item;
           int grid;
@@ -1115,13 +1133,15 @@ module tb_chan_est;
           pdp = -1;
           carrier_index[0] = INDEX_W'(item.start_index + bw_fft_points(hoh_bw_e'(bw_code)) + 40);
           if (item.dropped) begin
+            // a late report of the old generation comes once the new symbol is stored
+            if (item.stale) repeat (LATE_DROP_DELAY) @(negedge clk);
             @(negedge clk);
             drop_valid = 1'b1;
             drop.job_type = JOB_TRACK;
             drop.carrier = '0;
             drop.antenna = item.antenna[0];
             drop.entry = ENTRY_W'(ENTRY);
-            drop.gen = gen;
+            drop.gen = item.stale ? gen - 1'b1 : gen;
             drop.slot = SLOT_W'(item.slot);
             drop.symbol = SYMBOL_W'(item.symbol);
             @(negedge clk);

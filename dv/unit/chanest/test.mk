@@ -38,3 +38,13 @@ TESTS += chanest_snapshot_reseed
 
 test-chanest_snapshot_reseed: build/chanest/snapshot.txt
 	$(call sim_run,chanest_snapshot_reseed,tb_chan_est,dv/unit/chanest/tb.f,2,+vectors=build/chanest/snapshot.txt +reseed_after_capture)
+
+# The cell is dropped and seeded again, and a late drop report of the old generation's symbol-0
+# window arrives between the new generation's first and second reference symbols, which must
+# still pair.
+TESTS += chanest_store_stale_drop
+
+.SECONDARY: build/chanest/store_stale_drop.txt
+
+test-chanest_store_stale_drop: build/chanest/store_stale_drop.txt
+	$(call sim_run,chanest_store_stale_drop,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/store_stale_drop.txt)

@@ -443,9 +443,12 @@ and the estimator's later release of the buffer is ignored (see the known
 issues for the clear that goes with it). Three other reads remain. An armed
 snapshot is cancelled when the entry reads FREE, and the snapshot takes the
 cell identity for its header in the cycle in which it compares the generation
-of its first tap. Drop reports are classified as reference symbols with the
-entry's prefix, which is that of the report's generation because the
-scheduler removes a stale job without a report.
+of its first tap. A drop report is classified as a reference symbol with the
+entry's prefix, and it is applied only when its generation is the entry's.
+The scheduler reports a window that its generator makes too late without
+comparing generations, so such a report can arrive after the entry has been
+seeded again, and a report of an earlier generation changes neither the stored
+symbols nor the slots of the new one.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +461,8 @@ scheduler removes a stale job without a report.
        the result, no CIR. Slot reported with ``invalid``.
    * - Forward job dropped (``sched_drop``)
      - Stored symbols stale. Slot reported with ``dropped``.
+   * - Drop report of an earlier generation
+     - Ignored (``test-chanest_store_stale_drop``).
    * - CIR job dropped
      - Counted as finished. Slot reported with ``dropped``.
    * - Result of a stale generation
@@ -570,6 +575,10 @@ model's interpolation, checks every release, and has a cycle watchdog.
    * - ``test-chanest_drop_mid_cir``
      - As above, while the CIR jobs of the slot before are still in the
        estimator, every grid and PDP buffer released exactly once
+   * - ``test-chanest_store_stale_drop``
+     - Cell dropped and seeded again, a drop report of the old generation's
+       symbol-0 window between the new generation's reference symbols,
+       which must still pair
    * - ``test-chanest_reset_mid``
      - Reset and soft reset during a forward job, pilot access in the first
        cycle after reset

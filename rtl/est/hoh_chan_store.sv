@@ -71,8 +71,20 @@ module hoh_chan_store
 
   logic unused_drop;
 
-  assign unused_drop = ^{sched_drop_i.antenna, sched_drop_i.gen, sched_drop_i.slot,
-                         sched_drop_i.grid_valid, sched_drop_i.grid};
+  assign unused_drop = ^{sched_drop_i.antenna, sched_drop_i.slot, sched_drop_i.grid_valid,
+                         sched_drop_i.grid};
+
+  // A late drop report can name a window of the cell dropped before the entry was seeded again.
+  // It is ignored unless its generation is the entry's, so the live prefix is then its own.
+  logic [CELL_IDX_W-1:0] drop_cell;
+  logic                  drop_stales;
+
+  always_comb begin
+    drop_cell = CELL_IDX_W'(sched_drop_i.carrier * NUM_ENTRIES + 32'(sched_drop_i.entry));
+    drop_stales = sched_drop_valid_i && (sched_drop_i.job_type inside {JOB_TRACK, JOB_DATA}) &&
+        sched_drop_i.gen == cell_cfg_i[drop_cell].gen &&
+        is_reference_symbol(cell_cfg_i[drop_cell].extended_cp, sched_drop_i.symbol);
+  end
 
   // status of the stored symbol of each cell_index and antenna
   logic          [NUM_CELLS*2-1:0]              status_valid_q;
@@ -358,15 +370,9 @@ module hoh_chan_store
       endcase
 
       // dropped reference windows and soft reset make the stored symbols stale
-      if (sched_drop_valid_i && (sched_drop_i.job_type inside {JOB_TRACK, JOB_DATA}) &&
-          is_reference_symbol(
-              cell_cfg_i[sched_drop_i.carrier*NUM_ENTRIES+32'(sched_drop_i.entry)].extended_cp,
-              sched_drop_i.symbol
-          )) begin
-        status_valid_q[(CELL_IDX_W + 1)'((sched_drop_i.carrier * NUM_ENTRIES +
-                                          32'(sched_drop_i.entry)) * 2)] <= 1'b0;
-        status_valid_q[(CELL_IDX_W + 1)'((sched_drop_i.carrier * NUM_ENTRIES +
-                                          32'(sched_drop_i.entry)) * 2 + 1)] <= 1'b0;
+      if (drop_stales) begin
+        status_valid_q[{drop_cell, 1'b0}] <= 1'b0;
+        status_valid_q[{drop_cell, 1'b1}] <= 1'b0;
       end
       for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
         if (soft_reset_i[cell_index/NUM_ENTRIES]) begin

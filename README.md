@@ -321,4 +321,5 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Late PDP clear after a drop | a PDP buffer that the scheduler frees when it removes a stale CIR job can be given to another slot before the estimator discards the dropped slot and clears the buffer's CIR count, which would make that slot's next CIR overwrite the earlier ones; found by reasoning, no test shows it (`pdp_late_clear`) |
 | Equalizer pilot squares | the pilot power squares a pilot straight from the estimator's output, with no register on the multiplier's input side; the equalizer meets its unit synthesis, but synthesized with the whole build's trade-off of area against speed it misses there by 261.1 ps under the unit's input budget (`eq_pilot_square`) |
 | Drop during the CIR work of a slot | in the estimator's unit testbench a generation change while the CIRs of the previous slot were still in the estimator released that slot's PDP buffer twice and left two staging grids reserved; not yet reproduced at the top level (`estimator_drop_mid_cir`) |
+| Drop clear in the estimator store | with the store's clear on a drop report of the entry's own generation removed in a copy, `chanest_dr5_stale_pairs` still passes, because the consecutive-symbol rule and the need for both antennas to pair already break the chain there; no test shows a case in which the clear changes a result (`store_drop_clear_unobserved`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

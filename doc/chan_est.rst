@@ -447,9 +447,12 @@ CIRs the buffer holds, and the first CIR of another slot starts the buffer
 afresh (``test-chanest_pdp_late_clear``). Three other reads remain. An armed
 snapshot is cancelled when the entry reads FREE, and the snapshot takes the
 cell identity for its header in the cycle in which it compares the generation
-of its first tap. Drop reports are classified as reference symbols with the
-entry's prefix, which is that of the report's generation because the
-scheduler removes a stale job without a report.
+of its first tap. A drop report is classified as a reference symbol with the
+entry's prefix, and it is applied only when its generation is the entry's.
+The scheduler reports a window that its generator makes too late without
+comparing generations, so such a report can arrive after the entry has been
+seeded again, and a report of an earlier generation changes neither the stored
+symbols nor the slots of the new one.
 
 .. list-table::
    :header-rows: 1
@@ -462,6 +465,8 @@ scheduler removes a stale job without a report.
        the result, no CIR. Slot reported with ``invalid``.
    * - Forward job dropped (``sched_drop``)
      - Stored symbols stale. Slot reported with ``dropped``.
+   * - Drop report of an earlier generation
+     - Ignored (``test-chanest_store_stale_drop``).
    * - CIR job dropped
      - Counted as finished. Slot reported with ``dropped``.
    * - Result of a stale generation
@@ -583,6 +588,10 @@ every release, and has a cycle watchdog.
        the dropped slot is discarded behind three measurements. Every PDP
        word read by the measurement stage against the sum of its owner's
        CIRs
+   * - ``test-chanest_store_stale_drop``
+     - Cell dropped and seeded again, a drop report of the old generation's
+       symbol-0 window between the new generation's reference symbols,
+       which must still pair
    * - ``test-chanest_reset_mid``
      - Reset and soft reset during a forward job, pilot access in the first
        cycle after reset

@@ -70,6 +70,7 @@ module hoh_chan_slot
 
     event_push[2] = sched_drop_valid_i && (sched_drop_i.job_type == JOB_CIR ||
         ((sched_drop_i.job_type inside {JOB_TRACK, JOB_DATA}) &&
+         sched_drop_i.gen == cell_cfg_i[sched_drop_i.carrier*NUM_ENTRIES+32'(sched_drop_i.entry)].gen &&
          is_reference_symbol(
       cell_cfg_i[sched_drop_i.carrier*NUM_ENTRIES+32'(sched_drop_i.entry)].extended_cp,
       sched_drop_i.symbol

@@ -46,3 +46,12 @@ TESTS += chanest_pdp_late_clear
 
 test-chanest_pdp_late_clear: build/chanest/pdp_late_clear.txt
 	$(call sim_run,chanest_pdp_late_clear,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/pdp_late_clear.txt +pdp_late_clear)
+# The cell is dropped and seeded again, and a late drop report of the old generation's symbol-0
+# window arrives between the new generation's first and second reference symbols, which must
+# still pair.
+TESTS += chanest_store_stale_drop
+
+.SECONDARY: build/chanest/store_stale_drop.txt
+
+test-chanest_store_stale_drop: build/chanest/store_stale_drop.txt
+	$(call sim_run,chanest_store_stale_drop,tb_chan_est,dv/unit/chanest/tb.f,1,+vectors=build/chanest/store_stale_drop.txt)

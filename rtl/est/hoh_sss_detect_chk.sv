@@ -23,6 +23,8 @@ module hoh_sss_detect_chk
     input logic                  check_busy,
     input logic                  shift_start,
     input logic                  shift_busy,
+    input logic                  angle_start,
+    input logic                  slope_pending,
     input logic                  channel_start,
     input logic                  channel_write,
     input logic            [5:0] channel_write_n,
@@ -54,6 +56,11 @@ module hoh_sss_detect_chk
 
   a_shift_no_beat :
   assert property (@(posedge clk) rst_n && shift_busy |-> !pss_beat);
+
+  // The angle unit takes the slope sum registered in the cycle before its start, so no slope
+  // term may still be on its way into that sum then.
+  a_slope_settled :
+  assert property (@(posedge clk) rst_n && angle_start |-> $past(!slope_pending));
 
   // The products read element n of the channel in their issue cycle, so it must have been written
   // by the last channel pass in an earlier cycle.
@@ -123,6 +130,8 @@ bind hoh_sss_detect hoh_sss_detect_chk u_hoh_sss_detect_chk (
     .check_busy        (check_busy),
     .shift_start       (shift_start),
     .shift_busy        (u_pss.shift_busy_q),
+    .angle_start       (u_pss.angle_start_q),
+    .slope_pending     (u_pss.pipe_valid_q != '0 || u_pss.slope_term_valid_q),
     .channel_start     (channel_start),
     .channel_write     (u_pss.channel_write),
     .channel_write_n   (u_pss.pipe_n_q[2]),

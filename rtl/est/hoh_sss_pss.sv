@@ -35,6 +35,8 @@ module hoh_sss_pss
   localparam int unsigned ANGLE_IN_W = 32;
   localparam int unsigned SHIFT_STEPS = 10;
   localparam int unsigned SQUARE_SHIFT = 4;
+  localparam int unsigned HIGH_PART_W = 24;
+  localparam int unsigned LOW_PART_W = 25;
 
   // channel passes: a fit per group (or per element), and for the joint estimate the slope
   // between groups, its angle, a second fit with the ramp removed and the ramp put back per element
@@ -75,10 +77,14 @@ module hoh_sss_pss
   hoh_cplx_t [SLOTS-1:0] operand_q;
   logic signed [15:0] reference_re_q[SLOTS];
   logic signed [15:0] reference_im_q[SLOTS];
-  logic signed [31:0] partial_q[SLOTS][4];
+  // each product of a slot as the partials of its reference's high and low byte
+  logic signed [HIGH_PART_W-1:0] partial_high_q[SLOTS][4];
+  logic signed [LOW_PART_W-1:0] partial_low_q[SLOTS][4];
   logic signed [PRODUCT_W-1:0] product_re_q[SLOTS];
   logic signed [PRODUCT_W-1:0] product_im_q[SLOTS];
-  logic [2:0] slot_group_q[PIPE][SLOTS];
+  logic [2:0] slot_group_q[PIPE-1][SLOTS];
+  // group of each slot as a one-hot mask, decoded a stage ahead of the check sums
+  logic [CHANNEL_GROUPS-1:0] slot_member_q[SLOTS];
   logic signed [ACC_W-1:0] acc_re_q[2][3][CHANNEL_GROUPS];
   logic signed [ACC_W-1:0] acc_im_q[2][3][CHANNEL_GROUPS];
   logic [1:0][15:0] pss_magnitude_q;
@@ -161,19 +167,34 @@ module hoh_sss_pss
       end
     end
     slot_group_q[1] <= slot_group_q[0];
-    slot_group_q[2] <= slot_group_q[1];
+    for (int j = 0; j < SLOTS; j++) begin
+      for (int g = 0; g < CHANNEL_GROUPS; g++) slot_member_q[j][g] <= slot_group_q[1][j] == 3'(g);
+    end
     if (pipe_valid_q[0] || check_valid_q[0]) begin
       for (int j = 0; j < SLOTS; j++) begin
-        partial_q[j][0] <= operand_q[j].re * reference_re_q[j];
-        partial_q[j][1] <= operand_q[j].im * reference_im_q[j];
-        partial_q[j][2] <= operand_q[j].im * reference_re_q[j];
-        partial_q[j][3] <= operand_q[j].re * reference_im_q[j];
+        // re re, im im, im re and re im
+        for (int part = 0; part < 4; part++) begin
+          logic signed [15:0] value;
+          logic signed [15:0] reference;
+          value = part == 0 || part == 3 ? operand_q[j].re : operand_q[j].im;
+          reference = part == 0 || part == 2 ? reference_re_q[j] : reference_im_q[j];
+          partial_high_q[j][part] <= HIGH_PART_W'(value * $signed(reference[15:8]));
+          partial_low_q[j][part]  <= LOW_PART_W'(value * $signed({1'b0, reference[7:0]}));
+        end
       end
     end
     if (pipe_valid_q[1] || check_valid_q[1]) begin
       for (int j = 0; j < SLOTS; j++) begin
-        product_re_q[j] <= PRODUCT_W'(partial_q[j][0]) + PRODUCT_W'(partial_q[j][1]);
-        product_im_q[j] <= PRODUCT_W'(partial_q[j][2]) - PRODUCT_W'(partial_q[j][3]);
+        logic signed [HIGH_PART_W:0] high_re;
+        logic signed [HIGH_PART_W:0] high_im;
+        logic signed [ LOW_PART_W:0] low_re;
+        logic signed [ LOW_PART_W:0] low_im;
+        high_re = (HIGH_PART_W + 1)'(partial_high_q[j][0]) + (HIGH_PART_W + 1)'(partial_high_q[j][1]);
+        high_im = (HIGH_PART_W + 1)'(partial_high_q[j][2]) - (HIGH_PART_W + 1)'(partial_high_q[j][3]);
+        low_re = (LOW_PART_W + 1)'(partial_low_q[j][0]) + (LOW_PART_W + 1)'(partial_low_q[j][1]);
+        low_im = (LOW_PART_W + 1)'(partial_low_q[j][2]) - (LOW_PART_W + 1)'(partial_low_q[j][3]);
+        product_re_q[j] <= (PRODUCT_W'(high_re) <<< 8) + PRODUCT_W'(low_re);
+        product_im_q[j] <= (PRODUCT_W'(high_im) <<< 8) + PRODUCT_W'(low_im);
       end
     end
   end
@@ -194,8 +215,8 @@ module hoh_sss_pss
           for (int g = 0; g < CHANNEL_GROUPS; g++) begin
             logic first;
             logic second;
-            first  = slot_group_q[2][s] == 3'(g);
-            second = slot_group_q[2][3+s] == 3'(g);
+            first  = slot_member_q[s][g];
+            second = slot_member_q[3+s][g];
             acc_re_q[check_antenna_q[2]][s][g] <= acc_re_q[check_antenna_q[2]][s][g] +
                 (first ? ACC_W'(product_re_q[s] >>> ACC_SHIFT) : '0) +
                 (second ? ACC_W'(product_re_q[3+s] >>> ACC_SHIFT) : '0);
@@ -418,26 +439,40 @@ module hoh_sss_pss
 
   // slope between adjacent groups, both antennas on the exponent of the larger one (each product
   // holds two channel values, so it moves by twice the exponent difference)
+  logic [5:0] slope_align_q[2];
+  logic signed [SLOPE_W-1:0] slope_term_re_q[2];
+  logic signed [SLOPE_W-1:0] slope_term_im_q[2];
+  logic slope_term_valid_q;
+
+  // aligned terms
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      slope_align_q[a] <= (a == 0) == pss_align_first_q ?
+          (pss_align_q > 5'd20 ? 6'd40 : {pss_align_q, 1'b0}) : 6'd0;
+    end
+    if (pipe_valid_q[2] && pipe_pass_q[2] == CH_SLOPE) begin
+      for (int a = 0; a < 2; a++) begin
+        slope_term_re_q[a] <= SLOPE_W'(product_re_q[a]) >>> slope_align_q[a];
+        slope_term_im_q[a] <= SLOPE_W'(product_im_q[a]) >>> slope_align_q[a];
+      end
+    end
+  end
+
+  // slope sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      slope_term_valid_q <= 1'b0;
       slope_re_q <= '0;
       slope_im_q <= '0;
-    end else if (channel_start_i) begin
-      slope_re_q <= '0;
-      slope_im_q <= '0;
-    end else if (pipe_valid_q[2] && pipe_pass_q[2] == CH_SLOPE) begin
-      logic signed [SLOPE_W-1:0] add_re;
-      logic signed [SLOPE_W-1:0] add_im;
-      add_re = '0;
-      add_im = '0;
-      for (int a = 0; a < 2; a++) begin
-        logic [5:0] align;
-        align = (a == 0) == pss_align_first_q ? (pss_align_q > 5'd20 ? 6'd40 : {pss_align_q, 1'b0}) : 6'd0;
-        add_re = add_re + (SLOPE_W'(product_re_q[a]) >>> align);
-        add_im = add_im + (SLOPE_W'(product_im_q[a]) >>> align);
+    end else begin
+      slope_term_valid_q <= pipe_valid_q[2] && pipe_pass_q[2] == CH_SLOPE && !(abort_i || clear_i);
+      if (channel_start_i) begin
+        slope_re_q <= '0;
+        slope_im_q <= '0;
+      end else if (slope_term_valid_q) begin
+        slope_re_q <= slope_re_q + slope_term_re_q[0] + slope_term_re_q[1];
+        slope_im_q <= slope_im_q + slope_term_im_q[0] + slope_term_im_q[1];
       end
-      slope_re_q <= slope_re_q + add_re;
-      slope_im_q <= slope_im_q + add_im;
     end
   end
 
@@ -473,7 +508,11 @@ module hoh_sss_pss
   // sequencing: the shift pipeline takes one group per cycle, then the best score is taken and
   // the channel passes run at that shift, each one after the previous one has drained
   logic drained;
-  assign drained = !issue_q && ramp_valid_q == '0 && pipe_valid_q == '0;
+  logic groups_due;
+  assign drained = !issue_q && ramp_valid_q == '0 && pipe_valid_q == '0 && !slope_term_valid_q;
+  // The slope pass reads the groups four stages after its issue, so it starts while the last
+  // group of the fit is still in the final stage. That cycle makes up for the slope's own stage.
+  assign groups_due = !issue_q && ramp_valid_q == '0 && pipe_valid_q[PIPE-2:0] == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,7 +568,7 @@ module hoh_sss_pss
       end
       case (pass_q)
         CH_FIT: begin
-          if (drained) begin
+          if (joint_i ? groups_due : drained) begin
             pass_q <= joint_i ? CH_SLOPE : CH_DONE;
             issue_q <= joint_i;
             issue_n_q <= '0;

@@ -925,18 +925,25 @@ of the following cycle. The identity and frequency of a report are registered
 ahead of the request to the cell table.
 
 The SSS detector's PSS check summed the slope between adjacent groups in one
-cycle: each antenna's product shifted right by 0 to 40 bits from the PSS
-alignment registers, and both added to the 36-bit slope sum. The shift amount
-of each antenna is now held in a register, the shifted terms are registered,
-and the sum is formed in the next cycle. The angle stage waits for that
-cycle, and the slope pass starts one cycle earlier, while the fit's last
-group is still being written, because it reads the groups four stages after
-its issue. The check sums compared each slot's group with all six groups
-ahead of their 31-bit add. That compare is now registered a stage earlier as
-a one-hot mask. The 24 multiplies behind the six complex products of the check
-and the channel passes are each registered as the partials of the reference's
-high and low byte, which the product stage joins. Results and the detection
-latency are unchanged.
+cycle, with one antenna's product shifted right by 0 to 40 bits from the PSS
+alignment registers and both products added to the 36-bit slope sum. The
+shift amount of each antenna is now held in a register, the shifted terms are
+registered, and the sum is formed in the next cycle. The angle stage waits
+for that cycle. The slope pass starts one cycle earlier instead, while the
+last group of the fit is still being written, because it reads the groups
+four stages after its issue.
+
+The check sums of the same unit compared each slot's group with all six
+groups and added the terms of both lanes to the 31-bit sum in one cycle. A
+term stage now registers each shift's two terms apart and summed, with each
+slot's group as a one-hot mask, so that every check sum adds one registered
+term. The term stage comes after the check's busy flag falls, and the sums
+settle in the cycle in which the shift pass starts. The pass first reads the
+bound registered at the end of that cycle, so it starts as before. The 24
+multiplies behind the six complex products of the check and the channel
+passes are each registered as the partials of the reference's high and low
+byte, which the product stage joins. Results and the detection latency of the
+SSS detector are unchanged.
 
 Four more products or sums are split. The job generator registers the two
 constant products of the 15 MHz window ramp in its decision stage and adds

@@ -23,6 +23,7 @@ module hoh_sss_detect_chk
     input logic                  check_busy,
     input logic                  shift_start,
     input logic                  shift_busy,
+    input logic                  check_term,
     input logic                  angle_start,
     input logic                  slope_pending,
     input logic                  channel_start,
@@ -53,6 +54,11 @@ module hoh_sss_detect_chk
   // sums and exponents must be still from the cycle before the pass starts.
   a_shift_settled :
   assert property (@(posedge clk) rst_n && shift_start |-> $past(!check_busy));
+
+  // The check sums take their last term a stage after check_busy falls. The pass reads first the
+  // bound registered in its start cycle, so no term may be added in that cycle.
+  a_sums_settled :
+  assert property (@(posedge clk) rst_n && shift_start |-> !check_term);
 
   a_shift_no_beat :
   assert property (@(posedge clk) rst_n && shift_busy |-> !pss_beat);
@@ -130,6 +136,7 @@ bind hoh_sss_detect hoh_sss_detect_chk u_hoh_sss_detect_chk (
     .check_busy        (check_busy),
     .shift_start       (shift_start),
     .shift_busy        (u_pss.shift_busy_q),
+    .check_term        (u_pss.check_term_valid_q),
     .angle_start       (u_pss.angle_start_q),
     .slope_pending     (u_pss.pipe_valid_q != '0 || u_pss.slope_term_valid_q),
     .channel_start     (channel_start),

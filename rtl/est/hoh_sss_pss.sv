@@ -37,6 +37,7 @@ module hoh_sss_pss
   localparam int unsigned SQUARE_SHIFT = 4;
   localparam int unsigned HIGH_PART_W = 24;
   localparam int unsigned LOW_PART_W = 25;
+  localparam int unsigned TERM_W = PRODUCT_W - ACC_SHIFT;
 
   // channel passes: a fit per group (or per element), and for the joint estimate the slope
   // between groups, its angle, a second fit with the ramp removed and the ramp put back per element
@@ -82,9 +83,7 @@ module hoh_sss_pss
   logic signed [LOW_PART_W-1:0] partial_low_q[SLOTS][4];
   logic signed [PRODUCT_W-1:0] product_re_q[SLOTS];
   logic signed [PRODUCT_W-1:0] product_im_q[SLOTS];
-  logic [2:0] slot_group_q[PIPE-1][SLOTS];
-  // group of each slot as a one-hot mask, decoded a stage ahead of the check sums
-  logic [CHANNEL_GROUPS-1:0] slot_member_q[SLOTS];
+  logic [2:0] slot_group_q[PIPE][SLOTS];
   logic signed [ACC_W-1:0] acc_re_q[2][3][CHANNEL_GROUPS];
   logic signed [ACC_W-1:0] acc_im_q[2][3][CHANNEL_GROUPS];
   logic [1:0][15:0] pss_magnitude_q;
@@ -167,9 +166,7 @@ module hoh_sss_pss
       end
     end
     slot_group_q[1] <= slot_group_q[0];
-    for (int j = 0; j < SLOTS; j++) begin
-      for (int g = 0; g < CHANNEL_GROUPS; g++) slot_member_q[j][g] <= slot_group_q[1][j] == 3'(g);
-    end
+    slot_group_q[2] <= slot_group_q[1];
     if (pipe_valid_q[0] || check_valid_q[0]) begin
       for (int j = 0; j < SLOTS; j++) begin
         // re re, im im, im re and re im
@@ -199,6 +196,49 @@ module hoh_sss_pss
     end
   end
 
+  // terms of the check sums: both lanes of one shift apart and together, with each slot's group
+  // as a one-hot mask, so that every check sum takes at most one registered term
+  typedef struct packed {
+    logic signed [TERM_W:0]   both;
+    logic signed [TERM_W-1:0] second;
+    logic signed [TERM_W-1:0] first;
+  } check_term_t;
+
+  function automatic check_term_t check_term(logic signed [PRODUCT_W-1:0] first,
+                                             logic signed [PRODUCT_W-1:0] second);
+    check_term_t term;
+    term.first  = TERM_W'(first >>> ACC_SHIFT);
+    term.second = TERM_W'(second >>> ACC_SHIFT);
+    term.both   = (TERM_W + 1)'(term.first) + (TERM_W + 1)'(term.second);
+    return term;
+  endfunction
+
+  function automatic logic signed [TERM_W:0] group_term(check_term_t term, logic first,
+                                                        logic second);
+    if (first && second) return term.both;
+    if (first) return (TERM_W + 1)'(term.first);
+    if (second) return (TERM_W + 1)'(term.second);
+    return '0;
+  endfunction
+
+  logic check_term_valid_q;
+  logic check_term_antenna_q;
+  check_term_t check_term_re_q[3];
+  check_term_t check_term_im_q[3];
+  logic [CHANNEL_GROUPS-1:0] slot_member_q[SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (check_valid_q[2]) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        for (int g = 0; g < CHANNEL_GROUPS; g++) slot_member_q[j][g] <= slot_group_q[2][j] == 3'(g);
+      end
+      for (int s = 0; s < 3; s++) begin
+        check_term_re_q[s] <= check_term(product_re_q[s], product_re_q[3+s]);
+        check_term_im_q[s] <= check_term(product_im_q[s], product_im_q[3+s]);
+      end
+    end
+  end
+
   // check sums per antenna, shift and group, and the magnitude bound of the pss
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,19 +250,17 @@ module hoh_sss_pss
       acc_im_q <= '{default: '0};
       pss_magnitude_q <= '0;
     end else begin
-      if (check_valid_q[2]) begin
+      if (check_term_valid_q) begin
         for (int s = 0; s < 3; s++) begin
           for (int g = 0; g < CHANNEL_GROUPS; g++) begin
-            logic first;
-            logic second;
-            first  = slot_member_q[s][g];
-            second = slot_member_q[3+s][g];
-            acc_re_q[check_antenna_q[2]][s][g] <= acc_re_q[check_antenna_q[2]][s][g] +
-                (first ? ACC_W'(product_re_q[s] >>> ACC_SHIFT) : '0) +
-                (second ? ACC_W'(product_re_q[3+s] >>> ACC_SHIFT) : '0);
-            acc_im_q[check_antenna_q[2]][s][g] <= acc_im_q[check_antenna_q[2]][s][g] +
-                (first ? ACC_W'(product_im_q[s] >>> ACC_SHIFT) : '0) +
-                (second ? ACC_W'(product_im_q[3+s] >>> ACC_SHIFT) : '0);
+            logic signed [TERM_W:0] term_re;
+            logic signed [TERM_W:0] term_im;
+            term_re = group_term(check_term_re_q[s], slot_member_q[s][g], slot_member_q[3+s][g]);
+            term_im = group_term(check_term_im_q[s], slot_member_q[s][g], slot_member_q[3+s][g]);
+            acc_re_q[check_term_antenna_q][s][g] <= acc_re_q[check_term_antenna_q][s][g] +
+                ACC_W'(term_re);
+            acc_im_q[check_term_antenna_q][s][g] <= acc_im_q[check_term_antenna_q][s][g] +
+                ACC_W'(term_im);
           end
         end
       end
@@ -367,9 +405,10 @@ module hoh_sss_pss
   logic [ACC_W-1:0] combined_q;
   logic [2:0] select_group;
 
-  // Alignment and the bound of the sums run freely two cycles ahead of the shift pass. The sums
-  // and exponents settle in the cycle after the check drains, and the pass starts two cycles
-  // later, so the bound it reads is already that of the final sums.
+  // Alignment and the bound of the sums run freely ahead of the shift pass. The exponents settle
+  // in the cycle after the check drains, and the sums a cycle later, in the cycle in which the
+  // pass starts, because check_busy_o leaves out the term stage. The bound registered at the end
+  // of that cycle is the first that the pass reads, so it is that of the final sums.
   always_ff @(posedge clk) begin
     logic signed [EXP_W:0] difference;
     logic [ACC_W-1:0] combined;
@@ -531,6 +570,8 @@ module hoh_sss_pss
       pipe_pass_q <= '{default: CH_IDLE};
       check_valid_q <= '0;
       check_antenna_q <= '0;
+      check_term_valid_q <= 1'b0;
+      check_term_antenna_q <= 1'b0;
       angle_start_q <= 1'b0;
     end else begin
       ramp_valid_q <= {ramp_valid_q[RAMP_PIPE-2:0], issue_q};
@@ -541,10 +582,12 @@ module hoh_sss_pss
       pipe_n_q <= {pipe_n_q[PIPE-2:0], ramp_n_q[RAMP_PIPE-1]};
       pipe_pass_q[0] <= ramp_pass_q[RAMP_PIPE-1];
       for (int s = 1; s < PIPE; s++) pipe_pass_q[s] <= pipe_pass_q[s-1];
-      check_valid_q   <= {check_valid_q[PIPE-2:0], beat_valid_i};
+      check_valid_q <= {check_valid_q[PIPE-2:0], beat_valid_i};
       check_antenna_q <= {check_antenna_q[PIPE-2:0], elem_i.tag.antenna};
-      shift_valid_q   <= 1'b0;
-      angle_start_q   <= 1'b0;
+      check_term_valid_q <= check_valid_q[PIPE-1];
+      check_term_antenna_q <= check_antenna_q[PIPE-1];
+      shift_valid_q <= 1'b0;
+      angle_start_q <= 1'b0;
       if (shift_start_i) begin
         shift_busy_q <= 1'b1;
         shift_step_q <= '0;
@@ -612,6 +655,7 @@ module hoh_sss_pss
         ramp_valid_q <= '0;
         pipe_valid_q <= '0;
         check_valid_q <= '0;
+        check_term_valid_q <= 1'b0;
       end
     end
   end

@@ -903,7 +903,7 @@ start and with ``NO_MEAS``.
        match the model from its first slot.
      - 1,073,601
      - 88 and 68 CPU s
-     - fail (known issues)
+     - pass
    * - ``top_reseed_sweep``
      - The same drop and seed at 10 MHz, both cells 10 subcarriers low,
        six times, at 2,150 to 3,400 cycles after the tick of a symbol-0 or
@@ -911,7 +911,7 @@ start and with ``NO_MEAS``.
        the two tests above, without the model.
      - 1,272,153
      - 113 CPU s
-     - fail (known issues)
+     - passes
    * - ``top_offset_half``
      - Seeded cells at +0.5 subcarrier on carrier 0 and -0.5 on carrier 1,
        1.4 MHz, eight records each. The integer part (``freq_offset`` less the

@@ -533,7 +533,7 @@ Latency
    * - Last beat of a symbol-4 result to its two CIR jobs queued
      - 36 (64 at 1.4 MHz), budget 64
    * - Last beat of the fourth CIR to ``chest_meas_valid_o`` (M = 512)
-     - 615 (338 at M = 128), budget 1,024 with post-FFT and loops
+     - 615 (at M = 128, 338 alone and 447 behind three queued measurements), budget 1,024 with post-FFT and loops
    * - Start pulse to first FFT input beat
      - 16
 

@@ -64,7 +64,8 @@ module hoh_loop_params
   logic [CYCLE_W:0] cmd_open_end_lo_q;
   logic [INDEX_W-1:0] cmd_index_q;
   logic [PHASE_W-1:0] cmd_freq_diff_q;
-  logic [PHASE_W-1:0] cmd_low_q;
+  logic [PHASE_W*3/4-1:0] cmd_low_a_q;
+  logic [PHASE_W*3/4-1:0] cmd_low_b_q;
   logic [PHASE_W/2-1:0] cmd_cross_a_q;
   logic [PHASE_W/2-1:0] cmd_cross_b_q;
   logic [PHASE_W-1:0] cmd_offset_q;
@@ -148,7 +149,8 @@ module hoh_loop_params
       cmd_open_end_lo_q <= '0;
       cmd_index_q <= '0;
       cmd_freq_diff_q <= '0;
-      cmd_low_q <= '0;
+      cmd_low_a_q <= '0;
+      cmd_low_b_q <= '0;
       cmd_cross_a_q <= '0;
       cmd_cross_b_q <= '0;
       cmd_offset_q <= '0;
@@ -203,13 +205,17 @@ module hoh_loop_params
           cmd_state_q <= CMD_MULTIPLY;
         end
         CMD_MULTIPLY: begin
-          cmd_low_q <= cmd_freq_diff_q[PHASE_W/2-1:0] * cmd_index_q[PHASE_W/2-1:0];
+          // the low product in two byte partials, because a full 16 x 16 product behind the
+          // index register's fanout misses the clock
+          cmd_low_a_q <= cmd_freq_diff_q[PHASE_W/2-1:0] * cmd_index_q[PHASE_W/4-1:0];
+          cmd_low_b_q <= cmd_freq_diff_q[PHASE_W/2-1:0] * cmd_index_q[PHASE_W/2-1:PHASE_W/4];
           cmd_cross_a_q <= cmd_freq_diff_q[PHASE_W/2-1:0] * cmd_index_q[PHASE_W-1:PHASE_W/2];
           cmd_cross_b_q <= cmd_freq_diff_q[PHASE_W-1:PHASE_W/2] * cmd_index_q[PHASE_W/2-1:0];
           cmd_state_q <= CMD_SUM;
         end
         CMD_SUM: begin
-          cmd_offset_q <= cmd_low_q + {cmd_cross_a_q + cmd_cross_b_q, (PHASE_W / 2)'(0)};
+          cmd_offset_q <= PHASE_W'(cmd_low_a_q) + {cmd_low_b_q, (PHASE_W / 4)'(0)} +
+              {cmd_cross_a_q + cmd_cross_b_q, (PHASE_W / 2)'(0)};
           cmd_state_q  <= CMD_WRITE;
         end
         // the cursor comparison takes two cycles to see the new switch index

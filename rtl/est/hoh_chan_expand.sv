@@ -201,7 +201,7 @@ module hoh_chan_expand
   logic        [   TAP_W-1:0] p2_index_q;
   logic signed [SAMPLE_W-1:0] p2_re_q;
   logic signed [SAMPLE_W-1:0] p2_im_q;
-  logic signed [SAMPLE_W-1:0] p2_gain_q;
+  logic        [SAMPLE_W-2:0] p2_gain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,7 +224,7 @@ module hoh_chan_expand
         p2_index_q <= p1_index_q;
         p2_re_q <= SAMPLE_W'(sum_re >>> 3);
         p2_im_q <= SAMPLE_W'(sum_im >>> 3);
-        p2_gain_q <= $signed(chan_grid_gain(p1_bw_q));
+        p2_gain_q <= (SAMPLE_W - 1)'(chan_grid_gain(p1_bw_q));
       end
     end
   end
@@ -233,26 +233,38 @@ module hoh_chan_expand
   logic                         p3_valid_q;
   logic        [    GRID_W-1:0] p3_grid_q;
   logic        [     TAP_W-1:0] p3_index_q;
-  logic signed [2*SAMPLE_W-1:0] p3_re_q;
-  logic signed [2*SAMPLE_W-1:0] p3_im_q;
+  logic signed [  SAMPLE_W+8:0] p3_re_low_q;
+  logic signed [  SAMPLE_W+8:0] p3_im_low_q;
+  logic signed [  SAMPLE_W+7:0] p3_re_high_q;
+  logic signed [  SAMPLE_W+7:0] p3_im_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p3_valid_q <= 1'b0;
       p3_grid_q <= '0;
       p3_index_q <= '0;
-      p3_re_q <= '0;
-      p3_im_q <= '0;
+      p3_re_low_q <= '0;
+      p3_im_low_q <= '0;
+      p3_re_high_q <= '0;
+      p3_im_high_q <= '0;
     end else begin
       p3_valid_q <= p2_valid_q;
       if (p2_valid_q) begin
         p3_grid_q <= p2_grid_q;
         p3_index_q <= p2_index_q;
-        p3_re_q <= p2_re_q * p2_gain_q;
-        p3_im_q <= p2_im_q * p2_gain_q;
+        // the gain, below 2^15, as two byte partials joined in the write stage
+        p3_re_low_q <= p2_re_q * $signed({1'b0, p2_gain_q[7:0]});
+        p3_im_low_q <= p2_im_q * $signed({1'b0, p2_gain_q[7:0]});
+        p3_re_high_q <= p2_re_q * $signed({1'b0, p2_gain_q[SAMPLE_W-2:8]});
+        p3_im_high_q <= p2_im_q * $signed({1'b0, p2_gain_q[SAMPLE_W-2:8]});
       end
     end
   end
+
+  logic signed [2*SAMPLE_W-1:0] scaled_re;
+  logic signed [2*SAMPLE_W-1:0] scaled_im;
+  assign scaled_re = (2 * SAMPLE_W)'(p3_re_low_q) + ((2 * SAMPLE_W)'(p3_re_high_q) <<< 8);
+  assign scaled_im = (2 * SAMPLE_W)'(p3_im_low_q) + ((2 * SAMPLE_W)'(p3_im_high_q) <<< 8);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,8 +277,8 @@ module hoh_chan_expand
       if (p3_valid_q) begin
         grid_write_grid_o <= p3_grid_q;
         grid_write_index_o <= p3_index_q;
-        grid_write_value_o.re <= SAMPLE_W'((p3_re_q + 32'sd16384) >>> 15);
-        grid_write_value_o.im <= SAMPLE_W'((p3_im_q + 32'sd16384) >>> 15);
+        grid_write_value_o.re <= SAMPLE_W'((scaled_re + 32'sd16384) >>> 15);
+        grid_write_value_o.im <= SAMPLE_W'((scaled_im + 32'sd16384) >>> 15);
       end
     end
   end

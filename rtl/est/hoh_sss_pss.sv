@@ -73,6 +73,10 @@ module hoh_sss_pss
   logic [PIPE-1:0] pipe_valid_q;
   logic [PIPE-1:0][5:0] pipe_n_q;
   channel_pass_e pipe_pass_q[PIPE];
+  // group decode of stage 2, taken from stage 1 to keep it off the group sums' path
+  logic group_first_q;
+  logic group_last_fit_q;
+  logic [2:0] group_index_q;
   logic [PIPE-1:0] check_valid_q;
   logic [PIPE-1:0] check_antenna_q;
   hoh_cplx_t [SLOTS-1:0] operand_q;
@@ -342,15 +346,15 @@ module hoh_sss_pss
 
   always_ff @(posedge clk) begin
     if (pipe_valid_q[2]) begin
-      logic first;
       logic signed [GROUP_ACC_W-1:0] sum_re[2];
       logic signed [GROUP_ACC_W-1:0] sum_im[2];
       logic [5:0] n;
       n = pipe_n_q[2];
-      first = n == '0 || GROUP_LAST[n-6'd1];
       for (int a = 0; a < 2; a++) begin
-        sum_re[a] = (first ? '0 : group_re_q[a]) + GROUP_ACC_W'(product_re_q[a] >>> ACC_SHIFT);
-        sum_im[a] = (first ? '0 : group_im_q[a]) + GROUP_ACC_W'(product_im_q[a] >>> ACC_SHIFT);
+        sum_re[a] = (group_first_q ? '0 : group_re_q[a]) +
+            GROUP_ACC_W'(product_re_q[a] >>> ACC_SHIFT);
+        sum_im[a] = (group_first_q ? '0 : group_im_q[a]) +
+            GROUP_ACC_W'(product_im_q[a] >>> ACC_SHIFT);
         group_re_q[a] <= sum_re[a];
         group_im_q[a] <= sum_im[a];
       end
@@ -364,12 +368,12 @@ module hoh_sss_pss
           saturate_part(product_re_q[1] >>> channel_shift)
         };
       end
-      if (joint_i && (pipe_pass_q[2] == CH_FIT || pipe_pass_q[2] == CH_REFIT) && GROUP_LAST[n]) begin
-        group0_q[GROUP_OF[n]] <= {
+      if (joint_i && group_last_fit_q) begin
+        group0_q[group_index_q] <= {
           saturate_part(PRODUCT_W'(sum_im[0] >>> GROUP_SHIFT)),
           saturate_part(PRODUCT_W'(sum_re[0] >>> GROUP_SHIFT))
         };
-        group1_q[GROUP_OF[n]] <= {
+        group1_q[group_index_q] <= {
           saturate_part(PRODUCT_W'(sum_im[1] >>> GROUP_SHIFT)),
           saturate_part(PRODUCT_W'(sum_re[1] >>> GROUP_SHIFT))
         };
@@ -568,6 +572,9 @@ module hoh_sss_pss
       pipe_valid_q <= '0;
       pipe_n_q <= '0;
       pipe_pass_q <= '{default: CH_IDLE};
+      group_first_q <= 1'b0;
+      group_last_fit_q <= 1'b0;
+      group_index_q <= '0;
       check_valid_q <= '0;
       check_antenna_q <= '0;
       check_term_valid_q <= 1'b0;
@@ -582,6 +589,10 @@ module hoh_sss_pss
       pipe_n_q <= {pipe_n_q[PIPE-2:0], ramp_n_q[RAMP_PIPE-1]};
       pipe_pass_q[0] <= ramp_pass_q[RAMP_PIPE-1];
       for (int s = 1; s < PIPE; s++) pipe_pass_q[s] <= pipe_pass_q[s-1];
+      group_first_q <= pipe_n_q[1] == '0 || GROUP_LAST[pipe_n_q[1]-6'd1];
+      group_last_fit_q <= (pipe_pass_q[1] == CH_FIT || pipe_pass_q[1] == CH_REFIT) &&
+          GROUP_LAST[pipe_n_q[1]];
+      group_index_q <= GROUP_OF[pipe_n_q[1]];
       check_valid_q <= {check_valid_q[PIPE-2:0], beat_valid_i};
       check_antenna_q <= {check_antenna_q[PIPE-2:0], elem_i.tag.antenna};
       check_term_valid_q <= check_valid_q[PIPE-1];

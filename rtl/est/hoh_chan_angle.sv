@@ -18,18 +18,19 @@ module hoh_chan_angle
   logic unused_tag;
   // verilator lint_on UNUSEDSIGNAL
 
-  // both parts shifted alike into the cordic's 24 bits
+  // both parts shifted alike into the cordic's 24 bits, by the leading one of the larger
+  // magnitude, which is the leading one of the two ORed
   always_comb begin
     logic [ACC_W-1:0] magnitude_re;
     logic [ACC_W-1:0] magnitude_im;
-    logic [ACC_W-1:0] larger;
+    logic [ACC_W-1:0] either;
     logic [3:0] shift;
     magnitude_re = re_i[ACC_W-1] ? -re_i : re_i;
     magnitude_im = im_i[ACC_W-1] ? -im_i : im_i;
-    larger = magnitude_re > magnitude_im ? magnitude_re : magnitude_im;
+    either = magnitude_re | magnitude_im;
     shift = '0;
     for (int bit_index = 22; bit_index < ACC_W; bit_index++) begin
-      if (larger[bit_index]) shift = 4'(bit_index - 21);
+      if (either[bit_index]) shift = 4'(bit_index - 21);
     end
     angle_x = 24'(re_i >>> shift);
     angle_y = 24'(im_i >>> shift);

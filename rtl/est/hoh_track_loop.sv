@@ -217,8 +217,8 @@ module hoh_track_loop
   logic signed [RATE_W-1:0] proportional_q;
   logic signed [RATE_W:0] timing_rate_sum_q;
   logic signed [RATE_W:0] freq_rate_sum_q;
-  logic signed [RATE_W:0] timing_delta;
-  logic signed [RATE_W:0] freq_delta;
+  logic signed [RATE_W-1:0] rate_term_q;
+  logic signed [RATE_W:0] loop_delta;
   logic [CHUNK_W:0] chunk_q;
   logic [INDEX_W-1:0] effective_q;
   logic [INDEX_W+FRAC_W-1:0] rounded_q;
@@ -334,8 +334,9 @@ module hoh_track_loop
 
   // Rate and step sums are formed apart from the sequencer, each from fixed operands, so that
   // the step decode selects only their results. A rate sum is taken a step after its product.
-  assign timing_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.timing_rate);
-  assign freq_delta   = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(st_q.freq_rate);
+  // the rate is copied beside the proportional term when both are set, so that the delta's
+  // adder needs no select by loop
+  assign loop_delta = (RATE_W + 1)'(proportional_q) + (RATE_W + 1)'(rate_term_q);
 
   // sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -364,6 +365,7 @@ module hoh_track_loop
       freq_error_q <= '0;
       delta_q <= '0;
       proportional_q <= '0;
+      rate_term_q <= '0;
       timing_rate_sum_q <= '0;
       freq_rate_sum_q <= '0;
       chunk_q <= '0;
@@ -448,11 +450,12 @@ module hoh_track_loop
         ST_T_PROP: step_q <= ST_T_SUM;
         ST_T_SUM: begin
           if (measured_q) st_q.timing_rate <= saturate_rate(timing_rate_sum_q);
+          rate_term_q <= measured_q ? saturate_rate(timing_rate_sum_q) : st_q.timing_rate;
           proportional_q <= measured_q ? RATE_W'(mul_p_q) : '0;
           step_q <= ST_T_LOW;
         end
         ST_T_LOW: begin
-          delta_q <= timing_delta;
+          delta_q <= loop_delta;
           step_q  <= ST_T_MID;
         end
         ST_T_MID: begin
@@ -510,11 +513,12 @@ module hoh_track_loop
         ST_F_PROP: step_q <= ST_F_SUM;
         ST_F_SUM: begin
           if (freq_use_q) st_q.freq_rate <= saturate_rate(freq_rate_sum_q);
+          rate_term_q <= freq_use_q ? saturate_rate(freq_rate_sum_q) : st_q.freq_rate;
           proportional_q <= freq_use_q ? RATE_W'(mul_p_q) : '0;
           step_q <= ST_F_LOW;
         end
         ST_F_LOW: begin
-          delta_q <= freq_delta;
+          delta_q <= loop_delta;
           step_q  <= ST_F_HIGH;
         end
         ST_F_HIGH: begin

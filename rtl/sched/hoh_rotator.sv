@@ -479,12 +479,30 @@ module hoh_rotator
     end
   end
 
-  // s4: complex products
+  // s4: complex products, each as the partials of the sample's high and low byte, because a
+  // whole 16 x 16 product missed the clock in the receiver
+  typedef struct packed {
+    logic signed [23:0] high;
+    logic signed [24:0] low;
+  } partials_t;
+
+  function automatic partials_t byte_partials(logic signed [15:0] sample,
+                                              logic signed [15:0] factor);
+    partials_t result;
+    result.high = $signed(sample[15:8]) * factor;
+    result.low  = $signed({1'b0, sample[7:0]}) * factor;
+    return result;
+  endfunction
+
+  function automatic logic signed [32:0] join_partials(partials_t value);
+    return (33'(value.high) <<< 8) + 33'(value.low);
+  endfunction
+
   logic [1:0] s4_valid_q;
-  logic signed [1:0][31:0] s4_rr_q;
-  logic signed [1:0][31:0] s4_ii_q;
-  logic signed [1:0][31:0] s4_ri_q;
-  logic signed [1:0][31:0] s4_ir_q;
+  partials_t [1:0] s4_rr_q;
+  partials_t [1:0] s4_ii_q;
+  partials_t [1:0] s4_ri_q;
+  partials_t [1:0] s4_ir_q;
   logic [1:0][PHASE_W-1:0] s4_phase_q;
   logic [SIDE_W-1:0] s4_side_q;
 
@@ -502,10 +520,10 @@ module hoh_rotator
       s4_side_q  <= s3_side_q;
       s4_phase_q <= s3_phase_q;
       for (int lane = 0; lane < 2; lane++) begin
-        s4_rr_q[lane] <= s3_sample_q[lane].re * $signed(s3_cos_q[lane]);
-        s4_ii_q[lane] <= s3_sample_q[lane].im * $signed(s3_sin_q[lane]);
-        s4_ri_q[lane] <= s3_sample_q[lane].re * $signed(s3_sin_q[lane]);
-        s4_ir_q[lane] <= s3_sample_q[lane].im * $signed(s3_cos_q[lane]);
+        s4_rr_q[lane] <= byte_partials(s3_sample_q[lane].re, s3_cos_q[lane]);
+        s4_ii_q[lane] <= byte_partials(s3_sample_q[lane].im, s3_sin_q[lane]);
+        s4_ri_q[lane] <= byte_partials(s3_sample_q[lane].re, s3_sin_q[lane]);
+        s4_ir_q[lane] <= byte_partials(s3_sample_q[lane].im, s3_cos_q[lane]);
       end
     end
   end
@@ -529,8 +547,8 @@ module hoh_rotator
       s5_side_q  <= s4_side_q;
       s5_phase_q <= s4_phase_q;
       for (int lane = 0; lane < 2; lane++) begin
-        s5_re_q[lane] <= 33'($signed(s4_rr_q[lane])) - 33'($signed(s4_ii_q[lane]));
-        s5_im_q[lane] <= 33'($signed(s4_ri_q[lane])) + 33'($signed(s4_ir_q[lane]));
+        s5_re_q[lane] <= join_partials(s4_rr_q[lane]) - join_partials(s4_ii_q[lane]);
+        s5_im_q[lane] <= join_partials(s4_ri_q[lane]) + join_partials(s4_ir_q[lane]);
       end
     end
   end

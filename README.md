@@ -135,7 +135,18 @@ sums of the tracking-loop manual. What works at the top level:
 - a record released into the full record queue is dropped and counted with no checker firing,
   and the ring resumes in order (`top_record_queue_full`, `top_queue_drops`), and a dropped
   cell's pilot table is no longer read by the estimator, so firmware can rewrite it at once
-  (`top_pilot_drop`, `chanest_drop_table`).
+  (`top_pilot_drop`, `chanest_drop_table`);
+- a cell dropped while its windows are in flight and its entry seeded at once with another
+  identity: each window keeps the pilot positions of the cell it was made for, which travel in
+  its job, and the estimator releases the dropped slot's grids and PDP buffer exactly once,
+  clears a PDP buffer only for its owner and applies a drop report only in its own generation
+  (`top_reseed_window`, `top_rx_reseed_window`, `top_reseed_sweep`, `post_reseed`,
+  `chanest_drop_mid_cir`, `chanest_pdp_late_clear`, `chanest_store_stale_drop`); the
+  equalizer sends no queued symbol of a dropped serving cell (`eq_change_queued`);
+- a dropped entry's pending record takes no release cycle and no place in its group, so the
+  next record of the group is released in the group's cycle (`top_release_drop`,
+  `top_rx_release_drop`, `ctrl_drop_group`), and a seeded entry keeps the position it was
+  found from under its own generation (`ctrl_reseed_walk`).
 
 Outside CI, the held answer and one seeded cell also run alone (`make test-top_pending_delay`,
 `make test-top_seeded_track`, both passing when they last ran in `make test`), as do the runs

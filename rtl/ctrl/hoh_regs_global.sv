@@ -87,7 +87,6 @@ module hoh_regs_global
   logic [NUM_CARRIERS-1:0] enable_q;
   logic [NUM_CARRIERS-1:0] soft_reset_q;
   logic [WORD_W-1:0] fft_window_q;
-  logic [WORD_W-1:0] fft_last_cycle_q;
   logic [WORD_W-1:0] fft_cycles_q;
   logic [WORD_W-1:0] fft_count_q;
   logic [WORD_W-1:0] fft_busy_q;
@@ -339,7 +338,6 @@ module hoh_regs_global
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fft_window_q <= FFT_WINDOW_RESET;
-      fft_last_cycle_q <= FFT_WINDOW_RESET - 1'b1;
       fft_cycles_q <= '0;
       fft_count_q <= '0;
       fft_busy_q <= '0;
@@ -347,10 +345,9 @@ module hoh_regs_global
       fft_windows_q <= '0;
     end else if (fft_restart) begin
       fft_window_q <= acc_wdata_i;
-      fft_last_cycle_q <= acc_wdata_i - 1'b1;
       fft_cycles_q <= '0;
       fft_count_q  <= '0;
-    end else if (fft_cycles_q == fft_last_cycle_q) begin
+    end else if (fft_cycles_q == fft_window_q - 1'b1) begin
       logic [WORD_W-1:0] total;
       total = fft_count_q + WORD_W'(sched_fft_busy_i);
       fft_cycles_q <= '0;

@@ -39,19 +39,6 @@ module hoh_chan_first
     return $signed(wide);
   endfunction
 
-  // power compare from its two halves side by side, because the whole build made one chain of
-  // the full word and left too little of the cycle for the choices behind it
-  function automatic logic greater(logic [PDP_WORD_W-1:0] a, logic [PDP_WORD_W-1:0] b);
-    localparam int unsigned HALF = PDP_WORD_W / 2;
-    logic high_greater;
-    logic high_equal;
-    logic low_greater;
-    high_greater = a[PDP_WORD_W-1:HALF] > b[PDP_WORD_W-1:HALF];
-    high_equal = a[PDP_WORD_W-1:HALF] == b[PDP_WORD_W-1:HALF];
-    low_greater = a[HALF-1:0] > b[HALF-1:0];
-    return high_greater || (high_equal && low_greater);
-  endfunction
-
   // peak of the window
   logic        [PDP_WORD_W-1:0] peak_q;
   logic signed [       TAP_W:0] strongest_q;
@@ -71,8 +58,8 @@ module hoh_chan_first
       // first lane's choice, so the compares are not chained through that choice
       logic take_first;
       logic take_second;
-      take_first  = !peak_seen_q || greater(data_i[0], peak_q);
-      take_second = take_first ? greater(data_i[1], data_i[0]) : greater(data_i[1], peak_q);
+      take_first  = !peak_seen_q || data_i[0] > peak_q;
+      take_second = take_first ? data_i[1] > data_i[0] : data_i[1] > peak_q;
       if (take_second) begin
         peak_q <= data_i[1];
         strongest_q <= signed_tap({address_i, 1'b1}, points_i);
@@ -145,10 +132,10 @@ module hoh_chan_first
         // lanes only pick their results, because the second lane's compare with the centre
         // would otherwise wait for the first lane's choice
         for (int lane = 0; lane < 2; lane++) begin
-          above_limit[lane]  = greater(data_i[lane], path_limit_i);
-          above_centre[lane] = greater(data_i[lane], centre_q);
+          above_limit[lane]  = data_i[lane] > path_limit_i;
+          above_centre[lane] = data_i[lane] > centre_q;
         end
-        second_above_first = greater(data_i[1], data_i[0]);
+        second_above_first = data_i[1] > data_i[0];
         centre_is_first = 1'b0;
         state = first_state_q;
         candidate = first_tap_q;

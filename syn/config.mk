@@ -39,6 +39,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# The scheduler's loop-command ready leaves through the queue's start decision within the output
+# budget, and routing takes back what the repair after the tree gains there, so that repair aims
+# 60 ps past the clock.
+ifeq ($(UNIT),hoh_window_sched)
+export SETUP_SLACK_MARGIN = 60
+endif
+
 # The cell control has about 8,800 ports, more than every second track of its edges holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 

@@ -776,9 +776,11 @@ module tb_chan_est;
         if (!reset_seen) fail($sformatf("pdp %0d read while it has no owner", pdp_read_buffer));
       end else begin
         int  key;
+        int  exponent;
         real unit;
         key  = owner_key(pdp_owner[pdp_read_buffer]);
-        unit = 2.0 ** int'($signed(dut.pdp_exponent[pdp_read_buffer]));
+        exponent = int'($signed(dut.pdp_exponent[pdp_read_buffer]));
+        unit = 2.0 ** exponent;
         for (int bank = 0; bank < 2; bank++) begin
           real stored;
           real wanted;

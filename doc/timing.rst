@@ -81,6 +81,228 @@ ideal clocks and wire loads estimated from fan-out and die area. Synthesis
 also gives its own estimate of the placed design, which includes a clock tree
 and the buffers that layout will add. Both are quoted below.
 
+Pipelining for the clock
+------------------------
+
+Every unit keeps the pipelining rules of the architecture manual (Timing). A
+whole build adds wire loads that a unit alone does not see, and synthesis at
+medium effort builds wide sums, compares and table reads as ripple-carry or
+gate chains, so the long paths are built as below. A product split into
+partials (of the bytes, nibbles or halves of one operand) is registered as
+those partials and joined exactly in a later stage, so every split is
+bit-exact. A split adds no cycle to a unit's latency unless its paragraph says
+so, and the latencies themselves are given in the unit manuals.
+
+Search and replica generator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hypothesis normalization (``hoh_pss_hyp``) adds its rounding bit in a
+stage of its own, ahead of the shift and limit, and that stage is counted in
+the latencies of the search manual. Search samples arrive at least 129 cycles
+apart, so the stage never holds two windows. The replica generator
+(``hoh_pss_gen``) registers the post-FFT element beat at its input, because
+the beat arrives on nets of 74 and 83 loads. It shifts each tap by its
+exponent in one stage and rounds and saturates it in the next. A right shift
+by s is taken as a shift by s - 1 followed by an increment and a halving, so
+no add precedes the shifter. The input register and the rounding stage each
+add a cycle to a replica.
+
+CP correlator
+~~~~~~~~~~~~~
+
+The accumulator (``hoh_cp_accum``) makes its own vectoring rotation, with
+every micro-rotation over two stages of 21-bit adds and the gain removed by 16
+x 16 partial products (CP correlator manual). Its rho products, the sliding
+window's pair products (``hoh_cp_slide``) and the prefix bias product are
+registered as byte partials. The sum stage of the window adds the four
+partials of each sum in one tree. The bias partials are taken in the cycle in
+which the last average ends, so the weigh state only joins them and adds the
+margin. All of this fits the result latency of 69 cycles after the last pair.
+
+Window scheduler and reader
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The EDF queue (``hoh_edf_queue``) counts its queued, grid, confirm and
+per-cell capture jobs with adder trees over per-slot flags, registered one
+cycle behind the slots. Each group of four in the EDF tree compares all six
+pairs of keys side by side and selects its winner one-hot. The removal of
+overdue and stale jobs does not wait for the start decision. A started job is
+never overdue or stale in stage a, because a start needs a tree key above four
+cycles, that key is three cycles older than the stage-a key, and a generation
+never returns within a cycle. The queue's checker holds that the two never
+pick one slot (``remove_not_started_a``). The old flag of an entering job is
+chosen from marks looked up for each source side by side. The entering window
+is not added to the cells that a loop command waits for, because an old
+window's cells are already counted in the generator's pipeline or hold
+register. The job generator registers the two constant products of the 15 MHz
+window ramp and adds them in the next stage.
+
+The parameter store (``hoh_loop_params``) registers four products of a loop
+command's phase offset in its multiply state: the low halves of frequency
+difference and index, as two partials of the index's low bytes, and the two
+cross terms. The sum state joins all four. Its checker holds that the new word
+takes over at its index with the phase that the old word reached there
+(``phase_continues_a``).
+
+The window reader's rotator (``hoh_rotator``) registers the start-phase
+products as partials over the bytes of the window's first index and adds the
+six in the next stage. Each of its four complex products of a sample is
+registered as the partials of the sample's signed high byte and unsigned low
+byte, which the sum stage joins. Its checker holds the exact phase on every
+lane of every beat.
+
+FFT
+~~~
+
+The reorder buffer (``hoh_fft_reorder``) computes each job's read row and due
+time (modulo 2,560) ahead and holds them in registers, so the main-bank macro
+selects are driven from registers. The complex multiplier (``hoh_fft_cmul``)
+splits the data into a signed 7-bit high part and two unsigned 7-bit slices
+and the twiddle into halves, so each of the six partials is near 8 x 9 bits.
+
+SSS detector
+~~~~~~~~~~~~
+
+The PSS check (``hoh_sss_pss``) registers the 24 multiplies behind its six
+complex products as the partials of the reference's two bytes. The exponent
+difference of the antennas and the OR of the 36 check sums are registered
+ahead of the shift pass, which reads a bound registered two cycles ahead, so
+the sums must be still from the cycle before the pass starts
+(``a_shift_settled``). A term stage registers the two lane terms of each shift
+apart and summed, with each slot's group as a one-hot mask, so every check sum
+adds at most one registered term. It follows the fall of the check's busy flag
+and adds nothing to the detection latency, because no term may be added in the
+start cycle of the shift pass (``a_sums_settled``).
+
+The channel fit takes the first-of-group flag, the last-of-group flag and the
+group index from registers decoded a stage ahead of its group sums. The slope
+between adjacent groups registers each antenna's alignment shift and shifted
+term, and adds them into the 36-bit slope sum in the next cycle. The slope
+pass starts while the last group of the fit is still in the final stage,
+because it reads the groups four stages after its issue, and that cycle makes
+up for the slope's own stage. No slope term may be in flight in the cycle
+before the angle unit starts (``a_slope_settled``).
+
+The products (``hoh_sss_products``) are registered as the partials of the
+channel part's two bytes. Each position's total shift is selected a stage
+ahead of the scaling, and the scaling has a stage of its own before the sum is
+written into the 124 z registers. These stages are part of the 67 cycles of a
+position (SSS detector manual, Formats and latency).
+
+Channel estimator
+~~~~~~~~~~~~~~~~~
+
+Every bandwidth figure of a job follows from the transform size in its tag
+(channel estimator manual), so no path starts at a carrier's bandwidth
+register. The grid expansion (``hoh_chan_expand``) registers the grid gain,
+which is below 2^15, a stage ahead of its product, and multiplies each point
+by the gain's low byte and upper seven bits as two registered partials, joined
+in the write stage. The grid (``hoh_chan_grid``) subtracts only the low 16
+bits of the window lag after the carrier index, which arrives late in the
+cycle. The lag fits 16 bits when the upper bits of the index equal those of
+the window's last sample, or exceed them by one where the low half borrows,
+and both compares take values formed from the window alone.
+
+The store (``hoh_chan_store``) has one RAM bank per cell, with the requests of
+each bank registered before its macros. The snapshot read address is
+registered ahead of the store macros. The CIR staging reader takes its band
+mask from limits registered at the job start. The channel statistics
+(``hoh_chan_stat``) register each pilot product as the partials of its second
+operand's two bytes.
+
+The window peak and the first-path search (``hoh_chan_first``) make all
+compares of their two lanes side by side, and each lane only picks its result.
+The first-path limit registers the product of the peak's lower half a step
+ahead of the limit sum. The 390-entry bias and leading-edge tables are read as
+a row of eight neighbouring entries from a registered index, and the entry is
+picked from the registered row in the next stage. The bias correction of the
+first-path fraction (``hoh_chan_fraction``) takes eight register stages within
+the twelve cycles before the measurement is reported.
+
+The frequency angle (``hoh_chan_angle``) shifts both parts into the CORDIC by
+the leading one of the two magnitudes ORed, which is that of the larger, so no
+compare precedes the shift. Its CORDIC gives each micro-rotation two stages,
+the lower and then the upper half of the 33-bit adds, because synthesis joins
+two adds formed side by side into one chain. This adds 26 cycles to the angle.
+The other CORDICs keep one stage per micro-rotation.
+
+The slot bookkeeping (``hoh_chan_slot``) reads an event's context sums, aligns
+them and adds them in three stages, with only one event of a context in
+flight. The hand-over also takes three stages: it registers its choice, reads
+the chosen context in the next cycle and adds its two frequency sums as the
+slot is written. Each context's order and shift of those sums are registered
+from its exponents. A context that an event writes is left out of that cycle's
+choice, and an event for the chosen context waits until the context has been
+read.
+
+Tracking loop
+~~~~~~~~~~~~~
+
+The tracking loop (``hoh_track_loop``) writes a loop load to its state memory
+and command queue from registers, one cycle after the load is taken. The rate
+and step sums are formed from fixed operands outside the sequencer, so the
+step decode selects only finished sums. A rate sum is registered a step after
+its integral product and written to the loop state in the step after. In that
+step the rate that the loop delta needs is also copied beside the proportional
+term, so the delta adder takes two registers with no select by loop.
+
+Cell control and record assembler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cell load (``hoh_cell_load``) registers the split of the entry frequency,
+the 15 MHz product and the initial rotator word in its load states. Both the
+load and the confirmation sequencer (``hoh_confirm_seq``) form the 15 MHz
+product 43,691 FFO as the products of the upper and lower 16 bits of the
+fraction, added in the word stage. The sequencer registers its chosen entry
+before the phase decode and a job's window offset before the anchor add. It
+forms the upper half of its plan check with and without the lower half's
+borrow, so the phase update only selects a sign. The identity and frequency of
+a report are registered ahead of the request to the cell table.
+
+The peak walk (``hoh_peak_match``) registers the match of a peak's position
+against every entry of the carrier in a state of its own, and a waiting take
+compares again. The frame-base normalizer (``hoh_frame_base``) adds the frame
+multiple 2^32 F to a negative distance in a cycle of its own and over the
+upper 20 bits only, which the record assembler's handshake absorbs.
+
+Register block
+~~~~~~~~~~~~~~
+
+The register slave (``hoh_regs``) registers the direction and address of the
+next access from the channels' next state, so every register block decodes
+from registers. The engine reads them only while idle, where they equal the
+choice from the channels, so accesses keep their order and timing
+(``write_choice_a``, ``access_address_a``).
+
+Equalizer
+~~~~~~~~~
+
+Each symbol buffer has its own RAM with its own enable and address registers.
+The 2x2 solver (``hoh_eq_mimo``) registers its element input, which fans out
+to 24 multipliers, each element product as the partials of its second
+operand's two bytes, and each product of the solve as the four products of the
+halves of both operands. The terms of each determinant and numerator are
+summed as upper and lower partial sums, which are joined a stage later. The
+reciprocal (``hoh_eq_recip``) looks up its seed in the normalization stage,
+splits its Newton step over two stages and its output product into the
+partials of the reciprocal's upper and lower nine bits, and takes the output
+shift in two stages. Nothing downstream depends on the solver's latency.
+
+The pilot power (``hoh_eq_pilots``) keeps each antenna's sum in 32 low bits,
+the carry of their last add and the high bits, which take that carry with the
+next pilot or when the sum is read. Each antenna has its own registered
+enables. The sum of both antennas takes its order and shift from the
+exponents, aligns the powers and adds them in two halves, the high half on its
+way into the dB conversion, so no carry chain of the power exceeds 32 bits.
+These three stages lie between the last pilot of a reference symbol and the dB
+conversion. The reader (``hoh_eq_reader``) registers its frequency
+interpolation product as the partials of the fraction's four nibbles, joined
+with the left pilot in a stage of its own. Its time interpolation registers
+the partials of the weight's two bytes, which the output stage adds to the
+earlier estimate, so the splits add nothing to the reader's latency. The
+reader forms a symbol's noise term in five set-up states, picking the exp2
+entry from a registered row of eight.
+
 Results
 -------
 
@@ -679,291 +901,6 @@ edge (``ctrl_confirm_room_o`` of the window scheduler, then
 ``ctrl_sss_req_gen_o`` of the cell control at 608 ps). None of the listed
 outputs has been registered or given an exception with its reason yet, so the
 rule is not met (known issues, ``unit_outputs``).
-
-Paths mended in the RTL
------------------------
-The CP correlator took the magnitude and angle of its 32-bit correlation from
-``hoh_cordic`` with ``IN_W`` of 32. That CORDIC works on 42-bit words, so each
-micro-rotation held a 42-bit add behind a select, and the unit missed the
-clock by 518 ps. ``hoh_cp_accum`` now does its own vectoring rotation, with
-every micro-rotation split over two stages of 21-bit adds and the gain removed
-by 16 x 16 partial products (the CP correlator manual gives the format). The
-unit keeps its result latency of 69 cycles after the last pair.
-
-The EDF queue counted its queued, grid, confirm and per-cell capture jobs with
-one running sum over the 64 slots, and the per-cell sums were indexed by each
-slot's cell. That chain made ``hoh_window_sched`` miss the clock by 1,794 ps.
-Each count is now an adder tree over per-slot flags. The counts are still
-registered one cycle behind the slots, so nothing that reads them changes.
-
-The frame-base normalizer of the record assembler (``hoh_frame_base``) formed
-the 48-bit distance from the frame start and added the frame multiple 2^32 F
-to a negative distance in the same cycle, a 24-bit subtract followed by a
-52-bit add. The add now has a cycle of its own and covers only the upper 20
-bits, because the low 32 bits of the multiple are zero. A normalization takes
-one cycle longer, which the record assembler's handshake absorbs.
-
-The normalization of the PSS hypotheses (``hoh_pss_hyp``) formed the rounding
-bit, added it to the 32-bit product, shifted the sum right and limited it to
-the metric width in one cycle. The rounding add now has a stage of its own, so
-a metric leaves one cycle later. The accumulation write and the peak list
-are one cycle later as well (182 and 204 cycles, as the search manual gives
-them). The searcher takes each metric by its valid, and search samples arrive
-at least 129 cycles apart, so the extra stage never holds two windows.
-
-The FFT reorder buffer formed each job's read row and due time with an add and
-a wrap modulo 2,560 in the cycle that drove the main-bank macro selects, which
-missed the clock by 417.7 ps in the whole scanner. Both are now computed ahead
-and held in registers, the due time once per job slot. The CP correlator now
-evaluates only the positions that the PSS position leaves open, and its
-accumulators shrank from 252 macros to 60, which removed the address net of 60
-macro pins that missed by 128.0 ps.
-
-The SSS detector's PSS check formed the exponent difference of the two
-antennas, shifted all 36 check sums by it and found the leading one of their
-OR in the cycle that wrote the chosen shift. That path missed by 212.4 ps in
-the whole scanner. The alignment and the OR of the sums now have a register
-each and run freely ahead of the shift pass. The sums and exponents are still
-from the cycle before the pass starts (an assertion of the detector's checker
-holds this), so the chosen shift and the result latency are unchanged.
-
-The EDF tree picked the winner of each group of four with two pairwise
-compares of 32-bit keys in series. Each group now compares all six pairs side
-by side and selects the winner one-hot, with the same winner and tie rule and
-the same three stages. The removal of overdue and stale jobs no longer waits
-for the start decision of the cycle. A started job can be neither overdue nor
-stale in stage a, because a start needs a tree key above four cycles, and
-that key is only three cycles older than the stage-a key, and because a
-generation never returns within a cycle. An assertion of the queue's checker
-holds that the two never pick one slot. Before these changes
-the queue met the clock by 38.0 ps in the scanner and missed by 76.9 ps in the
-receiver, at the drop report behind the start decision.
-
-Wide products missed at the whole-design wire loads, where the select nets of
-a product fan out to about 30 loads each. The FFT's complex multiplier (-65.1
-ps in the receiver, -54.2 ps in the scanner's radix-3 stage) now registers
-three partial products of each 21 x 18 product, of a 7-bit signed part and two
-7-bit unsigned parts of the data, instead of two of 11 and 10 bits, and adds
-them exactly in the next stage. The CP correlator's pair products (-93.9 ps in
-the scanner) are registered as the two partial products of the first operand's
-high and low byte, and the sum stage adds the four partials of each sum in one
-tree. Both give bit-exact results, and the unit tests print the same figures
-as before.
-
-The loops' initial rotator word left the cell load (``hoh_cell_load``)
-unregistered. It was formed from the cell table read through the split of the
-entry frequency and a 48-bit constant product for 15 MHz, and was the worst
-path of the scanner (-288.2 ps at the record assembler, -264.0 ps at the
-loop's command queue). The split, the product and the word are now each
-registered in the load states. The confirmation sequencer registers its chosen
-entry before it decodes the entry's phase, and a job's window offset before
-the anchor add. Alone (``make synth-unit UNIT=hoh_cell_ctrl
-SYNTH_EFFORT=medium``) the cell control meets the clock by 762.2 ps, but in
-the whole design the registered product still missed until it was split
-(below).
-
-The replica generator (``hoh_pss_gen``) registers the post-FFT element beat at
-its input, ahead of the tap scaling, because the beat reaches it through nets
-of 74 and 83 loads. It missed by 24.5 ps in the receiver and meets by 1,084.8
-ps alone, but the tap scaling behind the new register still missed in the
-whole design until it was given a stage of its own (below).
-
-The channel store of the receiver drove the read enables of 26 macros from one
-net, which took 4.2 ns and missed by 3,958.3 ps. It now has one RAM per cell
-with registered requests per bank. Each symbol buffer of the equalizer has its
-own RAM with its own enable and address registers, which took the equalizer
-from -294.4 ps to +845.1 ps alone (``make synth-unit UNIT=hoh_equalizer
-SYNTH_EFFORT=medium``).
-
-The first-path fraction of the channel estimator has a module of its own with
-the bias correction over eight register stages. The snapshot read address is
-registered ahead of the store macros, and the tracking loop writes a loop load
-to its state memory and command queue from registers, one cycle after the
-load is taken. Alone, the channel estimator meets the clock by 212.3 ps and
-the tracking loop by 1,234.0 ps.
-
-Whole-design runs at medium effort build logic differently from a unit run.
-They built the 390-entry first-path bias and leading-edge tables of the
-channel estimator as a chain of more than 70 gates, where the same table
-alone takes about 500 ps, and the shared rate adder of the tracking loop as a
-32-bit ripple-carry chain behind the step decode of its sequencer. The
-changes below split such paths so that they meet whichever way synthesis
-builds them.
-
-Each of the two tables is now read as a row of eight neighbouring entries,
-from the bandwidth held in the reading module for the job and a registered
-index, and the entry is picked from the registered row in the next stage.
-The leading-edge and SINR interpolation picks it ahead of the slope multiply
-and keeps its result latency of four cycles. The bias correction of the
-fraction takes eight stages, within the twelve cycles that pass before the
-measurement is reported.
-
-The tracking loop forms its rate and step sums from fixed operands outside
-the sequencer, so the step decode selects only a finished sum. Each rate sum
-is registered a step after its integral product and written to the loop
-state in the following step, before it is read, so an update takes the same
-number of cycles as before.
-
-The cell load and the confirmation sequencer form the 15 MHz rotator word
-from the constant product 43,691 FFO. Both now register the products of the
-upper and lower 16 bits of the fraction and add them, shifted, in the word
-stage. The first-path limit registers the product of the peak's lower half
-in the step before the limit sum.
-
-The replica generator shifts each tap by its exponent in one stage and
-rounds and saturates it in the next. A right shift by s is taken as a shift
-by s - 1 followed by an increment and a halving, so no add precedes the
-shifter. The replicas are unchanged for every shift below 32 bits and are
-ready one cycle later.
-
-The 2x2 solver of the equalizer registers its element input, which fans out
-to 24 multipliers, and registers each element product as the partials of its
-second operand's two bytes, joined in the next stage. Every product of the
-solve is registered as the four products of the halves of both operands,
-joined into the partials of the second operand's upper and lower half in the
-next stage. The terms of each determinant and numerator are added as upper
-and lower partial sums, and the two are joined in the stage after. The Newton
-step of the reciprocal multiplies the seed by the upper and lower bits of the
-correction in one stage and adds them in the next, and the dB conversions
-are held a cycle to stay in step with it. The output code takes the shift by
-the exponent less one in one stage and the increment, halving and limit in
-the next. The solver's results are bit-exact, and nothing downstream depends
-on its latency.
-
-The slot hand-over of the channel estimator chose the completed or stale
-context from the cell table's generations, read that context through a select
-over all 64 contexts and added its two symbols' aligned frequency sums, all in
-the cycle that wrote the slot output. The choice now has a register of its
-own, the context is read and its sums aligned in the next cycle, and the add
-is made as the slot is written, two cycles later than before. A context that
-an event writes is left out of that cycle's choice, and an event for the
-chosen context waits until the context has been read.
-
-The slot bookkeeping reads an event's context sums when the event is chosen,
-aligns them to the larger exponent in the next stage and adds them in the
-third. Only one event of a context is in flight, so each event reads the sums
-that the one before it wrote.
-
-The frequency angle of the channel estimator uses a CORDIC whose
-micro-rotations have two stages each, the lower half of the 33-bit adds with
-its carry and then the upper half. Synthesis builds these adds as
-ripple-carry chains behind the direction select, which missed the clock by
-127.0 ps in the whole scanner even with both directions formed side by side,
-because synthesis merged the two adds again. The angle takes 26 cycles
-longer. The other CORDICs keep one stage a micro-rotation.
-
-The first-path search makes every compare of its two lanes side by side from
-the registers, and each lane only picks its result, so the second lane's
-compare with the centre no longer waits for the first lane's choice. The
-staging reader of the CIR jobs takes its band mask from limits registered at
-the job start, so a beat's mask is two compares behind the read-address
-register, which fans out to every staging bank.
-
-The window reader's rotator registers the start-phase products as partials of
-the two bytes of the window's first index, and the next stage adds the six
-partials. The SSS products stage selects each position's total shift a stage
-ahead of the scaling. The CP correlator registers its prefix bias product as
-the partials of the bias code's two bytes. The FFT multiplier splits the
-twiddle into halves as well as the data, so each of the six partials of a
-product is near 8 x 9 bits.
-
-The equalizer's reciprocal looks up its seed in the normalization stage,
-which frees a stage for the output product, now registered as the partials of
-the reciprocal's upper and lower nine bits. A pilot's power is registered
-before it is accumulated. The sum of both antennas' pilot power takes its
-order and shift from the pilot buffer's exponents in one stage, aligns the
-powers in the next and adds them in the third, so the power of a reference
-symbol is ready two cycles later. The reader's time interpolation registers
-the products of the weight's two bytes, joins and rounds them in the next
-stage and adds them to the earlier channel value in the third. The reader
-forms the noise term of a symbol in five set-up states instead of three: the
-shift and the row of eight neighbouring entries of the exp2 table are
-registered in one state, the entry is picked from the row in the next and the
-mantissa shifted in the last, so each symbol's walk starts two cycles later.
-
-The scheduler no longer adds a window that enters the queue to the cells that
-a loop command waits for, because an old window comes from the generator's
-pipeline or the hold register, whose cells are counted already. The enqueue
-choice therefore no longer reaches the command's mark of old places. The old
-flag of the entering job is chosen from marks looked up for each source side
-by side.
-
-The SSS products shifted each antenna's product by its scale, limited it,
-added the two antennas, limited the sum and wrote it into one of the 124 z
-registers in one stage. With the shift amount driving every bit of both
-shifters and the sum driving all z registers, that stage missed the clock by
-78.6 ps at 1,616 endpoints in the whole scanner. The scaling now has a stage of
-its own and the sum is written in the next, so the products of a position take
-67 cycles and a detection takes one cycle longer (SSS detector manual, Formats
-and latency).
-
-The register slave chose the access of a cycle from its engine state and the
-channel flags, and that choice selected the address on which the decode and
-the read multiplexer of every register block worked. In the receiver this
-missed the clock by 128.1 ps at the read data. The direction and address of
-the next access are now registered from the channels' next state. The engine
-reads them only in its idle state, where they equal the former choice, so
-register accesses keep their order and timing, and an assertion of the
-slave's checker holds both registers to the channels.
-
-The CP correlator joined the partials of its prefix bias product and added the
-margin in one state. The partials are now taken in the cycle in which the last
-average ends, from the energy registered with its done, so the join has the
-weigh state to itself. Each accumulator registers its rho product a stage
-early as the partials of rho's two bytes and joins them in the product stage.
-The result latency stays 69 cycles.
-
-The peak walk of the cell control matched a peak's position modulo the
-half-frame against every entry of the carrier in the cycle of its take
-request, and the request selected the cell table's operation register and the
-confirmation engine's grant in the same cycle. The match is now registered in
-a state of its own, and a take that has to wait compares again. The
-confirmation engine forms the upper half of its plan check with and without
-the borrow of the lower half in the lower-half state, from one sample index,
-so the phase update only selects a sign. Before, the upper half used the index
-of the following cycle. The identity and frequency of a report are registered
-ahead of the request to the cell table.
-
-The SSS detector's PSS check summed the slope between adjacent groups in one
-cycle, with one antenna's product shifted right by 0 to 40 bits from the PSS
-alignment registers and both products added to the 36-bit slope sum. The
-shift amount of each antenna is now held in a register, the shifted terms are
-registered, and the sum is formed in the next cycle. The angle stage waits
-for that cycle. The slope pass starts one cycle earlier instead, while the
-last group of the fit is still being written, because it reads the groups
-four stages after its issue.
-
-The check sums of the same unit compared each slot's group with all six
-groups and added the terms of both lanes to the 31-bit sum in one cycle. A
-term stage now registers each shift's two terms apart and summed, with each
-slot's group as a one-hot mask, so that every check sum adds one registered
-term. The term stage comes after the check's busy flag falls, and the sums
-settle in the cycle in which the shift pass starts. The pass first reads the
-bound registered at the end of that cycle, so it starts as before. The 24
-multiplies behind the six complex products of the check and the channel
-passes are each registered as the partials of the reference's high and low
-byte, which the product stage joins. Results and the detection latency of the
-SSS detector are unchanged.
-
-Four more products or sums are split. The job generator registers the two
-constant products of the 15 MHz window ramp in its decision stage and adds
-them in the next. The channel statistics register each pilot product as the
-partials of the second operand's two bytes. The slot hand-over of the channel
-estimator registers each context's order and shift of its two frequency sums
-from the context's exponents, so its context read only selects them. An event
-that writes a context keeps the context out of that cycle's choice, so the
-registered order and shift are current when the context is read. In the
-equalizer each antenna's pilot power has its own write enables and is summed
-in 32 low bits, whose carry is added into the high bits with the next pilot or
-when the sum is read, because one register that chose the antenna for both
-44-bit sums missed by 127.6 ps in the receiver. The sum of both antennas is
-added in two halves, the high half on its way into the input register of the
-dB conversion. The equalizer's reader registers the frequency interpolation
-product as the partials of the fraction's four nibbles and joins them with the
-left pilot in a stage of its own, and the time interpolation joins its two
-partials with the earlier estimate in the output stage, so an element leaves
-the reader in the same cycle as before. None of these changes a result or a
-latency.
 
 Margins
 -------

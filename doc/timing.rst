@@ -310,11 +310,12 @@ All figures come from medium effort (``SYNTH_EFFORT=medium``) with one thread
 a run, which gives the same netlist as four. The default effort ``high``
 builds at medium effort as well and keeps the better netlist, in several times
 the run time, and was not run. A whole build takes about 15 to 20 minutes, and
-the run over every unit about as long.
-Synthesis gives the same netlist for the same inputs and options, so two runs
-differ only where the RTL differs. A change in one unit still moves paths in
-other units by up to a few hundred picoseconds, because it changes the die
-area from which every wire is estimated.
+the run over every unit about as long. Synthesis gives the same netlist for
+the same inputs and options, so two runs differ only where the RTL differs.
+Two runs of each build on the RTL of 60030b6 gave byte-identical netlists. A
+change in one unit still moves paths in other units by up to a few hundred
+picoseconds, because it changes the die area from which every wire is
+estimated.
 
 The tables give each unit's worst setup slack at its own endpoints (register
 and macro inputs, and the output ports for the top), its cells and area, its
@@ -324,22 +325,386 @@ synthesis builds from flip-flops count as cells, not as memory bits. The own
 logic of the core, its wrappers and the carrier wrapper ends at other units,
 so it has no endpoints of its own.
 
+Scanner
+~~~~~~~
+
+The whole scanner meets the clock by 18.5 ps on the RTL of 60030b6, with the
+port budgets and the 40 ps setup uncertainty above, and no endpoint fails. Its
+worst path ends at the OR of the check sums in the SSS detector's PSS check
+(``u_sss/u_pss/combined_q``). Synthesis' own estimate of the placed design
+meets the clock with 220 ps to spare. The design has 1,206,868 cells, 280,087
+of them registers, on an area of 418,208.6 um2, with 593 RAM macros holding
+5,841,664 bits.
+
+.. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``, RTL of 60030b6
+   :header-rows: 1
+   :widths: 34 12 11 11 9 13
+
+   * - Unit
+     - Slack (ps)
+     - Cells
+     - Area (um2)
+     - Macros
+     - Memory bits
+   * - ``hoh_capture_ram`` x 4
+     - +1,673.0
+     - 5,850
+     - 54,537
+     - 16
+     - 1,277,952
+   * - ``hoh_cell_ctrl``
+     - +71.6
+     - 101,594
+     - 17,433
+     - 0
+     - 0
+   * - ``hoh_chan_est``
+     - +33.8
+     - 174,203
+     - 97,980
+     - 240
+     - 1,966,080
+   * - ``hoh_core_carrier`` (its own logic) x 2
+     - not timed
+     - 4,950
+     - 304
+     - 0
+     - 0
+   * - ``hoh_core_control`` (its own logic)
+     - not timed
+     - 686
+     - 51
+     - 0
+     - 0
+   * - ``hoh_core_measure`` (its own logic)
+     - not timed
+     - 47
+     - 3
+     - 0
+     - 0
+   * - ``hoh_core_windows`` (its own logic)
+     - not timed
+     - 227
+     - 10
+     - 0
+     - 0
+   * - ``hoh_cp_corr``
+     - +247.4
+     - 108,560
+     - 45,139
+     - 84
+     - 688,128
+   * - ``hoh_fft``
+     - +206.4
+     - 110,273
+     - 36,798
+     - 75
+     - 593,920
+   * - ``hoh_fft_in_mux``
+     - +2,467.4
+     - 597
+     - 117
+     - 0
+     - 0
+   * - ``hoh_ingress`` x 4
+     - +633.5
+     - 3,818
+     - 684
+     - 0
+     - 0
+   * - ``hoh_ofdmrx_core`` (its own logic)
+     - not timed
+     - 5,387
+     - 579
+     - 0
+     - 0
+   * - ``hoh_post_fft``
+     - +401.3
+     - 32,226
+     - 5,289
+     - 0
+     - 0
+   * - ``hoh_pss_gen``
+     - +1,044.6
+     - 25,708
+     - 3,829
+     - 0
+     - 0
+   * - ``hoh_pss_search`` x 2
+     - +182.2
+     - 157,606
+     - 76,312
+     - 150
+     - 1,228,800
+   * - ``hoh_regs``
+     - +104.4
+     - 20,465
+     - 3,388
+     - 0
+     - 0
+   * - ``hoh_report_dma``
+     - +325.1
+     - 11,209
+     - 2,773
+     - 12
+     - 17,664
+   * - ``hoh_reset_sync``
+     - +2,776.7
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_scanner_top`` (ports and top level)
+     - +387.8
+     - 653
+     - 76
+     - 0
+     - 0
+   * - ``hoh_search_decim`` x 4
+     - +72.3
+     - 82,820
+     - 15,868
+     - 0
+     - 0
+   * - ``hoh_sss_detect``
+     - +18.5
+     - 222,201
+     - 33,749
+     - 6
+     - 49,152
+   * - ``hoh_sync_2ff`` (PPS)
+     - +1,813.4
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_timebase`` x 2
+     - +1,437.7
+     - 2,358
+     - 425
+     - 0
+     - 0
+   * - ``hoh_track_loop``
+     - +157.3
+     - 20,023
+     - 3,898
+     - 8
+     - 11,776
+   * - ``hoh_window_reader``
+     - +244.9
+     - 23,313
+     - 3,810
+     - 0
+     - 0
+   * - ``hoh_window_sched``
+     - +94.5
+     - 92,088
+     - 15,155
+     - 2
+     - 8,192
+
+Receiver
+~~~~~~~~
+
+The whole receiver meets the clock by 21.2 ps with the same constraints and
+RTL, and no endpoint fails. Its worst path ends at the partials of the
+equalizer reader's time interpolation (``u_reader/f_low_q``). Synthesis' own
+estimate of the placed design meets the clock with 11 ps to spare. The design
+has 1,026,542 cells, 235,195 of them registers, on an area of 342,340.2 um2,
+with 544 RAM macros holding 4,920,576 bits.
+
+.. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``, RTL of 60030b6
+   :header-rows: 1
+   :widths: 34 12 11 11 9 13
+
+   * - Unit
+     - Slack (ps)
+     - Cells
+     - Area (um2)
+     - Macros
+     - Memory bits
+   * - ``hoh_capture_ram`` x 2
+     - +1,447.4
+     - 2,922
+     - 27,268
+     - 8
+     - 638,976
+   * - ``hoh_cell_ctrl``
+     - +88.0
+     - 39,160
+     - 7,016
+     - 0
+     - 0
+   * - ``hoh_chan_est``
+     - +55.4
+     - 129,083
+     - 51,161
+     - 108
+     - 884,736
+   * - ``hoh_core_carrier`` (its own logic)
+     - not timed
+     - 221
+     - 13
+     - 0
+     - 0
+   * - ``hoh_core_control`` (its own logic)
+     - not timed
+     - 739
+     - 62
+     - 0
+     - 0
+   * - ``hoh_core_measure`` (its own logic)
+     - not timed
+     - 132
+     - 8
+     - 0
+     - 0
+   * - ``hoh_core_windows`` (its own logic)
+     - not timed
+     - 331
+     - 15
+     - 0
+     - 0
+   * - ``hoh_cp_corr``
+     - +231.2
+     - 108,325
+     - 45,107
+     - 84
+     - 688,128
+   * - ``hoh_equalizer``
+     - +21.2
+     - 104,917
+     - 63,566
+     - 174
+     - 1,425,408
+   * - ``hoh_fft``
+     - +299.6
+     - 110,304
+     - 36,835
+     - 75
+     - 593,920
+   * - ``hoh_fft_in_mux``
+     - +2,579.5
+     - 595
+     - 117
+     - 0
+     - 0
+   * - ``hoh_ingress`` x 2
+     - +1,121.2
+     - 2,147
+     - 362
+     - 0
+     - 0
+   * - ``hoh_ofdmrx_core`` (its own logic)
+     - not timed
+     - 4,748
+     - 424
+     - 0
+     - 0
+   * - ``hoh_post_fft``
+     - +342.0
+     - 32,176
+     - 5,319
+     - 0
+     - 0
+   * - ``hoh_pss_gen``
+     - +1,114.3
+     - 22,907
+     - 3,430
+     - 0
+     - 0
+   * - ``hoh_pss_search``
+     - +191.0
+     - 78,917
+     - 38,235
+     - 75
+     - 614,400
+   * - ``hoh_receiver_top`` (ports and top level)
+     - +359.1
+     - 711
+     - 73
+     - 0
+     - 0
+   * - ``hoh_regs``
+     - +507.3
+     - 9,811
+     - 1,659
+     - 0
+     - 0
+   * - ``hoh_report_dma``
+     - +1,033.1
+     - 10,940
+     - 2,750
+     - 12
+     - 17,664
+   * - ``hoh_reset_sync``
+     - +2,776.7
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_search_decim`` x 2
+     - +113.6
+     - 41,310
+     - 7,930
+     - 0
+     - 0
+   * - ``hoh_sss_detect``
+     - +202.4
+     - 221,063
+     - 33,684
+     - 6
+     - 49,152
+   * - ``hoh_sync_2ff`` (PPS)
+     - +1,813.4
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``hoh_timebase``
+     - +1,190.7
+     - 1,157
+     - 211
+     - 0
+     - 0
+   * - ``hoh_track_loop``
+     - +334.6
+     - 16,854
+     - 2,790
+     - 0
+     - 0
+   * - ``hoh_window_reader``
+     - +342.0
+     - 23,003
+     - 3,764
+     - 0
+     - 0
+   * - ``hoh_window_sched``
+     - +100.8
+     - 64,063
+     - 10,541
+     - 2
+     - 8,192
+
 Units alone
 ~~~~~~~~~~~
 
-The table comes from the run over every unit on the RTL of this document but
-for the ridge test of the cell control's peak walk, with the cell control, the
-channel estimator and the equalizer synthesized once more after their own last
-changes. Every unit meets 2,659 ps alone. The least slack is in the
-CP correlator (+153.7 ps, a cross sum of its sliding window) and the FFT
-(+156.1 ps, a read enable of the reorder buffer's macros), and no unit has less
-than 300 ps of slack at 2,959 ps alone.
-The search decimator's row includes its band stage, from ``make synth-unit
-UNIT=hoh_search_decim`` at both periods after it was added. The run was made
-with the earlier port budgets, a quarter period at every port and 20 ps
-minimum, and has not been repeated with the budgets above.
+The run over every unit was last made on the RTL of 9cb3683 with the earlier
+port budgets, a quarter period at every port and 20 ps minimum. The search
+decimator's row comes from ``make synth-unit UNIT=hoh_search_decim`` at both
+periods on the RTL of be38010, with its band stage. In that run every unit met
+2,659 ps, the least slack was in the CP correlator (+153.7 ps, a cross sum of
+its sliding window) and the FFT (+156.1 ps, a read enable of the reorder
+buffer's macros), and no unit had less than 300 ps of slack at 2,959 ps. The
+run has not been repeated on the current RTL or with the budgets above.
 
-.. list-table:: Units alone, ``make synth-unit SYNTH_EFFORT=medium``
+On the RTL of 60030b6 and with the budgets above, the window scheduler alone
+(``make synth-unit UNIT=hoh_window_sched SYNTH_EFFORT=medium``) misses its
+output budget by 146.9 ps at ``loop_cmd_ready_o``, which is formed in the
+cycle of the EDF queue's start decision. The whole builds time that path to
+the tracking loop and meet it (known issues, ``sched_ready_output``).
+
+.. list-table:: Units alone, ``make synth-unit SYNTH_EFFORT=medium``, RTL of 9cb3683 (search decimator be38010)
    :header-rows: 1
    :widths: 28 18 18 18 18
 
@@ -454,373 +819,6 @@ minimum, and has not been repeated with the budgets above.
      - 101,435
      - 16,290
 
-Scanner
-~~~~~~~
-
-The whole scanner misses the clock by 341.9 ps, with the port budgets and the
-40 ps setup uncertainty above, on the RTL of ead6a87. Its 25 failing
-endpoints lie in two units. Nineteen lie in the SSS detector's PSS check,
-most of them its ramp slope registers (``u_sss/u_pss/slope_re_q``,
-``slope_im_q``), behind a carry chain of some 36 bits that starts at the PSS
-alignment flags. Six are the expansion products of the channel estimator's
-grid (``u_grid/g_expand[0].u_expand/p3_*``, -123.7 ps), whose path starts at
-the bandwidth register of a carrier's timebase and fans out through the
-bandwidth decode. Synthesis' own estimate of the placed design meets the clock
-with 1 ps to spare. The design has 1,187,210 cells, 275,429 of them registers,
-on an area of 414,785 um2, with 592 RAM macros holding 5,837,568 bits.
-
-.. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``
-   :header-rows: 1
-   :widths: 34 12 11 11 9 13
-
-   * - Unit
-     - Slack (ps)
-     - Cells
-     - Area (um2)
-     - Macros
-     - Memory bits
-   * - ``hoh_capture_ram`` x 4
-     - +1,673.0
-     - 5,850
-     - 54,536
-     - 16
-     - 1,277,952
-   * - ``hoh_cell_ctrl``
-     - +157.2
-     - 89,241
-     - 15,550
-     - 0
-     - 0
-   * - ``hoh_chan_est``
-     - -123.7
-     - 173,622
-     - 97,752
-     - 240
-     - 1,966,080
-   * - ``hoh_core_carrier`` (its own logic) x 2
-     - not timed
-     - 4,958
-     - 307
-     - 0
-     - 0
-   * - ``hoh_core_control`` (its own logic)
-     - not timed
-     - 905
-     - 60
-     - 0
-     - 0
-   * - ``hoh_core_measure`` (its own logic)
-     - not timed
-     - 45
-     - 3
-     - 0
-     - 0
-   * - ``hoh_core_windows`` (its own logic)
-     - not timed
-     - 214
-     - 10
-     - 0
-     - 0
-   * - ``hoh_cp_corr``
-     - +251.6
-     - 108,547
-     - 45,135
-     - 84
-     - 688,128
-   * - ``hoh_fft``
-     - +150.8
-     - 110,346
-     - 36,578
-     - 74
-     - 589,824
-   * - ``hoh_fft_in_mux``
-     - +2,492.4
-     - 586
-     - 116
-     - 0
-     - 0
-   * - ``hoh_ingress`` x 4
-     - +526.0
-     - 3,800
-     - 683
-     - 0
-     - 0
-   * - ``hoh_ofdmrx_core`` (its own logic)
-     - not timed
-     - 5,309
-     - 560
-     - 0
-     - 0
-   * - ``hoh_post_fft``
-     - +442.3
-     - 32,379
-     - 5,306
-     - 0
-     - 0
-   * - ``hoh_pss_gen``
-     - +1,329.3
-     - 25,726
-     - 3,842
-     - 0
-     - 0
-   * - ``hoh_pss_search`` x 2
-     - +242.0
-     - 157,764
-     - 76,322
-     - 150
-     - 1,228,800
-   * - ``hoh_regs``
-     - +422.7
-     - 20,337
-     - 3,374
-     - 0
-     - 0
-   * - ``hoh_report_dma``
-     - +728.4
-     - 11,112
-     - 2,764
-     - 12
-     - 17,664
-   * - ``hoh_reset_sync``
-     - +2,776.7
-     - 3
-     - 1
-     - 0
-     - 0
-   * - ``hoh_scanner_top`` (ports and top level)
-     - +377.0
-     - 655
-     - 73
-     - 0
-     - 0
-   * - ``hoh_search_decim`` x 4
-     - +71.1
-     - 82,808
-     - 15,868
-     - 0
-     - 0
-   * - ``hoh_sss_detect``
-     - -341.9
-     - 219,222
-     - 33,351
-     - 6
-     - 49,152
-   * - ``hoh_sync_2ff`` (PPS)
-     - +1,813.4
-     - 3
-     - 1
-     - 0
-     - 0
-   * - ``hoh_timebase`` x 2
-     - +1,435.1
-     - 2,360
-     - 425
-     - 0
-     - 0
-   * - ``hoh_track_loop``
-     - +54.1
-     - 16,492
-     - 3,334
-     - 8
-     - 11,776
-   * - ``hoh_window_reader``
-     - +3.7
-     - 22,860
-     - 3,703
-     - 0
-     - 0
-   * - ``hoh_window_sched``
-     - +69.2
-     - 92,066
-     - 15,130
-     - 2
-     - 8,192
-
-Receiver
-~~~~~~~~
-
-The whole receiver misses the clock by 272.8 ps, with the same constraints and
-RTL. Its 68 failing endpoints are 31 in the SSS detector's PSS check, the
-same slope registers as in the scanner, 31 in the channel estimator's first
-path (``u_path``, at most -14.3 ps) and six in the equalizer, its reader's
-output product (``u_reader/c_product_q``, -49.1 ps) and its capture (-46.6
-ps). Synthesis' own estimate of the placed design meets the clock with 49 ps
-to spare. The design has 1,021,354 cells, 232,300 of them registers, on an
-area of 340,582 um2, with 543 RAM macros holding 4,916,480 bits.
-
-.. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``
-   :header-rows: 1
-   :widths: 34 12 11 11 9 13
-
-   * - Unit
-     - Slack (ps)
-     - Cells
-     - Area (um2)
-     - Macros
-     - Memory bits
-   * - ``hoh_capture_ram`` x 2
-     - +1,469.3
-     - 2,921
-     - 27,268
-     - 8
-     - 638,976
-   * - ``hoh_cell_ctrl``
-     - +290.4
-     - 35,383
-     - 6,445
-     - 0
-     - 0
-   * - ``hoh_chan_est``
-     - -14.3
-     - 128,334
-     - 50,927
-     - 108
-     - 884,736
-   * - ``hoh_core_carrier`` (its own logic)
-     - not timed
-     - 225
-     - 14
-     - 0
-     - 0
-   * - ``hoh_core_control`` (its own logic)
-     - not timed
-     - 527
-     - 52
-     - 0
-     - 0
-   * - ``hoh_core_measure`` (its own logic)
-     - not timed
-     - 128
-     - 7
-     - 0
-     - 0
-   * - ``hoh_core_windows`` (its own logic)
-     - not timed
-     - 251
-     - 12
-     - 0
-     - 0
-   * - ``hoh_cp_corr``
-     - +370.2
-     - 108,412
-     - 45,111
-     - 84
-     - 688,128
-   * - ``hoh_equalizer``
-     - -49.1
-     - 104,400
-     - 63,420
-     - 174
-     - 1,425,408
-   * - ``hoh_fft``
-     - +244.1
-     - 110,697
-     - 36,599
-     - 74
-     - 589,824
-   * - ``hoh_fft_in_mux``
-     - +2,525.5
-     - 585
-     - 115
-     - 0
-     - 0
-   * - ``hoh_ingress`` x 2
-     - +1,104.4
-     - 2,144
-     - 361
-     - 0
-     - 0
-   * - ``hoh_ofdmrx_core`` (its own logic)
-     - not timed
-     - 4,789
-     - 449
-     - 0
-     - 0
-   * - ``hoh_post_fft``
-     - +373.6
-     - 32,365
-     - 5,306
-     - 0
-     - 0
-   * - ``hoh_pss_gen``
-     - +1,135.4
-     - 23,118
-     - 3,436
-     - 0
-     - 0
-   * - ``hoh_pss_search``
-     - +115.0
-     - 79,076
-     - 38,233
-     - 75
-     - 614,400
-   * - ``hoh_receiver_top`` (ports and top level)
-     - +387.3
-     - 714
-     - 71
-     - 0
-     - 0
-   * - ``hoh_regs``
-     - +258.2
-     - 9,856
-     - 1,656
-     - 0
-     - 0
-   * - ``hoh_report_dma``
-     - +1,001.7
-     - 11,380
-     - 2,764
-     - 12
-     - 17,664
-   * - ``hoh_reset_sync``
-     - +2,776.7
-     - 3
-     - 1
-     - 0
-     - 0
-   * - ``hoh_search_decim`` x 2
-     - +40.0
-     - 41,240
-     - 7,930
-     - 0
-     - 0
-   * - ``hoh_sss_detect``
-     - -272.8
-     - 220,634
-     - 33,392
-     - 6
-     - 49,152
-   * - ``hoh_sync_2ff`` (PPS)
-     - +1,813.4
-     - 3
-     - 1
-     - 0
-     - 0
-   * - ``hoh_timebase``
-     - +1,221.6
-     - 1,163
-     - 211
-     - 0
-     - 0
-   * - ``hoh_track_loop``
-     - +246.9
-     - 15,744
-     - 2,586
-     - 0
-     - 0
-   * - ``hoh_window_reader``
-     - +16.7
-     - 23,028
-     - 3,689
-     - 0
-     - 0
-   * - ``hoh_window_sched``
-     - +75.9
-     - 64,234
-     - 10,529
-     - 2
-     - 8,192
-
 Unit outputs
 ------------
 
@@ -831,14 +829,14 @@ each output that arrives 300 ps or more after the clock edge in the unit
 alone. Such an output is registered, or given here as an exception with its
 reason.
 
-The run over every unit in the table above, made with the earlier port
-budgets, lists outputs in ten of the 21 units. Most of them are handshakes
+The run over every unit of the table above (RTL of 9cb3683, earlier port
+budgets) lists outputs in ten of the 21 units. Most of them are handshakes
 that follow an input of the same cycle, a ready that drops with the reset
 input or a valid that is gated by a carrier's enable, and their arrival
 includes the quarter period of input delay of that run. With the budgets
 above a unit alone no longer times these paths, and only the whole build
 does. The others are data outputs that leave a register through a select or
-a small sum, which must now arrive within 0.35 of the period (1,035.65 ps).
+a small sum, which must arrive within 0.35 of the period (1,035.65 ps).
 The table gives the latest arrival of each kind in the unit alone.
 
 .. list-table:: Outputs that arrive 300 ps or more after the clock edge, ``make synth-unit SYNTH_EFFORT=medium``
@@ -899,59 +897,56 @@ The table gives the latest arrival of each kind in the unit alone.
 The data outputs that leave a register arrive at most 795 ps after the clock
 edge (``ctrl_confirm_room_o`` of the window scheduler, then
 ``ctrl_sss_req_gen_o`` of the cell control at 608 ps). None of the listed
-outputs has been registered or given an exception with its reason yet, so the
-rule is not met (known issues, ``unit_outputs``).
+outputs is registered or given an exception with its reason, so the rule is
+not met (known issues, ``unit_outputs``).
 
 Margins
 -------
 
-The last runs of both builds, ``make synth-build-scanner SYNTH_EFFORT=medium``
-and ``make synth-build-receiver SYNTH_EFFORT=medium``, miss the clock by 341.9
-ps and 272.8 ps. The runs before, on the RTL before the SSS detector's ramp
-removal, the capture store and the channel estimator's bandwidth field, and
-with a quarter period at every port and no clock uncertainty, met it by 59.7
-ps and 25.8 ps. Without the 40 ps uncertainty each build would miss by 40 ps
-less. The SSS detector's slope registers would still miss by about 300 ps and
-must be split in the RTL. The channel estimator's grid expansion and the equalizer's paths
-miss by less than the uncertainty in one build or the other.
+Both builds meet the clock on the RTL of 60030b6 (``make synth-build-scanner
+SYNTH_EFFORT=medium`` and ``make synth-build-receiver SYNTH_EFFORT=medium``),
+the scanner by 18.5 ps and the receiver by 21.2 ps. Slack in a whole build
+moves when other units change, because the die area sets every estimated
+wire. The same targets on the RTL of c5d232f, which adds two small changes in
+the channel estimator and the register block to that of 60030b6, put the
+window scheduler's slot queue at -141.4 ps in the scanner and the cell control
+at -14.1 ps in the receiver, with no change of their own. A path that meets by
+less than about 150 ps can therefore fail after any RTL change, so both builds
+must be run again after every change (known issues, ``build_margins``). These
+paths meet by less than 150 ps in one build or both:
 
-Slack in a whole build moves by up to a few hundred picoseconds when other
-units change. The equalizer's pilot power once went from +58.6 ps to -234.0
-ps between two receiver runs with no change of its own. A path that meets by
-less than about 150 ps can therefore fail in the next run. These paths of the
-last runs meet by less than that, or miss:
-
-.. list-table::
+.. list-table:: Paths within 150 ps, RTL of 60030b6
    :header-rows: 1
    :widths: 50 25 25
 
-   * - Path
+   * - Unit, path (endpoint)
      - Scanner (ps)
      - Receiver (ps)
-   * - SSS detector, PSS check slope
-     - -341.9
-     - -272.8
-   * - Channel estimator, grid expansion (scanner) and first path (receiver)
-     - -123.7
-     - -14.3
-   * - Equalizer, reader's output product
+   * - SSS detector, PSS check OR of the sums (``combined_q``, scanner)
+     - +18.5
+     - +202.4
+   * - Equalizer, reader's time interpolation partials (``f_low_q``)
      - not in the build
-     - -49.1
-   * - Window reader, rotator
-     - +3.7
-     - +16.7
-   * - Search decimator, halfband product
-     - +71.1
-     - +40.0
-   * - Window scheduler, slot queue (scanner) and job generator (receiver)
-     - +69.2
-     - +75.9
-   * - Tracking loop
-     - +54.1
-     - +246.9
-   * - Search, hypothesis product
-     - +242.0
-     - +115.0
+     - +21.2
+   * - Channel estimator, grid expansion (``p1_weight_current_q`` in the
+       scanner, ``b2_end_q`` in the receiver)
+     - +33.8
+     - +55.4
+   * - Cell control, confirmation sequencer (``acc_q`` in the scanner,
+       ``lo_q`` in the receiver)
+     - +71.6
+     - +88.0
+   * - Search decimator, halfband product (scanner) and third-band product
+       (receiver)
+     - +72.3
+     - +113.6
+   * - Window scheduler, job generator (``start_lo_q`` in the scanner,
+       ``diff_lo_q`` in the receiver)
+     - +94.5
+     - +100.8
+   * - Registers, FFT occupancy window count (``fft_windows_q``, scanner)
+     - +104.4
+     - +507.3
 
 Layout
 ------
@@ -1037,8 +1032,7 @@ macro's own M4 obstruction, so that every pin is reached on M4 from the channel
 and the vias are made in the channel where the router can stagger them. The
 channel estimator, the equalizer and the FFT, whose macros are mostly register
 files, are floorplanned at 30 % core utilization instead of 40 % for wider
-channels. With both, the equalizer and the FFT route with no violation, as
-the channel estimator did in its earlier layout.
+channels. With both, every unit routes with no violation (Results).
 
 Results
 ~~~~~~~
@@ -1052,15 +1046,15 @@ that each netlist was synthesized from and the last stage that each run
 reached.
 
 The table gives every unit of both builds, each laid out with the constraints
-above. The RTL column gives the commit that each run recorded. The channel
-estimator, the cell control, the tracking loop and the report DMA were laid
-out on the RTL with the masked-slot coasting, the record schedule and the
-pilot-table read fixes, and the other units, whose RTL those changes leave
-alone, on the RTL before them. The run time is the wall time of ``make
-pnr-unit PNR_CORES=2``, with the unit's synthesis and the proof, while a
-second layout ran beside it.
+above. The RTL column gives the commit whose RTL each netlist was synthesized
+from. A unit laid out on an earlier commit than 60030b6 has the same RTL there
+as in 60030b6, with everything that it imports and uses, so its row stands for
+the current design. Every row is a complete layout, with no engineering change
+order or metal fix. The run time is the wall time of ``make pnr-unit
+PNR_CORES=2``, with the unit's synthesis and the proof, while one to four
+other layouts and other runs shared the machine.
 
-.. list-table:: ``make pnr-unit PNR_CORES=2``, slack in ps at 2,959 ps
+.. list-table:: ``make pnr-unit PNR_CORES=2``, slack in ps at 2,959 ps, RTL as given
    :header-rows: 1
 
    * - Unit
@@ -1080,53 +1074,53 @@ second layout ran beside it.
      - Equivalence
      - Run time (min)
    * - ``hoh_chan_est``
-     - 190f204
-     - 303,047
-     - 105,469.0
+     - 8e7904a
+     - 304,129
+     - 105,742.0
      - 240
-     - 239.6
-     - 21.4
-     - 729.2
-     - 221.1
-     - 630.0
-     - 15.2
-     - 1,324.1
-     - 108.9
+     - 224.0
+     - 46.8
+     - 528.5
+     - 344.2
+     - 625.3
+     - 15.7
+     - 1,225.7
+     - 163.5
      - 0
      - proved
-     - 44
+     - 46
    * - ``hoh_cell_ctrl``
-     - f648326
-     - 132,839
-     - 19,668.9
+     - 94bb40b
+     - 131,766
+     - 19,576.2
      - 0
-     - 484.4
-     - 22.5
-     - 985.3
-     - 71.4
-     - 769.4
-     - 7.2
-     - 1,444.9
-     - 38.4
+     - 446.1
+     - 20.8
+     - 761.9
+     - 136.5
+     - 749.2
+     - 8.0
+     - 1,327.1
+     - 77.0
      - 0
      - proved
-     - 21
+     - 10
    * - ``hoh_track_loop``
-     - f648326
-     - 28,065
-     - 4,546.3
+     - 60030b6
+     - 28,083
+     - 4,565.8
      - 8
-     - 636.5
-     - 25.8
-     - 1,393.2
-     - 42.7
-     - 841.4
-     - 3.3
-     - 1,642.8
-     - 22.4
+     - 667.9
+     - 21.2
+     - 1,410.7
+     - 66.5
+     - 853.2
+     - 4.4
+     - 1,661.2
+     - 32.1
      - 0
      - proved
-     - 8
+     - 10
    * - ``hoh_report_dma``
      - 190f204
      - 17,505
@@ -1144,53 +1138,53 @@ second layout ran beside it.
      - proved
      - 6.5
    * - ``hoh_sss_detect``
-     - ddd05ad
-     - 270,571
-     - 37,230.8
+     - 60030b6
+     - 270,590
+     - 37,495.8
      - 6
-     - 726.1
-     - 28.3
-     - 1,171.9
-     - 79.6
-     - 890.1
-     - 16.8
-     - 1,521.4
-     - 46.2
+     - 689.0
+     - 48.7
+     - 894.3
+     - 69.5
+     - 865.5
+     - 18.8
+     - 1,374.4
+     - 35.2
      - 0
      - proved
-     - 30
+     - 23
    * - ``hoh_equalizer``
-     - ddd05ad
-     - 212,799
-     - 70,526.4
+     - 38ecc33
+     - 213,142
+     - 70,663.2
      - 174
-     - 776.1
-     - 19.4
-     - 908.2
-     - 74.4
-     - 923.3
-     - 13.4
-     - 1,401.3
-     - 48.1
+     - 858.1
+     - 28.4
+     - 958.4
+     - 128.3
+     - 946.0
+     - 9.0
+     - 1,440.7
+     - 52.5
      - 0
      - proved
-     - 22
+     - 18
    * - ``hoh_fft``
-     - ddd05ad
-     - 167,397
-     - 40,770.0
-     - 74
-     - 846.1
-     - 41.9
-     - 973.2
-     - 243.3
-     - 941.2
-     - 10.5
-     - 1,451.0
-     - 110.0
+     - 94bb40b
+     - 168,040
+     - 41,093.6
+     - 75
+     - 845.1
+     - 44.0
+     - 1,354.6
+     - 97.2
+     - 938.9
+     - 9.3
+     - 1,616.5
+     - 49.7
      - 0
      - proved
-     - 26
+     - 16
    * - ``hoh_pss_search``
      - ddd05ad
      - 123,191
@@ -1224,69 +1218,69 @@ second layout ran beside it.
      - proved
      - 17
    * - ``hoh_window_sched``
-     - ddd05ad
-     - 116,322
-     - 17,118.0
+     - 38ecc33
+     - 115,881
+     - 17,097.8
      - 2
-     - 12.6
-     - 15.1
-     - 586.4
-     - 70.2
-     - 540.8
-     - 8.8
-     - 1,246.0
-     - 32.6
+     - 28.3
+     - 17.0
+     - 998.9
+     - 76.2
+     - 538.9
+     - 10.1
+     - 1,446.9
+     - 39.6
      - 0
      - proved
-     - 24
+     - 27
    * - ``hoh_pss_gen``
-     - ddd05ad
-     - 67,778
-     - 9,466.2
+     - 548decd
+     - 68,088
+     - 9,481.8
      - 0
-     - 691.2
-     - 33.4
-     - 1,483.3
-     - 54.9
-     - 865.6
-     - 8.2
-     - 1,681.4
-     - 25.6
+     - 705.7
+     - 53.2
+     - 1,457.9
+     - 92.5
+     - 866.8
+     - 19.0
+     - 1,676.0
+     - 37.8
      - 0
      - proved
-     - 7
+     - 4
    * - ``hoh_post_fft``
-     - ddd05ad
-     - 46,014
-     - 6,189.2
+     - 548decd
+     - 45,744
+     - 6,170.9
      - 0
-     - 874.3
-     - 40.1
-     - 1,515.6
-     - 46.6
-     - 957.4
-     - 14.0
-     - 1,704.6
-     - 21.4
-     - 0
-     - proved
-     - 7
-   * - ``hoh_window_reader``
-     - ddd05ad
-     - 33,009
-     - 4,496.7
-     - 0
-     - 838.2
-     - 22.4
-     - 1,345.7
-     - 90.7
-     - 942.4
-     - 5.0
-     - 1,616.3
-     - 44.5
+     - 862.9
+     - 28.8
+     - 1,415.9
+     - 46.0
+     - 955.0
+     - 6.5
+     - 1,654.1
+     - 22.2
      - 0
      - proved
      - 6
+   * - ``hoh_window_reader``
+     - 60030b6
+     - 32,887
+     - 4,526.6
+     - 0
+     - 868.0
+     - 25.8
+     - 1,198.6
+     - 38.3
+     - 958.0
+     - 7.4
+     - 1,555.4
+     - 20.2
+     - 0
+     - proved
+     - 4
    * - ``hoh_search_decim``
      - a615726
      - 30,677
@@ -1368,21 +1362,21 @@ second layout ran beside it.
      - proved
      - 4
    * - ``hoh_fft_in_mux``
-     - d099e35
-     - 2,390
-     - 269.9
+     - 548decd
+     - 2,418
+     - 274.2
      - 0
-     - 896.3
-     - 44.0
-     - 1,784.1
-     - 48.2
-     - 972.1
-     - 13.7
-     - 1,835.3
-     - 21.1
+     - 894.0
+     - 38.2
+     - 1,711.7
+     - 38.2
+     - 971.0
+     - 13.0
+     - 1,798.5
+     - 21.0
      - 0
      - proved
-     - 4
+     - 2
    * - ``hoh_irq``
      - a615726
      - 229
@@ -1438,51 +1432,46 @@ routed. Every unit has its least hold slack at the fast corner. The two
 synchronizers have the same hold and removal slack, because their worst hold
 path is the removal check from ``rst_n``.
 
-The window scheduler misses the port budgets in its synthesis alone by 161.8
-ps at seven endpoints. Its ``loop_cmd_ready_o`` arrives 1,197 ps after the
-edge, from the queue level through the ready logic, against 1,035.65 ps, and
-the input ``carrier_index_i`` feeds the job generator's lag subtract behind a
-carry chain. The layout's repair after the clock tree meets both, and its
-worst setup slack at the slow corner is +12.6 ps at ``loop_cmd_ready_o``. A
-register at that output would give it the margin that the other units have.
+Over the 22 units the least slack is +28.3 ps for setup (window scheduler,
+slow corner), +2.7 ps for hold (report DMA, fast corner), +528.5 ps for
+recovery (channel estimator, slow corner) and +5.1 ps for removal (reset
+synchronizer, fast corner).
 
-In every unit the worst setup path at the slow corner now ends at an output
-port, against the output share of the period. The channel estimator has the
-least of them, +239.6 ps from its CIR job queue's read pointer to
-``chest_job_valid_o``. Its 64 ``fakeram7_256x32`` and 176
-``fakeregfile_128x64`` stand in 16 columns. The cell control needed 2,860 hold
-buffers after the clock tree and 1,035 after global routing, where the
-earlier port timing against the ideal clock had needed 9,066.
+The window scheduler forms ``loop_cmd_ready_o`` in the cycle of the EDF
+queue's start decision, and its synthesis alone misses the output budget there
+(Units alone). Its layout therefore sets the repair after the clock tree to aim
+60 ps past the clock (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``, for that
+unit alone), because routing takes back what that repair gains at this output.
+Without that margin a layout on the RTL of 60030b6 (``make pnr-unit
+UNIT=hoh_window_sched``) missed by 25.1 ps at the output.
 
-The CP correlator (72 ``fakeram7_256x32`` and 12 ``fakeregfile_128x64``) is
-placed in 12 columns with channels of 18.2 um, the window scheduler's two
-macros in one column and the capture store's four in four.
-
-The SSS detector's six ``fakeregfile_128x64`` stand in one column, the
-search's 75 macros in 6 columns with channels of 31.3 um, and the FFT's 70
-``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` in 8 columns with
-channels of 32.5 um. The equalizer's 174 ``fakeregfile_128x64`` stand in 14
-columns with channels of 23.7 um. The SSS detector meets setup alone by
-726.1 ps at the slow corner, while its PSS check slope misses by 341.9 ps in
-the whole scanner (Margins), where synthesis builds that sum as a ripple-carry
-chain.
+The channel estimator's 64 ``fakeram7_256x32`` and 176 ``fakeregfile_128x64``
+stand in 16 columns. The CP correlator (72 ``fakeram7_256x32`` and 12
+``fakeregfile_128x64``) is placed in 12 columns with channels of 18.2 um, the
+search's 75 macros in 6 columns with channels of 31.3 um, the window
+scheduler's two macros in one column and the capture store's four in four.
+The SSS detector's six ``fakeregfile_128x64`` stand in one column, and the
+equalizer's 174 ``fakeregfile_128x64`` in 14 columns. The SSS detector meets
+setup by 689.0 ps in its layout and by 18.5 ps in the whole scanner
+(Margins), whose wires are estimated from the area of the whole design.
 
 Gate-level runs
 ---------------
 
 ``make gate-reset-scanner`` and ``make gate-reset-receiver`` run the
 synthesized netlist of each build (``make synth-build-<build>
-SYNTH_EFFORT=medium``, on the RTL of e02d2af) from unknown
-values in every register and macro, with the cell models of the ASAP7 kit and
-no delays. Every input is held at a known idle value and reset is asserted for
-32 cycles. Every control output (the ready, valid and interrupt outputs of
-every port) is known at the end of reset and in each of the 512 cycles after
-it, in both builds. The runs pass in 39 CPU seconds (scanner) and 27 CPU
-seconds (receiver) with the build of the netlist. The same bench on the
-scanner's netlist with reset never asserted fails, with the control outputs
-unknown in every cycle.
+SYNTH_EFFORT=medium``) from unknown values in every register and macro, with
+the cell models of the ASAP7 kit and no delays. Every input is held at a known
+idle value and reset is asserted for 32 cycles. On the netlists of the RTL of
+60030b6, every control output (the ready, valid and interrupt outputs of every
+port) is known at the end of reset and in each of the 512 cycles after it, in
+both builds. The simulation takes 22.5 CPU seconds (scanner) and 32.4 CPU
+seconds (receiver). On the scanner's netlist of the RTL of e02d2af, the same
+bench with reset never asserted fails, with the control outputs unknown in
+every cycle.
 
-A run of 20,000 cycles after reset took 266 CPU seconds more than the run of
+On that netlist of e02d2af a run of 20,000 cycles after reset
+(``SIM_PLUSARGS=+run_cycles=20000``) took 266 CPU seconds more than the run of
 512, so the idle netlist simulates about 75 cycles a CPU second. The shortest
 top-level test of the scanner that writes records (``top_late_command``, in
 the test plan's table of ``make test``) runs 869,507 cycles, which would take
@@ -1495,7 +1484,9 @@ What was not run
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool, except those of the
 layout table. Routed timing at both corners, recovery and removal and the
-equivalence proof were run with the current constraints on all 22 units of
-the layout table. The paths between units are timed for setup only in the
-whole-build synthesis, with ideal clocks. Hold between units rests on the port
-budgets and has no run that sees both ends.
+equivalence proof were run with the current constraints on all 22 units of the
+layout table. The run over every unit alone has not been repeated on the
+current RTL or with the current port budgets, and only the window scheduler
+was synthesized alone again. The paths between units are timed for setup only
+in the whole-build synthesis, with ideal clocks. Hold between units rests on
+the port budgets and has no run that sees both ends.

@@ -30,7 +30,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   WORK_HOME=$(PNR_HOME) UNIT=$(UNIT) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
   NUM_CORES=$(PNR_CORES) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-unit pnr-equivalence pnr-table
+.PHONY: pnr pnr-unit pnr-equivalence pnr-table pnr-rtl-check pnr-rtl-sources
 ifneq ($(UNIT),)
 pnr-unit:
 	@test -x "$(PNR_EXE)" || { echo "laypnr is not on the path"; exit 1; }
@@ -101,6 +101,14 @@ pnr:
 
 pnr-table:
 	@$(PYTHON) tools/pnr_table.py $(abspath $(BUILD)/pnr) $(or $(UNIT),$(PNR_UNITS))
+
+# Every row of the layout table against the tree: the reference that the proof of each row read,
+# written again from the rtl folder of the row's commit and from the tree, must be the same.
+pnr-rtl-check:
+	@$(PYTHON) tools/pnr_rtl_check.py doc/timing.rst $(BUILD)/pnr-rtl
+
+pnr-rtl-sources:
+	@echo $(subst ',,$(SYNTH_SOURCES))
 
 # The synthesized netlist of a shipped build (make synth-build-<build>) with the kit's cell models
 # and the macros' own models, in the simulator from unknown values. Timing checks are off because

@@ -1047,10 +1047,13 @@ reached.
 
 The table gives every unit of both builds, each laid out with the constraints
 above. The RTL column gives the commit whose RTL each netlist was synthesized
-from. A unit laid out on an earlier commit than 60030b6 has the same RTL there
-as in 60030b6, with everything that it imports and uses, so its row stands for
-the current design. Every row is a complete layout, with no engineering change
-order or metal fix. The run time is the wall time of ``make pnr-unit
+from. ``make pnr-rtl-check`` writes the reference that each row's proof read
+again, from the RTL of the row's commit and from the tree, with every package
+and library module that the unit uses, and fails where the two differ or where
+the constraints or layout scripts have changed since that commit. Every row
+passes it on the current tree, so each row stands for the current RTL of its
+unit. Every row is a complete layout, with no engineering change order or
+metal fix. The run time is the wall time of ``make pnr-unit
 PNR_CORES=2``, with the unit's synthesis and the proof, while one to four
 other layouts and other runs shared the machine.
 
@@ -1202,21 +1205,21 @@ other layouts and other runs shared the machine.
      - proved
      - 19
    * - ``hoh_cp_corr``
-     - ddd05ad
-     - 149,800
-     - 47,529.9
+     - 5cad459
+     - 149,538
+     - 47,521.2
      - 84
-     - 794.9
-     - 36.0
-     - 1,015.2
-     - 60.5
-     - 925.7
-     - 14.1
-     - 1,457.4
-     - 35.5
+     - 820.8
+     - 8.7
+     - 978.8
+     - 85.1
+     - 936.8
+     - 9.8
+     - 1,430.2
+     - 45.1
      - 0
      - proved
-     - 17
+     - 9
    * - ``hoh_window_sched``
      - 38ecc33
      - 115,881
@@ -1428,9 +1431,10 @@ other layouts and other runs shared the machine.
 
 Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
 included), area includes the macros, and every net of the units above is
-routed. Every unit has its least hold slack at the fast corner. The two
-synchronizers have the same hold and removal slack, because their worst hold
-path is the removal check from ``rst_n``.
+routed. The CP correlator has its least hold slack at the slow corner, and
+every other unit at the fast corner. The two synchronizers have the same hold
+and removal slack, because their worst hold path is the removal check from
+``rst_n``.
 
 Over the 22 units the least slack is +28.3 ps for setup (window scheduler,
 slow corner), +2.7 ps for hold (report DMA, fast corner), +528.5 ps for

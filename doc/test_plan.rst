@@ -1898,9 +1898,9 @@ machine that two other jobs shared.
 The last two rows come from their own make targets (run and scenario
 passes, on a loaded machine) and were added after that run. The latest
 ``.ci/run``, with these two, the release and reseed tests and their unit
-tests added, took 6,237 CPU-seconds (103 CPU-minutes) for ``make test``, in
-835 s on 8 cores that layout runs shared, with 197 passed and the listed
-``cp_frame_start_k4`` failed.
+tests added, took 5,262 CPU-seconds (88 CPU-minutes) for ``make test``, in
+712 s on 8 cores, with 197 passed and the listed ``cp_frame_start_k4``
+failed.
 
 In an earlier run with fewer tests the top-level tests took 3,351 CPU-seconds, the unit tests
 799 and the mutants 1,013, and ``make test`` took 5,624 CPU-seconds (93
@@ -2281,7 +2281,7 @@ unit test and both top-level tests to 600,000 cycles.
        cycles
      - 96.4 % (11,510 of 11,938)
      - 94.2 % (3,080 of 3,270)
-     - 1,450 in the last ``.ci/run`` (two jobs, builds and models
+     - 1,664 in the last ``.ci/run`` (two jobs, builds and models
        included)
      - ``make coverage``
    * - ``make coverage`` with every unit test, ``top_smoke`` and
@@ -2302,8 +2302,8 @@ unit test and both top-level tests to 600,000 cycles.
 ``make coverage`` meets the goal. Its builds take most of its time, about
 1,230 CPU seconds in a run on a loaded machine, the receiver's top-level
 bench, the scanner's smoke bench and the cell-control bench 727 of them. In the
-latest ``.ci/run`` it took 1,450 CPU seconds, and ``make test``, ``make
-formal`` and ``make coverage`` together about 7,940, about 66 % of the 12,000
+latest ``.ci/run`` it took 1,664 CPU seconds, and ``make test``, ``make
+formal`` and ``make coverage`` together about 7,190, about 60 % of the 12,000
 that two cores give in 100 minutes (Cost of make test).
 
 ``make coverage-full`` itself, with ``top_bw_1m4_3m`` and 600,000

@@ -88,6 +88,7 @@ module hoh_regs_global
   logic [NUM_CARRIERS-1:0] soft_reset_q;
   logic [WORD_W-1:0] fft_window_q;
   logic [WORD_W-1:0] fft_cycles_q;
+  logic [WORD_W-1:0] fft_last_q;
   logic [WORD_W-1:0] fft_count_q;
   logic [WORD_W-1:0] fft_busy_q;
   logic [WORD_W-1:0] fft_peak_q;
@@ -334,10 +335,12 @@ module hoh_regs_global
       !dma_snap_cancel_i && snap_cancel_early;
   assign regs_snap_cell_o = snap_cell_q;
 
-  // fft occupancy windows
+  // fft occupancy windows; the window's last cycle count is formed when the window is written,
+  // so that the end of a window is one compare of two registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fft_window_q <= FFT_WINDOW_RESET;
+      fft_last_q <= FFT_WINDOW_RESET - 1'b1;
       fft_cycles_q <= '0;
       fft_count_q <= '0;
       fft_busy_q <= '0;
@@ -345,9 +348,10 @@ module hoh_regs_global
       fft_windows_q <= '0;
     end else if (fft_restart) begin
       fft_window_q <= acc_wdata_i;
+      fft_last_q <= acc_wdata_i - 1'b1;
       fft_cycles_q <= '0;
       fft_count_q  <= '0;
-    end else if (fft_cycles_q == fft_window_q - 1'b1) begin
+    end else if (fft_cycles_q == fft_last_q) begin
       logic [WORD_W-1:0] total;
       total = fft_count_q + WORD_W'(sched_fft_busy_i);
       fft_cycles_q <= '0;

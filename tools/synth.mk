@@ -6,13 +6,18 @@ SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS = $(foreach model,$(shell cat rtl/macros/files.f),$(ASAP7_LIB_DIR)/$(basename $(notdir $(model))).lib)
 SYNTH_SDC = syn/hoh_ofdmrx.sdc
 SYNTH_THREADS ?= 4
-SYNTH_EFFORT ?= high
-# periods in ps: - keeps the period of the constraints, and no second timing
+# the effort of every unit's synthesis for its layout as well
+SYNTH_EFFORT ?= medium
+# periods in ps of a unit's run, to synthesize for and to report and pass at: - keeps the period
+# of the constraints, and no second timing
 SYNTH_PERIOD ?= -
 SYNTH_CHECK_PERIOD ?= -
-# the run over every unit synthesizes each for a clock a tenth short of the real one
+# Whole builds and the run over every unit are synthesized for a clock a tenth short of the real
+# one, which leaves room for wires that the estimate misses. A build passes at the real clock, and
+# the run over every unit requires the short one.
 SYNTH_UNIT_PERIOD ?= 2659
 SYNTH_REAL_PERIOD ?= 2959
+SYNTH_BUILD_PERIOD ?= $(SYNTH_UNIT_PERIOD)
 SYNTH_UNITS ?= hoh_capture_ram hoh_cell_ctrl hoh_chan_est hoh_cp_corr hoh_equalizer hoh_fft \
   hoh_fft_in_mux hoh_ingress hoh_post_fft hoh_pss_gen hoh_pss_search hoh_regs hoh_report_dma \
   hoh_reset_sync hoh_search_decim hoh_sss_detect hoh_sync_2ff hoh_timebase hoh_track_loop \
@@ -32,13 +37,14 @@ SYNTH_SOURCES = $(if $(SYNTH_BUILD_LIST_$(SYNTH_UNIT_LIST)),'-f $(SYNTH_BUILD_LI
   rtl/pkg/hoh_pkg.sv '-f rtl/lib/files.f' $(SYNTH_IMPORTS_$(SYNTH_UNIT_LIST)) \
   $(if $(filter rtl/lib/files.f,$(SYNTH_UNIT_LIST)),,'-f $(SYNTH_UNIT_LIST)'))
 
-# top, sources (words of a file list), output folder; fails if the clock is missed
+# top, sources (words of a file list), output folder, period to synthesize for, period to pass
+# at; fails if the clock is missed
 define synth_run
 	@mkdir -p $(3)
 	@printf '%s\n' $(2) > $(3)/sources.f
 	@echo "gatesyn tools/synth.tcl $(1), log in $(3)/synth.log"
 	@status=0; gatesyn tools/synth.tcl $(1) $(3)/sources.f $(SYNTH_SDC) $(3) $(SYNTH_THREADS) \
-	  $(SYNTH_EFFORT) $(SYNTH_WRAPPERS) $(SYNTH_PERIOD) $(SYNTH_CHECK_PERIOD) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(3)/synth.log 2>&1 || status=$$?; \
+	  $(SYNTH_EFFORT) $(SYNTH_WRAPPERS) $(4) $(5) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(3)/synth.log 2>&1 || status=$$?; \
 	  grep -E '^(worst slack|tns|area) ' $(3)/synth.log; \
 	  awk '/^unit /{table=1} table&&(/^$$/||/^timing:/){table=0} table' $(3)/synth.log; \
 	  grep '^timing:' $(3)/synth.log; \
@@ -50,13 +56,13 @@ endef
 synth: $(addprefix synth-build-,$(SHIPPED_BUILDS))
 
 synth-build-%: rtl/hoh_%.f
-	$(call synth_run,hoh_$*_top,'-f $<',$(BUILD)/synth/hoh_$*_top)
+	$(call synth_run,hoh_$*_top,'-f $<',$(BUILD)/synth/hoh_$*_top,$(SYNTH_BUILD_PERIOD),$(SYNTH_REAL_PERIOD))
 
 # one unit with UNIT=<module>, else every unit one after another, one line each
 ifneq ($(UNIT),)
 synth-unit:
 	@test -n "$(SYNTH_UNIT_LIST)" || { echo "no files.f lists $(UNIT).sv"; exit 1; }
-	$(call synth_run,$(UNIT),$(SYNTH_SOURCES),$(BUILD)/synth/$(UNIT))
+	$(call synth_run,$(UNIT),$(SYNTH_SOURCES),$(BUILD)/synth/$(UNIT),$(SYNTH_PERIOD),$(SYNTH_CHECK_PERIOD))
 else
 synth-unit:
 	@mkdir -p $(BUILD)/synth
@@ -67,8 +73,8 @@ synth-unit:
 	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYNTH_PERIOD=$(SYNTH_UNIT_PERIOD) \
 	    SYNTH_CHECK_PERIOD=$(SYNTH_REAL_PERIOD) > $(BUILD)/synth/$$unit.out 2>&1 || failed=1; \
 	  line=$$(sed -n 's/^unit line: //p' $(BUILD)/synth/$$unit/synth.log 2>/dev/null); \
-	  if [ -n "$$line" ]; then echo "$$line"; else echo "$$unit: no result, see $(BUILD)/synth/$$unit.out"; \
-	    failed=1; fi; \
+	  if [ -n "$$line" ]; then echo "$$line"; echo "$$line" | awk '$$2 < 0 {exit 1}' || failed=1; \
+	  else echo "$$unit: no result, see $(BUILD)/synth/$$unit.out"; failed=1; fi; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "synth-unit: a unit misses $(SYNTH_UNIT_PERIOD) ps or did not run"; exit 1; fi
 endif

@@ -1,7 +1,7 @@
 # words: top, file list, constraints, output folder, threads, effort, the wrapper instances
 # whose own cells are not split into units (comma separated, or -), the clock period to
-# synthesize for and a second period to time the netlist against (ps, or - for the period of
-# the constraints and for none), then the Liberty files with the cell libraries ahead of the
+# synthesize for and a second period at which the netlist is reported, passed or failed (ps, or -
+# for the period of the constraints and for none), then the Liberty files with the cell libraries ahead of the
 # macros, because the first file sets the units
 lassign $argv top file_list sdc_file out_dir threads effort wrappers synth_period check_period
 set liberty_files [lrange $argv 9 end]
@@ -133,6 +133,18 @@ synthesize -effort $effort -goal speed {*}$stage_options
 
 file mkdir $out_dir
 write_verilog $out_dir/$top.v
+
+# A run with a second period was synthesized for the first and is reported, passed or failed at
+# the second. The constraints are read in an interpreter of their own, so their output share is
+# taken from the file.
+set worst [worst_slack -max]
+if {$check_period ne "-"} {
+  puts "worst slack at the synthesis period of $synth_period ps [format %.1f $worst]"
+  set clock_period $check_period
+  read_sdc $sdc_file
+}
+set verdict [worst_slack -max]
+
 report_worst_slack -max
 report_tns -max
 report_checks -path_count 5 -format full
@@ -145,8 +157,6 @@ report_units $wrappers $top
 puts "\nfailing endpoints"
 report_checks -path_count 4000 -slack_max 0 -format end
 
-set worst [worst_slack -max]
-
 # one line for the run over every unit: slack at both periods, cells and area
 if {$check_period ne "-"} {
   set cell_count 0
@@ -155,15 +165,10 @@ if {$check_period ne "-"} {
     incr cell_count
     set total_area [expr {$total_area + [get_property $cell area]}]
   }
-  set clock_period $check_period
-  read_sdc $sdc_file
-  set check_worst [worst_slack -max]
   puts "\nendpoints under [expr {$check_period - $synth_period}] ps of slack at $check_period ps"
   report_checks -path_count 4000 -slack_max [expr {$check_period - $synth_period}] -format end
   # Outputs that another unit reads should leave a register, or a small multiplexer of
-  # registers. An output that arrives 300 ps or more after the clock edge is listed. The
-  # constraints are read in an interpreter of their own, so their output share is taken from
-  # the file.
+  # registers. An output that arrives 300 ps or more after the clock edge is listed.
   set handle [open $sdc_file r]
   set constraints [read $handle]
   close $handle
@@ -173,12 +178,12 @@ if {$check_period ne "-"} {
   set output_budget [expr {$output_share * $check_period - 300}]
   puts "\noutputs with logic behind their register"
   report_checks -to [all_outputs] -path_count 1000 -slack_max $output_budget -format end
-  puts [format "unit line: %-20s %10.1f %10.1f %10d %12.1f" $top $worst $check_worst $cell_count \
+  puts [format "unit line: %-20s %10.1f %10.1f %10d %12.1f" $top $worst $verdict $cell_count \
     $total_area]
 }
 
-if {$worst < 0} {
-  puts "timing: missed by [format %.1f [expr {-$worst}]] ps"
+if {$verdict < 0} {
+  puts "timing: missed by [format %.1f [expr {-$verdict}]] ps"
   exit 1
 }
 puts "timing: met"

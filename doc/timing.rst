@@ -3,22 +3,26 @@ Timing
 
 Each shipped build is synthesized and timed as one design at the slow ASAP7
 corner (RVT cells, slow NLDM libraries, RAM macros from their own Liberty
-files) against the 2,959 ps clock of 337.92 MHz. ``make synth`` runs every
-shipped build from its file list (``rtl/hoh_scanner.f`` for
-``hoh_scanner_top``, ``rtl/hoh_receiver.f`` for ``hoh_receiver_top``) and
-fails if the worst setup slack is negative. ``make -k synth`` gets both
-results while a build misses the clock. The hierarchy is kept for the figures
-by unit, but logic is optimized across unit borders before the cells are
-grouped, so the figures by unit add up to the whole.
+files). ``make synth`` runs every shipped build from its file list
+(``rtl/hoh_scanner.f`` for ``hoh_scanner_top``, ``rtl/hoh_receiver.f`` for
+``hoh_receiver_top``) at medium effort. Each build is synthesized for a clock a
+tenth shorter than the real one (2,659 ps), and the netlist is then timed
+again with the same constraints at the 2,959 ps clock of 337.92 MHz. The
+build passes when no setup slack at 2,959 ps is negative, and ``make synth``
+fails otherwise. ``make -k synth`` gets both results while a build misses the
+clock. The shorter target leaves room for the wires that the estimate from
+fan-out and die area misses, and for the slack that a whole build loses when
+another unit changes (Margins). The hierarchy is kept for the figures by unit,
+but logic is optimized across unit borders before the cells are grouped, so
+the figures by unit add up to the whole. Every slack below is at 2,959 ps
+unless its column says otherwise.
 
-Every unit is also synthesized alone, with the same constraints, for a clock a
-tenth shorter than the real one (2,659 ps). ``make synth-unit`` runs all units
-one after another and prints one line a unit, and ``make synth-unit
-UNIT=<module>`` runs one unit at the real clock. A unit alone has a small die
-and short estimated wires, so it meets the clock far more easily than inside
-a whole build. The shorter clock leaves room for the longer wires of a whole
-build, and a path with less than 300 ps of slack at 2,959 ps alone is split
-in the RTL.
+Every unit is also synthesized alone, with the same constraints, for 2,659 ps
+and timed at 2,959 ps. ``make synth-unit`` runs all units one after another
+and prints one line a unit, and ``make synth-unit UNIT=<module>`` runs one
+unit at the real clock. A unit alone has a small die and short estimated
+wires, so it meets the clock far more easily than inside a whole build, and a
+path with less than 300 ps of slack at 2,959 ps alone is split in the RTL.
 
 Constraints
 -----------
@@ -33,7 +37,7 @@ every unit alone.
    * - Constraint
      - Value
    * - Clock ``clk``
-     - 2,959 ps (2,659 ps for the units alone)
+     - 2,959 ps, synthesized for 2,659 ps
    * - Input delay, every input but ``clk`` (``rst_n`` included)
      - 0.35 of the period plus 40 ps maximum (1,075.65 ps), 0 ps minimum
    * - Output delay, every output

@@ -30,41 +30,56 @@ module hoh_search_decim_stage
   localparam int unsigned COEF_FRAC = 14;
   localparam int unsigned ROUND_SHIFT = COEF_FRAC - PRODUCT_SHIFT;
   localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned LOW_W = PRODUCT_SHIFT;
+  localparam int unsigned PAIR_HIGH_W = SAMPLE_W - LOW_W;
+  localparam int unsigned COEF_HIGH_W = COEF_W - LOW_W;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [PAIR_HIGH_W-1:0] pair_high_t;
+  typedef logic signed [LOW_W:0] low_t;
+  typedef logic signed [COEF_HIGH_W-1:0] coef_high_t;
+  typedef logic signed [PAIR_HIGH_W+COEF_HIGH_W-1:0] high_high_t;
+  typedef logic [2*LOW_W-1:0] low_low_t;
 
-  hoh_cplx_t                      line_q          [ SPAN];
-  logic        [        SPAN-1:0] line_invalid_q;
-  logic        [     COUNT_W-1:0] phase_q;
-  logic                           run_q;
-  logic        [      STEP_W-1:0] step_q;
-  logic                           span_invalid_q;
-  logic        [     INDEX_W-1:0] trigger_index_q;
+  hoh_cplx_t                     line_q             [ SPAN];
+  logic       [        SPAN-1:0] line_invalid_q;
+  logic       [     COUNT_W-1:0] phase_q;
+  logic                          run_q;
+  logic       [      STEP_W-1:0] step_q;
+  logic                          span_invalid_q;
+  logic       [     INDEX_W-1:0] trigger_index_q;
 
-  logic                           operand_valid_q;
-  logic                           operand_first_q;
-  logic                           operand_last_q;
-  logic                           operand_imag_q;
-  sample_t                        operand_pair_q  [LANES];
-  coef_t                          operand_coef_q;
-  logic                           product_valid_q;
-  logic                           product_first_q;
-  logic                           product_last_q;
-  logic                           product_imag_q;
-  logic signed [  2*SAMPLE_W-1:0] product_q       [LANES];
-  logic                           acc_done_q;
-  acc_t                           acc_re_q;
-  acc_t                           acc_im_q;
+  logic                          operand_valid_q;
+  logic                          operand_first_q;
+  logic                          operand_last_q;
+  logic                          operand_imag_q;
+  sample_t                       operand_pair_q     [LANES];
+  coef_t                         operand_coef_q;
+  logic                          product_valid_q;
+  logic                          product_first_q;
+  logic                          product_last_q;
+  logic                          product_imag_q;
+  high_high_t                    product_high_high_q[LANES];
+  sample_t                       product_high_low_q [LANES];
+  coef_t                         product_low_high_q [LANES];
+  low_low_t                      product_low_low_q  [LANES];
+  logic                          acc_done_q;
+  acc_t                          acc_re_q;
+  acc_t                          acc_im_q;
 
-  logic                           trigger;
-  logic        [COEF_INDEX_W-1:0] coef_index;
-  logic        [    OFFSET_W-1:0] coef_offset;
-  coef_t                          coef_code;
-  logic                           step_imag;
-  sample_t                        pair_sum        [LANES];
-  acc_t                           product_scaled  [LANES];
+  logic                          trigger;
+  logic       [COEF_INDEX_W-1:0] coef_index;
+  logic       [    OFFSET_W-1:0] coef_offset;
+  coef_t                         coef_code;
+  logic                          step_imag;
+  pair_high_t                    pair_high          [LANES];
+  low_t                          pair_low           [LANES];
+  coef_high_t                    coef_high;
+  low_t                          coef_low;
+  sample_t                       pair_sum           [LANES];
+  acc_t                          product_scaled     [LANES];
 
   // delay line and decimation phase
   assign trigger = in_valid_i && (phase_q == COUNT_W'(FACTOR - 1));
@@ -182,7 +197,15 @@ module hoh_search_decim_stage
     end
   end
 
-  // multiply
+  // multiply, as partials of the pair halves by the coefficient halves
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_halves
+    assign pair_high[lane] = operand_pair_q[lane][SAMPLE_W-1:LOW_W];
+    assign pair_low[lane]  = {1'b0, operand_pair_q[lane][LOW_W-1:0]};
+  end
+
+  assign coef_high = operand_coef_q[COEF_W-1:LOW_W];
+  assign coef_low  = {1'b0, operand_coef_q[LOW_W-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_valid_q <= 1'b0;
@@ -190,7 +213,10 @@ module hoh_search_decim_stage
       product_last_q  <= 1'b0;
       product_imag_q  <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        product_q[lane] <= '0;
+        product_high_high_q[lane] <= '0;
+        product_high_low_q[lane]  <= '0;
+        product_low_high_q[lane]  <= '0;
+        product_low_low_q[lane]   <= '0;
       end
     end else begin
       product_valid_q <= operand_valid_q && !clear_i;
@@ -199,15 +225,22 @@ module hoh_search_decim_stage
         product_last_q  <= operand_last_q;
         product_imag_q  <= operand_imag_q;
         for (int lane = 0; lane < LANES; lane++) begin
-          product_q[lane] <= operand_pair_q[lane] * operand_coef_q;
+          product_high_high_q[lane] <= pair_high[lane] * coef_high;
+          product_high_low_q[lane]  <= pair_high[lane] * coef_low;
+          product_low_high_q[lane]  <= pair_low[lane] * coef_high;
+          product_low_low_q[lane]   <= pair_low[lane] * coef_low;
         end
       end
     end
   end
 
   // accumulate
+  // Both operands split at the product shift, so the shifted product equals the sum of the
+  // partials exactly, with only the product of the two low halves shifted.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_scale
-    assign product_scaled[lane] = ACC_W'(product_q[lane] >>> PRODUCT_SHIFT);
+    assign product_scaled[lane] = (ACC_W'(product_high_high_q[lane]) <<< LOW_W)
+        + ACC_W'(product_high_low_q[lane]) + ACC_W'(product_low_high_q[lane])
+        + ACC_W'(product_low_low_q[lane] >> LOW_W);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

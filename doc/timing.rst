@@ -107,6 +107,12 @@ by s is taken as a shift by s - 1 followed by an increment and a halving, so
 no add precedes the shifter. The input register and the rounding stage each
 add a cycle to a replica.
 
+Each stage of the search decimator (``hoh_search_decim_stage``) registers its
+product as the four partials of the signed high and unsigned low bytes of the
+pair sum and the coefficient. The accumulate stage adds all four to the sum
+and shifts only the partial of the two low bytes, which is exact because both
+operands split at the 8 bits by which the product is truncated.
+
 CP correlator
 ~~~~~~~~~~~~~
 
@@ -1285,21 +1291,21 @@ other layouts and other runs shared the machine.
      - proved
      - 4
    * - ``hoh_search_decim``
-     - a615726
-     - 30,677
-     - 4,777.4
+     - cddd270
+     - 32,542
+     - 4,922.0
      - 0
-     - 882.6
-     - 27.9
-     - 1,125.1
-     - 33.9
-     - 964.0
-     - 11.2
-     - 1,519.8
-     - 16.9
+     - 881.1
+     - 20.5
+     - 1,141.1
+     - 39.8
+     - 965.7
+     - 6.7
+     - 1,521.3
+     - 20.2
      - 0
      - proved
-     - 6
+     - 3
    * - ``hoh_regs``
      - a615726
      - 29,754

@@ -1,5 +1,4 @@
 module tb_top_smoke;
-  import hoh_pkg::*;
 
   localparam int STREAMS = 4;
   localparam int RESPONSE_LIMIT = 16;
@@ -50,6 +49,13 @@ module tb_top_smoke;
   localparam int HALF_PERIOD = 88;
   localparam longint unsigned PRELOAD = 64'h0000_0000_FFFF_FF00;
   localparam int REPLICA_DEADLINE = 20_000;
+
+  // The pps edge comes at three fifths of the run. A netlist run is shortened by +beats=N, which
+  // must leave the edge past beat 256, where the index carries into its upper word.
+  localparam longint RUN_BEATS = 5000;
+  localparam longint INDEX_CARRY_BEAT = 256;
+  longint run_beats = RUN_BEATS;
+  longint pps_beat;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -357,8 +363,18 @@ module tb_top_smoke;
     axil.rready = 1'b0;
     build_pss();
 
+    void'($value$plusargs("beats=%d", run_beats));
+    pps_beat = run_beats * 3 / 5;
+    if (pps_beat <= INDEX_CARRY_BEAT)
+      $fatal(1, "+beats=%0d puts the pps edge before the index carry", run_beats);
+
+`ifdef HOH_GATE_NETLIST
+    if ($test$plusargs("replica_reset")) $fatal(1, "+replica_reset needs the RTL");
+    smoke();
+`else
     if ($test$plusargs("replica_reset")) replica_reset();
     else smoke();
+`endif
 
     repeat (100) @(posedge clk);
     $display("top: %0d beats, %0d cycles, %0d errors", beats, cycle, errors);
@@ -453,7 +469,7 @@ module tb_top_smoke;
     feeding = 1'b1;
 
     // one pps edge in the middle of the run
-    while (beats < 3000) @(posedge clk);
+    while (beats < pps_beat) @(posedge clk);
     @(negedge clk);
     pps = 1'b1;
     settle();
@@ -472,7 +488,7 @@ module tb_top_smoke;
     if (!data[IRQ_PPS0]) fail("IRQ_RAW.PPS0 not set after a pps edge");
 
     // a few milliseconds of samples
-    while (beats < 5000) @(posedge clk);
+    while (beats < run_beats) @(posedge clk);
     read_ok(STATUS, data);
     if (data[5:4] !== 2'b01) fail($sformatf("STATUS.RUNNING is %02b, expected 01", data[5:4]));
     read_ok(CAR0 + CAR_STATUS, data);
@@ -497,6 +513,7 @@ module tb_top_smoke;
     if (data[2:0] !== 3'b000) fail($sformatf("CAR_STATUS 0x%08x after the stop", data));
   endtask
 
+`ifndef HOH_GATE_NETLIST
   // fft occupancy seen at the fft ports: input beats, each counted in the cycle after it
   int fft_jobs_held = 0;
   longint fft_beat_cycles = 0;
@@ -576,5 +593,6 @@ module tb_top_smoke;
     $display("replica reset: fft input %0d cycles, first replica start in cycle %0d",
              fft_beat_cycles, first_replica_cycle - reset_cycle);
   endtask
+`endif
 
 endmodule

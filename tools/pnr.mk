@@ -30,7 +30,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   WORK_HOME=$(PNR_HOME) UNIT=$(UNIT) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
   NUM_CORES=$(PNR_CORES) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-unit pnr-equivalence pnr-table pnr-rtl-check pnr-rtl-sources
+.PHONY: pnr pnr-unit pnr-equivalence pnr-table pnr-rtl-check pnr-rtl-sources gate-smoke-scanner
 ifneq ($(UNIT),)
 pnr-unit:
 	@test -x "$(PNR_EXE)" || { echo "laypnr is not on the path"; exit 1; }
@@ -87,8 +87,8 @@ pnr-unit:
 	@echo "pnr-unit needs UNIT=<module>"; exit 1
 endif
 
-# every unit, one layout at a time, then the table over all of them and the synthesized builds
-# through reset
+# every unit, one layout at a time, then the table over all of them, the synthesized builds
+# through reset and the scanner's netlist through top_smoke
 pnr:
 	@failed=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; \
@@ -97,6 +97,7 @@ pnr:
 	for build in $(SHIPPED_BUILDS); do \
 	  $(MAKE) --no-print-directory gate-reset-$$build || failed=1; \
 	done; \
+	$(MAKE) --no-print-directory gate-smoke-scanner || failed=1; \
 	test $$failed -eq 0
 
 pnr-table:
@@ -126,3 +127,17 @@ gate-reset-%:
 	  -f rtl/macros/files.f dv/tb/hoh_axil_if.sv dv/tb/hoh_axi_wr_if.sv dv/gate/tb_gate_reset.sv \
 	  > $(BUILD)/gate/$*.f
 	$(call sim_run,gate_reset_$*,tb_gate_reset,$(BUILD)/gate/$*.f,1,)
+
+# top_smoke on the scanner's netlist, without the monitors that read RTL signals. The carrier is
+# fed for 429 beats instead of 5,000, the shortest run whose pps edge, at three fifths of the
+# beats, still falls past the index carry at beat 256.
+GATE_SMOKE_BEATS ?= 429
+
+gate-smoke-scanner:
+	@test -f $(call GATE_NETLIST,scanner) || { echo "no netlist of the scanner build, run make synth-build-scanner"; exit 1; }
+	@test -n "$(GATE_CELL_MODELS)" || { echo "no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	@printf '%s\n' -nospecify +define+HOH_GATE_NETLIST $(GATE_CELL_MODELS) $(call GATE_NETLIST,scanner) \
+	  -f rtl/macros/files.f dv/tb/hoh_axil_if.sv dv/tb/hoh_axi_wr_if.sv dv/unit/top/tb_top_smoke.sv \
+	  > $(BUILD)/gate/smoke_scanner.f
+	$(call sim_run,gate_smoke_scanner,tb_top_smoke,$(BUILD)/gate/smoke_scanner.f,1,+beats=$(GATE_SMOKE_BEATS))

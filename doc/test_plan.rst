@@ -55,6 +55,17 @@ before the first replica job starts and still expects ``REPLICA_READY`` within
 cycles counted at the FFT ports from the cycle after each job's first input
 beat to its last output beat.
 
+``top_smoke`` also runs on the synthesized netlist of the scanner under
+``make pnr`` (timing manual, Gate-level runs). The bench is then compiled with
+``HOH_GATE_NETLIST`` defined, which leaves out the two monitors of
+``top_replica_reset`` because they read RTL signals, and ``+beats=429`` feeds
+the carrier for 429 beats instead of 5,000. The PPS edge comes at three fifths
+of the beats in either run. In the shorter run it comes at beat 257 and is
+captured with index 0x1_0000_0000, the first past the carry into the upper
+word, and 429 is the shortest run that keeps it there. Every other check and
+expected value is the same in both runs. The PSS of root 25 starts at beat
+3,000 of each half-frame, so the shorter run feeds no PSS to the searcher.
+
 The framework's scanner tests below run as ``make test-<name>`` from
 ``dv/unit/toptest/test.mk`` on seed 1. Every record is checked by the
 scoreboard, including the release time against D\ :sub:`bw`. The cycles are

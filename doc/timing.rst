@@ -956,10 +956,11 @@ far past what one layout of the whole design can take. ``make pnr`` lays out
 every unit of ``PNR_UNITS`` one after another, largest first by cells in
 synthesis: the 21 units of synthesis and ``hoh_irq``, which is also laid out
 on its own. ``make pnr-unit UNIT=<module>`` lays out one unit. ``make pnr``
-then runs the synthesized netlist of each build through reset (Gate-level
-runs). Every unit is synthesized alone at 2,959 ps and taken through
-floorplan, placement, clock tree, routing and the final reports of the ASAP7
-flow from one configuration (``syn/config.mk``, with the unit as ``UNIT``) and
+then runs the synthesized netlist of each build through reset and the
+scanner's netlist through ``top_smoke`` (Gate-level runs). Every unit is
+synthesized alone at 2,959 ps and taken through floorplan, placement, clock
+tree, routing and the final reports of the ASAP7 flow from one configuration
+(``syn/config.mk``, with the unit as ``UNIT``) and
 the constraints above. A unit alone takes its default parameters, which are
 the scanner's sizes (two carriers, eight cells each), so the receiver's
 smaller copies of the shared units are not laid out apart. The two
@@ -1474,13 +1475,25 @@ seconds (receiver). On the scanner's netlist of the RTL of e02d2af, the same
 bench with reset never asserted fails, with the control outputs unknown in
 every cycle.
 
-On that netlist of e02d2af a run of 20,000 cycles after reset
-(``SIM_PLUSARGS=+run_cycles=20000``) took 266 CPU seconds more than the run of
-512, so the idle netlist simulates about 75 cycles a CPU second. The shortest
-top-level test of the scanner that writes records (``top_late_command``, in
-the test plan's table of ``make test``) runs 869,507 cycles, which would take
-more than three CPU hours at that rate and longer with traffic. No top-level
-test has been run on a synthesized netlist of either build.
+``make gate-smoke-scanner`` runs the directed test ``top_smoke`` (test plan,
+Top-level testbench) on the scanner's netlist in the same way, from unknown
+values and without delays. The monitors that read RTL signals are left out,
+and the carrier is fed for 429 beats instead of 5,000. On the scanner's
+netlist of the RTL of 60030b6 it passed in 95,480 cycles and 971 CPU
+seconds, about 100 cycles a CPU second. The run covers the outputs in
+reset, the first access after it, reset values and slave errors, the PSS
+replicas and their interrupt, carrier 0 at 1.4 MHz with its ``tready``, a PPS
+capture past the carry of the sample index, the index and stream counters,
+and the stop of the carrier.
+
+No PSS reaches the searcher in that run, so it takes no search, confirmation,
+tracking, record or DMA write through the netlist, and carrier 1 and the other
+bandwidths stay idle. The shortest top-level test of the scanner that writes
+records (``top_late_command``, in the test plan's table of ``make test``) runs
+869,507 cycles, which would take about 2.4 CPU hours at the rate above.
+The receiver's netlist runs no top-level test. The netlist runs were made on
+the RTL of 60030b6 and have not been repeated on a synthesis of the current
+tree, whose register block has changed since.
 
 What was not run
 ----------------

@@ -210,7 +210,8 @@ about a million cells: every unit of synthesis and `hoh_irq`, largest first. Eac
 timed for setup, hold, recovery and removal at the slow and fast corners and proved equal to its
 RTL, and one table covers them all (`doc/timing.rst`, Layout).
 It then runs the synthesized netlist of each build from unknown values through reset
-(`make gate-reset-scanner`, `make gate-reset-receiver`, after `make synth-build-<build>`).
+(`make gate-reset-scanner`, `make gate-reset-receiver`, after `make synth-build-<build>`), and
+the scanner's netlist through the directed test `top_smoke` (`make gate-smoke-scanner`).
 `make pnr-unit UNIT=<module>` lays out one unit. `make pnr-rtl-check` writes again, for each row
 of the layout table, the reference of the unit that the row's proof read, from the rtl folder of
 the row's commit and from the tree, and fails where the two differ or the constraints have
@@ -280,7 +281,7 @@ ran on where the design changed after them.
 | whole receiver, slow corner, 2,959 ps | met with the same constraints: worst setup slack +21.2 ps (equalizer's reader), then the channel estimator +55.4 ps and the cell control +88.0 ps; two runs on the RTL of 60030b6 gave the same netlist | met | `make synth-build-receiver SYNTH_EFFORT=medium` |
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | the run over every unit was last made on the RTL before the peak walk's ridge test and with the earlier port budgets of a quarter period, where every unit met 2,659 ps (least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps); on the current RTL and budgets the window scheduler alone misses 2,959 ps by 146.9 ps at its loop-command ready output, which the whole builds time to its receiver and meet (`sched_ready_output`); outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
 | layout of single units, 2,959 ps | with the closing port budgets and recovery and removal timed, all 22 units of both builds: the channel estimator (240 macros), SSS detector (6), equalizer (174), FFT (75), search (75), CP correlator (84), cell control, window scheduler (2), replica generator, post-FFT, window reader, search decimator, registers, tracking loop (8), report DMA (12), capture store (4), timebase, ingress, FFT input mux, `hoh_irq` and both synchronizers, each with every net routed, no DRC violation, setup, hold, recovery and removal met at both corners (least +28.3 ps setup, +2.7 ps hold, +528.5 ps recovery, +5.1 ps removal over the 22) and the routed netlist proved equal to its RTL; each row was laid out from a commit whose RTL gives the same reference for the proof as the tree's, with every package and library module that the unit uses (`doc/timing.rst`, Layout); no ECO or metal change was used | every unit of both builds | `make pnr-unit UNIT=<module> PNR_CORES=2` for each, `make pnr-table`, `make pnr-rtl-check` |
-| synthesized netlist of each build from unknown values through reset | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver, on the netlists of the RTL of 60030b6; no top-level test run on a netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver` |
+| synthesized netlist of each build from unknown values through reset and a top-level test | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver, on the netlists of the RTL of 60030b6; on the scanner's netlist of that RTL `top_smoke` passes with the carrier fed for 429 beats (95,480 cycles, 971 CPU seconds), without search, records or DMA; no top-level test on the receiver's netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver`, `make gate-smoke-scanner` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
 | line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.4 % of lines, 94.2 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,664 CPU seconds in the last `.ci/run`; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
 | mutants | 33 rows over twelve unit groups: 29 killed, 2 proved equivalent, 2 waived (two rows left the table when their lines were rewritten), in the last `.ci/run` | each killed, proved equivalent or waived (at most two) | `make mutants` |
@@ -313,7 +314,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, because a run to two frames after every cell tracks is at least 40 ms of full load. With the band stage the model lists three of the four searched cells over two half-frames at the reset threshold (0.108 for the fourth against 0.115), and at eight half-frames the reset threshold lies below the noise (`top_load_aligned_search`, `top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
-| Whole-design timing and layout | both builds meet 2,959 ps with the closing port budgets and 40 ps setup uncertainty, the scanner by 18.5 ps and the receiver by 21.2 ps, with five or six units of each within 150 ps; slack in a whole build moves by up to about 150 ps when other units change, so every RTL change needs both builds run again (`build_margins`). The window scheduler alone misses its output budget at the loop-command ready by 146.9 ps in synthesis and meets it in layout only with a repair margin of 60 ps (`sched_ready_output`). Every unit of both builds is laid out clean with the current constraints. Hold between units rests on the port budgets and is not timed in any run that sees both ends. The synthesized netlist of each build leaves reset with every control output known, and no top-level test has run on a synthesized netlist (`gate_top`) |
+| Whole-design timing and layout | both builds meet 2,959 ps with the closing port budgets and 40 ps setup uncertainty, the scanner by 18.5 ps and the receiver by 21.2 ps, with five or six units of each within 150 ps; slack in a whole build moves by up to about 150 ps when other units change, so every RTL change needs both builds run again (`build_margins`). The window scheduler alone misses its output budget at the loop-command ready by 146.9 ps in synthesis and meets it in layout only with a repair margin of 60 ps (`sched_ready_output`). Every unit of both builds is laid out clean with the current constraints. Hold between units rests on the port budgets and is not timed in any run that sees both ends. The synthesized netlist of each build leaves reset with every control output known, and the scanner's netlist passes a shortened `top_smoke`, which writes no record, while the receiver's runs no top-level test (`gate_top`) |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |
@@ -328,7 +329,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | CI on two cores | `.ci/run` was timed on 8 cores only (1,715 s); the figure of at least 60 minutes on two cores is half the CPU time of `make test`, `make formal` and `make coverage`, not a run on a two-core machine |
 | Checkers at the end of reset | the bound checkers gate their assertions by the sampled reset instead of a disable clause, which cost about half of a top-level run, so no assertion is checked at the clock edge where reset, clear or a soft reset ends (`checker_reset_edge`) |
 | Carrier stopped without a soft reset | a plain disable and restart at another bandwidth in mid-slot once left unknown values in the channel estimator in an earlier version of `top_cover_walk`; the bandwidth fault behind it is fixed and tested, but the first symptom was not reproduced (`carrier_restart_estimator`) |
-| Gate-level top-level test | no top-level test has run on a synthesized netlist, which simulates about 75 cycles a CPU second; both builds leave reset from unknown values with every control output known (`gate_top`) |
+| Gate-level top-level test | the scanner's netlist passes `top_smoke` with the carrier fed for 429 beats, which feeds no PSS, so no search, record or DMA write has run on a netlist; the netlist simulates about 100 cycles a CPU second, and the receiver's netlist runs no top-level test (`gate_top`) |
 | Rule exceptions | some combinational constant multiplies in the cell control, CORDIC and channel-estimator adders wider than 32 bits remain |
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command` (whose case runs in `top_load_reset`), `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Masked slots stepped in order | a masked slot is stepped only after the cell's update for the slot before it, so a downlink slot with neither a measurement nor a drop report would leave the masked slots after it unstepped; no such case is known (`coast_chain`) |

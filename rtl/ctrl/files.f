@@ -14,3 +14,5 @@ rtl/ctrl/hoh_regs_carrier.sv
 rtl/ctrl/hoh_regs_cells.sv
 rtl/ctrl/hoh_regs_global.sv
 rtl/ctrl/hoh_regs.sv
+rtl/ctrl/hoh_scheduler_link.sv
+rtl/ctrl/hoh_measure_link.sv

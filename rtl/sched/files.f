@@ -9,3 +9,4 @@ rtl/sched/hoh_window_sched.sv
 rtl/sched/hoh_rotator.sv
 rtl/sched/hoh_window_reader.sv
 rtl/sched/hoh_fft_in_mux.sv
+rtl/sched/hoh_cycle_count.sv

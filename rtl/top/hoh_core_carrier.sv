@@ -19,6 +19,7 @@ module hoh_core_carrier
     input hoh_bw_e               bw_i,
     input logic    [INDEX_W-1:0] index_preload_i,
     input logic                  pps_sync_i,
+    input logic                  frontend_stop_i,
 
     // sample ports
     input  logic [NUM_ANTENNAS-1:0]       s_axis_tvalid_i,
@@ -79,7 +80,7 @@ module hoh_core_carrier
   assign unused_beat = ingress_beat[1];
 
   // the decimators and the searcher restart with every carrier start
-  assign stopped = soft_reset_i || !timebase_running_o;
+  assign stopped = frontend_stop_i;
 
   hoh_timebase u_timebase (
       .clk                    (clk),

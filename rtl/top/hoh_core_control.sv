@@ -114,6 +114,7 @@ module hoh_core_control
     output logic s_axil_wready,
     input logic [3:0] s_axil_wstrb,
     input logic s_axil_wvalid,
+    input logic [NUM_CARRIERS-1:0] sched_carrier_drop,
     input hoh_sched_pkg::hoh_drop_t sched_drop,
     input logic sched_drop_valid,
     input logic sched_irq_drop,
@@ -175,21 +176,6 @@ module hoh_core_control
   logic [COUNT_W-1:0] dma_regs_stop_drops;
   logic [COUNT_W-1:0] dma_regs_queue_drops;
 
-  // serving cell sinr and its last_index, for the equalizer
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      record_sinr_valid <= 1'b0;
-      record_sinr <= '0;
-      record_sinr_index <= '0;
-    end else begin
-      record_sinr_valid <= asm_dma_rec_valid && !asm_dma_rec.snapshot &&
-          asm_dma_rec.record.w0.carrier == '0 && asm_dma_rec.record.w0.entry == '0 &&
-          !asm_dma_rec.record.w0.flags[REC_FLAG_NO_MEAS];
-      record_sinr <= asm_dma_rec.record.w5.sinr;
-      record_sinr_index <= asm_dma_rec.record.w7.last_index;
-    end
-  end
-
   hoh_report_dma u_dma (
       .clk                   (clk),
       .rst_n                 (core_rst_n),
@@ -233,8 +219,6 @@ module hoh_core_control
   );
 
   // cell control
-  localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS);
-
   hoh_ctrl_pkg::hoh_entry_t [NUM_CELLS-1:0] table_entries;
   logic [NUM_CELLS-1:0] table_freed;
   logic table_irq_pending;
@@ -358,6 +342,7 @@ module hoh_core_control
   );
 
   // sss detector
+  logic sss_smooth;
   logic sss_tbl_valid;
   logic sss_tbl_ready;
   logic sss_tbl_done;
@@ -375,7 +360,7 @@ module hoh_core_control
       .rst_n             (core_rst_n),
       .soft_reset_i      (carrier_stop),
       .entry_gen_i       (entry_gen),
-      .cfg_smooth_i      (regs_sss_smooth[sss_req_carrier]),
+      .cfg_smooth_i      (sss_smooth),
       .req_valid_i       (sss_req_valid),
       .req_ready_o       (sss_req_ready),
       .req_carrier_i     (sss_req_carrier),
@@ -402,12 +387,12 @@ module hoh_core_control
 
   // registers
   logic [NUM_CARRIERS-1:0][NUM_ANTENNAS-1:0][3:0][COUNT_W-1:0] ingress_counts;
-  logic [NUM_CARRIERS-1:0] sched_carrier_drop;
   logic regs_pilot_en;
   logic regs_pilot_we;
   logic [CELL_W-1:0] regs_pilot_cell_number;
   logic regs_snap_req;
   logic [CELL_W-1:0] regs_snap_cell_number;
+  logic snap_cancel;
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_counts
     for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : g_antenna
@@ -418,22 +403,9 @@ module hoh_core_control
       assign ingress_counts[carrier][antenna][2] = ingress_overflow_count[STREAM];
       assign ingress_counts[carrier][antenna][3] = ingress_discard_count[STREAM];
     end
-
-    assign sched_carrier_drop[carrier] = sched_drop_valid &&
-        sched_drop.carrier == CARRIER_W'(carrier);
   end
 
-  // register cell numbers (8 x carrier + entry) to table indices
-  function automatic logic [CELL_IDX_W-1:0] cell_index(logic [CELL_W-1:0] number);
-    return CELL_IDX_W'(32'(number[CELL_W-1:ENTRY_W]) * ENTRIES_PER_CARRIER +
-                       32'(number[ENTRY_W-1:0]));
-  endfunction
-
-  assign regs_pilot_wr_valid = regs_pilot_en && regs_pilot_we;
-  assign regs_pilot_rd_valid = regs_pilot_en && !regs_pilot_we;
-  assign regs_pilot_cell = cell_index(regs_pilot_cell_number);
   assign regs_snap_request = regs_snap_req;
-  assign regs_snap_cell = cell_index(regs_snap_cell_number);
 
   hoh_regs #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -528,7 +500,7 @@ module hoh_core_control
       .dma_irq_ring_full_i        (dma_irq_ring_full),
       .dma_irq_error_i            (dma_irq_error),
       .dma_snap_done_i            (dma_snap_done),
-      .dma_snap_cancel_i          (dma_snap_cancel || chest_snap_cancel),
+      .dma_snap_cancel_i          (snap_cancel),
       .asm_regs_seq_next_i        (asm_regs_seq_next),
       .asm_dma_rec_valid_i        (asm_dma_rec_valid),
       .asm_dma_rec_snapshot_i     (asm_dma_rec.snapshot),
@@ -537,6 +509,39 @@ module hoh_core_control
       .regs_snap_cell_o           (regs_snap_cell_number),
 
       .irq_o(irq_o)
+  );
+
+  // serving sinr, sss smoothing, pilot and snapshot requests
+  hoh_measure_link #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ENTRIES (ENTRIES_PER_CARRIER)
+  ) u_measure_link (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .asm_rec_valid_i      (asm_dma_rec_valid),
+      .asm_rec_snapshot_i   (asm_dma_rec.snapshot),
+      .asm_rec_carrier_i    (asm_dma_rec.record.w0.carrier),
+      .asm_rec_entry_i      (asm_dma_rec.record.w0.entry),
+      .asm_rec_no_meas_i    (asm_dma_rec.record.w0.flags[REC_FLAG_NO_MEAS]),
+      .asm_rec_sinr_i       (asm_dma_rec.record.w5.sinr),
+      .asm_rec_last_index_i (asm_dma_rec.record.w7.last_index),
+      .record_sinr_valid_o  (record_sinr_valid),
+      .record_sinr_o        (record_sinr),
+      .record_sinr_index_o  (record_sinr_index),
+      .regs_sss_smooth_i    (regs_sss_smooth),
+      .sss_req_carrier_i    (sss_req_carrier),
+      .sss_smooth_o         (sss_smooth),
+      .regs_pilot_en_i      (regs_pilot_en),
+      .regs_pilot_we_i      (regs_pilot_we),
+      .regs_pilot_cell_i    (regs_pilot_cell_number),
+      .regs_pilot_wr_valid_o(regs_pilot_wr_valid),
+      .regs_pilot_rd_valid_o(regs_pilot_rd_valid),
+      .regs_pilot_cell_o    (regs_pilot_cell),
+      .regs_snap_cell_i     (regs_snap_cell_number),
+      .regs_snap_cell_o     (regs_snap_cell),
+      .dma_snap_cancel_i    (dma_snap_cancel),
+      .chest_snap_cancel_i  (chest_snap_cancel),
+      .snap_cancel_o        (snap_cancel)
   );
 
 endmodule

@@ -60,9 +60,9 @@ module hoh_core_measure
     input logic record_sinr_valid,
     input logic signed [DB_W-1:0] record_sinr,
     input logic [INDEX_W-1:0] record_sinr_index,
-    input logic ctrl_cmd_valid,
-    output logic ctrl_cmd_ready,
-    input hoh_loop_cmd_t ctrl_cmd,
+    output logic track_cmd_valid,
+    input logic track_cmd_ready,
+    output hoh_loop_cmd_t track_cmd,
 
     // registers and snapshot dma
     input logic regs_pilot_wr_valid,
@@ -103,9 +103,6 @@ module hoh_core_measure
     output hoh_sched_pkg::hoh_owner_t chest_pdp_release_owner,
     output logic chest_fft_valid,
     output hoh_fft_in_t chest_fft,
-    output logic loop_cmd_valid,
-    input logic loop_cmd_ready,
-    output hoh_loop_cmd_t loop_cmd,
 
     // equalized elements, receiver only
     output logic m_axis_eq_tvalid,
@@ -167,9 +164,6 @@ module hoh_core_measure
 
   // tracking loops
   logic meas_ready;
-  logic track_cmd_valid;
-  logic track_cmd_ready;
-  hoh_loop_cmd_t track_cmd;
   logic [15:0] track_stale_count;
 
   hoh_track_loop #(
@@ -322,24 +316,6 @@ module hoh_core_measure
     assign m_axis_eq_tuser = '0;
     assign m_axis_eq_tlast = 1'b0;
     assign eq_drop = 1'b0;
-  end
-
-  // Loop commands from the cell control and the loops share the scheduler's port. The turn
-  // passes to the other source after a refused offer, so a command held back for one cell never
-  // blocks the other source.
-  logic cmd_turn_track_q;
-  logic cmd_from_track;
-
-  assign cmd_from_track = track_cmd_valid && (cmd_turn_track_q || !ctrl_cmd_valid);
-  assign loop_cmd_valid = ctrl_cmd_valid || track_cmd_valid;
-  assign loop_cmd = cmd_from_track ? track_cmd : ctrl_cmd;
-  assign track_cmd_ready = cmd_from_track && loop_cmd_ready;
-  assign ctrl_cmd_ready = !cmd_from_track && ctrl_cmd_valid && loop_cmd_ready;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) cmd_turn_track_q <= 1'b0;
-    else if (ctrl_cmd_valid && track_cmd_valid && !loop_cmd_ready)
-      cmd_turn_track_q <= !cmd_from_track;
   end
 
   // outputs no unit reads

@@ -14,8 +14,8 @@ module hoh_core_windows
     input logic [CYCLE_W-1:0] now_q,
 
     input logic [NUM_CARRIERS-1:0] regs_soft_reset,
-    input logic [NUM_CARRIERS-1:0][7:0] regs_backoff,
-    input hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg,
+    input logic [NUM_CARRIERS-1:0][hoh_sched_pkg::SPAN_W-1:0] carrier_backoff,
+    input hoh_cell_cfg_t [NUM_CELLS-1:0] sched_cell_cfg,
     input hoh_bw_e [NUM_CARRIERS-1:0] timebase_bw,
     input logic [NUM_CARRIERS-1:0][INDEX_W-1:0] carrier_index_q,
     input logic [NUM_CARRIERS-1:0][WRAPS_W-1:0] carrier_wraps_q,
@@ -92,27 +92,6 @@ module hoh_core_windows
 
   assign fft_src_valid[FFT_FROM_CHEST] = chest_fft_valid;
   assign fft_src_beat[FFT_FROM_CHEST]  = chest_fft;
-
-  // effective backoff, at most half the shortest normal prefix
-  logic [NUM_CARRIERS-1:0][hoh_sched_pkg::SPAN_W-1:0] carrier_backoff;
-
-  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_backoff
-    logic [7:0] limit;
-    assign limit = hoh_ctrl_pkg::backoff_limit(timebase_bw[carrier]);
-    assign carrier_backoff[carrier] = hoh_sched_pkg::SPAN_W'(
-        (regs_backoff[carrier] < limit) ? regs_backoff[carrier] : limit);
-  end
-
-  // A serving cell out of TRACK gets its reference windows only, because the equalizer takes no
-  // elements from it.
-  hoh_cell_cfg_t [NUM_CELLS-1:0] sched_cell_cfg;
-
-  always_comb begin
-    sched_cell_cfg = cell_cfg;
-    for (int number = 0; number < NUM_CELLS; number++) begin
-      if (cell_cfg[number].state != CELL_TRACK) sched_cell_cfg[number].serving = 1'b0;
-    end
-  end
 
   // The correlator and the replica generator take a start in any cycle the scheduler offers one.
   // The scheduler sees only the soft reset bits. Jobs of a disabled carrier leave the queue as

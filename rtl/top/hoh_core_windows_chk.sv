@@ -50,4 +50,7 @@ endmodule
 bind hoh_core_windows hoh_core_windows_chk #(
     .NUM_CARRIERS       (NUM_CARRIERS),
     .ENTRIES_PER_CARRIER(ENTRIES_PER_CARRIER)
-) u_chk (.*);
+) u_chk (
+    .cell_cfg(sched_cell_cfg),
+    .*
+);

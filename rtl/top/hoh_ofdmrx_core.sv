@@ -97,10 +97,11 @@ module hoh_ofdmrx_core
   // cycle time for deadlines and release times
   logic [CYCLE_W-1:0] now_q;
 
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) now_q <= '0;
-    else now_q <= now_q + 1'b1;
-  end
+  hoh_cycle_count u_cycle_count (
+      .clk  (clk),
+      .rst_n(core_rst_n),
+      .now_o(now_q)
+  );
 
   // register block outputs
   localparam int unsigned SHADOWS = hoh_ctrl_pkg::SHADOWS;
@@ -130,13 +131,12 @@ module hoh_ofdmrx_core
     assign regs_backoff[carrier] = regs_shadow[carrier][hoh_ctrl_pkg::SHADOW_BACKOFF][7:0];
   end
 
-  // Units behind the front end treat a disabled carrier like one in soft reset, because both
-  // free its entries, jobs, reservations and results.
+  // carrier run state
   logic [NUM_CARRIERS-1:0] carrier_active;
   logic [NUM_CARRIERS-1:0] carrier_stop;
+  logic [NUM_CARRIERS-1:0] frontend_stop;
 
   assign carrier_active = regs_active;
-  assign carrier_stop   = ~carrier_active;
 
   // cell table view
   hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg;
@@ -201,6 +201,7 @@ module hoh_ofdmrx_core
         .bw_i                      (regs_bw[carrier]),
         .index_preload_i           (regs_preload[carrier]),
         .pps_sync_i                (pps_sync),
+        .frontend_stop_i           (frontend_stop[carrier]),
         .s_axis_tvalid_i           (s_axis_tvalid_i[FIRST+:NUM_ANTENNAS]),
         .s_axis_tready_o           (s_axis_tready_o[FIRST+:NUM_ANTENNAS]),
         .s_axis_tdata_i            (s_axis_tdata_i[FIRST+:NUM_ANTENNAS]),
@@ -243,22 +244,19 @@ module hoh_ofdmrx_core
         .search_ctrl_peak_count_o  (search_ctrl_peak_count[carrier])
     );
 
-    always_ff @(posedge clk or negedge core_rst_n) begin
-      if (!core_rst_n) carrier_index_q[carrier] <= '0;
-      else if (carrier_stop[carrier]) carrier_index_q[carrier] <= '0;
-      else if (ingress_sample_valid[FIRST]) carrier_index_q[carrier] <= ingress_sample_index[FIRST];
-    end
-
-    // index wraps modulo 3, counted beside the index so that both change together
-    always_ff @(posedge clk or negedge core_rst_n) begin
-      if (!core_rst_n) carrier_wraps_q[carrier] <= '0;
-      else if (carrier_stop[carrier]) carrier_wraps_q[carrier] <= '0;
-      else if (ingress_sample_valid[FIRST] && carrier_index_q[carrier][INDEX_W-1] &&
-               !ingress_sample_index[FIRST][INDEX_W-1]) begin
-        carrier_wraps_q[carrier] <= (carrier_wraps_q[carrier] == WRAPS_W'(2)) ? '0 :
-            carrier_wraps_q[carrier] + WRAPS_W'(1);
-      end
-    end
+    hoh_carrier_state u_state (
+        .clk                   (clk),
+        .rst_n                 (core_rst_n),
+        .regs_active_i         (regs_active[carrier]),
+        .regs_soft_reset_i     (regs_soft_reset[carrier]),
+        .timebase_running_i    (timebase_running[carrier]),
+        .ingress_sample_valid_i(ingress_sample_valid[FIRST]),
+        .ingress_sample_index_i(ingress_sample_index[FIRST]),
+        .carrier_stop_o        (carrier_stop[carrier]),
+        .frontend_stop_o       (frontend_stop[carrier]),
+        .carrier_index_o       (carrier_index_q[carrier]),
+        .carrier_wraps_o       (carrier_wraps_q[carrier])
+    );
   end
 
   // scheduler, capture reads, fft, post-fft correction and replicas
@@ -281,6 +279,9 @@ module hoh_ofdmrx_core
   logic loop_cmd_valid;
   logic loop_cmd_ready;
   hoh_loop_cmd_t loop_cmd;
+  logic [NUM_CARRIERS-1:0][hoh_sched_pkg::SPAN_W-1:0] carrier_backoff;
+  hoh_cell_cfg_t [NUM_CELLS-1:0] sched_cell_cfg;
+  logic [NUM_CARRIERS-1:0] sched_carrier_drop;
   logic sched_drop_valid;
   hoh_sched_pkg::hoh_drop_t sched_drop;
   logic sched_irq_drop;
@@ -301,8 +302,8 @@ module hoh_ofdmrx_core
       .core_rst_n(core_rst_n),
       .now_q(now_q),
       .regs_soft_reset(regs_soft_reset),
-      .regs_backoff(regs_backoff),
-      .cell_cfg(cell_cfg),
+      .carrier_backoff(carrier_backoff),
+      .sched_cell_cfg(sched_cell_cfg),
       .timebase_bw(timebase_bw),
       .carrier_index_q(carrier_index_q),
       .carrier_wraps_q(carrier_wraps_q),
@@ -379,6 +380,9 @@ module hoh_ofdmrx_core
   logic ctrl_cmd_valid;
   logic ctrl_cmd_ready;
   hoh_loop_cmd_t ctrl_cmd;
+  logic track_cmd_valid;
+  logic track_cmd_ready;
+  hoh_loop_cmd_t track_cmd;
 
   // registers and snapshot dma
   logic regs_pilot_wr_valid;
@@ -461,9 +465,9 @@ module hoh_ofdmrx_core
       .record_sinr_valid(record_sinr_valid),
       .record_sinr(record_sinr),
       .record_sinr_index(record_sinr_index),
-      .ctrl_cmd_valid(ctrl_cmd_valid),
-      .ctrl_cmd_ready(ctrl_cmd_ready),
-      .ctrl_cmd(ctrl_cmd),
+      .track_cmd_valid(track_cmd_valid),
+      .track_cmd_ready(track_cmd_ready),
+      .track_cmd(track_cmd),
       .regs_pilot_wr_valid(regs_pilot_wr_valid),
       .regs_pilot_rd_valid(regs_pilot_rd_valid),
       .regs_pilot_cell(regs_pilot_cell),
@@ -500,9 +504,6 @@ module hoh_ofdmrx_core
       .chest_pdp_release_owner(chest_pdp_release_owner),
       .chest_fft_valid(chest_fft_valid),
       .chest_fft(chest_fft),
-      .loop_cmd_valid(loop_cmd_valid),
-      .loop_cmd_ready(loop_cmd_ready),
-      .loop_cmd(loop_cmd),
       .m_axis_eq_tvalid(m_axis_eq_tvalid),
       .m_axis_eq_tready(m_axis_eq_tready),
       .m_axis_eq_tdata(m_axis_eq_tdata),
@@ -618,6 +619,7 @@ module hoh_ofdmrx_core
       .s_axil_wready(s_axil_wready),
       .s_axil_wstrb(s_axil_wstrb),
       .s_axil_wvalid(s_axil_wvalid),
+      .sched_carrier_drop(sched_carrier_drop),
       .sched_drop(sched_drop),
       .sched_drop_valid(sched_drop_valid),
       .sched_irq_drop(sched_irq_drop),
@@ -658,6 +660,32 @@ module hoh_ofdmrx_core
       .track_timing_error(track_timing_error),
       .track_timing_valid(track_timing_valid),
       .track_valid(track_valid)
+  );
+
+  // scheduler's backoff, cell view, drops by carrier and loop commands
+  hoh_scheduler_link #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ENTRIES (ENTRIES_PER_CARRIER)
+  ) u_scheduler_link (
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .timebase_bw_i       (timebase_bw),
+      .regs_backoff_i      (regs_backoff),
+      .cell_cfg_i          (cell_cfg),
+      .carrier_backoff_o   (carrier_backoff),
+      .sched_cell_cfg_o    (sched_cell_cfg),
+      .sched_drop_valid_i  (sched_drop_valid),
+      .sched_drop_carrier_i(sched_drop.carrier),
+      .sched_carrier_drop_o(sched_carrier_drop),
+      .ctrl_cmd_valid_i    (ctrl_cmd_valid),
+      .ctrl_cmd_ready_o    (ctrl_cmd_ready),
+      .ctrl_cmd_i          (ctrl_cmd),
+      .track_cmd_valid_i   (track_cmd_valid),
+      .track_cmd_ready_o   (track_cmd_ready),
+      .track_cmd_i         (track_cmd),
+      .loop_cmd_valid_o    (loop_cmd_valid),
+      .loop_cmd_ready_i    (loop_cmd_ready),
+      .loop_cmd_o          (loop_cmd)
   );
 
   // outputs no unit reads

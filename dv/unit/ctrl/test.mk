@@ -7,7 +7,7 @@ CTRL_CASES := regs shadow irq cmd_meet drop_meet \
 CTRL_CASES += cover_states
 
 TESTS += $(addprefix ctrl_,$(CTRL_CASES))
-LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq
+LINT_TOPS += hoh_regs hoh_cell_ctrl hoh_report_dma hoh_irq hoh_scheduler_link hoh_measure_link
 
 test-ctrl_regs:
 	$(call sim_run,ctrl_regs,tb_ctrl,dv/unit/ctrl/tb.f,1,+test=ctrl_regs)

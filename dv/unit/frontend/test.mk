@@ -1,7 +1,7 @@
 FRONTEND_CASES := tick frame jitter faults pps wrap reset soft_reset capture
 
 TESTS += $(addprefix frontend_,$(FRONTEND_CASES))
-LINT_TOPS += hoh_timebase hoh_ingress hoh_capture_ram
+LINT_TOPS += hoh_timebase hoh_ingress hoh_capture_ram hoh_carrier_state
 
 test-frontend_tick:
 	$(call sim_run,frontend_tick,tb_frontend,dv/unit/frontend/tb.f,1,+case=tick)

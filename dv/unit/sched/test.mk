@@ -4,7 +4,7 @@ SCHED_CASES := edf_deadlines drop_deadline dr3_aligned_16_cells sr3_confirm_fill
 ROTATOR_CASES := rotator_phase_exact rotator_sfdr
 
 TESTS += $(addprefix sched_,$(SCHED_CASES) $(ROTATOR_CASES))
-LINT_TOPS += hoh_window_sched hoh_window_reader hoh_fft_in_mux
+LINT_TOPS += hoh_window_sched hoh_window_reader hoh_fft_in_mux hoh_cycle_count
 
 test-sched_edf_deadlines:
 	$(call sim_run,sched_edf_deadlines,tb_sched,dv/unit/sched/tb.f,11,+test=sched_edf_deadlines)

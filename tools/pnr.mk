@@ -11,7 +11,8 @@ PNR_EXE ?= $(shell command -v laypnr)
 PNR_UNITS ?= hoh_sss_detect hoh_chan_est hoh_equalizer hoh_fft hoh_cell_ctrl hoh_pss_search \
   hoh_cp_corr hoh_window_sched hoh_pss_gen hoh_post_fft hoh_window_reader hoh_search_decim \
   hoh_regs hoh_track_loop hoh_report_dma hoh_capture_ram hoh_timebase hoh_ingress \
-  hoh_fft_in_mux hoh_irq hoh_reset_sync hoh_sync_2ff
+  hoh_fft_in_mux hoh_scheduler_link hoh_irq hoh_carrier_state hoh_cycle_count hoh_measure_link \
+  hoh_reset_sync hoh_sync_2ff
 PNR_HOME = $(abspath $(BUILD)/pnr/$(UNIT))
 PNR_RESULTS = $(PNR_HOME)/results/asap7/$(UNIT)/base
 PNR_NETLIST = $(abspath $(BUILD)/synth/$(UNIT)/$(UNIT).v)

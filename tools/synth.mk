@@ -18,10 +18,11 @@ SYNTH_CHECK_PERIOD ?= -
 SYNTH_UNIT_PERIOD ?= 2659
 SYNTH_REAL_PERIOD ?= 2959
 SYNTH_BUILD_PERIOD ?= $(SYNTH_UNIT_PERIOD)
-SYNTH_UNITS ?= hoh_capture_ram hoh_cell_ctrl hoh_chan_est hoh_cp_corr hoh_equalizer hoh_fft \
-  hoh_fft_in_mux hoh_ingress hoh_post_fft hoh_pss_gen hoh_pss_search hoh_regs hoh_report_dma \
-  hoh_reset_sync hoh_search_decim hoh_sss_detect hoh_sync_2ff hoh_timebase hoh_track_loop \
-  hoh_window_reader hoh_window_sched
+SYNTH_UNITS ?= hoh_capture_ram hoh_carrier_state hoh_cell_ctrl hoh_chan_est hoh_cp_corr \
+  hoh_cycle_count hoh_equalizer hoh_fft hoh_fft_in_mux hoh_ingress hoh_measure_link hoh_post_fft \
+  hoh_pss_gen hoh_pss_search hoh_regs hoh_report_dma hoh_reset_sync hoh_scheduler_link \
+  hoh_search_decim hoh_sss_detect hoh_sync_2ff hoh_timebase hoh_track_loop hoh_window_reader \
+  hoh_window_sched
 # instances whose own cells are not a unit in the figures by unit
 SYNTH_WRAPPERS = u_core,u_carrier,u_control,u_windows,u_measure
 

@@ -10,11 +10,12 @@ module hoh_scheduler_link
     input logic rst_n,
 
     // carrier and cell configuration
-    input  hoh_bw_e       [NUM_CARRIERS-1:0]             timebase_bw_i,
-    input  logic          [NUM_CARRIERS-1:0][       7:0] regs_backoff_i,
-    input  hoh_cell_cfg_t [   NUM_CELLS-1:0]             cell_cfg_i,
-    output logic          [NUM_CARRIERS-1:0][SPAN_W-1:0] carrier_backoff_o,
-    output hoh_cell_cfg_t [   NUM_CELLS-1:0]             sched_cell_cfg_o,
+    input  hoh_bw_e         [NUM_CARRIERS-1:0]             timebase_bw_i,
+    input  logic            [NUM_CARRIERS-1:0][       7:0] regs_backoff_i,
+    input  hoh_cell_state_e [   NUM_CELLS-1:0]             cell_state_i,
+    input  logic            [   NUM_CELLS-1:0]             cell_serving_i,
+    output logic            [NUM_CARRIERS-1:0][SPAN_W-1:0] carrier_backoff_o,
+    output logic            [   NUM_CELLS-1:0]             sched_serving_o,
 
     // deadline drops by carrier
     input  logic                    sched_drop_valid_i,
@@ -47,11 +48,8 @@ module hoh_scheduler_link
 
   // A serving cell out of TRACK gets its reference windows only, because the equalizer takes no
   // elements from it.
-  always_comb begin
-    sched_cell_cfg_o = cell_cfg_i;
-    for (int number = 0; number < NUM_CELLS; number++) begin
-      if (cell_cfg_i[number].state != CELL_TRACK) sched_cell_cfg_o[number].serving = 1'b0;
-    end
+  for (genvar number = 0; number < NUM_CELLS; number++) begin : g_cell
+    assign sched_serving_o[number] = cell_serving_i[number] && cell_state_i[number] == CELL_TRACK;
   end
 
   // Loop commands from the cell control and the loops share the scheduler's port. The turn

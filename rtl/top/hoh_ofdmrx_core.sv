@@ -142,8 +142,26 @@ module hoh_ofdmrx_core
   hoh_cell_cfg_t [NUM_CELLS-1:0] cell_cfg;
   logic [NUM_CELLS-1:0][GEN_W-1:0] entry_gen;
 
-  for (genvar number = 0; number < NUM_CELLS; number++) begin : g_entry_gen
+  // the scheduler's view differs only in the serving flag, which its link clears outside TRACK
+  hoh_cell_state_e [NUM_CELLS-1:0] cell_state;
+  logic [NUM_CELLS-1:0] cell_serving;
+  logic [NUM_CELLS-1:0] sched_serving;
+  hoh_cell_cfg_t [NUM_CELLS-1:0] sched_cell_cfg;
+
+  for (genvar number = 0; number < NUM_CELLS; number++) begin : g_cell_view
     assign entry_gen[number] = cell_cfg[number].gen;
+    assign cell_state[number] = cell_cfg[number].state;
+    assign cell_serving[number] = cell_cfg[number].serving;
+    assign sched_cell_cfg[number] = '{
+            state: cell_cfg[number].state,
+            gen: cell_cfg[number].gen,
+            cell_id: cell_cfg[number].cell_id,
+            serving: sched_serving[number],
+            extended_cp: cell_cfg[number].extended_cp,
+            tdd: cell_cfg[number].tdd,
+            dl_subframe_mask: cell_cfg[number].dl_subframe_mask,
+            ifo: cell_cfg[number].ifo
+        };
   end
 
   // per carrier front end and search
@@ -280,7 +298,6 @@ module hoh_ofdmrx_core
   logic loop_cmd_ready;
   hoh_loop_cmd_t loop_cmd;
   logic [NUM_CARRIERS-1:0][hoh_sched_pkg::SPAN_W-1:0] carrier_backoff;
-  hoh_cell_cfg_t [NUM_CELLS-1:0] sched_cell_cfg;
   logic [NUM_CARRIERS-1:0] sched_carrier_drop;
   logic sched_drop_valid;
   hoh_sched_pkg::hoh_drop_t sched_drop;
@@ -671,9 +688,10 @@ module hoh_ofdmrx_core
       .rst_n               (core_rst_n),
       .timebase_bw_i       (timebase_bw),
       .regs_backoff_i      (regs_backoff),
-      .cell_cfg_i          (cell_cfg),
+      .cell_state_i        (cell_state),
+      .cell_serving_i      (cell_serving),
       .carrier_backoff_o   (carrier_backoff),
-      .sched_cell_cfg_o    (sched_cell_cfg),
+      .sched_serving_o     (sched_serving),
       .sched_drop_valid_i  (sched_drop_valid),
       .sched_drop_carrier_i(sched_drop.carrier),
       .sched_carrier_drop_o(sched_carrier_drop),

@@ -35,11 +35,6 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 14 14
 export CORE_AREA = 2 2 12 12
 endif
-# The scheduler link passes the configuration of every cell through, so its 1,728 ports rather
-# than its cells set the size of its die.
-ifeq ($(UNIT),hoh_scheduler_link)
-export CORE_UTILIZATION = 20
-endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60

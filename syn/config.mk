@@ -28,6 +28,11 @@ export CORE_UTILIZATION ?= 40
 ifneq ($(filter $(UNIT),hoh_chan_est hoh_equalizer hoh_fft),)
 export CORE_UTILIZATION = 30
 endif
+# The scheduler link carries two loop commands in and one out, and the buffers of its 673 ports
+# take more room than its own cells, so its core is sized for both.
+ifeq ($(UNIT),hoh_scheduler_link)
+export CORE_UTILIZATION = 20
+endif
 # The synchronizers have five cells, whose core at any utilization is narrower than one pitch
 # of the power straps, so they get a fixed core of 10 um.
 ifneq ($(filter $(UNIT),hoh_sync_2ff hoh_reset_sync),)

@@ -5,12 +5,15 @@ Hoheria-OFDMRX finds LTE downlink cells on up to two carriers, confirms their
 identity and then tracks the frame timing and frequency of every confirmed cell
 from its reference signals. One core, ``hoh_ofdmrx_core``, is wrapped by the
 scanner and receiver tops described in the interface manual. The core holds
-the synchronizers and the cycle counter and connects four groups of units:
-one ``hoh_core_carrier`` per carrier for the front end and search,
-``hoh_core_windows`` for the scheduler, window reader, FFT, post-FFT
-correction and PSS replicas, ``hoh_core_measure`` for the CP correlator,
-tracking loops, channel estimator and equalizer, and ``hoh_core_control`` for
-the cell control, SSS detector, registers and record DMA. All widths, enumerations and
+the synchronizers, the cycle count, the state of each carrier and the
+scheduler link, and connects four groups of units: one ``hoh_core_carrier``
+per carrier for the front end and search, ``hoh_core_windows`` for the
+scheduler, window reader, FFT, post-FFT correction and PSS replicas,
+``hoh_core_measure`` for the CP correlator, tracking loops, channel estimator
+and equalizer, and ``hoh_core_control`` for the cell control, SSS detector,
+registers, record DMA and measurement link. The tops, the core and the four
+group modules only connect units, so that every gate of a build lies in a unit
+that is laid out (timing manual, Layout). All widths, enumerations and
 structures that cross a unit boundary are in ``hoh_pkg``.
 
 Methods follow the thesis "Long Term Evolution - Orthogonal Frequency Division
@@ -80,6 +83,21 @@ Units
    * - ``hoh_regs``, ``hoh_report_dma``, ``hoh_irq``
      - one each
      - Registers and shadows, record release and DMA, interrupts
+   * - ``hoh_carrier_state``
+     - one per carrier
+     - Stop lines of the carrier's units, last published index and its wraps
+       modulo 3 for the scheduler
+   * - ``hoh_cycle_count``
+     - one
+     - Cycle count of the replica generator's deadlines
+   * - ``hoh_scheduler_link``
+     - one
+     - Backoff limited by bandwidth, serving flag cleared outside TRACK,
+       deadline drops by carrier, turn of the loop-command port
+   * - ``hoh_measure_link``
+     - one
+     - Serving cell SINR from the record stream, SSS smoothing of the requested
+       carrier, pilot table and snapshot requests in table indices
 
 Leaf modules in ``rtl/lib`` hold the RAM wrappers, synchronizers, FIFO, CORDIC,
 divider, square root and dB converter. No array over 4,096 bits is declared

@@ -37,6 +37,13 @@ describes how the units implement them and the timing seen at their ports.
        carrier registers, cell registers.
    * - ``hoh_irq``
      - Raw status, enables and the interrupt level.
+   * - ``hoh_scheduler_link``
+     - Backoff limited by bandwidth, serving flag cleared outside TRACK, drops
+       by carrier, and the loop-command port shared by the cell control and
+       the loops.
+   * - ``hoh_measure_link``
+     - Serving cell SINR from the record stream, SSS smoothing of the
+       requested carrier, pilot table and snapshot requests in table indices.
 
 Types shared by these modules are in ``hoh_ctrl_pkg``, and the window offsets
 of the confirmation in ``hoh_confirm_pkg``. A cell number is
@@ -638,6 +645,10 @@ Checkers
        fixed assembly latency.
    * - ``hoh_irq_chk``
      - Every event recorded, absent sources never set, the level output.
+   * - ``hoh_scheduler_link_chk``
+     - Each accepted loop command taken by exactly one source and equal to
+       its offer, and after a refused offer with both sources waiting, the
+       other source offered next.
 
 Verification
 ------------

@@ -2,10 +2,12 @@ Front end
 =========
 
 The front end gives every input sample its index and keeps the last 8,192
-samples of each stream. It contains one ``hoh_timebase`` per carrier, and one
-``hoh_ingress`` and one ``hoh_capture_ram`` per stream. Both antenna streams of
-a carrier share its time base, so they share the tick, the 48-bit index and the
-PPS captures. The periods, mid-period phases, frame lengths and jitter limits
+samples of each stream. It contains one ``hoh_timebase`` and one
+``hoh_carrier_state`` per carrier, and one ``hoh_ingress`` and one
+``hoh_capture_ram`` per stream. The carrier state forms the stop lines of the
+carrier's units and the last published index with its wraps, which the
+scheduler reads. Both antenna streams of a carrier share its time base, so
+they share the tick, the 48-bit index and the PPS captures. The periods, mid-period phases, frame lengths and jitter limits
 per bandwidth are those of the interface manual (section Sample indexing), and
 the cycle numbers below refer to the unit ports.
 

@@ -33,6 +33,8 @@ delivered to the FFT or, for ``JOB_CP``, to the CP correlator.
      - Phase generation, sine and cosine, complex multiply.
    * - ``hoh_fft_in_mux``
      - Registered OR of the executors' FFT input buses.
+   * - ``hoh_cycle_count``
+     - Cycle count of the deadlines and release times, shared by the core.
 
 The bound checkers in ``rtl/sched`` are listed under Checkers.
 

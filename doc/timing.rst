@@ -323,7 +323,9 @@ RAM macros and the bits they hold. A unit with several copies is counted once
 with all its copies. Cells and area include the macros. Register arrays that
 synthesis builds from flip-flops count as cells, not as memory bits. The own
 logic of the core, its wrappers and the carrier wrapper ends at other units,
-so it has no endpoints of its own.
+so it has no endpoints of its own. That logic has since moved into four units
+of its own (Layout), and the wrappers of the current RTL hold none, so the
+rows of the wrappers below stand for the RTL of 60030b6 only.
 
 Scanner
 ~~~~~~~
@@ -819,6 +821,40 @@ the tracking loop and meet it (known issues, ``sched_ready_output``).
      - 101,435
      - 16,290
 
+The carrier state, cycle count, measurement link and scheduler link were synthesized
+alone on the RTL of a4ba0f7 with the budgets above. Each meets 2,659 ps, and
+none has an output that arrives 300 ps or more after the clock edge.
+
+.. list-table:: Units alone, ``make synth-unit UNIT=<module> SYNTH_EFFORT=medium SYNTH_PERIOD=2659 SYNTH_CHECK_PERIOD=2959``, RTL of a4ba0f7
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Slack at 2,659 ps (ps)
+     - Slack at 2,959 ps (ps)
+     - Cells
+     - Area (um2)
+   * - ``hoh_carrier_state``
+     - +817.3
+     - +922.3
+     - 161
+     - 28.1
+   * - ``hoh_cycle_count``
+     - +817.6
+     - +922.6
+     - 156
+     - 21.6
+   * - ``hoh_measure_link``
+     - +837.9
+     - +942.9
+     - 149
+     - 28.9
+   * - ``hoh_scheduler_link``
+     - +673.8
+     - +778.8
+     - 309
+     - 35.5
+
 Unit outputs
 ------------
 
@@ -954,7 +990,7 @@ Layout
 The layout is run unit by unit, because each build has about a million cells,
 far past what one layout of the whole design can take. ``make pnr`` lays out
 every unit of ``PNR_UNITS`` one after another, largest first by cells in
-synthesis: the 21 units of synthesis and ``hoh_irq``, which is also laid out
+synthesis: the 25 units of synthesis and ``hoh_irq``, which is also laid out
 on its own. ``make pnr-unit UNIT=<module>`` lays out one unit. ``make pnr``
 then runs the synthesized netlist of each build through reset (Gate-level
 runs). Every unit is synthesized alone at 2,959 ps and taken through
@@ -965,7 +1001,26 @@ the scanner's sizes (two carriers, eight cells each), so the receiver's
 smaller copies of the shared units are not laid out apart. The two
 synchronizers (``hoh_sync_2ff``, ``hoh_reset_sync``) have five cells, too few
 for a core that holds one pitch of the power straps, so they get a fixed core
-of 10 um.
+of 10 um. The buffers of the 673 ports of the scheduler link take more room
+than its own cells, so it is floorplanned at 20 % core utilization.
+
+The two tops, the core and its four groups (``hoh_core_carrier``,
+``hoh_core_windows``, ``hoh_core_measure`` and ``hoh_core_control``) hold
+instances, the nets between them, slices, joins and constant ties, and no logic
+of their own, so every gate of a build lies in a unit of the table. The small
+functions between the groups sit in four units: the carrier state (the stop
+lines of a carrier's units and its last published index with its wraps), the
+cycle count, the scheduler link (backoff limit, serving flag outside TRACK,
+deadline drops by carrier and the turn of the loop-command port) and the
+measurement link (the serving cell's SINR from the record stream, SSS
+smoothing, pilot and snapshot requests). Each unit holds registers of its own,
+because a unit alone does not time setup from an input to an output and must
+still report a setup and a recovery path, so the combinational parts share a
+unit with the registers nearest their data. Their paths from port to port are
+timed for setup in the whole builds only, and for hold, routing and
+equivalence in the unit's layout. A field that would only pass through a unit
+is joined in the core instead, because a path of no delay from port to port
+cannot meet the 40 ps output hold within the layout's limit on hold buffers.
 
 Every array over 4,096 bits is a RAM macro behind the RAM wrappers, so the
 configuration reads the macros from the unit's netlist and gives their LEF and
@@ -1380,6 +1435,22 @@ other layouts and other runs shared the machine.
      - 0
      - proved
      - 2
+   * - ``hoh_scheduler_link``
+     - cef5869
+     - 1,297
+     - 103.1
+     - 0
+     - 699.6
+     - 15.2
+     - 1,854.6
+     - 15.2
+     - 872.3
+     - 4.8
+     - 1,868.5
+     - 4.8
+     - 0
+     - proved
+     - 2
    * - ``hoh_irq``
      - a615726
      - 229
@@ -1396,6 +1467,54 @@ other layouts and other runs shared the machine.
      - 0
      - proved
      - 4
+   * - ``hoh_carrier_state``
+     - a4ba0f7
+     - 341
+     - 38.4
+     - 0
+     - 883.0
+     - 22.8
+     - 1,733.8
+     - 22.8
+     - 965.8
+     - 9.0
+     - 1,816.3
+     - 12.4
+     - 0
+     - proved
+     - 3
+   * - ``hoh_cycle_count``
+     - a4ba0f7
+     - 233
+     - 25.2
+     - 0
+     - 868.9
+     - 30.4
+     - 1,815.9
+     - 30.4
+     - 959.5
+     - 16.0
+     - 1,851.3
+     - 16.0
+     - 0
+     - proved
+     - 4
+   * - ``hoh_measure_link``
+     - a4ba0f7
+     - 467
+     - 50.3
+     - 0
+     - 896.2
+     - 13.0
+     - 1,777.0
+     - 37.2
+     - 972.5
+     - 4.4
+     - 1,836.0
+     - 21.7
+     - 0
+     - proved
+     - 3
    * - ``hoh_reset_sync``
      - d099e35
      - 83
@@ -1432,14 +1551,14 @@ other layouts and other runs shared the machine.
 Cells are standard cells without fill (tap, tie, buffer and clock-tree cells
 included), area includes the macros, and every net of the units above is
 routed. The CP correlator has its least hold slack at the slow corner, and
-every other unit at the fast corner. The two synchronizers have the same hold
-and removal slack, because their worst hold path is the removal check from
-``rst_n``.
+every other unit at the fast corner. The two synchronizers and the scheduler
+link have the same hold and removal slack, because their worst hold path is
+the removal check from ``rst_n``.
 
-Over the 22 units the least slack is +28.3 ps for setup (window scheduler,
+Over the 26 units the least slack is +28.3 ps for setup (window scheduler,
 slow corner), +2.7 ps for hold (report DMA, fast corner), +528.5 ps for
-recovery (channel estimator, slow corner) and +5.1 ps for removal (reset
-synchronizer, fast corner).
+recovery (channel estimator, slow corner) and +4.8 ps for removal (scheduler
+link, fast corner).
 
 The window scheduler forms ``loop_cmd_ready_o`` in the cycle of the EDF
 queue's start decision, and its synthesis alone misses the output budget there

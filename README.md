@@ -204,8 +204,10 @@ EVM sweep, the target sets, and the basic top-level tests over their whole wavef
 `test-top_smoke_1m4_full` and four more, and the tests whose case `make test` shows in a shared run
 or leaves out for its length) and prints each figure beside its requirement. With `MEASURE_CHECKERS=off`
 the target runs leave the design's bound checkers out and take about a third of the CPU time. `make synth` synthesizes every
-shipped build at the slow ASAP7 corner and prints figures by unit, and
-`make synth-unit UNIT=<module>` synthesizes one unit. `make pnr` lays out the units one at a
+shipped build at the slow ASAP7 corner for a clock a tenth short of the real one (2,659 ps), times
+it again at 2,959 ps, where it must meet the clock, and prints figures by unit.
+`make synth-unit UNIT=<module>` synthesizes one unit. The wrapper modules of the core hold
+only connections, so every line of logic lies in a unit. `make pnr` lays out the units one at a
 time from one configuration (`syn/config.mk`, with the unit as `UNIT`), because each build has
 about a million cells: every unit of synthesis and `hoh_irq`, largest first. Each is routed,
 timed for setup, hold, recovery and removal at the slow and fast corners and proved equal to its

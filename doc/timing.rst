@@ -278,30 +278,38 @@ Equalizer
 ~~~~~~~~~
 
 Each symbol buffer has its own RAM with its own enable and address registers.
-The 2x2 solver (``hoh_eq_mimo``) registers its element input, which fans out
-to 24 multipliers, each element product as the partials of its second
-operand's two bytes, and each product of the solve as the four products of the
-halves of both operands. The terms of each determinant and numerator are
-summed as upper and lower partial sums, which are joined a stage later. The
-reciprocal (``hoh_eq_recip``) looks up its seed in the normalization stage,
-splits its Newton step over two stages and its output product into the
-partials of the reciprocal's upper and lower nine bits, and takes the output
-shift in two stages. Nothing downstream depends on the solver's latency.
+The 2x2 solver (``hoh_eq_mimo``) registers its element input, which fans out to
+24 multipliers, each element product as the partials of its second operand's
+two bytes, and each product of the solve as the four products of the halves of
+both operands. The normalization stage registers the cross term and its
+negative, and the second layer and the square of the cross term take the
+negative, so that no register of the cross term feeds more than three products.
+The terms of each determinant and numerator are summed as upper and lower
+partial sums, which are joined a stage later. The reciprocal (``hoh_eq_recip``)
+looks up its seed in the normalization stage, splits its Newton step over two
+stages and its output product into the partials of the reciprocal's upper and
+lower nine bits, and takes the output shift in two stages. Nothing downstream
+depends on the solver's latency.
 
-The pilot power (``hoh_eq_pilots``) keeps each antenna's sum in 32 low bits,
-the carry of their last add and the high bits, which take that carry with the
-next pilot or when the sum is read. Each antenna has its own registered
-enables. The sum of both antennas takes its order and shift from the
-exponents, aligns the powers and adds them in two halves, the high half on its
-way into the dB conversion, so no carry chain of the power exceeds 32 bits.
-These three stages lie between the last pilot of a reference symbol and the dB
-conversion. The reader (``hoh_eq_reader``) registers its frequency
-interpolation product as the partials of the fraction's four nibbles, joined
-with the left pilot in a stage of its own. Its time interpolation registers
-the partials of the weight's two bytes, which the output stage adds to the
-earlier estimate, so the splits add nothing to the reader's latency. The
-reader forms a symbol's noise term in five set-up states, picking the exp2
-entry from a registered row of eight.
+The pilot power (``hoh_eq_pilots``) registers each pilot at its input and
+squares it on its way into the sums, so no multiplier follows the input port.
+It keeps each antenna's sum in 32 low bits, the carry of their last add and the
+high bits, which take that carry with the next pilot or when the sum is read.
+Each antenna has its own registered enables. The sum of both antennas takes its
+order and shift from the exponents, aligns the powers and adds them in two
+halves, the high half on its way into the dB conversion, so no carry chain of
+the power exceeds 32 bits. These three stages lie between the last pilot of a
+reference symbol and the dB conversion. The reader (``hoh_eq_reader``)
+registers its frequency interpolation product as the partials of the fraction's
+four nibbles, joined with the left pilot in a stage of its own. Its time
+interpolation registers the partials of the weight's two bytes, which the
+output stage adds to the earlier estimate, so the splits add nothing to the
+reader's latency. The weight's base-4 digits are registered one-hot a stage
+ahead of the partials, together with three times each channel difference. Each
+partial is then the sum of four selected multiples of the difference, and no
+logic lies between the digit registers and the selects that every partial
+reads. The reader forms a symbol's noise term in five set-up states, picking
+the exp2 entry from a registered row of eight.
 
 Results
 -------

@@ -227,9 +227,9 @@ module hoh_eq_mimo
   norm_t [1:0] n_diag_q;
   norm_t [1:0] n_power_q;
   norm_t [1:0] n_cross_q;
+  match_t [1:0] n_negated_cross_q;
   match_t [1:0][1:0] n_match_q;
   logic signed [NORM_W:0] n_sigma_q;
-
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) n_valid_q <= 1'b0;
@@ -238,11 +238,14 @@ module hoh_eq_mimo
 
   always_ff @(posedge clk) begin
     gain_t sigma;
+    norm_t cross_term;
     n_meta_q <= l_meta_q;
     for (int port = 0; port < 2; port++) begin
       n_diag_q[port] <= (NORM_W + 1)'(l_diag_q[port] >>> l_shift_q);
       n_power_q[port] <= (NORM_W + 1)'(l_power_q[port] >>> l_shift_q);
-      n_cross_q[port] <= (NORM_W + 1)'(l_cross_q[port] >>> l_shift_q);
+      cross_term = (NORM_W + 1)'(l_cross_q[port] >>> l_shift_q);
+      n_cross_q[port] <= cross_term;
+      n_negated_cross_q[port] <= -match_t'(cross_term);
       for (int part = 0; part < 2; part++)
         n_match_q[port][part] <= match_t'(l_match_q[port][part] >>> l_match_shift_q);
     end
@@ -312,21 +315,23 @@ module hoh_eq_mimo
     k_match0_q <= n_match_q[0];
     k_det_q[0] <= split_multiply(Z_W'(n_diag_q[1]), Z_W'(n_power_q[0]));
     k_det_q[1] <= split_multiply(Z_W'(n_diag_q[0]), Z_W'(n_power_q[1]));
-    k_cross_power_q[0] <= split_multiply(Z_W'(n_cross_q[0]), Z_W'(n_cross_q[0]));
-    k_cross_power_q[1] <= split_multiply(Z_W'(n_cross_q[1]), Z_W'(n_cross_q[1]));
+    // Layer 1 and the square of the cross term take the negated cross term, so that each
+    // register of the cross term feeds three products rather than five.
+    k_cross_power_q[0] <= split_multiply(n_negated_cross_q[0], n_negated_cross_q[0]);
+    k_cross_power_q[1] <= split_multiply(n_negated_cross_q[1], n_negated_cross_q[1]);
     for (int part = 0; part < 2; part++) begin
       k_direct_q[0][part] <= split_multiply(Z_W'(n_diag_q[1]), n_match_q[0][part]);
       k_direct_q[1][part] <= split_multiply(Z_W'(n_diag_q[0]), n_match_q[1][part]);
     end
-    // g z1 for layer 0, conj(g) z0 for layer 1
+    // g z1 for layer 0, -conj(g) z0 for layer 1
     k_coupled_q[0][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][0]);
     k_coupled_q[0][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][1]);
     k_coupled_q[0][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[1][1]);
     k_coupled_q[0][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[1][0]);
-    k_coupled_q[1][0] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][0]);
-    k_coupled_q[1][1] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][1]);
-    k_coupled_q[1][2] <= split_multiply(Z_W'(n_cross_q[0]), n_match_q[0][1]);
-    k_coupled_q[1][3] <= split_multiply(Z_W'(n_cross_q[1]), n_match_q[0][0]);
+    k_coupled_q[1][0] <= split_multiply(n_negated_cross_q[0], n_match_q[0][0]);
+    k_coupled_q[1][1] <= split_multiply(n_negated_cross_q[1], n_match_q[0][1]);
+    k_coupled_q[1][2] <= split_multiply(n_negated_cross_q[0], n_match_q[0][1]);
+    k_coupled_q[1][3] <= split_multiply(n_negated_cross_q[1], n_match_q[0][0]);
     k_noise_q[0] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[1]));
     k_noise_q[1] <= split_multiply(Z_W'(n_sigma_q), Z_W'(n_diag_q[0]));
   end
@@ -402,10 +407,10 @@ module hoh_eq_mimo
           partial_sum_t'(m_coupled_q[0][0][half]) + partial_sum_t'(m_coupled_q[0][1][half]);
       c_num_q[0][1][half] <= partial_sum_t'(m_direct_q[0][1][half]) -
           partial_sum_t'(m_coupled_q[0][2][half]) - partial_sum_t'(m_coupled_q[0][3][half]);
-      c_num_q[1][0][half] <= partial_sum_t'(m_direct_q[1][0][half]) -
-          partial_sum_t'(m_coupled_q[1][0][half]) - partial_sum_t'(m_coupled_q[1][1][half]);
-      c_num_q[1][1][half] <= partial_sum_t'(m_direct_q[1][1][half]) -
-          partial_sum_t'(m_coupled_q[1][2][half]) + partial_sum_t'(m_coupled_q[1][3][half]);
+      c_num_q[1][0][half] <= partial_sum_t'(m_direct_q[1][0][half]) +
+          partial_sum_t'(m_coupled_q[1][0][half]) + partial_sum_t'(m_coupled_q[1][1][half]);
+      c_num_q[1][1][half] <= partial_sum_t'(m_direct_q[1][1][half]) +
+          partial_sum_t'(m_coupled_q[1][2][half]) - partial_sum_t'(m_coupled_q[1][3][half]);
     end
   end
 

@@ -99,18 +99,17 @@ module hoh_eq_pilots
   assign sinr_settle_o = power_valid_o && sinr_hist_i.newest_valid && !newest_late;
 
   // pilot writes, exponents, offsets and power sums
-  // A pilot's power is registered before it is accumulated, so the squares do not follow the
-  // pilot's match against the reference symbol in one cycle. The sum of both antennas waits a
-  // cycle for the last pilot.
-  logic [31:0] pilot_re_square;
-  logic [31:0] pilot_im_square;
+  // A pilot is registered before it is squared and accumulated, so no multiplier follows the
+  // input port. The sum of both antennas waits a cycle for the last pilot.
+  hoh_cplx_t square_pilot_q;
+  logic [31:0] square_sum;
   logic [1:0] square_start_q;
   logic [1:0] square_add_q;
-  logic [32:0] square_sum_q;
   logic complete_q;
 
-  assign pilot_re_square = 32'($signed(ls_i.pilot.value.re) * $signed(ls_i.pilot.value.re));
-  assign pilot_im_square = 32'($signed(ls_i.pilot.value.im) * $signed(ls_i.pilot.value.im));
+  // at most 2^31, so the sum needs no carry
+  assign square_sum = 32'($signed(square_pilot_q.re) * $signed(square_pilot_q.re)) +
+      32'($signed(square_pilot_q.im) * $signed(square_pilot_q.im));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,7 +125,7 @@ module hoh_eq_pilots
 
   always_ff @(posedge clk) begin
     if (ls_hit_i) begin
-      square_sum_q <= ls_i.pilot_valid ? 33'(pilot_re_square) + 33'(pilot_im_square) : '0;
+      square_pilot_q <= ls_i.pilot_valid ? ls_i.pilot.value : '0;
     end
   end
 
@@ -157,11 +156,11 @@ module hoh_eq_pilots
     for (int antenna = 0; antenna < 2; antenna++) begin
       if (square_start_q[antenna] || square_add_q[antenna]) begin
         logic [32:0] low_sum;
-        low_sum = {1'b0, power_low_q[antenna]} + {1'b0, square_sum_q[31:0]};
-        power_low_q[antenna] <= square_start_q[antenna] ? square_sum_q[31:0] : low_sum[31:0];
+        low_sum = {1'b0, power_low_q[antenna]} + {1'b0, square_sum};
+        power_low_q[antenna] <= square_start_q[antenna] ? square_sum : low_sum[31:0];
         power_carry_q[antenna] <= square_start_q[antenna] ? 1'b0 : low_sum[32];
-        power_high_q[antenna] <= square_start_q[antenna] ? HIGH_W'(square_sum_q[32]) :
-            power_high_q[antenna] + HIGH_W'(power_carry_q[antenna]) + HIGH_W'(square_sum_q[32]);
+        power_high_q[antenna] <= square_start_q[antenna] ? '0 :
+            power_high_q[antenna] + HIGH_W'(power_carry_q[antenna]);
       end
     end
     if (power_valid_o) begin

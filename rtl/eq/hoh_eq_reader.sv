@@ -41,6 +41,7 @@ module hoh_eq_reader
 
   typedef logic signed [15:0] value_t;
   typedef logic signed [16:0] difference_t;
+  typedef logic signed [18:0] triple_t;
   typedef logic signed [25:0] weighted_t;
   typedef logic signed [20:0] partial_t;
   typedef logic signed [35:0] joined_t;
@@ -472,8 +473,14 @@ module hoh_eq_reader
   hoh_eq_meta_t e_meta_q;
   hoh_cplx_t [1:0][1:0] e_before_q;
   difference_t [1:0][1:0][1:0] e_diff_q;
+  triple_t [1:0][1:0][1:0] e_triple_q;
   hoh_cplx_t [1:0] e_y_q;
-  logic [15:0] weight_q;
+  logic [1:0][3:0][3:1] e_digit_q;
+
+  function automatic triple_t triple_difference(value_t later, value_t earlier);
+    return (triple_t'(later) <<< 1) + triple_t'(later) - (triple_t'(earlier) <<< 1) -
+        triple_t'(earlier);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) e_valid_q <= 1'b0;
@@ -486,18 +493,29 @@ module hoh_eq_reader
       y0_q <= d_y_q;
     end
     e_meta_q <= d_tag_q.meta;
-    weight_q <= d_tag_q.weight;
+    // The weight's base-4 digits are registered one-hot, so that no logic lies between the
+    // weight and the selections that every product makes of it.
+    for (int byte_index = 0; byte_index < 2; byte_index++)
+      for (int digit = 0; digit < 4; digit++)
+        for (int multiple = 1; multiple < 4; multiple++)
+          e_digit_q[byte_index][digit][multiple] <=
+              d_tag_q.weight[8*byte_index+2*digit+:2] == 2'(multiple);
     e_before_q <= before_q;
     e_y_q <= {d_y_q, y0_q};
     for (int antenna = 0; antenna < 2; antenna++) begin
       for (int port = 0; port < 2; port++) begin
         e_diff_q[antenna][port][0] <= 17'(d_h_q[antenna][port].re) - 17'(before_q[antenna][port].re);
         e_diff_q[antenna][port][1] <= 17'(d_h_q[antenna][port].im) - 17'(before_q[antenna][port].im);
+        e_triple_q[antenna][port][0] <= triple_difference(d_h_q[antenna][port].re,
+                                                          before_q[antenna][port].re);
+        e_triple_q[antenna][port][1] <= triple_difference(d_h_q[antenna][port].im,
+                                                          before_q[antenna][port].im);
       end
     end
   end
 
-  // the weighted difference, registered as the partials of the weight's two bytes
+  // the weighted difference, registered as the partials of the weight's two bytes, each the sum of
+  // the difference's multiples that the byte's four digits select
   logic f_valid_q;
   hoh_eq_meta_t f_meta_q;
   hoh_cplx_t [1:0][1:0] f_before_q;
@@ -510,6 +528,19 @@ module hoh_eq_reader
     else f_valid_q <= e_valid_q;
   end
 
+  function automatic weighted_t byte_product(difference_t difference, triple_t triple,
+                                             logic [3:0][3:1] digits);
+    weighted_t sum;
+    triple_t row;
+    sum = '0;
+    for (int digit = 0; digit < 4; digit++) begin
+      row = (digits[digit][1] ? triple_t'(difference) : '0) |
+          (digits[digit][2] ? triple_t'(difference) <<< 1 : '0) | (digits[digit][3] ? triple : '0);
+      sum = sum + (weighted_t'(row) <<< (2 * digit));
+    end
+    return sum;
+  endfunction
+
   always_ff @(posedge clk) begin
     f_meta_q <= e_meta_q;
     f_before_q <= e_before_q;
@@ -517,10 +548,12 @@ module hoh_eq_reader
     for (int antenna = 0; antenna < 2; antenna++)
       for (int port = 0; port < 2; port++)
         for (int part = 0; part < 2; part++) begin
-          f_high_q[antenna][port][part] <= 26'(e_diff_q[antenna][port][part]) *
-              $signed({1'b0, weight_q[15:8]});
-          f_low_q[antenna][port][part] <= 26'(e_diff_q[antenna][port][part]) *
-              $signed({1'b0, weight_q[7:0]});
+          f_high_q[antenna][port][part] <= byte_product(e_diff_q[antenna][port][part],
+                                                        e_triple_q[antenna][port][part],
+                                                        e_digit_q[1]);
+          f_low_q[antenna][port][part] <= byte_product(e_diff_q[antenna][port][part],
+                                                       e_triple_q[antenna][port][part],
+                                                       e_digit_q[0]);
         end
   end
 

@@ -333,6 +333,6 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Tests written by designers | the unit testbenches' models, the estimator changes to the reference model, `top_rx_evm_sinr_15m`, `top_late_command` (whose case runs in `top_load_reset`), `top_rx_evm_sinr_wrap` and the per-symbol SINR check of the receiver tests were written by the units' designers; the other top-level tests were written without reading the RTL |
 | Masked slots stepped in order | a masked slot is stepped only after the cell's update for the slot before it, so a downlink slot with neither a measurement nor a drop report would leave the masked slots after it unstepped; no such case is known (`coast_chain`) |
 | Element SINR in deep fades | the element SINR code is held to its formula only from -2.4 to 28.3 dB; a top-level element in a deep fade read -20.6 dB against -14.2 dB from the planted channel, not yet traced to the estimate or the SINR path (`element_sinr_low`) |
-| Equalizer pilot squares | the pilot power squares a pilot straight from the estimator's output, with no register on the multiplier's input side; the equalizer meets its unit synthesis, but synthesized with the whole build's trade-off of area against speed it misses there by 261.1 ps under the unit's input budget (`eq_pilot_square`) |
+| Equalizer element input | synthesized alone with the whole build's trade-off of area against speed, the solver's element input had 137.3 ps of slack, under the 150 ps margin, in a run not repeated since (`eq_element_input`) |
 | Drop clear in the estimator store | with the store's clear on a drop report of the entry's own generation removed in a copy, `chanest_dr5_stale_pairs` still passes, because the consecutive-symbol rule and the need for both antennas to pair already break the chain there; no test shows a case in which the clear changes a result (`store_drop_clear_unobserved`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

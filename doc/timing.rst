@@ -1165,21 +1165,21 @@ other layouts and other runs shared the machine.
      - proved
      - 23
    * - ``hoh_equalizer``
-     - 38ecc33
-     - 213,142
-     - 70,663.2
+     - a0831ed
+     - 211,642
+     - 70,592.6
      - 174
-     - 858.1
-     - 28.4
-     - 958.4
-     - 128.3
-     - 946.0
-     - 9.0
-     - 1,440.7
-     - 52.5
+     - 790.9
+     - 28.7
+     - 911.9
+     - 169.9
+     - 912.3
+     - 16.3
+     - 1,412.3
+     - 65.3
      - 0
      - proved
-     - 18
+     - 15
    * - ``hoh_fft``
      - 94bb40b
      - 168,040

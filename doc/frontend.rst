@@ -259,8 +259,9 @@ Checkers
 ``hoh_timebase_chk`` checks the tick spacing against the bandwidth's period
 pattern, the index step of one at every tick, ticks only while running and
 the frame wrap with its tick. ``hoh_ingress_chk`` checks the AXI4-Stream source
-rules, ``tready`` low in reset, one published sample per tick and the index
-step of one between published samples. ``hoh_capture_ram_chk`` checks that the
+rules, ``tready`` low in reset, one published sample per tick, the index step
+of one between published samples, and that each counter's held next value and
+full flag agree with its count. ``hoh_capture_ram_chk`` checks that the
 buffered write lands before the next sample arrives, that both lanes name
 different banks and the 2-cycle read latency.
 

@@ -97,6 +97,17 @@ those partials and joined exactly in a later stage, so every split is
 bit-exact. A split adds no cycle to a unit's latency unless its paragraph says
 so, and the latencies themselves are given in the unit manuals.
 
+Ingress
+~~~~~~~
+
+The statistics counters of the ingress (``hoh_ingress``) are advanced by
+events formed from the AXI4-Stream input, which arrives late in the cycle.
+Each counter holds its incremented value and its full flag in registers formed
+a cycle ahead, so an event only selects the held value. The held value is
+reloaded from the count plus two and not from itself plus one, because
+synthesis builds an increment behind an enable as a 32-stage carry chain that
+starts at the enable. The counts keep their values and cycles at the ports.
+
 Search and replica generator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

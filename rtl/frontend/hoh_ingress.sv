@@ -25,28 +25,35 @@ module hoh_ingress
     output logic              [COUNT_W-1:0] ingress_discard_count_o
 );
 
-  logic                            ready_q;
-  logic                            period_seen_q;
-  logic                            period_overrun_q;
-  hoh_capture_word_t               period_word_q;
-  logic              [INDEX_W-1:0] period_index_q;
-  logic                            sample_valid_q;
-  logic              [INDEX_W-1:0] sample_index_q;
-  hoh_capture_word_t               sample_word_q;
-  logic              [COUNT_W-1:0] gap_count_q;
-  logic              [COUNT_W-1:0] overrun_count_q;
-  logic              [COUNT_W-1:0] overflow_count_q;
-  logic              [COUNT_W-1:0] discard_count_q;
+  localparam int unsigned COUNT_GAP = 0;
+  localparam int unsigned COUNT_OVERRUN = 1;
+  localparam int unsigned COUNT_OVERFLOW = 2;
+  localparam int unsigned COUNT_DISCARD = 3;
+  localparam int unsigned COUNTERS = 4;
 
-  logic                            beat;
-  logic                            period_open;
-  logic                            keep;
-  logic                            discard;
-  logic                            first_beat;
-  logic                            overrun;
-  hoh_capture_word_t               beat_word;
-  hoh_capture_word_t               closed_word;
-  logic                            gap;
+  logic                                          ready_q;
+  logic                                          period_seen_q;
+  logic                                          period_overrun_q;
+  hoh_capture_word_t                             period_word_q;
+  logic              [ INDEX_W-1:0]              period_index_q;
+  logic                                          sample_valid_q;
+  logic              [ INDEX_W-1:0]              sample_index_q;
+  hoh_capture_word_t                             sample_word_q;
+
+  logic                                          beat;
+  logic                                          period_open;
+  logic                                          keep;
+  logic                                          discard;
+  logic                                          first_beat;
+  logic                                          overrun;
+  hoh_capture_word_t                             beat_word;
+  hoh_capture_word_t                             closed_word;
+  logic                                          gap;
+
+  logic              [COUNTERS-1:0][COUNT_W-1:0] count_q;
+  logic              [COUNTERS-1:0][COUNT_W-1:0] count_next_q;
+  logic              [COUNTERS-1:0]              count_full_q;
+  logic              [COUNTERS-1:0]              count_event;
 
   // handshake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,39 +128,40 @@ module hoh_ingress
 
   assign ingress_sample_valid_o = sample_valid_q;
   assign ingress_sample_index_o = sample_index_q;
-  assign ingress_sample_word_o  = sample_word_q;
+  assign ingress_sample_word_o = sample_word_q;
 
   // saturating counters
+  // Each counter holds its incremented value and full flag a cycle ahead, so only the event and a
+  // select follow the stream input. The held value is refilled from count_q + 2, not from itself,
+  // because synthesis folds an enabled increment into a carry chain behind the enable.
+  assign count_event[COUNT_GAP] = timebase_tick_i && gap;
+  assign count_event[COUNT_OVERRUN] = overrun;
+  assign count_event[COUNT_OVERFLOW] = first_beat && s_axis_tuser_i[0];
+  assign count_event[COUNT_DISCARD] = discard;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_count_q <= '0;
-      overrun_count_q <= '0;
-      overflow_count_q <= '0;
-      discard_count_q <= '0;
+      count_q <= '0;
+      count_next_q <= {COUNTERS{COUNT_W'(1'b1)}};
+      count_full_q <= '0;
     end else if (soft_reset_i) begin
-      gap_count_q <= '0;
-      overrun_count_q <= '0;
-      overflow_count_q <= '0;
-      discard_count_q <= '0;
+      count_q <= '0;
+      count_next_q <= {COUNTERS{COUNT_W'(1'b1)}};
+      count_full_q <= '0;
     end else begin
-      if (timebase_tick_i && gap && !(&gap_count_q)) begin
-        gap_count_q <= gap_count_q + 1'b1;
-      end
-      if (overrun && !(&overrun_count_q)) begin
-        overrun_count_q <= overrun_count_q + 1'b1;
-      end
-      if (first_beat && s_axis_tuser_i[0] && !(&overflow_count_q)) begin
-        overflow_count_q <= overflow_count_q + 1'b1;
-      end
-      if (discard && !(&discard_count_q)) begin
-        discard_count_q <= discard_count_q + 1'b1;
+      for (int i = 0; i < COUNTERS; i++) begin
+        if (count_event[i] && !count_full_q[i]) begin
+          count_q[i] <= count_next_q[i];
+          count_next_q[i] <= count_q[i] + COUNT_W'(2'd2);
+          count_full_q[i] <= &count_next_q[i];
+        end
       end
     end
   end
 
-  assign ingress_gap_count_o = gap_count_q;
-  assign ingress_overrun_count_o = overrun_count_q;
-  assign ingress_overflow_count_o = overflow_count_q;
-  assign ingress_discard_count_o = discard_count_q;
+  assign ingress_gap_count_o = count_q[COUNT_GAP];
+  assign ingress_overrun_count_o = count_q[COUNT_OVERRUN];
+  assign ingress_overflow_count_o = count_q[COUNT_OVERFLOW];
+  assign ingress_discard_count_o = count_q[COUNT_DISCARD];
 
 endmodule

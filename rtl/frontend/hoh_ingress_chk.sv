@@ -1,18 +1,24 @@
 module hoh_ingress_chk
   import hoh_pkg::*;
-(
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            soft_reset_i,
-    input logic                            s_axis_tvalid_i,
-    input logic                            s_axis_tready_o,
-    input logic              [       31:0] s_axis_tdata_i,
-    input logic              [        0:0] s_axis_tuser_i,
-    input logic                            timebase_start_i,
-    input logic                            timebase_tick_i,
-    input logic                            ingress_sample_valid_o,
-    input logic              [INDEX_W-1:0] ingress_sample_index_o,
-    input hoh_capture_word_t               ingress_sample_word_o
+#(
+    parameter int unsigned COUNTERS = 4,
+    parameter int unsigned COUNT_W  = 32
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          soft_reset_i,
+    input logic                                          s_axis_tvalid_i,
+    input logic                                          s_axis_tready_o,
+    input logic              [        31:0]              s_axis_tdata_i,
+    input logic              [         0:0]              s_axis_tuser_i,
+    input logic                                          timebase_start_i,
+    input logic                                          timebase_tick_i,
+    input logic                                          ingress_sample_valid_o,
+    input logic              [ INDEX_W-1:0]              ingress_sample_index_o,
+    input hoh_capture_word_t                             ingress_sample_word_o,
+    input logic              [COUNTERS-1:0][COUNT_W-1:0] count_q,
+    input logic              [COUNTERS-1:0][COUNT_W-1:0] count_next_q,
+    input logic              [COUNTERS-1:0]              count_full_q
 );
 
   logic               last_valid_q;
@@ -71,9 +77,19 @@ module hoh_ingress_chk
       ingress_sample_word_o.value
   ));
 
+  // counter value and flag held a cycle ahead
+  for (genvar i = 0; i < COUNTERS; i++) begin : g_count
+    a_count_ahead :
+    assert property (@(posedge clk) rst_n |->
+        count_next_q[i] == count_q[i] + COUNT_W'(1'b1) && count_full_q[i] == &count_q[i]);
+  end
+
 endmodule
 
-bind hoh_ingress hoh_ingress_chk u_chk (
+bind hoh_ingress hoh_ingress_chk #(
+    .COUNTERS(COUNTERS),
+    .COUNT_W (COUNT_W)
+) u_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .soft_reset_i          (soft_reset_i),
@@ -85,5 +101,8 @@ bind hoh_ingress hoh_ingress_chk u_chk (
     .timebase_tick_i       (timebase_tick_i),
     .ingress_sample_valid_o(ingress_sample_valid_o),
     .ingress_sample_index_o(ingress_sample_index_o),
-    .ingress_sample_word_o (ingress_sample_word_o)
+    .ingress_sample_word_o (ingress_sample_word_o),
+    .count_q               (count_q),
+    .count_next_q          (count_next_q),
+    .count_full_q          (count_full_q)
 );

@@ -1371,21 +1371,21 @@ other layouts and other runs shared the machine.
      - proved
      - 3
    * - ``hoh_ingress``
-     - d099e35
-     - 1,704
-     - 215.9
+     - 9f41b7b
+     - 2,333
+     - 303.2
      - 0
-     - 859.8
-     - 15.8
-     - 1,769.5
-     - 57.3
-     - 955.6
-     - 4.9
-     - 1,827.4
-     - 27.3
+     - 837.9
+     - 14.2
+     - 1,586.9
+     - 44.4
+     - 944.2
+     - 4.7
+     - 1,740.2
+     - 25.4
      - 0
      - proved
-     - 4
+     - 2
    * - ``hoh_fft_in_mux``
      - 548decd
      - 2,418

@@ -336,4 +336,5 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Element SINR in deep fades | the element SINR code is held to its formula only from -2.4 to 28.3 dB; a top-level element in a deep fade read -20.6 dB against -14.2 dB from the planted channel, not yet traced to the estimate or the SINR path (`element_sinr_low`) |
 | Equalizer pilot squares | the pilot power squares a pilot straight from the estimator's output, with no register on the multiplier's input side; the equalizer meets its unit synthesis, but synthesized with the whole build's trade-off of area against speed it misses there by 261.1 ps under the unit's input budget (`eq_pilot_square`) |
 | Drop clear in the estimator store | with the store's clear on a drop report of the entry's own generation removed in a copy, `chanest_dr5_stale_pairs` still passes, because the consecutive-symbol rule and the need for both antennas to pair already break the chain there; no test shows a case in which the clear changes a result (`store_drop_clear_unobserved`) |
+| Ingress counter saturation | the stream counters stop at `0xFFFF_FFFF`, which no test or proof reaches because it needs 2^32 events; the checker holds each counter's held next value and full flag against its count on every cycle (`ingress_count_saturation`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -260,8 +260,10 @@ Checkers
 pattern, the index step of one at every tick, ticks only while running and
 the frame wrap with its tick. ``hoh_ingress_chk`` checks the AXI4-Stream source
 rules, ``tready`` low in reset, one published sample per tick, the index step
-of one between published samples, and that each counter's held next value and
-full flag agree with its count. ``hoh_capture_ram_chk`` checks that the
+of one between published samples, and that each counter steps by one, holds
+at all ones, clears on soft reset and keeps its held next value and full flag
+in step with its count (also proved, ``make formal-ingress_counts``).
+``hoh_capture_ram_chk`` checks that the
 buffered write lands before the next sample arrives, that both lanes name
 different banks and the 2-cycle read latency.
 

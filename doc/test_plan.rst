@@ -2549,6 +2549,13 @@ the solvers do not finish with full-width products. Words are free in bits 0,
        ``pointer_moves_on_okay_a``, ``pointer_advance_a``,
        ``release_order_a``, ``release_order_seq_a``, ``taken_once_a``,
        ``written_record_a``
+   * - ``ingress_counts``
+     - Every statistics counter of the ingress holds or steps by one, holds
+       at ``0xFFFF_FFFF``, and reads zero after a soft reset. Its held next
+       value and full flag agree with the count in every cycle.
+     - k-induction, depth 3
+     - ``hoh_ingress_chk``: ``a_count_ahead``, ``a_count_step``,
+       ``a_count_full_hold``, ``a_count_clear``
 
 The proofs assume what the units' neighbours guarantee. The rotator gets one
 job start at a time and the first beat of a job only after its start phase
@@ -2557,7 +2564,8 @@ and last window end held while a command is placed. The EDF queue gets a job
 only where a place is free, and its executors, reservations and cell states
 hold still over the run, because the progress bound is stated for a job
 whose executor and reservations stay free. The executors may still hold a
-job from before the run.
+job from before the run. The ingress proof assumes only that it starts in
+reset. It shows no event being counted, which the front-end tests check.
 
 The depth of each bounded proof is the longest run the solver finished within
 a few minutes, and it limits what the proof reaches. In ``rot_phase`` a
@@ -2574,7 +2582,9 @@ by the proof. The 32-record queue does not fill, so its drop is not reached.
 Each proof except ``sched_owner`` was also run once against a deliberate
 fault in a copy of its unit, and each fault failed the proof: the CP pair
 phase of the rotator, the loop parameters' offset sum and placement choice, the
-queue's check of the winner's time left, and a ring that never reads full.
+queue's check of the winner's time left, a ring that never reads full, and
+in the ingress a full flag formed from the old count, a held value reloaded
+from the count plus three and a counter without its full check.
 The depth of ``ring`` is the least at which the last of these fails.
 
 Results of the last ``make -j2 formal``, two proofs at a time on a machine
@@ -2613,6 +2623,9 @@ all:
      - proved
      - 211 s
      - ``make formal-ring``
+
+``ingress_counts`` was added after that run and was proved alone in 1 s of
+wall time (``make formal-ingress_counts``).
 
 Mutants
 -------

@@ -1,5 +1,5 @@
-# Proofs of the scheduler, the rotator and the record ring. A proof passes only on a PASS from
-# every engine, and the summary gives each proof's kind, depth and time.
+# Proofs of the scheduler, the rotator, the record ring and the ingress counters. A proof passes
+# only on a PASS from every engine, and the summary gives each proof's kind, depth and time.
 FORMAL_PROOFS := $(wildcard dv/formal/*/*.sby)
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_PROOFS)))
 FORMAL_DIR = $(BUILD)/formal

@@ -77,11 +77,24 @@ module hoh_ingress_chk
       ingress_sample_word_o.value
   ));
 
-  // counter value and flag held a cycle ahead
+  // counters step by one, stop at all ones and clear on soft reset
   for (genvar i = 0; i < COUNTERS; i++) begin : g_count
     a_count_ahead :
     assert property (@(posedge clk) rst_n |->
         count_next_q[i] == count_q[i] + COUNT_W'(1'b1) && count_full_q[i] == &count_q[i]);
+
+    a_count_step :
+    assert property (@(posedge clk) rst_n && !soft_reset_i |=> !rst_n || count_q[i] == $past(
+        count_q[i]
+    ) || count_q[i] == $past(
+        count_q[i]
+    ) + COUNT_W'(1'b1));
+
+    a_count_full_hold :
+    assert property (@(posedge clk) rst_n && !soft_reset_i && &count_q[i] |=> !rst_n || &count_q[i]);
+
+    a_count_clear :
+    assert property (@(posedge clk) rst_n && soft_reset_i |=> !rst_n || count_q[i] == '0);
   end
 
 endmodule

@@ -233,7 +233,7 @@ they run are listed in `tools/README.rst`.
 | `dv/tb/` | the class-based top-level testbench |
 | `dv/unit/` | unit testbenches and the make fragments of every test |
 | `dv/mutants/` | the mutation table, its scripts and equivalence proofs |
-| `dv/formal/` | proofs of the rotator, scheduler and record ring (`make formal`) |
+| `dv/formal/` | proofs of the rotator, scheduler, record ring and ingress counters (`make formal`) |
 | `dv/coverage/` | the coverage targets and their reports, the files left out of the line and branch figure and the cover bins that no test reaches, each with its reason |
 | `doc/` | reference manuals (reStructuredText) |
 | `syn/` | synthesis constraints and the layout configuration |
@@ -282,7 +282,7 @@ ran on where the design changed after them.
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | the run over every unit was last made on the RTL before the peak walk's ridge test and with the earlier port budgets of a quarter period, where every unit met 2,659 ps (least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps); on the current RTL and budgets the window scheduler alone misses 2,959 ps by 146.9 ps at its loop-command ready output, which the whole builds time to its receiver and meet (`sched_ready_output`); outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
 | layout of single units, 2,959 ps | with the closing port budgets and recovery and removal timed, all 22 units of both builds: the channel estimator (240 macros), SSS detector (6), equalizer (174), FFT (75), search (75), CP correlator (84), cell control, window scheduler (2), replica generator, post-FFT, window reader, search decimator, registers, tracking loop (8), report DMA (12), capture store (4), timebase, ingress, FFT input mux, `hoh_irq` and both synchronizers, each with every net routed, no DRC violation, setup, hold, recovery and removal met at both corners (least +28.3 ps setup, +2.7 ps hold, +528.5 ps recovery, +5.1 ps removal over the 22) and the routed netlist proved equal to its RTL; each row was laid out from a commit whose RTL gives the same reference for the proof as the tree's, with every package and library module that the unit uses (`doc/timing.rst`, Layout); no ECO or metal change was used | every unit of both builds | `make pnr-unit UNIT=<module> PNR_CORES=2` for each, `make pnr-table`, `make pnr-rtl-check` |
 | synthesized netlist of each build from unknown values through reset and a top-level test | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver, on the netlists of the RTL of 60030b6; on the scanner's netlist of that RTL `top_smoke` passes with the carrier fed for 429 beats (95,480 cycles, 971 CPU seconds), without search, records or DMA; no top-level test on the receiver's netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver`, `make gate-smoke-scanner` |
-| proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
+| proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time; the ingress counters' step, saturation and clear (k-induction, 3), proved alone in 1 s | proved | `make -j2 formal`, `make formal-ingress_counts` |
 | line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.4 % of lines, 94.2 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,664 CPU seconds in the last `.ci/run`; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
 | mutants | 33 rows over twelve unit groups: 29 killed, 2 proved equivalent, 2 waived (two rows left the table when their lines were rewritten), in the last `.ci/run` | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
@@ -336,5 +336,4 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Element SINR in deep fades | the element SINR code is held to its formula only from -2.4 to 28.3 dB; a top-level element in a deep fade read -20.6 dB against -14.2 dB from the planted channel, not yet traced to the estimate or the SINR path (`element_sinr_low`) |
 | Equalizer pilot squares | the pilot power squares a pilot straight from the estimator's output, with no register on the multiplier's input side; the equalizer meets its unit synthesis, but synthesized with the whole build's trade-off of area against speed it misses there by 261.1 ps under the unit's input budget (`eq_pilot_square`) |
 | Drop clear in the estimator store | with the store's clear on a drop report of the entry's own generation removed in a copy, `chanest_dr5_stale_pairs` still passes, because the consecutive-symbol rule and the need for both antennas to pair already break the chain there; no test shows a case in which the clear changes a result (`store_drop_clear_unobserved`) |
-| Ingress counter saturation | the stream counters stop at `0xFFFF_FFFF`, which no test or proof reaches because it needs 2^32 events; the checker holds each counter's held next value and full flag against its count on every cycle (`ingress_count_saturation`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

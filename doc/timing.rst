@@ -97,6 +97,17 @@ those partials and joined exactly in a later stage, so every split is
 bit-exact. A split adds no cycle to a unit's latency unless its paragraph says
 so, and the latencies themselves are given in the unit manuals.
 
+Ingress
+~~~~~~~
+
+The statistics counters of the ingress (``hoh_ingress``) are advanced by
+events formed from the AXI4-Stream input, which arrives late in the cycle.
+Each counter holds its incremented value and its full flag in registers formed
+a cycle ahead, so an event only selects the held value. The held value is
+reloaded from the count plus two and not from itself plus one, because
+synthesis builds an increment behind an enable as a 32-stage carry chain that
+starts at the enable. The counts keep their values and cycles at the ports.
+
 Search and replica generator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1423,21 +1434,21 @@ other layouts and other runs shared the machine.
      - proved
      - 3
    * - ``hoh_ingress``
-     - d099e35
-     - 1,704
-     - 215.9
+     - 9f41b7b
+     - 2,333
+     - 303.2
      - 0
-     - 859.8
-     - 15.8
-     - 1,769.5
-     - 57.3
-     - 955.6
-     - 4.9
-     - 1,827.4
-     - 27.3
+     - 837.9
+     - 14.2
+     - 1,586.9
+     - 44.4
+     - 944.2
+     - 4.7
+     - 1,740.2
+     - 25.4
      - 0
      - proved
-     - 4
+     - 2
    * - ``hoh_fft_in_mux``
      - 548decd
      - 2,418

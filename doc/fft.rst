@@ -212,7 +212,8 @@ radix-3 sum reads all six words of a beat at once. A 1536-point job starts at
 least 768 cycles after the one before, so the next job that takes the same
 slot writes its parts at least 15 cycles after the last read. All memories
 are ``hoh_ram_1r1w``. ``hoh_fft_reorder_chk`` asserts that no word is overwritten
-before its last read and that no word is read before it was written.
+before its last read, that no word is read before it was written, and that
+both main banks read the row of the count.
 
 While a job is written, the OR of the magnitudes (the word XOR its sign) of
 all its words is formed. Its bit length b gives the shift to 16 bits, 15 - b,

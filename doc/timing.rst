@@ -164,9 +164,13 @@ lane of every beat.
 FFT
 ~~~
 
-The reorder buffer (``hoh_fft_reorder``) computes each job's read row and due
-time (modulo 2,560) ahead and holds them in registers, so the main-bank macro
-selects are driven from registers. The complex multiplier (``hoh_fft_cmul``)
+The reorder buffer (``hoh_fft_reorder``) holds each job's due time (modulo
+2,560) in a register. Its read row is held three times, once for the count and
+once for each main bank. Each bank's 20 tiles thus load a register of their
+own, and the increment of the count sees none of their address pins. The two
+copies carry the attribute ``keep``, because synthesis would otherwise join
+equal registers. A flag registered beside the row marks row 2,559, so the next
+row is a plain increment or zero. The complex multiplier (``hoh_fft_cmul``)
 splits the data into a signed 7-bit high part and two unsigned 7-bit slices
 and the twiddle into halves, so each of the six partials is near 8 x 9 bits.
 

@@ -277,10 +277,15 @@ module hoh_fft_reorder
   logic [    READ_W-1:0] read_beat_q;
   logic [    READ_W-1:0] read_beat_last_q;
   job_t                  read_job_q;
+  logic                  read_start_last_q;
   logic                  read_last;
   logic [PART_ROW_W-1:0] read_part_row;
   logic [    TIME_W-1:0] read_main_row;
   logic [    TIME_W-1:0] read_row_q;
+  logic                  read_row_last_q;
+  logic [    TIME_W-1:0] read_row_next;
+  logic                  read_row_next_last;
+  logic                  head_start_last;
   logic [SIDE_ROW_W-1:0] read_side_row;
   logic                  read_swap;
 
@@ -302,24 +307,52 @@ module hoh_fft_reorder
     end
   end
 
-  // The read row is kept in a register, so that no add or wrap sits before the macro selects.
+  // next read row
+  // Whether a row is the last one is registered beside it, so the next row is a plain increment
+  // or zero, with no compare and subtract after the add.
+  assign head_start_last = head.start == TIME_W'(MAIN_ROWS - 1);
+
+  always_comb begin
+    if (head_due) begin
+      read_row_next      = head.start;
+      read_row_next_last = head_start_last;
+    end else if (read_job_q.split && read_part_row == '1) begin
+      read_row_next      = read_job_q.start;
+      read_row_next_last = read_start_last_q;
+    end else begin
+      read_row_next      = read_row_last_q ? '0 : read_row_q + 1'b1;
+      read_row_next_last = read_row_q == TIME_W'(MAIN_ROWS - 2);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_row_q <= '0;
-    end else if (head_due) begin
-      read_row_q <= head.start;
-    end else if (read_active_q) begin
-      if (read_job_q.split && read_part_row == '1) begin
-        read_row_q <= read_job_q.start;
-      end else begin
-        read_row_q <= wrap_row((TIME_W + 1)'(read_row_q) + 1'b1);
-      end
+      read_row_q      <= '0;
+      read_row_last_q <= 1'b0;
+    end else if (head_due || read_active_q) begin
+      read_row_q      <= read_row_next;
+      read_row_last_q <= read_row_next_last;
+    end
+  end
+
+  // Each main bank takes its read row from a copy of its own, kept apart by the attribute. The
+  // 20 tiles of both banks on one register would load it with 40 address pins.
+  (* keep *) logic [TIME_W-1:0] bank_row_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_row_q[0] <= '0;
+      bank_row_q[1] <= '0;
+    end else if (head_due || read_active_q) begin
+      bank_row_q[0] <= read_row_next;
+      bank_row_q[1] <= read_row_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (head_due) begin
       read_job_q <= head;
+      read_start_last_q <= head_start_last;
       read_beat_last_q <= head.split ? READ_W'(767) : READ_W'((1 << (head.log_points - 1)) - 1);
     end
   end
@@ -358,7 +391,7 @@ module hoh_fft_reorder
         .wr_addr_i(main_row_q[bank]),
         .wr_data_i(bank_data_q[bank]),
         .rd_en_i  (read_active_q),
-        .rd_addr_i(read_main_row),
+        .rd_addr_i(bank_row_q[bank]),
         .rd_data_o(main_data[bank])
     );
 

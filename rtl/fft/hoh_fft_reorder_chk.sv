@@ -15,6 +15,8 @@ module hoh_fft_reorder_chk #(
     input logic                         read_split,
     input logic [           READ_W-1:0] read_beat_q,
     input logic [$clog2(MAIN_ROWS)-1:0] read_main_row,
+    input logic                         read_row_last_q,
+    input logic [$clog2(MAIN_ROWS)-1:0] bank_row_q     [2],
     input logic [$clog2(SIDE_ROWS)-1:0] read_side_row,
     input logic [          JOB_PTR_W:0] job_write_ptr_q,
     input logic [          JOB_PTR_W:0] job_read_ptr_q
@@ -75,6 +77,18 @@ module hoh_fft_reorder_chk #(
   a_no_early_read :
   assert property (@(posedge clk) rst_n |-> !early_read);
 
+  // read row and its copies
+  a_read_row_range :
+  assert property (@(posedge clk) rst_n |-> 32'(read_main_row) < MAIN_ROWS);
+
+  a_read_row_last :
+  assert property (@(posedge clk) rst_n |->
+      read_row_last_q == (32'(read_main_row) == MAIN_ROWS - 1));
+
+  a_bank_rows :
+  assert property (@(posedge clk) rst_n |->
+      bank_row_q[0] == read_main_row && bank_row_q[1] == read_main_row);
+
   // job table
   localparam int unsigned JOB_SLOTS = 2 ** JOB_PTR_W;
 
@@ -108,6 +122,8 @@ bind hoh_fft_reorder hoh_fft_reorder_chk #(
     .read_split     (read_job_q.split),
     .read_beat_q    (read_beat_q),
     .read_main_row  (read_main_row),
+    .read_row_last_q(read_row_last_q),
+    .bank_row_q     (bank_row_q),
     .read_side_row  (read_side_row),
     .job_write_ptr_q(job_write_ptr_q),
     .job_read_ptr_q (job_read_ptr_q)

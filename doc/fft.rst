@@ -332,14 +332,14 @@ ASAP7 corner with a 2,959 ps clock (``syn/hoh_ofdmrx.sdc``).
      - Registers
      - Register-file macros
      - Area (um2)
-   * - +124.8 ps
-     - 115,032
-     - 21,241
-     - 74
-     - 36,682 (20,180 of it macros)
+   * - +472.6 ps
+     - 126,045
+     - 23,676
+     - 75
+     - 38,595 (20,410 of it macros)
 
-The worst path runs from a twiddle register of the radix-3 combine, with a
-fanout of 48 before placement, into its complex multiplier. The reorder rows
+The worst path runs from the shift of the reorder buffer's read control into
+its rounding right shift of the radix-3 sum. The reorder rows
 are kept below 2,560, so the reads of the 20-tile banks never reach the
 missing tile rows that synthesis warns about.
 

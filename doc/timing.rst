@@ -1188,21 +1188,21 @@ other layouts and other runs shared the machine.
      - proved
      - 18
    * - ``hoh_fft``
-     - 94bb40b
-     - 168,040
-     - 41,093.6
+     - 2dc709c
+     - 166,565
+     - 41,013.7
      - 75
-     - 845.1
-     - 44.0
-     - 1,354.6
-     - 97.2
-     - 938.9
-     - 9.3
-     - 1,616.5
-     - 49.7
+     - 834.6
+     - 42.4
+     - 1,170.7
+     - 42.4
+     - 941.5
+     - 10.6
+     - 1,530.1
+     - 28.4
      - 0
      - proved
-     - 16
+     - 13
    * - ``hoh_pss_search``
      - ddd05ad
      - 123,191

@@ -212,7 +212,8 @@ radix-3 sum reads all six words of a beat at once. A 1536-point job starts at
 least 768 cycles after the one before, so the next job that takes the same
 slot writes its parts at least 15 cycles after the last read. All memories
 are ``hoh_ram_1r1w``. ``hoh_fft_reorder_chk`` asserts that no word is overwritten
-before its last read and that no word is read before it was written.
+before its last read, that no word is read before it was written, and that
+both main banks read the row of the count.
 
 While a job is written, the OR of the magnitudes (the word XOR its sign) of
 all its words is formed. Its bit length b gives the shift to 16 bits, 15 - b,
@@ -331,14 +332,14 @@ ASAP7 corner with a 2,959 ps clock (``syn/hoh_ofdmrx.sdc``).
      - Registers
      - Register-file macros
      - Area (um2)
-   * - +124.8 ps
-     - 115,032
-     - 21,241
-     - 74
-     - 36,682 (20,180 of it macros)
+   * - +472.6 ps
+     - 126,045
+     - 23,676
+     - 75
+     - 38,595 (20,410 of it macros)
 
-The worst path runs from a twiddle register of the radix-3 combine, with a
-fanout of 48 before placement, into its complex multiplier. The reorder rows
+The worst path runs from the shift of the reorder buffer's read control into
+its rounding right shift of the radix-3 sum. The reorder rows
 are kept below 2,560, so the reads of the 20-tile banks never reach the
 missing tile rows that synthesis warns about.
 

@@ -168,7 +168,9 @@ SSS detector
 ~~~~~~~~~~~~
 
 The PSS check (``hoh_sss_pss``) registers the 24 multiplies behind its six
-complex products as the partials of the reference's two bytes. The exponent
+complex products as the partials of the reference's two bytes. The ramp of the
+channel passes registers its four products of base and turn as the partials
+of the turn's two bytes, and the operand stage joins them. The exponent
 difference of the antennas and the OR of the 36 check sums are registered
 ahead of the shift pass, which reads a bound registered two cycles ahead, so
 the sums must be still from the cycle before the pass starts

@@ -104,7 +104,9 @@ module hoh_sss_pss
   logic [5:0] ramp_index_q;
   hoh_cplx_t ramp_base_q[2];
   hoh_cplx_t ramp_turn_q;
-  logic signed [31:0] ramp_partial_q[4];
+  // each ramp product as the partials of the turn's high and low byte
+  logic signed [HIGH_PART_W-1:0] ramp_high_q[4];
+  logic signed [LOW_PART_W-1:0] ramp_low_q[4];
   logic signed [15:0] rotated_re;
   logic signed [15:0] rotated_im;
 
@@ -314,19 +316,29 @@ module hoh_sss_pss
       ramp_base_q[1] <= ramp_base_q[0];
     end
     if (ramp_valid_q[2]) begin
-      ramp_partial_q[0] <= ramp_base_q[1].re * ramp_turn_q.re;
-      ramp_partial_q[1] <= ramp_base_q[1].im * ramp_turn_q.im;
-      ramp_partial_q[2] <= ramp_base_q[1].im * ramp_turn_q.re;
-      ramp_partial_q[3] <= ramp_base_q[1].re * ramp_turn_q.im;
+      // re re, im im, im re and re im
+      for (int part = 0; part < 4; part++) begin
+        logic signed [15:0] base;
+        logic signed [15:0] turn;
+        base = part == 0 || part == 3 ? ramp_base_q[1].re : ramp_base_q[1].im;
+        turn = part == 0 || part == 2 ? ramp_turn_q.re : ramp_turn_q.im;
+        ramp_high_q[part] <= HIGH_PART_W'(base * $signed(turn[15:8]));
+        ramp_low_q[part]  <= LOW_PART_W'(base * $signed({1'b0, turn[7:0]}));
+      end
     end
   end
 
-  // base times conj(turn), rounded back to Q1.14 turns or weight scale
+  // base times conj(turn), rounded back to Q1.14 turns or weight scale, with the four partials
+  // of each part in one sum
   always_comb begin
     logic signed [PRODUCT_W-1:0] re;
     logic signed [PRODUCT_W-1:0] im;
-    re = PRODUCT_W'(ramp_partial_q[0]) + PRODUCT_W'(ramp_partial_q[1]) + PRODUCT_W'(1 << (ROTATION_SHIFT - 1));
-    im = PRODUCT_W'(ramp_partial_q[2]) - PRODUCT_W'(ramp_partial_q[3]) + PRODUCT_W'(1 << (ROTATION_SHIFT - 1));
+    re = (PRODUCT_W'(ramp_high_q[0]) <<< 8) + (PRODUCT_W'(ramp_high_q[1]) <<< 8) +
+        PRODUCT_W'(ramp_low_q[0]) + PRODUCT_W'(ramp_low_q[1]) +
+        PRODUCT_W'(1 << (ROTATION_SHIFT - 1));
+    im = (PRODUCT_W'(ramp_high_q[2]) <<< 8) - (PRODUCT_W'(ramp_high_q[3]) <<< 8) +
+        PRODUCT_W'(ramp_low_q[2]) - PRODUCT_W'(ramp_low_q[3]) +
+        PRODUCT_W'(1 << (ROTATION_SHIFT - 1));
     rotated_re = saturate_part(re >>> ROTATION_SHIFT);
     rotated_im = saturate_part(im >>> ROTATION_SHIFT);
   end

@@ -1147,21 +1147,21 @@ other layouts and other runs shared the machine.
      - proved
      - 6.5
    * - ``hoh_sss_detect``
-     - 60030b6
-     - 270,590
-     - 37,495.8
+     - 2c2f8c7
+     - 268,821
+     - 37,458.3
      - 6
-     - 689.0
-     - 48.7
-     - 894.3
-     - 69.5
-     - 865.5
-     - 18.8
-     - 1,374.4
-     - 35.2
+     - 741.1
+     - 4.7
+     - 973.8
+     - 102.3
+     - 897.5
+     - 11.8
+     - 1,432.7
+     - 54.2
      - 0
      - proved
-     - 23
+     - 20
    * - ``hoh_equalizer``
      - 38ecc33
      - 213,142

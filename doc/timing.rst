@@ -189,7 +189,9 @@ SSS detector
 ~~~~~~~~~~~~
 
 The PSS check (``hoh_sss_pss``) registers the 24 multiplies behind its six
-complex products as the partials of the reference's two bytes. The exponent
+complex products as the partials of the reference's two bytes. The ramp of the
+channel passes registers its four products of base and turn as the partials
+of the turn's two bytes, and the operand stage joins them. The exponent
 difference of the antennas and the OR of the 36 check sums are registered
 ahead of the shift pass, which reads a bound registered two cycles ahead, so
 the sums must be still from the cycle before the pass starts
@@ -1230,21 +1232,21 @@ other layouts and other runs shared the machine.
      - proved
      - 6.5
    * - ``hoh_sss_detect``
-     - 60030b6
-     - 270,590
-     - 37,495.8
+     - 2c2f8c7
+     - 268,821
+     - 37,458.3
      - 6
-     - 689.0
-     - 48.7
-     - 894.3
-     - 69.5
-     - 865.5
-     - 18.8
-     - 1,374.4
-     - 35.2
+     - 741.1
+     - 4.7
+     - 973.8
+     - 102.3
+     - 897.5
+     - 11.8
+     - 1,432.7
+     - 54.2
      - 0
      - proved
-     - 23
+     - 20
    * - ``hoh_equalizer``
      - a0831ed
      - 211,642

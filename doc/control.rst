@@ -618,7 +618,8 @@ Checkers
    * - ``hoh_regs_chk``
      - Ready low in reset, B and R held stable until taken, at most two
        writes and two reads in flight with one response each, one access per
-       cycle.
+       cycle, zero read data on a read error, and a read sent to a table
+       exactly when it has no error in a table region.
    * - ``hoh_report_dma_chk``
      - AW and W held stable until ready, burst shape and alignment, nothing in
        reset, one burst outstanding, W after AW, ``wlast`` on beat 7,

@@ -269,10 +269,16 @@ Register block
 ~~~~~~~~~~~~~~
 
 The register slave (``hoh_regs``) registers the direction and address of the
-next access from the channels' next state, so every register block decodes
-from registers. The engine reads them only while idle, where they equal the
-choice from the channels, so accesses keep their order and timing
-(``write_choice_a``, ``access_address_a``).
+next access from the channels' next state. Beside them it registers one-hot
+decodes of the next address: the region and the pilot-table cell in the slave,
+and the register (and cell) in each register block. Both channels' addresses
+are decoded, and the direction picks one decode just before its register. Each
+block's read data is an OR of its selected words and is zero for an unknown
+register, so the read data register does not wait for the error, and a read
+goes to a table on ``table_ok`` alone. The engine reads all of these only
+while idle, where they equal the choice from the channels, so accesses keep
+their order and timing (``write_choice_a``, ``access_address_a``,
+``read_error_data_a``, ``read_table_a``).
 
 Equalizer
 ~~~~~~~~~

@@ -126,7 +126,7 @@ bind hoh_regs hoh_cover_regs #(
     .write_ready       (acc_state_q == ACC_IDLE && aw_valid_q && w_valid_q && !b_valid_q),
     .read_ready        (ar_valid_q && !r_valid_q),
     .global_write      (regs_global.global_write),
-    .offset            (regs_global.acc_offset_i),
+    .offset            (acc_addr[11:0]),
     .write_data        (regs_global.acc_wdata_i),
     .irq_event         (regs_global.irq_event),
     .ring_wr           (regs_global.dma_regs_status_i.wr),

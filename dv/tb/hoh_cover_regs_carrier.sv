@@ -7,9 +7,9 @@ module hoh_cover_regs_carrier
 ) (
     input logic                clk,
     input logic                rst_n,
-    input logic                read,
     input logic                shadow_write,
-    input logic [        11:0] offset,
+    input logic [COUNTERS-1:0] counter_read,
+    input logic                pps_read,
     input logic                running,
     input logic                frame_wrap,
     input logic [        31:0] pps_count,
@@ -29,14 +29,13 @@ module hoh_cover_regs_carrier
     if (rst_n) begin
       if (shadow_write && running && frame_wrap) hoh_cover_pkg::hit("meet_rws_write_frame_wrap");
 
-      // COUNTERS words from 0x140, one a counter
-      if (read && offset >= 12'h140 && offset < 12'h140 + 12'(4 * COUNTERS) &&
-          count_event[(offset-12'h140)>>2]) begin
+      // a counter read in the cycle it counts
+      if (|(counter_read & count_event)) begin
         hoh_cover_pkg::hit("meet_counter_read_increment");
       end
 
       // the first word of a PPS group read in the cycle a new capture shows
-      if (read && offset == 12'h080 && pps_count != pps_count_q) begin
+      if (pps_read && pps_count != pps_count_q) begin
         hoh_cover_pkg::hit("meet_pps_capture_group_read");
       end
     end
@@ -51,9 +50,9 @@ bind hoh_regs_carrier hoh_cover_regs_carrier #(
 ) cover_meetings (
     .clk         (clk),
     .rst_n       (rst_n),
-    .read        (read),
     .shadow_write(accept && shadow_valid),
-    .offset      (acc_offset_i),
+    .counter_read(read ? select_q.counter : '0),
+    .pps_read    (read && select_q.pps_count),
     .running     (timebase_running_i),
     .frame_wrap  (timebase_frame_wrap_i),
     .pps_count   (timebase_pps_count_i),

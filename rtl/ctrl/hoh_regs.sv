@@ -7,7 +7,6 @@ module hoh_regs
     parameter bit RECEIVER = 1'b0,
     localparam int unsigned NUM_CELLS = NUM_CARRIERS * NUM_ENTRIES,
     localparam int unsigned ENTRY_BITS = $clog2(NUM_ENTRIES),
-    localparam int unsigned CELL_IDX_W = $clog2(NUM_CELLS),
     localparam int unsigned WORD_W = AXIL_DATA_W
 ) (
     input logic clk,
@@ -176,9 +175,11 @@ module hoh_regs
   logic [AXIL_ADDR_W-1:0] acc_addr;
   logic [WORD_W-1:0] acc_wdata;
 
-  // The direction and address of the next access are registered from the channels' next
-  // state, so that the register decode starts at a flop rather than behind the engine state.
-  // Both equal the choice that the engine makes in ACC_IDLE and are used only there.
+  // The direction and address of the next access, and the one-hot decodes of that address here
+  // and in the register blocks, are registered from the channels' next state, so that the read
+  // data and the response start at flops. They equal the choice that the engine makes in
+  // ACC_IDLE and are used only there. Both channels' addresses are decoded, and the direction
+  // picks one decode last.
   logic write_sel_q;
   logic [AXIL_ADDR_W-1:0] acc_addr_q;
   logic write_sel_next;
@@ -191,9 +192,11 @@ module hoh_regs
         (acc_state_q == ACC_COMMAND_DONE && table_cmd_done_i);
     write_sel_next = !do_write && (aw_valid_q || s_axil_awvalid) &&
         (w_valid_q || s_axil_wvalid) && !(b_set || (b_valid_q && !s_axil_bready));
-    aw_addr_next = (s_axil_awvalid && s_axil_awready) ? s_axil_awaddr[AXIL_ADDR_W-1:2] :
+
+    // the readies' reset term is left out, because every register fed from here is held in reset
+    aw_addr_next = (s_axil_awvalid && !aw_valid_q) ? s_axil_awaddr[AXIL_ADDR_W-1:2] :
         aw_addr_q[AXIL_ADDR_W-1:2];
-    ar_addr_next = (s_axil_arvalid && s_axil_arready) ? s_axil_araddr[AXIL_ADDR_W-1:2] :
+    ar_addr_next = (s_axil_arvalid && !ar_valid_q) ? s_axil_araddr[AXIL_ADDR_W-1:2] :
         ar_addr_q[AXIL_ADDR_W-1:2];
   end
 
@@ -204,30 +207,74 @@ module hoh_regs
   assign acc_addr  = acc_addr_q;
   assign acc_wdata = w_data_q;
 
-  // regions
+  // region of the access and the cell of a pilot table, decoded one-hot from the next access
+  typedef struct packed {
+    logic global_block;
+    logic [NUM_CARRIERS-1:0] carrier;
+    logic cells;
+    logic sss;
+    logic sign;
+    logic pilot;
+  } region_t;
+
+  function automatic region_t region_of(logic [AXIL_ADDR_W-1:2] addr);
+    region_t region;
+    region.global_block = addr[19:12] == 8'h00;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      region.carrier[carrier] = addr[19:12] == 8'(carrier + 1);
+    end
+    region.cells = addr[19:10] == 10'h010;
+    region.sss   = addr[19:12] == 8'h08 && addr[11:2] < 10'd672;
+    region.sign  = addr[19:12] == 8'h09 && addr[11:2] < 10'd6;
+    region.pilot = addr[19:16] == 4'h1 && addr[11:2] < 10'd1000;
+    return region;
+  endfunction
+
+  function automatic logic [NUM_CELLS-1:0] cell_of(logic [CELL_W-1:0] number);
+    logic [NUM_CELLS-1:0] selected;
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      selected[index] = number == CELL_W'(((index >> ENTRY_BITS) << ENTRY_W) |
+                                      (index & (NUM_ENTRIES - 1)));
+    end
+    return selected;
+  endfunction
+
+  logic [AXIL_ADDR_W-1:0] acc_addr_next;
+  region_t region_q;
+  logic [NUM_CELLS-1:0] pilot_cell_q;
+
+  assign acc_addr_next = {write_sel_next ? aw_addr_next : ar_addr_next, 2'b00};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_q <= '0;
+      pilot_cell_q <= '0;
+    end else if (write_sel_next) begin
+      region_q <= region_of(aw_addr_next);
+      pilot_cell_q <= cell_of(aw_addr_next[15:12]);
+    end else begin
+      region_q <= region_of(ar_addr_next);
+      pilot_cell_q <= cell_of(ar_addr_next[15:12]);
+    end
+  end
+
   logic in_global;
   logic in_carrier;
   logic in_cell;
   logic in_sss;
   logic in_sign;
   logic in_pilot;
-  logic [1:0] carrier_sel;
   logic [CELL_W-1:0] cell_sel;
-  logic cell_present;
   logic any_active;
 
   always_comb begin
-    in_global = acc_addr[19:12] == 8'h00;
-    in_carrier = acc_addr[19:14] == 6'd0 && acc_addr[13:12] != 2'd0 &&
-        32'(acc_addr[13:12]) <= NUM_CARRIERS;
-    carrier_sel = acc_addr[13:12] - 2'd1;
-    in_cell = acc_addr[19:10] == 10'h010;
-    in_sss = acc_addr[19:12] == 8'h08 && acc_addr[11:2] < 10'd672;
-    in_sign = acc_addr[19:12] == 8'h09 && acc_addr[11:2] < 10'd6;
-    in_pilot = acc_addr[19:16] == 4'h1 && acc_addr[11:2] < 10'd1000;
+    in_global = region_q.global_block;
+    in_carrier = |region_q.carrier;
+    in_cell = region_q.cells;
+    in_sss = region_q.sss;
+    in_sign = region_q.sign;
+    in_pilot = region_q.pilot;
     cell_sel = in_pilot ? acc_addr[15:12] : acc_addr[9:6];
-    cell_present = 32'(cell_sel[CELL_W-1:ENTRY_W]) < NUM_CARRIERS &&
-        32'(cell_sel[ENTRY_W-1:0]) < NUM_ENTRIES;
     any_active = |regs_active_o;
   end
 
@@ -244,7 +291,9 @@ module hoh_regs
       .rst_n                 (rst_n),
       .acc_valid_i           (acc_valid && in_global && (!acc_write || w_strb_q == 4'hF)),
       .acc_write_i           (acc_write),
-      .acc_offset_i          (acc_addr[11:0]),
+      .acc_next_write_i      (write_sel_next),
+      .acc_next_aw_offset_i  ({aw_addr_next[11:2], 2'b00}),
+      .acc_next_ar_offset_i  ({ar_addr_next[11:2], 2'b00}),
       .acc_wdata_i           (acc_wdata),
       .acc_error_o           (global_error),
       .acc_rdata_o           (global_rdata),
@@ -296,10 +345,11 @@ module hoh_regs
     ) regs_carrier (
         .clk(clk),
         .rst_n(rst_n),
-        .acc_valid_i            (acc_valid && in_carrier && carrier_sel == 2'(carrier) &&
-                                 (!acc_write || w_strb_q == 4'hF)),
+        .acc_valid_i(acc_valid && region_q.carrier[carrier] && (!acc_write || w_strb_q == 4'hF)),
         .acc_write_i(acc_write),
-        .acc_offset_i(acc_addr[11:0]),
+        .acc_next_write_i(write_sel_next),
+        .acc_next_aw_offset_i({aw_addr_next[11:2], 2'b00}),
+        .acc_next_ar_offset_i({ar_addr_next[11:2], 2'b00}),
         .acc_wdata_i(acc_wdata),
         .acc_error_o(carrier_error[carrier]),
         .acc_rdata_o(carrier_rdata[carrier]),
@@ -356,7 +406,9 @@ module hoh_regs
       .acc_valid_i       (acc_valid && in_cell && (!acc_write || w_strb_q == 4'hF)),
       .acc_write_i       (acc_write),
       .acc_cell_i        (acc_addr[9:6]),
-      .acc_offset_i      (acc_addr[5:0]),
+      .acc_next_write_i  (write_sel_next),
+      .acc_next_aw_addr_i({aw_addr_next[9:2], 2'b00}),
+      .acc_next_ar_addr_i({ar_addr_next[9:2], 2'b00}),
       .acc_wdata_i       (acc_wdata),
       .acc_error_o       (cell_error),
       .acc_command_o     (cell_command),
@@ -369,46 +421,32 @@ module hoh_regs
   );
 
   // table windows
-  function automatic logic [CELL_IDX_W-1:0] index_of(logic [CELL_W-1:0] number);
-    return CELL_IDX_W'((int'(number[CELL_W-1:ENTRY_W]) << ENTRY_BITS) |
-                       int'(number[ENTRY_BITS-1:0]));
-  endfunction
-
+  logic [NUM_CELLS-1:0] pilot_open;
   logic table_ok;
-  logic pilot_state_ok;
-  hoh_cell_state_e pilot_state;
   always_comb begin
-    pilot_state = cell_present ? table_entries_i[index_of(cell_sel)].state : CELL_TRACK;
-    pilot_state_ok = cell_present && (pilot_state == CELL_FREE || pilot_state == CELL_PENDING);
-    table_ok = ((in_sss || in_sign) && !any_active) || (in_pilot && pilot_state_ok);
+    for (int index = 0; index < NUM_CELLS; index++) begin
+      pilot_open[index] = table_entries_i[index].state == CELL_FREE ||
+          table_entries_i[index].state == CELL_PENDING;
+    end
+    table_ok = ((in_sss || in_sign) && !any_active) || (in_pilot && |(pilot_cell_q & pilot_open));
   end
 
-  // response of the access
+  // Response of the access. The read data of each block is zero for an unknown register, and a
+  // read has no other error, so the data is taken without waiting for the error.
   logic acc_error;
   logic [WORD_W-1:0] acc_rdata;
   logic strobe_error;
   always_comb begin
     strobe_error = acc_write && w_strb_q != 4'hF;
+    acc_error = !(in_global || in_carrier || in_cell || in_sss || in_sign || in_pilot) ||
+        (in_global && global_error) || |(region_q.carrier & carrier_error) ||
+        (in_cell && cell_error) || ((in_sss || in_sign || in_pilot) && !table_ok) || strobe_error;
     acc_rdata = '0;
-    acc_error = 1'b1;
-    if (in_global) begin
-      acc_error = global_error;
-      acc_rdata = global_rdata;
-    end else if (in_carrier) begin
-      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-        if (carrier_sel == 2'(carrier)) begin
-          acc_error = carrier_error[carrier];
-          acc_rdata = carrier_rdata[carrier];
-        end
-      end
-    end else if (in_cell) begin
-      acc_error = cell_error;
-      acc_rdata = cell_rdata;
-    end else if (in_sss || in_sign || in_pilot) begin
-      acc_error = !table_ok;
+    if (in_global) acc_rdata |= global_rdata;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      if (region_q.carrier[carrier]) acc_rdata |= carrier_rdata[carrier];
     end
-    if (strobe_error) acc_error = 1'b1;
-    if (acc_error) acc_rdata = '0;
+    if (in_cell) acc_rdata |= cell_rdata;
   end
 
   // engine and channels
@@ -432,7 +470,7 @@ module hoh_regs
       acc_addr_q <= '0;
     end else begin
       write_sel_q <= write_sel_next;
-      acc_addr_q  <= {write_sel_next ? aw_addr_next : ar_addr_next, 2'b00};
+      acc_addr_q  <= acc_addr_next;
       if (s_axil_awvalid && s_axil_awready) begin
         aw_valid_q <= 1'b1;
         aw_addr_q  <= s_axil_awaddr;
@@ -465,7 +503,8 @@ module hoh_regs
             end
           end else if (do_read) begin
             ar_valid_q <= 1'b0;
-            if (!acc_error && (in_sss || in_sign || in_pilot)) begin
+            // a read in a table region fails only on a closed table, so table_ok alone decides
+            if (table_ok) begin
               acc_state_q <= ACC_TABLE;
             end else begin
               r_valid_q <= 1'b1;
@@ -558,6 +597,7 @@ module hoh_regs
   assign regs_pilot_wdata_o = tbl_wdata_q;
 
   logic unused;
-  assign unused = ^{s_axil_awprot, s_axil_arprot, aw_addr_q[1:0], ar_addr_q[1:0]};
+  assign unused = ^{s_axil_awprot, s_axil_arprot, aw_addr_q[1:0], ar_addr_q[1:0], acc_addr[19:16],
+                   acc_addr[1:0]};
 
 endmodule

@@ -8,10 +8,12 @@ module hoh_regs_carrier
     input logic clk,
     input logic rst_n,
 
-    // register access, answered in the same cycle
+    // register access, answered in the same cycle, and the offset of the next access
     input  logic              acc_valid_i,
     input  logic              acc_write_i,
-    input  logic [      11:0] acc_offset_i,
+    input  logic              acc_next_write_i,
+    input  logic [      11:0] acc_next_aw_offset_i,
+    input  logic [      11:0] acc_next_ar_offset_i,
     input  logic [WORD_W-1:0] acc_wdata_i,
     output logic              acc_error_o,
     output logic [WORD_W-1:0] acc_rdata_o,
@@ -50,27 +52,73 @@ module hoh_regs_carrier
   localparam int unsigned COUNTERS = 7;
   localparam logic [WORD_W-1:0] SATURATED = '1;
 
-  // shadowed register at an offset, {valid, index}
-  function automatic logic [4:0] shadow_of(logic [11:0] offset);
+  // register of the access, decoded one-hot from the offset of the next access
+  typedef struct packed {
+    logic [SHADOWS-1:0] shadow;
+    logic bw;
+    logic preload_lo;
+    logic preload_hi;
+    logic status;
+    logic index_lo;
+    logic index_hi;
+    logic frames;
+    logic sss_cfg;
+    logic pps_count;
+    logic [6:0] pps_group;
+    logic eq_drops;
+    logic [4:0] counter;
+    logic [NUM_ANTENNAS-1:0][3:0] ingress;
+  } carrier_select_t;
+
+  function automatic carrier_select_t select_of(logic [11:0] offset);
+    carrier_select_t select;
+    select = '0;
     case (offset)
-      12'h020: return 5'h10;
-      12'h024: return 5'h11;
-      12'h028: return 5'h12;
-      12'h02C: return 5'h13;
-      12'h030: return 5'h14;
-      12'h034: return 5'h15;
-      12'h040: return 5'h16;
-      12'h044: return 5'h17;
-      12'h048: return 5'h18;
-      12'h04C: return 5'h19;
-      12'h050: return 5'h1A;
-      12'h054: return 5'h1B;
-      12'h058: return 5'h1C;
-      12'h060: return 5'h1D;
-      12'h064: return 5'h1E;
-      12'h0C0: return RECEIVER ? 5'h1F : 5'h00;
-      default: return 5'h00;
+      12'h000: select.bw = 1'b1;
+      12'h004: select.preload_lo = 1'b1;
+      12'h008: select.preload_hi = 1'b1;
+      12'h00C: select.status = 1'b1;
+      12'h010: select.index_lo = 1'b1;
+      12'h014: select.index_hi = 1'b1;
+      12'h018: select.frames = 1'b1;
+      12'h020: select.shadow[SHADOW_SEARCH_CFG] = 1'b1;
+      12'h024: select.shadow[SHADOW_DETECT_THRESHOLD] = 1'b1;
+      12'h028: select.shadow[SHADOW_CONFIRM_CFG] = 1'b1;
+      12'h02C: select.shadow[SHADOW_SSS_THRESHOLD] = 1'b1;
+      12'h030: select.shadow[SHADOW_BACKOFF] = 1'b1;
+      12'h034: select.shadow[SHADOW_DL_MASK] = 1'b1;
+      12'h038: select.sss_cfg = 1'b1;
+      12'h040: select.shadow[SHADOW_DLL_ACQ] = 1'b1;
+      12'h044: select.shadow[SHADOW_DLL_TRK] = 1'b1;
+      12'h048: select.shadow[SHADOW_FLL_ACQ] = 1'b1;
+      12'h04C: select.shadow[SHADOW_FLL_TRK] = 1'b1;
+      12'h050: select.shadow[SHADOW_LOCK_WINDOWS] = 1'b1;
+      12'h054: select.shadow[SHADOW_LOCK_ERRORS] = 1'b1;
+      12'h058: select.shadow[SHADOW_LOCK_SINR] = 1'b1;
+      12'h060: select.shadow[SHADOW_FIRSTPATH_CFG] = 1'b1;
+      12'h064: select.shadow[SHADOW_NOISE_CFG] = 1'b1;
+      12'h080: select.pps_count = 1'b1;
+      12'h084: select.pps_group[0] = 1'b1;
+      12'h088: select.pps_group[1] = 1'b1;
+      12'h08C: select.pps_group[2] = 1'b1;
+      12'h090: select.pps_group[3] = 1'b1;
+      12'h094: select.pps_group[4] = 1'b1;
+      12'h098: select.pps_group[5] = 1'b1;
+      12'h09C: select.pps_group[6] = 1'b1;
+      12'h0C0: select.shadow[SHADOW_EQ_CTRL] = RECEIVER;
+      12'h0C4: select.eq_drops = RECEIVER;
+      12'h140: select.counter[0] = 1'b1;
+      12'h144: select.counter[1] = 1'b1;
+      12'h148: select.counter[2] = 1'b1;
+      12'h14C: select.counter[3] = 1'b1;
+      12'h150: select.counter[4] = 1'b1;
+      default: begin
+        if (offset[11:8] == 4'h1 && offset[7:6] == 2'd0 && offset[5:4] < 2'(NUM_ANTENNAS)) begin
+          select.ingress[offset[4]][offset[3:2]] = 1'b1;
+        end
+      end
     endcase
+    return select;
   endfunction
 
   localparam logic [SHADOWS-1:0][WORD_W-1:0] SHADOW_RESET = {
@@ -137,9 +185,15 @@ module hoh_regs_carrier
   logic [15:0] index_hold_q;
   logic [6:0][WORD_W-1:0] pps_hold_q;
 
-  // decode
+  carrier_select_t select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) select_q <= '0;
+    else if (acc_next_write_i) select_q <= select_of(acc_next_aw_offset_i);
+    else select_q <= select_of(acc_next_ar_offset_i);
+  end
+
   logic shadow_valid;
-  logic [3:0] shadow;
   logic write;
   logic read;
   logic known;
@@ -147,83 +201,67 @@ module hoh_regs_carrier
   logic range_error;
   logic [COUNTERS-1:0] count_event;
 
-  assign {shadow_valid, shadow} = shadow_of(acc_offset_i);
+  assign shadow_valid = |select_q.shadow;
   assign write = acc_valid_i && acc_write_i;
   assign read = acc_valid_i && !acc_write_i;
+  assign known = |select_q;
+
+  // an OR of the selected words, zero for an unknown offset
+  always_comb begin
+    rdata = '0;
+    for (int shadow = 0; shadow < SHADOWS; shadow++) begin
+      if (select_q.shadow[shadow]) rdata |= written_q[shadow];
+    end
+    if (select_q.bw) rdata |= {29'd0, bw_q};
+    if (select_q.preload_lo) rdata |= preload_q[31:0];
+    if (select_q.preload_hi) rdata |= {16'd0, preload_q[INDEX_W-1:32]};
+    if (select_q.status) begin
+      rdata |= {
+        20'd0,
+        table_confirming_i,
+        search_half_frames_i,
+        1'b0,
+        search_running_i,
+        timebase_running_i,
+        enable_i && !soft_reset_i
+      };
+    end
+    if (select_q.index_lo) rdata |= timebase_index_i[31:0];
+    if (select_q.index_hi) rdata |= {16'd0, index_hold_q};
+    if (select_q.frames) rdata |= frames_q;
+    if (select_q.sss_cfg) rdata |= {31'd0, smooth_written_q};
+    if (select_q.pps_count) rdata |= timebase_pps_count_i;
+    for (int word = 0; word < 7; word++) begin
+      if (select_q.pps_group[word]) rdata |= pps_hold_q[word];
+    end
+    if (select_q.eq_drops) rdata |= count_q[6];
+    for (int counter = 0; counter < 5; counter++) begin
+      if (select_q.counter[counter]) rdata |= count_q[counter];
+    end
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int counter = 0; counter < 4; counter++) begin
+        if (select_q.ingress[antenna][counter]) rdata |= ingress_counts_i[antenna][counter];
+      end
+    end
+  end
 
   always_comb begin
-    logic [WORD_W-1:0] pps_word[8];
-    pps_word[0] = timebase_pps_count_i;
-    pps_word[1] = timebase_pps_index_i[0][31:0];
-    pps_word[2] = {16'd0, timebase_pps_index_i[0][INDEX_W-1:32]};
-    pps_word[3] = {24'd0, timebase_pps_phase_i[0]};
-    pps_word[4] = timebase_pps_valid_i[1] ? timebase_pps_count_i - 1'b1 : '0;
-    pps_word[5] = timebase_pps_index_i[1][31:0];
-    pps_word[6] = {16'd0, timebase_pps_index_i[1][INDEX_W-1:32]};
-    pps_word[7] = {24'd0, timebase_pps_phase_i[1]};
-
-    known = 1'b1;
-    rdata = '0;
-    range_error = 1'b0;
-    if (shadow_valid) begin
-      rdata = written_q[shadow];
-      range_error = !shadow_in_range(shadow, acc_wdata_i & SHADOW_MASK[shadow]);
-    end else begin
-      case (acc_offset_i)
-        12'h000: begin
-          rdata = {29'd0, bw_q};
-          range_error = acc_wdata_i[2:0] > 3'd5;
-        end
-        12'h004: rdata = preload_q[31:0];
-        12'h008: rdata = {16'd0, preload_q[INDEX_W-1:32]};
-        12'h00C:
-        rdata = {
-          20'd0,
-          table_confirming_i,
-          search_half_frames_i,
-          1'b0,
-          search_running_i,
-          timebase_running_i,
-          enable_i && !soft_reset_i
-        };
-        12'h010: rdata = timebase_index_i[31:0];
-        12'h014: rdata = {16'd0, index_hold_q};
-        12'h018: rdata = frames_q;
-        12'h038: rdata = {31'd0, smooth_written_q};
-        12'h080: rdata = pps_word[0];
-        12'h084: rdata = pps_hold_q[0];
-        12'h088: rdata = pps_hold_q[1];
-        12'h08C: rdata = pps_hold_q[2];
-        12'h090: rdata = pps_hold_q[3];
-        12'h094: rdata = pps_hold_q[4];
-        12'h098: rdata = pps_hold_q[5];
-        12'h09C: rdata = pps_hold_q[6];
-        12'h0C4: begin
-          rdata = count_q[6];
-          known = RECEIVER;
-        end
-        12'h140: rdata = count_q[0];
-        12'h144: rdata = count_q[1];
-        12'h148: rdata = count_q[2];
-        12'h14C: rdata = count_q[3];
-        12'h150: rdata = count_q[4];
-        default: begin
-          if (acc_offset_i[11:8] == 4'h1 && acc_offset_i[7:6] == 2'd0 &&
-              acc_offset_i[5:4] < 2'(NUM_ANTENNAS)) begin
-            rdata = ingress_counts_i[acc_offset_i[4]][acc_offset_i[3:2]];
-          end else begin
-            known = 1'b0;
-          end
-        end
-      endcase
+    range_error = select_q.bw && acc_wdata_i[2:0] > 3'd5;
+    for (int shadow = 0; shadow < SHADOWS; shadow++) begin
+      if (select_q.shadow[shadow] && !shadow_in_range(
+              4'(shadow), acc_wdata_i & SHADOW_MASK[shadow]
+          )) begin
+        range_error = 1'b1;
+      end
     end
   end
 
   // writes to read-only registers and out of range values are refused
   logic writable;
-  assign writable = shadow_valid || acc_offset_i inside {12'h000, 12'h004, 12'h008, 12'h038};
+  assign writable = shadow_valid || select_q.bw || select_q.preload_lo || select_q.preload_hi ||
+      select_q.sss_cfg;
   assign acc_error_o = !known || (acc_write_i && (!writable || range_error));
-  assign acc_rdata_o = (acc_write_i || !known) ? '0 : rdata;
+  assign acc_rdata_o = rdata;
 
   logic accept;
   assign accept = write && known && writable && !range_error;
@@ -237,11 +275,15 @@ module hoh_regs_carrier
       smooth_written_q <= 1'b1;
       smooth_active_q <= 1'b1;
     end else begin
-      if (accept && acc_offset_i == 12'h000) bw_q <= acc_wdata_i[2:0];
-      if (accept && acc_offset_i == 12'h004) preload_q[31:0] <= acc_wdata_i;
-      if (accept && acc_offset_i == 12'h008) preload_q[INDEX_W-1:32] <= acc_wdata_i[15:0];
-      if (accept && shadow_valid) written_q[shadow] <= acc_wdata_i & SHADOW_MASK[shadow];
-      if (accept && acc_offset_i == 12'h038) smooth_written_q <= acc_wdata_i[0];
+      if (accept && select_q.bw) bw_q <= acc_wdata_i[2:0];
+      if (accept && select_q.preload_lo) preload_q[31:0] <= acc_wdata_i;
+      if (accept && select_q.preload_hi) preload_q[INDEX_W-1:32] <= acc_wdata_i[15:0];
+      for (int shadow = 0; shadow < SHADOWS; shadow++) begin
+        if (accept && select_q.shadow[shadow]) begin
+          written_q[shadow] <= acc_wdata_i & SHADOW_MASK[shadow];
+        end
+      end
+      if (accept && select_q.sss_cfg) smooth_written_q <= acc_wdata_i[0];
 
       // a write in the wrap cycle is not taken by that wrap
       if (!timebase_running_i || timebase_frame_wrap_i) begin
@@ -257,8 +299,8 @@ module hoh_regs_carrier
       index_hold_q <= '0;
       pps_hold_q   <= '0;
     end else begin
-      if (read && acc_offset_i == 12'h010) index_hold_q <= timebase_index_i[INDEX_W-1:32];
-      if (read && acc_offset_i == 12'h080) begin
+      if (read && select_q.index_lo) index_hold_q <= timebase_index_i[INDEX_W-1:32];
+      if (read && select_q.pps_count) begin
         pps_hold_q[0] <= timebase_pps_index_i[0][31:0];
         pps_hold_q[1] <= {16'd0, timebase_pps_index_i[0][INDEX_W-1:32]};
         pps_hold_q[2] <= {24'd0, timebase_pps_phase_i[0]};

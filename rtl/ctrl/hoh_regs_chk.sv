@@ -29,7 +29,13 @@ module hoh_regs_chk
     input logic [AXIL_ADDR_W-1:0] aw_addr_q,
     input logic [AXIL_ADDR_W-1:0] ar_addr_q,
     input logic                   write_sel_q,
-    input logic [AXIL_ADDR_W-1:0] acc_addr_q
+    input logic [AXIL_ADDR_W-1:0] acc_addr_q,
+    input logic                   acc_error,
+    input logic [AXIL_DATA_W-1:0] acc_rdata,
+    input logic                   in_sss,
+    input logic                   in_sign,
+    input logic                   in_pilot,
+    input logic                   table_ok
 );
 
   // nothing is accepted in reset
@@ -100,6 +106,15 @@ module hoh_regs_chk
 
   one_access_a :
   assert property (@(posedge clk) rst_n |-> !(do_write && do_read));
+
+  // the read data needs no gating by the error
+  read_error_data_a :
+  assert property (@(posedge clk) rst_n && do_read && acc_error |-> acc_rdata == '0);
+
+  // a read goes to a table exactly when it has no error in a table region
+  read_table_a :
+  assert property (@(posedge clk) rst_n && do_read |->
+      table_ok == (!acc_error && (in_sss || in_sign || in_pilot)));
 
 endmodule
 

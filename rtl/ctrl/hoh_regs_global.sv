@@ -16,7 +16,9 @@ module hoh_regs_global
     // access to the global block
     input  logic              acc_valid_i,
     input  logic              acc_write_i,
-    input  logic [      11:0] acc_offset_i,
+    input  logic              acc_next_write_i,
+    input  logic [      11:0] acc_next_aw_offset_i,
+    input  logic [      11:0] acc_next_ar_offset_i,
     input  logic [WORD_W-1:0] acc_wdata_i,
     output logic              acc_error_o,
     output logic [WORD_W-1:0] acc_rdata_o,
@@ -135,6 +137,91 @@ module hoh_regs_global
     end
   end
 
+  // register of the access, decoded one-hot from the offset of the next access
+  typedef struct packed {
+    logic version;
+    logic build;
+    logic status;
+    logic ctrl;
+    logic irq_status;
+    logic irq_enable;
+    logic irq_raw;
+    logic pending_map;
+    logic lost_map;
+    logic fft_window;
+    logic fft_busy;
+    logic fft_busy_peak;
+    logic fft_windows;
+    logic seq_next;
+    logic cp_cfg;
+    logic ring_base_lo;
+    logic ring_base_hi;
+    logic ring_size;
+    logic ring_wr;
+    logic ring_rd;
+    logic ring_ctrl;
+    logic ring_status;
+    logic ring_clear;
+    logic ring_full_drops;
+    logic ring_stop_drops;
+    logic ring_queue_drops;
+    logic snap_addr_lo;
+    logic snap_addr_hi;
+    logic snap_ctrl;
+    logic snap_req;
+    logic snap_status;
+  } global_select_t;
+
+  function automatic global_select_t select_of(logic [11:0] offset);
+    global_select_t select;
+    select = '0;
+    case (offset)
+      12'h000: select.version = 1'b1;
+      12'h004: select.build = 1'b1;
+      12'h008: select.status = 1'b1;
+      12'h010: select.ctrl = 1'b1;
+      12'h020: select.irq_status = 1'b1;
+      12'h024: select.irq_enable = 1'b1;
+      12'h028: select.irq_raw = 1'b1;
+      12'h030: select.pending_map = 1'b1;
+      12'h034: select.lost_map = 1'b1;
+      12'h040: select.fft_window = 1'b1;
+      12'h044: select.fft_busy = 1'b1;
+      12'h048: select.fft_busy_peak = 1'b1;
+      12'h04C: select.fft_windows = 1'b1;
+      12'h050: select.seq_next = 1'b1;
+      12'h060: select.cp_cfg = 1'b1;
+      12'h100: select.ring_base_lo = 1'b1;
+      12'h104: select.ring_base_hi = 1'b1;
+      12'h108: select.ring_size = 1'b1;
+      12'h10C: select.ring_wr = 1'b1;
+      12'h110: select.ring_rd = 1'b1;
+      12'h114: select.ring_ctrl = 1'b1;
+      12'h118: select.ring_status = 1'b1;
+      12'h11C: select.ring_clear = 1'b1;
+      12'h120: select.ring_full_drops = 1'b1;
+      12'h124: select.ring_stop_drops = 1'b1;
+      12'h128: select.ring_queue_drops = 1'b1;
+      12'h140: select.snap_addr_lo = 1'b1;
+      12'h144: select.snap_addr_hi = 1'b1;
+      12'h148: select.snap_ctrl = 1'b1;
+      12'h14C: select.snap_req = 1'b1;
+      12'h150: select.snap_status = 1'b1;
+      default: ;
+    endcase
+    return select;
+  endfunction
+
+  global_select_t select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) select_q <= '0;
+    else if (acc_next_write_i) select_q <= select_of(acc_next_aw_offset_i);
+    else select_q <= select_of(acc_next_ar_offset_i);
+  end
+
+  // The read data is an OR of the selected words and zero for an unknown offset, so that it
+  // waits for no decode of the access.
   logic global_known;
   logic global_writable;
   logic global_error;
@@ -144,108 +231,67 @@ module hoh_regs_global
     logic [1:0] running;
     running = '0;
     running[NUM_CARRIERS-1:0] = timebase_running_i;
-    global_known = 1'b1;
-    global_writable = 1'b0;
-    global_error = 1'b0;
     global_rdata = '0;
-    case (acc_offset_i)
-      12'h000: global_rdata = 32'h0000_0100;
-      12'h004: global_rdata = BUILD_VALUE;
-      12'h008: global_rdata = {26'd0, running[1:0], 3'd0, replica_ready_q};
-      12'h010: begin
-        global_rdata = WORD_W'(enable_q) | (WORD_W'(soft_reset_q) << 8);
-        global_writable = 1'b1;
-      end
-      12'h020: begin
-        global_rdata = WORD_W'(irq_status);
-        global_writable = 1'b1;
-      end
-      12'h024: begin
-        global_rdata = WORD_W'(irq_enable);
-        global_writable = 1'b1;
-      end
-      12'h028: global_rdata = WORD_W'(irq_raw);
-      12'h030: global_rdata = {16'd0, pending_word};
-      12'h034: global_rdata = {16'd0, lost_word};
-      12'h040: begin
-        global_rdata = fft_window_q;
-        global_writable = 1'b1;
-        global_error = acc_wdata_i < 32'd1024;
-      end
-      12'h044: global_rdata = fft_busy_q;
-      12'h048: global_rdata = fft_peak_q;
-      12'h04C: global_rdata = fft_windows_q;
-      12'h050: global_rdata = {16'd0, asm_regs_seq_next_i};
-      12'h060: begin
-        global_rdata = cp_cfg_q;
-        global_writable = 1'b1;
-        global_error = acc_wdata_i[15:0] == '0 || acc_wdata_i[15:0] > RHO_MAX;
-      end
-      12'h100: begin
-        global_rdata = {ring_base_q[25:0], 6'd0};
-        global_writable = 1'b1;
-        global_error = ring_enable_q;
-      end
-      12'h104: begin
-        global_rdata = {24'd0, ring_base_q[33:26]};
-        global_writable = 1'b1;
-        global_error = ring_enable_q;
-      end
-      12'h108: begin
-        global_rdata = {16'd0, ring_size_q};
-        global_writable = 1'b1;
-        global_error = ring_enable_q || acc_wdata_i[15:0] < 16'd2;
-      end
-      12'h10C: global_rdata = {16'd0, dma_regs_status_i.wr};
-      12'h110: begin
-        global_rdata = {16'd0, ring_rd_q};
-        global_writable = 1'b1;
-        global_error = acc_wdata_i[15:0] >= ring_size_q;
-      end
-      12'h114: begin
-        global_rdata = {31'd0, ring_enable_q};
-        global_writable = 1'b1;
-        global_error = acc_wdata_i[0] && !ring_enable_q && dma_regs_status_i.busy;
-      end
-      12'h118:
-      global_rdata = {
+    if (select_q.version) global_rdata |= 32'h0000_0100;
+    if (select_q.build) global_rdata |= BUILD_VALUE;
+    if (select_q.status) global_rdata |= {26'd0, running[1:0], 3'd0, replica_ready_q};
+    if (select_q.ctrl) global_rdata |= WORD_W'(enable_q) | (WORD_W'(soft_reset_q) << 8);
+    if (select_q.irq_status) global_rdata |= WORD_W'(irq_status);
+    if (select_q.irq_enable) global_rdata |= WORD_W'(irq_enable);
+    if (select_q.irq_raw) global_rdata |= WORD_W'(irq_raw);
+    if (select_q.pending_map) global_rdata |= {16'd0, pending_word};
+    if (select_q.lost_map) global_rdata |= {16'd0, lost_word};
+    if (select_q.fft_window) global_rdata |= fft_window_q;
+    if (select_q.fft_busy) global_rdata |= fft_busy_q;
+    if (select_q.fft_busy_peak) global_rdata |= fft_peak_q;
+    if (select_q.fft_windows) global_rdata |= fft_windows_q;
+    if (select_q.seq_next) global_rdata |= {16'd0, asm_regs_seq_next_i};
+    if (select_q.cp_cfg) global_rdata |= cp_cfg_q;
+    if (select_q.ring_base_lo) global_rdata |= {ring_base_q[25:0], 6'd0};
+    if (select_q.ring_base_hi) global_rdata |= {24'd0, ring_base_q[33:26]};
+    if (select_q.ring_size) global_rdata |= {16'd0, ring_size_q};
+    if (select_q.ring_wr) global_rdata |= {16'd0, dma_regs_status_i.wr};
+    if (select_q.ring_rd) global_rdata |= {16'd0, ring_rd_q};
+    if (select_q.ring_ctrl) global_rdata |= {31'd0, ring_enable_q};
+    if (select_q.ring_status) begin
+      global_rdata |= {
         27'd0,
         dma_regs_status_i.full,
         dma_regs_status_i.busy,
         dma_regs_status_i.bresp,
         dma_regs_status_i.stopped
       };
-      12'h11C: global_writable = 1'b1;
-      12'h120: global_rdata = dma_regs_full_drops_i;
-      12'h124: global_rdata = dma_regs_stop_drops_i;
-      12'h128: global_rdata = dma_regs_queue_drops_i;
-      12'h140: begin
-        global_rdata = {snap_addr_q[25:0], 6'd0};
-        global_writable = 1'b1;
-        global_error = snap_busy_q;
-      end
-      12'h144: begin
-        global_rdata = {24'd0, snap_addr_q[33:26]};
-        global_writable = 1'b1;
-        global_error = snap_busy_q;
-      end
-      12'h148: begin
-        global_rdata = {28'd0, snap_cell_q};
-        global_writable = 1'b1;
-        global_error = snap_busy_q || 32'(acc_wdata_i[3]) >= NUM_CARRIERS ||
-            32'(acc_wdata_i[2:0]) >= NUM_ENTRIES;
-      end
-      12'h14C: begin
-        global_writable = 1'b1;
-        global_error = snap_busy_q;
-      end
-      12'h150: global_rdata = {29'd0, snap_cancelled_q, snap_done_q, snap_busy_q};
-      default: global_known = 1'b0;
-    endcase
+    end
+    if (select_q.ring_full_drops) global_rdata |= dma_regs_full_drops_i;
+    if (select_q.ring_stop_drops) global_rdata |= dma_regs_stop_drops_i;
+    if (select_q.ring_queue_drops) global_rdata |= dma_regs_queue_drops_i;
+    if (select_q.snap_addr_lo) global_rdata |= {snap_addr_q[25:0], 6'd0};
+    if (select_q.snap_addr_hi) global_rdata |= {24'd0, snap_addr_q[33:26]};
+    if (select_q.snap_ctrl) global_rdata |= {28'd0, snap_cell_q};
+    if (select_q.snap_status) global_rdata |= {29'd0, snap_cancelled_q, snap_done_q, snap_busy_q};
+  end
+
+  // writable registers and the write values they refuse
+  always_comb begin
+    global_known = |select_q;
+    global_writable = select_q.ctrl || select_q.irq_status || select_q.irq_enable ||
+        select_q.fft_window || select_q.cp_cfg || select_q.ring_base_lo || select_q.ring_base_hi ||
+        select_q.ring_size || select_q.ring_rd || select_q.ring_ctrl || select_q.ring_clear ||
+        select_q.snap_addr_lo || select_q.snap_addr_hi || select_q.snap_ctrl || select_q.snap_req;
+    global_error =
+        (select_q.fft_window && acc_wdata_i < 32'd1024) ||
+        (select_q.cp_cfg && (acc_wdata_i[15:0] == '0 || acc_wdata_i[15:0] > RHO_MAX)) ||
+        ((select_q.ring_base_lo || select_q.ring_base_hi) && ring_enable_q) ||
+        (select_q.ring_size && (ring_enable_q || acc_wdata_i[15:0] < 16'd2)) ||
+        (select_q.ring_rd && acc_wdata_i[15:0] >= ring_size_q) ||
+        (select_q.ring_ctrl && acc_wdata_i[0] && !ring_enable_q && dma_regs_status_i.busy) ||
+        ((select_q.snap_addr_lo || select_q.snap_addr_hi || select_q.snap_req) && snap_busy_q) ||
+        (select_q.snap_ctrl && (snap_busy_q || 32'(acc_wdata_i[3]) >= NUM_CARRIERS ||
+                                32'(acc_wdata_i[2:0]) >= NUM_ENTRIES));
   end
 
   assign acc_error_o = !global_known || (acc_write_i && (!global_writable || global_error));
-  assign acc_rdata_o = (acc_write_i || !global_known) ? '0 : global_rdata;
+  assign acc_rdata_o = global_rdata;
 
   logic global_write;
   assign global_write = acc_valid_i && acc_write_i && !acc_error_o;
@@ -259,12 +305,12 @@ module hoh_regs_global
   logic irq_enable_write;
   logic fft_restart;
 
-  assign ring_start = global_write && acc_offset_i == 12'h114 && acc_wdata_i[0] && !ring_enable_q;
-  assign ring_clear = global_write && acc_offset_i == 12'h11C && acc_wdata_i[0];
-  assign snap_request = global_write && acc_offset_i == 12'h14C && acc_wdata_i[0];
-  assign irq_clear = global_write && acc_offset_i == 12'h020;
-  assign irq_enable_write = global_write && acc_offset_i == 12'h024;
-  assign fft_restart = global_write && acc_offset_i == 12'h040;
+  assign ring_start = global_write && select_q.ring_ctrl && acc_wdata_i[0] && !ring_enable_q;
+  assign ring_clear = global_write && select_q.ring_clear && acc_wdata_i[0];
+  assign snap_request = global_write && select_q.snap_req && acc_wdata_i[0];
+  assign irq_clear = global_write && select_q.irq_status;
+  assign irq_enable_write = global_write && select_q.irq_enable;
+  assign fft_restart = global_write && select_q.fft_window;
 
   // snap_cell_q always names a present cell, SNAP_CTRL refuses the others
   always_comb begin
@@ -292,24 +338,19 @@ module hoh_regs_global
       cp_cfg_q <= CP_CFG_RESET;
     end else begin
       replica_ready_q <= pssgen_replica_ready_i;
-      if (global_write) begin
-        case (acc_offset_i)
-          12'h010: begin
-            enable_q <= acc_wdata_i[NUM_CARRIERS-1:0];
-            soft_reset_q <= acc_wdata_i[8+:NUM_CARRIERS];
-          end
-          12'h060: cp_cfg_q <= acc_wdata_i;
-          12'h100: ring_base_q[25:0] <= acc_wdata_i[31:6];
-          12'h104: ring_base_q[33:26] <= acc_wdata_i[7:0];
-          12'h108: ring_size_q <= acc_wdata_i[15:0];
-          12'h110: ring_rd_q <= acc_wdata_i[15:0];
-          12'h114: ring_enable_q <= acc_wdata_i[0];
-          12'h140: snap_addr_q[25:0] <= acc_wdata_i[31:6];
-          12'h144: snap_addr_q[33:26] <= acc_wdata_i[7:0];
-          12'h148: snap_cell_q <= acc_wdata_i[3:0];
-          default: ;
-        endcase
+      if (global_write && select_q.ctrl) begin
+        enable_q <= acc_wdata_i[NUM_CARRIERS-1:0];
+        soft_reset_q <= acc_wdata_i[8+:NUM_CARRIERS];
       end
+      if (global_write && select_q.cp_cfg) cp_cfg_q <= acc_wdata_i;
+      if (global_write && select_q.ring_base_lo) ring_base_q[25:0] <= acc_wdata_i[31:6];
+      if (global_write && select_q.ring_base_hi) ring_base_q[33:26] <= acc_wdata_i[7:0];
+      if (global_write && select_q.ring_size) ring_size_q <= acc_wdata_i[15:0];
+      if (global_write && select_q.ring_rd) ring_rd_q <= acc_wdata_i[15:0];
+      if (global_write && select_q.ring_ctrl) ring_enable_q <= acc_wdata_i[0];
+      if (global_write && select_q.snap_addr_lo) snap_addr_q[25:0] <= acc_wdata_i[31:6];
+      if (global_write && select_q.snap_addr_hi) snap_addr_q[33:26] <= acc_wdata_i[7:0];
+      if (global_write && select_q.snap_ctrl) snap_cell_q <= acc_wdata_i[3:0];
       if (ring_start) ring_rd_q <= '0;
 
       if (snap_request) begin

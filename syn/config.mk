@@ -46,6 +46,13 @@ ifeq ($(UNIT),hoh_window_sched)
 export SETUP_SLACK_MARGIN = 60
 endif
 
+# The register block takes status inputs straight into its capture registers, where routing
+# took back what the hold repair after the tree had gained at the fast corner, so that repair
+# aims 20 ps past hold.
+ifeq ($(UNIT),hoh_regs)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # The cell control has about 8,800 ports, more than every second track of its edges holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 

@@ -1307,21 +1307,21 @@ other layouts and other runs shared the machine.
      - proved
      - 6
    * - ``hoh_regs``
-     - a615726
-     - 29,754
-     - 4,047.7
+     - 131c00e
+     - 29,173
+     - 3,891.9
      - 0
-     - 639.6
-     - 9.3
-     - 1,123.4
-     - 47.1
-     - 846.3
-     - 3.8
-     - 1,507.3
-     - 27.2
+     - 618.8
+     - 38.8
+     - 1,202.5
+     - 39.9
+     - 842.3
+     - 17.3
+     - 1,559.4
+     - 17.6
      - 0
      - proved
-     - 8
+     - 9
    * - ``hoh_capture_ram``
      - d099e35
      - 8,746
@@ -1454,6 +1454,14 @@ queue's start decision, and its synthesis alone misses the output budget there
 unit alone), because routing takes back what that repair gains at this output.
 Without that margin a layout on the RTL of 60030b6 (``make pnr-unit
 UNIT=hoh_window_sched``) missed by 25.1 ps at the output.
+
+The register block takes status inputs such as the PPS captures straight into
+its capture registers, so its worst hold paths start at a port. Its layout sets
+the hold repair after the clock tree to aim 20 ps past hold
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, for that unit alone). Without that
+margin a layout on the RTL of 12e74f4 (``make pnr-unit UNIT=hoh_regs``) missed
+hold at the fast corner by 1.2 ps, from ``timebase_pps_index_i`` into a PPS
+capture register.
 
 The channel estimator's 64 ``fakeram7_256x32`` and 176 ``fakeregfile_128x64``
 stand in 16 columns. The CP correlator (72 ``fakeram7_256x32`` and 12

@@ -569,6 +569,9 @@ every release, and has a cycle watchdog.
      - 1.4 MHz, two paths, 15 dB
    * - ``test-chanest_fll``
      - 10 MHz, residual 0.012 subcarrier, 20 dB
+   * - ``test-chanest_wide_15m``
+     - 15 MHz, single path, 20 dB, the only bandwidth whose CIR grid takes
+       every third subcarrier
    * - ``test-chanest_dr5_stale_pairs``
      - TDD mask (subframes 0, 1, 4, 5), a dropped and an invalid window
    * - ``test-chanest_sr1_invalid_release``

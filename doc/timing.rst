@@ -197,11 +197,17 @@ Every bandwidth figure of a job follows from the transform size in its tag
 register. The grid expansion (``hoh_chan_expand``) registers the grid gain,
 which is below 2^15, a stage ahead of its product, and multiplies each point
 by the gain's low byte and upper seven bits as two registered partials, joined
-in the write stage. The grid (``hoh_chan_grid``) subtracts only the low 16
-bits of the window lag after the carrier index, which arrives late in the
-cycle. The lag fits 16 bits when the upper bits of the index equal those of
-the window's last sample, or exceed them by one where the low half borrows,
-and both compares take values formed from the window alone.
+in the write stage. It divides the subcarrier bounds by the 15 MHz tap step of
+three without a product. A bound v is split as 64 h + l = 3 (21 h) + (h + l),
+so only the small sum h + l is divided, by a table. The subcarrier of the
+current point and the pilot position in half subcarriers are kept in registers
+beside the point counter, so the weight stage only subtracts. The grid
+(``hoh_chan_grid``) subtracts only the low 16 bits of the window lag after the
+carrier index, which arrives late in the cycle. The lag fits 16 bits when the
+upper bits of the index equal those of the window's last sample, or exceed
+them by one where the low half borrows, and both compares take values formed
+from the window alone. The cycles per sample of the job's bandwidth are
+registered a stage ahead of the lag product.
 
 The store (``hoh_chan_store``) has one RAM bank per cell, with the requests of
 each bank registered before its macros. The snapshot read address is
@@ -217,7 +223,9 @@ ahead of the limit sum. The 390-entry bias and leading-edge tables are read as
 a row of eight neighbouring entries from a registered index, and the entry is
 picked from the registered row in the next stage. The bias correction of the
 first-path fraction (``hoh_chan_fraction``) takes eight register stages within
-the twelve cycles before the measurement is reported.
+the twelve cycles before the measurement is reported. The delay-spread moments
+(``hoh_chan_moments``) register the first moment of each lane as the partials
+of the weight's two 10-bit halves, joined in the sum of the lanes.
 
 The frequency angle (``hoh_chan_angle``) shifts both parts into the CORDIC by
 the leading one of the two magnitudes ORed, which is that of the larger, so no

@@ -47,44 +47,69 @@ module hoh_chan_expand
   assign item_overflow_o = item_valid_i && !queue_ready;
 
   // subcarrier bounds of the item
-  logic                      b1_valid_q;
-  hoh_chan_item_t            b1_q;
-  logic signed    [SUBC_W:0] b1_low_q;
-  logic signed    [SUBC_W:0] b1_high_q;
-  logic                      b2_valid_q;
-  hoh_chan_item_t            b2_q;
-  logic signed    [SUBC_W:0] b2_first_q;
-  logic signed    [SUBC_W:0] b2_end_q;
-  logic                      b1_advance;
-  logic                      b2_advance;
-  logic                      run_take;
+  logic                        b1_valid_q;
+  hoh_chan_item_t              b1_q;
+  logic signed    [  SUBC_W:0] b1_low_q;
+  logic signed    [  SUBC_W:0] b1_high_q;
+  logic                        b2_valid_q;
+  hoh_chan_item_t              b2_q;
+  logic signed    [  SUBC_W:0] b2_first_q;
+  logic signed    [  SUBC_W:0] b2_end_q;
+  logic                        b1_advance;
+  logic                        b2_advance;
+  logic                        run_take;
 
   // run stage
-  logic                      run_valid_q;
-  hoh_chan_item_t            run_q;
-  logic signed    [SUBC_W:0] run_point_q;
-  logic signed    [SUBC_W:0] run_end_q;
-  logic                      run_finishing;
+  logic                        run_valid_q;
+  hoh_chan_item_t              run_q;
+  logic signed    [  SUBC_W:0] run_point_q;
+  logic signed    [  SUBC_W:0] run_end_q;
+  logic                        run_finishing;
 
-  assign unused_fields = ^{run_q.carrier, run_q.lowest, run_q.highest};
+  // subcarrier of the point, and the pilot in half subcarriers
+  logic signed    [SUBC_W+2:0] run_k_q;
+  logic signed    [SUBC_W+2:0] run_pilot_half_q;
+
+  assign unused_fields = ^{run_q.carrier, run_q.lowest, run_q.highest, run_q.k};
   assign run_finishing = run_valid_q && (run_q.marker || run_point_q + ONE >= run_end_q);
   assign run_take = !run_valid_q || run_finishing;
   assign b2_advance = !b2_valid_q || run_take;
   assign b1_advance = !b1_valid_q || b2_advance;
   assign queue_pop = queue_valid && b1_advance;
 
+  // ceil(x / 3) for every 8-bit x, indexed by its two's complement code
+  localparam int unsigned THIRD_W = SUBC_W - 5;
+
+  typedef logic [255:0][THIRD_W-1:0] third_table_t;
+
+  function automatic third_table_t third_table();
+    third_table_t table_value;
+    for (int code = 0; code < 256; code++) begin
+      int x;
+      x = code < 128 ? code : code - 256;
+      table_value[code] = THIRD_W'(x >= 0 ? (x + 2) / 3 : -((-x) / 3));
+    end
+    return table_value;
+  endfunction
+
+  localparam third_table_t THIRD_UP = third_table();
+
+  // The value is split as 64 h + l = 3 (21 h) + (h + l), so only the small sum h + l is divided,
+  // by a table, and no wide product lies on the path.
+  function automatic logic signed [SUBC_W:0] ceil_third(logic signed [SUBC_W:0] value);
+    logic signed [SUBC_W-6:0] high;
+    logic        [       7:0] rest;
+    high = value[SUBC_W:6];
+    rest = 8'(high) + 8'(value[5:0]);
+    return (SUBC_W + 1)'(high) * (SUBC_W + 1)'(21) + (SUBC_W + 1)'($signed(THIRD_UP[rest]));
+  endfunction
+
   function automatic logic signed [SUBC_W:0] ceil_div(logic signed [SUBC_W:0] value,
                                                       logic [2:0] step);
-    logic [ SUBC_W+1:0] biased;
-    logic [SUBC_W+17:0] scaled;
     case (step)
       3'd1: return value;
       3'd2: return (value + ONE) >>> 1;
-      3'd3: begin
-        biased = (SUBC_W + 2)'(value + (SUBC_W + 1)'(3074));
-        scaled = (SUBC_W + 18)'(biased) * (SUBC_W + 18)'(21846);
-        return (SUBC_W + 1)'(scaled >> 16) - (SUBC_W + 1)'(1024);
-      end
+      3'd3: return ceil_third(value);
       default: return (value + 3) >>> 2;
     endcase
   endfunction
@@ -134,13 +159,20 @@ module hoh_chan_expand
       run_q <= '0;
       run_point_q <= '0;
       run_end_q <= '0;
+      run_k_q <= '0;
+      run_pilot_half_q <= '0;
     end else if (run_take) begin
+      logic signed [SUBC_W+2:0] pilot;
+      pilot = (SUBC_W + 3)'(b2_q.k);
       run_valid_q <= b2_valid_q && (b2_q.marker || b2_first_q < b2_end_q);
       run_q <= b2_q;
       run_point_q <= b2_first_q;
       run_end_q <= b2_end_q;
+      run_k_q <= (SUBC_W + 3)'(b2_first_q) * $signed((SUBC_W + 3)'(bw_cir_step(b2_q.bw)));
+      run_pilot_half_q <= (pilot <<< 1) - (pilot > 0 ? (SUBC_W + 3)'(2) : '0);
     end else begin
       run_point_q <= run_point_q + ONE;
+      run_k_q <= run_k_q + (SUBC_W + 3)'(bw_cir_step(run_q.bw));
     end
   end
 
@@ -167,20 +199,13 @@ module hoh_chan_expand
     end else begin
       p1_valid_q <= run_valid_q && !run_q.marker;
       if (run_valid_q && !run_q.marker) begin
-        logic signed [SUBC_W+2:0] k;
-        logic signed [SUBC_W+2:0] pilot;
         logic signed [SUBC_W+2:0] point_half;
-        logic signed [SUBC_W+2:0] pilot_half;
         logic signed [SUBC_W+2:0] distance;
-        logic [2:0] step;
         logic side_upper;
         logic [2:0] weight;
-        step = 3'(bw_cir_step(run_q.bw));
-        k = (SUBC_W + 3)'(run_point_q) * $signed((SUBC_W + 3)'(step));
-        pilot = (SUBC_W + 3)'(run_q.k);
-        point_half = (k <<< 1) - (k > 0 ? (SUBC_W + 3)'(2) : '0) - (k == 0 ? (SUBC_W + 3)'(1) : '0);
-        pilot_half = (pilot <<< 1) - (pilot > 0 ? (SUBC_W + 3)'(2) : '0);
-        distance = point_half - pilot_half;
+        point_half = (run_k_q <<< 1) - (run_k_q > 0 ? (SUBC_W + 3)'(2) : '0) -
+            (run_k_q == 0 ? (SUBC_W + 3)'(1) : '0);
+        distance = point_half - run_pilot_half_q;
         side_upper = distance >= 0;
         if (side_upper) weight = distance > 6 ? 3'd6 : 3'(distance);
         else weight = -distance > 6 ? 3'd6 : 3'(-distance);

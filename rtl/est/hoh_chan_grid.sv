@@ -197,6 +197,7 @@ module hoh_chan_grid
   hoh_chan_summary_t               d1_q;
   logic              [       15:0] d1_lag_q;
   logic              [        7:0] d1_since_q;
+  logic              [       15:0] d1_cycles_q;
   logic                            d2_valid_q;
   hoh_chan_summary_t               d2_q;
   logic              [       31:0] d2_elapsed_q;
@@ -209,6 +210,7 @@ module hoh_chan_grid
       d1_q <= '0;
       d1_lag_q <= '0;
       d1_since_q <= '0;
+      d1_cycles_q <= '0;
       d2_valid_q <= 1'b0;
       d2_q <= '0;
       d2_elapsed_q <= '0;
@@ -233,11 +235,12 @@ module hoh_chan_grid
         d1_q <= store_summary_i;
         d1_lag_q <= in_range ? low[15:0] : 16'hffff;
         d1_since_q <= since_tick_q[store_summary_i.job.carrier];
+        d1_cycles_q <= chan_cycles_fixed(store_summary_i.job.bw);
       end
       d2_valid_q <= d1_valid_q;
       if (d1_valid_q) begin
         d2_q <= d1_q;
-        d2_elapsed_q <= 32'(d1_lag_q) * 32'(chan_cycles_fixed(d1_q.job.bw));
+        d2_elapsed_q <= 32'(d1_lag_q) * 32'(d1_cycles_q);
         d2_since_q <= d1_since_q;
         d2_now_q <= now_i;
       end

@@ -19,7 +19,8 @@ module hoh_chan_moments
 
   logic        [         1:0]             m2_valid_q;
   logic        [         1:0][      19:0] m2_weight_q;
-  logic        [         1:0][TAP_W+21:0] m2_first_q;
+  logic signed [         1:0][TAP_W+11:0] m2_first_low_q;
+  logic signed [         1:0][TAP_W+11:0] m2_first_high_q;
   logic        [         1:0][      31:0] m2_second_low_q;
   logic        [         1:0][      19:0] m2_second_high_q;
   logic                                   m3_valid_q;
@@ -34,12 +35,18 @@ module hoh_chan_moments
   logic        [MOMENT_W+7:0]             second_sum;
   logic        [MOMENT_W-1:0]             first_magnitude;
 
+  function automatic logic signed [33:0] first_term(logic valid, logic signed [TAP_W+11:0] low,
+                                                    logic signed [TAP_W+11:0] high);
+    return valid ? 34'(low) + (34'(high) <<< 10) : '0;
+  endfunction
+
   // weighted moments
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m2_valid_q <= '0;
       m2_weight_q <= '0;
-      m2_first_q <= '0;
+      m2_first_low_q <= '0;
+      m2_first_high_q <= '0;
       m2_second_low_q <= '0;
       m2_second_high_q <= '0;
       m3_valid_q <= 1'b0;
@@ -50,23 +57,23 @@ module hoh_chan_moments
     end else begin
       m2_valid_q <= m1_valid_i;
       for (int lane = 0; lane < 2; lane++) begin
+        logic signed [TAP_W:0] tap;
+        tap = m1_tap_i[lane];
         m2_weight_q[lane] <= m1_weight_i[lane];
-        m2_first_q[lane] <= (TAP_W + 22)'($signed(
-            {1'b0, m1_weight_i[lane]}
-        ) * $signed(
-            m1_tap_i[lane]
-        ));
+        // the weight's two 10-bit halves as partials, joined in the lane sum
+        m2_first_low_q[lane] <= $signed({1'b0, m1_weight_i[lane][9:0]}) * tap;
+        m2_first_high_q[lane] <= $signed({1'b0, m1_weight_i[lane][19:10]}) * tap;
         m2_second_low_q[lane] <= 32'(m1_weight_i[lane][15:0]) * 32'(m1_square_i[lane][15:0]);
         m2_second_high_q[lane] <= 20'(m1_weight_i[lane][19:16]) * 20'(m1_square_i[lane][15:0]);
       end
       m3_valid_q <= |m2_valid_q;
       m3_weight_q <= (m2_valid_q[0] ? 34'(m2_weight_q[0]) : '0) +
           (m2_valid_q[1] ? 34'(m2_weight_q[1]) : '0);
-      m3_first_q <= (m2_valid_q[0] ? 34'($signed(
-          m2_first_q[0]
-      )) : '0) + (m2_valid_q[1] ? 34'($signed(
-          m2_first_q[1]
-      )) : '0);
+      m3_first_q <= first_term(
+          m2_valid_q[0], m2_first_low_q[0], m2_first_high_q[0]
+      ) + first_term(
+          m2_valid_q[1], m2_first_low_q[1], m2_first_high_q[1]
+      );
       m3_second_low_q <= (m2_valid_q[0] ? 34'(m2_second_low_q[0]) : '0) +
           (m2_valid_q[1] ? 34'(m2_second_low_q[1]) : '0);
       m3_second_high_q <= (m2_valid_q[0] ? 34'(m2_second_high_q[0]) : '0) +

@@ -62,6 +62,7 @@ CASES = {
     "late_path": Case(3, 8, snr_db=10.0, seed=23, paths=((0.0, 0.0), (46.0, -3.0)), planted=True),
     "full_scale_1m4": Case(0, 4, snr_db=30.0, seed=25, amplitude=full_scale_amplitude(0)),
     "full_scale_20m": Case(5, 4, snr_db=30.0, seed=27, amplitude=full_scale_amplitude(5)),
+    "wide_15m": Case(4, 4, snr_db=20.0, seed=33),
     "drop_table": Case(2, 4, snr_db=20.0, seed=29),
     "pdp_late_clear": Case(0, 2, snr_db=20.0, seed=31),
     "store_stale_drop": Case(2, 4, snr_db=20.0, seed=31, reseed_before=2),

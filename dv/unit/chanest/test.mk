@@ -1,5 +1,5 @@
 CHANEST_CASES := first_path three_path accuracy narrow fll dr5_stale_pairs sr1_invalid_release \
-  gen_discard reset_mid snapshot noise_edge low_snr late_path full_scale_1m4 full_scale_20m
+  gen_discard reset_mid snapshot noise_edge low_snr late_path full_scale_1m4 full_scale_20m wide_15m
 
 TESTS += $(addprefix chanest_,$(CHANEST_CASES))
 LINT_TOPS += hoh_chan_est

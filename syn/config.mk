@@ -46,6 +46,13 @@ ifeq ($(UNIT),hoh_window_sched)
 export SETUP_SLACK_MARGIN = 60
 endif
 
+# In the channel estimator the RAM macros take the clock early on the tree and the registers of
+# their read data late, and detailed routing takes about 30 ps back from the hold that the repair
+# leaves on those paths at the slow corner, so that repair aims 70 ps past the hold check.
+ifeq ($(UNIT),hoh_chan_est)
+export HOLD_SLACK_MARGIN = 70
+endif
+
 # The cell control has about 8,800 ports, more than every second track of its edges holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 

@@ -1063,7 +1063,9 @@ passes it on the current tree, so each row stands for the current RTL of its
 unit. Every row is a complete layout, with no engineering change order or
 metal fix. The run time is the wall time of ``make pnr-unit
 PNR_CORES=2``, with the unit's synthesis and the proof, while one to four
-other layouts and other runs shared the machine.
+other layouts and other runs shared the machine. The channel estimator's row
+was laid out again from the netlist of the synthesis before it
+(``PNR_SYNTH=no``), so its run time adds the 3.7 minutes of that synthesis.
 
 .. list-table:: ``make pnr-unit PNR_CORES=2``, slack in ps at 2,959 ps, RTL as given
    :header-rows: 1
@@ -1085,21 +1087,21 @@ other layouts and other runs shared the machine.
      - Equivalence
      - Run time (min)
    * - ``hoh_chan_est``
-     - 8e7904a
-     - 304,129
-     - 105,742.0
+     - 0492efc
+     - 369,290
+     - 111,243.0
      - 240
-     - 224.0
-     - 46.8
-     - 528.5
-     - 344.2
-     - 625.3
-     - 15.7
-     - 1,225.7
-     - 163.5
+     - 154.9
+     - 93.7
+     - 593.3
+     - 137.0
+     - 604.9
+     - 42.7
+     - 1,242.3
+     - 69.6
      - 0
      - proved
-     - 46
+     - 49
    * - ``hoh_cell_ctrl``
      - 94bb40b
      - 131,766
@@ -1445,7 +1447,7 @@ and removal slack, because their worst hold path is the removal check from
 ``rst_n``.
 
 Over the 22 units the least slack is +28.3 ps for setup (window scheduler,
-slow corner), +2.7 ps for hold (report DMA, fast corner), +528.5 ps for
+slow corner), +2.7 ps for hold (report DMA, fast corner), +593.3 ps for
 recovery (channel estimator, slow corner) and +5.1 ps for removal (reset
 synchronizer, fast corner).
 
@@ -1456,6 +1458,15 @@ queue's start decision, and its synthesis alone misses the output budget there
 unit alone), because routing takes back what that repair gains at this output.
 Without that margin a layout on the RTL of 60030b6 (``make pnr-unit
 UNIT=hoh_window_sched``) missed by 25.1 ps at the output.
+
+The channel estimator's RAM macros take the clock early on the tree and the
+registers of their read data late, by up to about 400 ps. Detailed routing
+took about 30 ps back from the hold that the repair after global routing left
+on those paths, so a layout on the RTL of 0492efc missed hold at the slow
+corner by 10.1 ps with no margin and by 0.1 ps with a margin of 30 ps, each
+time at a read register of the LS tables. Its repairs therefore aim 70 ps past
+the hold check (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, for that unit
+alone).
 
 The channel estimator's 64 ``fakeram7_256x32`` and 176 ``fakeregfile_128x64``
 stand in 16 columns. The CP correlator (72 ``fakeram7_256x32`` and 12

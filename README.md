@@ -279,7 +279,7 @@ ran on where the design changed after them.
 | whole scanner, slow corner, 2,959 ps | met with the closing port budgets and 40 ps setup uncertainty: worst setup slack +18.5 ps (SSS detector's PSS check), then the channel estimator +33.8 ps and the cell control +71.6 ps; two runs on the RTL of 60030b6, which the tree still holds, gave the same netlist | met | `make synth-build-scanner SYNTH_EFFORT=medium` |
 | whole receiver, slow corner, 2,959 ps | met with the same constraints: worst setup slack +21.2 ps (equalizer's reader), then the channel estimator +55.4 ps and the cell control +88.0 ps; two runs on the RTL of 60030b6 gave the same netlist | met | `make synth-build-receiver SYNTH_EFFORT=medium` |
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | the run over every unit was last made on the RTL before the peak walk's ridge test and with the earlier port budgets of a quarter period, where every unit met 2,659 ps (least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps); on the current RTL and budgets the window scheduler alone misses 2,959 ps by 146.9 ps at its loop-command ready output, which the whole builds time to its receiver and meet (`sched_ready_output`); outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
-| layout of single units, 2,959 ps | with the closing port budgets and recovery and removal timed, all 22 units of both builds: the channel estimator (240 macros), SSS detector (6), equalizer (174), FFT (75), search (75), CP correlator (84), cell control, window scheduler (2), replica generator, post-FFT, window reader, search decimator, registers, tracking loop (8), report DMA (12), capture store (4), timebase, ingress, FFT input mux, `hoh_irq` and both synchronizers, each with every net routed, no DRC violation, setup, hold, recovery and removal met at both corners (least +28.3 ps setup, +2.7 ps hold, +528.5 ps recovery, +5.1 ps removal over the 22) and the routed netlist proved equal to its RTL; each row was laid out from a commit whose RTL gives the same reference for the proof as the tree's, with every package and library module that the unit uses (`doc/timing.rst`, Layout); no ECO or metal change was used | every unit of both builds | `make pnr-unit UNIT=<module> PNR_CORES=2` for each, `make pnr-table`, `make pnr-rtl-check` |
+| layout of single units, 2,959 ps | with the closing port budgets and recovery and removal timed, all 22 units of both builds: the channel estimator (240 macros), SSS detector (6), equalizer (174), FFT (75), search (75), CP correlator (84), cell control, window scheduler (2), replica generator, post-FFT, window reader, search decimator, registers, tracking loop (8), report DMA (12), capture store (4), timebase, ingress, FFT input mux, `hoh_irq` and both synchronizers, each with every net routed, no DRC violation, setup, hold, recovery and removal met at both corners (least +28.3 ps setup, +2.7 ps hold, +593.3 ps recovery, +5.1 ps removal over the 22) and the routed netlist proved equal to its RTL; each row was laid out from a commit whose RTL gives the same reference for the proof as the tree's, with every package and library module that the unit uses (`doc/timing.rst`, Layout); no ECO or metal change was used | every unit of both builds | `make pnr-unit UNIT=<module> PNR_CORES=2` for each, `make pnr-table`, `make pnr-rtl-check` |
 | synthesized netlist of each build from unknown values through reset | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver, on the netlists of the RTL of 60030b6; no top-level test run on a netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time | proved | `make -j2 formal` |
 | line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.4 % of lines, 94.2 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,664 CPU seconds in the last `.ci/run`; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |

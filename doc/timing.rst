@@ -224,11 +224,17 @@ Every bandwidth figure of a job follows from the transform size in its tag
 register. The grid expansion (``hoh_chan_expand``) registers the grid gain,
 which is below 2^15, a stage ahead of its product, and multiplies each point
 by the gain's low byte and upper seven bits as two registered partials, joined
-in the write stage. The grid (``hoh_chan_grid``) subtracts only the low 16
-bits of the window lag after the carrier index, which arrives late in the
-cycle. The lag fits 16 bits when the upper bits of the index equal those of
-the window's last sample, or exceed them by one where the low half borrows,
-and both compares take values formed from the window alone.
+in the write stage. It divides the subcarrier bounds by the 15 MHz tap step of
+three without a product. A bound v is split as 64 h + l = 3 (21 h) + (h + l),
+so only the small sum h + l is divided, by a table. The subcarrier of the
+current point and the pilot position in half subcarriers are kept in registers
+beside the point counter, so the weight stage only subtracts. The grid
+(``hoh_chan_grid``) subtracts only the low 16 bits of the window lag after the
+carrier index, which arrives late in the cycle. The lag fits 16 bits when the
+upper bits of the index equal those of the window's last sample, or exceed
+them by one where the low half borrows, and both compares take values formed
+from the window alone. The cycles per sample of the job's bandwidth are
+registered a stage ahead of the lag product.
 
 The store (``hoh_chan_store``) has one RAM bank per cell, with the requests of
 each bank registered before its macros. The snapshot read address is
@@ -244,7 +250,9 @@ ahead of the limit sum. The 390-entry bias and leading-edge tables are read as
 a row of eight neighbouring entries from a registered index, and the entry is
 picked from the registered row in the next stage. The bias correction of the
 first-path fraction (``hoh_chan_fraction``) takes eight register stages within
-the twelve cycles before the measurement is reported.
+the twelve cycles before the measurement is reported. The delay-spread moments
+(``hoh_chan_moments``) register the first moment of each lane as the partials
+of the weight's two 10-bit halves, joined in the sum of the lanes.
 
 The frequency angle (``hoh_chan_angle``) shifts both parts into the CORDIC by
 the leading one of the two magnitudes ORed, which is that of the larger, so no
@@ -1152,7 +1160,9 @@ passes it on the current tree, so each row stands for the current RTL of its
 unit. Every row is a complete layout, with no engineering change order or
 metal fix. The run time is the wall time of ``make pnr-unit
 PNR_CORES=2``, with the unit's synthesis and the proof, while one to four
-other layouts and other runs shared the machine.
+other layouts and other runs shared the machine. The channel estimator's row
+was laid out again from the netlist of the synthesis before it
+(``PNR_SYNTH=no``), so its run time adds the 3.7 minutes of that synthesis.
 
 .. list-table:: ``make pnr-unit PNR_CORES=2``, slack in ps at 2,959 ps, RTL as given
    :header-rows: 1
@@ -1174,21 +1184,21 @@ other layouts and other runs shared the machine.
      - Equivalence
      - Run time (min)
    * - ``hoh_chan_est``
-     - 8e7904a
-     - 304,129
-     - 105,742.0
+     - 0492efc
+     - 369,290
+     - 111,243.0
      - 240
-     - 224.0
-     - 46.8
-     - 528.5
-     - 344.2
-     - 625.3
-     - 15.7
-     - 1,225.7
-     - 163.5
+     - 154.9
+     - 93.7
+     - 593.3
+     - 137.0
+     - 604.9
+     - 42.7
+     - 1,242.3
+     - 69.6
      - 0
      - proved
-     - 46
+     - 49
    * - ``hoh_cell_ctrl``
      - 94bb40b
      - 131,766
@@ -1598,7 +1608,7 @@ link have the same hold and removal slack, because their worst hold path is
 the removal check from ``rst_n``.
 
 Over the 26 units the least slack is +28.3 ps for setup (window scheduler,
-slow corner), +2.7 ps for hold (report DMA, fast corner), +528.5 ps for
+slow corner), +2.7 ps for hold (report DMA, fast corner), +593.3 ps for
 recovery (channel estimator, slow corner) and +4.8 ps for removal (scheduler
 link, fast corner).
 
@@ -1617,6 +1627,15 @@ the hold repair after the clock tree to aim 20 ps past hold
 margin a layout on the RTL of 12e74f4 (``make pnr-unit UNIT=hoh_regs``) missed
 hold at the fast corner by 1.2 ps, from ``timebase_pps_index_i`` into a PPS
 capture register.
+
+The channel estimator's RAM macros take the clock early on the tree and the
+registers of their read data late, by up to about 400 ps. Detailed routing
+took about 30 ps back from the hold that the repair after global routing left
+on those paths, so a layout on the RTL of 0492efc missed hold at the slow
+corner by 10.1 ps with no margin and by 0.1 ps with a margin of 30 ps, each
+time at a read register of the LS tables. Its repairs therefore aim 70 ps past
+the hold check (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, for that unit
+alone).
 
 The channel estimator's 64 ``fakeram7_256x32`` and 176 ``fakeregfile_128x64``
 stand in 16 columns. The CP correlator (72 ``fakeram7_256x32`` and 12

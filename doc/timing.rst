@@ -324,14 +324,17 @@ stages and its output product into the partials of the reciprocal's upper and
 lower nine bits, and takes the output shift in two stages. Nothing downstream
 depends on the solver's latency.
 
-The pilot power (``hoh_eq_pilots``) registers each pilot at its input and
-squares it on its way into the sums, so no multiplier follows the input port.
-It keeps each antenna's sum in 32 low bits, the carry of their last add and the
-high bits, which take that carry with the next pilot or when the sum is read.
-Each antenna has its own registered enables. The sum of both antennas takes its
-order and shift from the exponents, aligns the powers and adds them in two
-halves, the high half on its way into the dB conversion, so no carry chain of
-the power exceeds 32 bits. These three stages lie between the last pilot of a
+The pilot power (``hoh_eq_pilots``) registers each pilot at its input, so no
+multiplier follows the input port, and then registers its square as three
+partials of the bytes of both parts (the squares of the high bytes, the cross
+products and the squares of the low bytes). The partials are joined in the add
+into the sums. It keeps each antenna's sum in 32 low bits, the carry of their
+last add and the high bits, which take that carry with the next pilot or when
+the sum is read. Each antenna has its own registered enables. The sum of both
+antennas takes its order and shift from the exponents while the last square is
+joined. It then aligns the powers and sums their high halves with and without
+a carry, so only the add of the low halves and the choice of the high sum lie
+before the dB conversion. These three stages lie between the last pilot of a
 reference symbol and the dB conversion. The reader (``hoh_eq_reader``)
 registers its frequency interpolation product as the partials of the fraction's
 four nibbles, joined with the left pilot in a stage of its own. Its time

@@ -12,6 +12,7 @@ module hoh_eq_capture_chk
     input logic       free_pbuf_found,
     input logic       beat_reference,
     input logic       power_db_valid,
+    input logic       pilots_complete,
     input logic       flush_active_q,
     input logic       final_valid_q,
     input logic [3:0] queue_count_q,
@@ -44,6 +45,11 @@ module hoh_eq_capture_chk
   a_no_event_in_flush :
   assert property (@(posedge clk) rst_n && !clear && flush_active_q |-> !power_db_valid);
 
+  // The pilot power reads the order of both sums three cycles after the last pilot, so no second
+  // completion may come before then.
+  a_complete_spaced :
+  assert property (@(posedge clk) rst_n && pilots_complete |=> !pilots_complete [* 3]);
+
   a_job_pop_valid :
   assert property (@(posedge clk) rst_n && job_ready_i && queue_count_q == '0 |-> !job_valid_o);
 
@@ -65,6 +71,7 @@ bind hoh_eq_capture hoh_eq_capture_chk u_hoh_eq_capture_chk (
     .free_pbuf_found  (free_pbuf_found),
     .beat_reference   (beat_reference),
     .power_db_valid   (power_db_valid),
+    .pilots_complete  (ls_hit && ls_done_next == 2'b11 && ref_q.ls_done != 2'b11),
     .flush_active_q   (flush_active_q),
     .final_valid_q    (final_valid_q),
     .queue_count_q    (queue_count_q),

@@ -99,33 +99,66 @@ module hoh_eq_pilots
   assign sinr_settle_o = power_valid_o && sinr_hist_i.newest_valid && !newest_late;
 
   // pilot writes, exponents, offsets and power sums
-  // A pilot is registered before it is squared and accumulated, so no multiplier follows the
-  // input port. The sum of both antennas waits a cycle for the last pilot.
+  // A pilot is registered before it is squared, so no multiplier follows the input port. Its
+  // square is registered as the partials of both parts' bytes, joined in the add into the sums a
+  // cycle later.
   hoh_cplx_t square_pilot_q;
-  logic [31:0] square_sum;
   logic [1:0] square_start_q;
   logic [1:0] square_add_q;
   logic complete_q;
 
-  // at most 2^31, so the sum needs no carry
-  assign square_sum = 32'($signed(square_pilot_q.re) * $signed(square_pilot_q.re)) +
-      32'($signed(square_pilot_q.im) * $signed(square_pilot_q.im));
+  // square partials, high and low byte squares and the cross products of the bytes
+  logic signed [7:0] re_high;
+  logic signed [7:0] im_high;
+  logic [7:0] re_low;
+  logic [7:0] im_low;
+  logic [15:0] re_high_square;
+  logic [15:0] im_high_square;
+  logic signed [16:0] re_middle;
+  logic signed [16:0] im_middle;
+  logic [16:0] re_low_square;
+  logic [16:0] im_low_square;
+  logic [15:0] partial_high_q;
+  logic signed [16:0] partial_middle_q;
+  logic [16:0] partial_low_q;
+  logic [1:0] partial_start_q;
+  logic [1:0] partial_add_q;
+
+  assign re_high = square_pilot_q.re[15:8];
+  assign im_high = square_pilot_q.im[15:8];
+  assign re_low = square_pilot_q.re[7:0];
+  assign im_low = square_pilot_q.im[7:0];
+  assign re_high_square = 16'(re_high * re_high);
+  assign im_high_square = 16'(im_high * im_high);
+  assign re_middle = 17'(re_high * $signed({1'b0, re_low}));
+  assign im_middle = 17'(im_high * $signed({1'b0, im_low}));
+  assign re_low_square = 17'(re_low * re_low);
+  assign im_low_square = 17'(im_low * im_low);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_start_q <= '0;
       square_add_q <= '0;
+      partial_start_q <= '0;
+      partial_add_q <= '0;
     end else begin
       for (int antenna = 0; antenna < 2; antenna++) begin
         square_start_q[antenna] <= ls_hit_i && ls_i.job.antenna == 1'(antenna) && ls_i.first;
         square_add_q[antenna] <= ls_hit_i && ls_i.job.antenna == 1'(antenna) && !ls_i.first;
       end
+      partial_start_q <= square_start_q;
+      partial_add_q <= square_add_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ls_hit_i) begin
       square_pilot_q <= ls_i.pilot_valid ? ls_i.pilot.value : '0;
+    end
+    if (square_start_q != '0 || square_add_q != '0) begin
+      partial_high_q <= re_high_square + im_high_square;
+      partial_middle_q <= re_middle + im_middle;
+      partial_low_q <= re_low_square + im_low_square;
     end
   end
 
@@ -151,15 +184,18 @@ module hoh_eq_pilots
       if (ls_i.pilot_valid) pbuf_o[pbuf_i].offset[ls_i.pilot.port] <= ls_i.pilot.offset;
     end
     // Each antenna adds to its own sum, in 32 low bits whose carry is owed to the high bits
-    // until the next pilot, so no carry chain is longer than 32 bits. The first pilot is selected
-    // after the add.
+    // until the next pilot, so no carry chain is longer than 32 bits. A square is at most 2^31,
+    // so the first pilot's add into a cleared sum leaves no carry.
     for (int antenna = 0; antenna < 2; antenna++) begin
-      if (square_start_q[antenna] || square_add_q[antenna]) begin
+      if (partial_start_q[antenna] || partial_add_q[antenna]) begin
         logic [32:0] low_sum;
-        low_sum = {1'b0, power_low_q[antenna]} + {1'b0, square_sum};
-        power_low_q[antenna] <= square_start_q[antenna] ? square_sum : low_sum[31:0];
-        power_carry_q[antenna] <= square_start_q[antenna] ? 1'b0 : low_sum[32];
-        power_high_q[antenna] <= square_start_q[antenna] ? '0 :
+        low_sum = {1'b0, partial_start_q[antenna] ? 32'd0 : power_low_q[antenna]} +
+            {1'b0, partial_high_q, 16'd0} +
+            {{7{partial_middle_q[16]}}, partial_middle_q, 9'd0} +
+            {16'd0, partial_low_q};
+        power_low_q[antenna] <= low_sum[31:0];
+        power_carry_q[antenna] <= low_sum[32];
+        power_high_q[antenna] <= partial_start_q[antenna] ? '0 :
             power_high_q[antenna] + HIGH_W'(power_carry_q[antenna]);
       end
     end
@@ -169,42 +205,47 @@ module hoh_eq_pilots
     end
   end
 
-  // sum of both antennas: order and shift from the exponents, then the alignment, then the add
-  // in two halves, the high half on the way into the dB conversion
-  logic power_add_q;
+  // sum of both antennas: order and shift from the exponents while the last square is joined,
+  // then the alignment with both sums of the high halves, then the add of the low halves on the
+  // way into the dB conversion
+  logic power_join_q;
   logic power_order_q;
   logic [5:0] power_shift_q;
-  logic [POWER_W:0] power_larger_q;
-  logic [POWER_W:0] power_smaller_q;
   localparam int unsigned SUM_HIGH_W = POWER_W - 31;
-  logic [31:POWER_W-39] sum_low_q;
-  logic sum_carry_q;
-  logic [SUM_HIGH_W-1:0] larger_high_q;
-  logic [SUM_HIGH_W-1:0] smaller_high_q;
-  logic [SUM_HIGH_W-1:0] sum_high;
+  logic [POWER_W:0] power_larger;
+  logic [POWER_W:0] power_smaller;
+  logic [31:0] power_larger_q;
+  logic [31:0] power_smaller_q;
+  logic [SUM_HIGH_W-1:0] sum_high_q;
+  logic [SUM_HIGH_W-1:0] sum_high_carry_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [32:0] sum_low;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    for (int antenna = 0; antenna < 2; antenna++)
+    for (int antenna = 0; antenna < 2; antenna++) begin
       power[antenna] = {
         power_high_q[antenna] + HIGH_W'(power_carry_q[antenna]), power_low_q[antenna]
       };
+    end
+    power_larger = (POWER_W + 1)'(power_order_q ? power[0] : power[1]);
+    power_smaller = (POWER_W + 1)'(power_order_q ? power[1] : power[0]) >> power_shift_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       complete_q <= 1'b0;
+      power_join_q <= 1'b0;
       power_start_q <= 1'b0;
-      power_add_q <= 1'b0;
       power_sum_valid_q <= 1'b0;
     end else begin
       complete_q <= ls_hit_i && complete_i;
-      power_start_q <= complete_q;
-      power_add_q <= power_start_q;
-      power_sum_valid_q <= power_add_q;
+      power_join_q <= complete_q;
+      power_start_q <= power_join_q;
+      power_sum_valid_q <= power_start_q;
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
   always_ff @(posedge clk) begin
     if (complete_q) begin
       hoh_eq_exp_t exp0;
@@ -216,22 +257,17 @@ module hoh_eq_pilots
       difference = exp0 >= exp1 ? (HEXP_W + 1)'(exp0 - exp1) : (HEXP_W + 1)'(exp1 - exp0);
       power_shift_q <= difference > (HEXP_W + 1)'(31) ? 6'd63 : {difference[4:0], 1'b0};
     end
+    // The high halves are summed with and without the low carry here, so that the low add alone
+    // lies before the dB conversion.
     if (power_start_q) begin
-      power_larger_q <= (POWER_W + 1)'(power_order_q ? power[0] : power[1]);
-      power_smaller_q <= (POWER_W + 1)'(power_order_q ? power[1] : power[0]) >> power_shift_q;
-    end
-    if (power_add_q) begin
-      logic [32:0] low_sum;
-      low_sum = {1'b0, power_larger_q[31:0]} + {1'b0, power_smaller_q[31:0]};
-      sum_carry_q <= low_sum[32];
-      sum_low_q <= low_sum[31:POWER_W-39];
-      larger_high_q <= power_larger_q[POWER_W:32];
-      smaller_high_q <= power_smaller_q[POWER_W:32];
+      power_larger_q <= power_larger[31:0];
+      power_smaller_q <= power_smaller[31:0];
+      sum_high_q <= power_larger[POWER_W:32] + power_smaller[POWER_W:32];
+      sum_high_carry_q <= power_larger[POWER_W:32] + power_smaller[POWER_W:32] + SUM_HIGH_W'(1);
     end
   end
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign sum_high = larger_high_q + smaller_high_q + SUM_HIGH_W'(sum_carry_q);
-  assign power_sum = {sum_high, sum_low_q};
+  assign sum_low = {1'b0, power_larger_q} + {1'b0, power_smaller_q};
+  assign power_sum = {sum_low[32] ? sum_high_carry_q : sum_high_q, sum_low[31:POWER_W-39]};
 
 endmodule

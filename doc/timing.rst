@@ -1257,21 +1257,21 @@ other layouts and other runs shared the machine.
      - proved
      - 20
    * - ``hoh_equalizer``
-     - a0831ed
-     - 211,642
-     - 70,592.6
+     - 61f8697
+     - 213,254
+     - 70,725.8
      - 174
-     - 790.9
-     - 28.7
-     - 911.9
-     - 169.9
-     - 912.3
-     - 16.3
-     - 1,412.3
-     - 65.3
+     - 792.7
+     - 36.7
+     - 1,150.3
+     - 91.1
+     - 915.1
+     - 17.5
+     - 1,500.3
+     - 50.0
      - 0
      - proved
-     - 15
+     - 16
    * - ``hoh_fft``
      - 2dc709c
      - 166,565

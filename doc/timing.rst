@@ -191,13 +191,18 @@ SSS detector
 The PSS check (``hoh_sss_pss``) registers the 24 multiplies behind its six
 complex products as the partials of the reference's two bytes. The ramp of the
 channel passes registers its four products of base and turn as the partials
-of the turn's two bytes, and the operand stage joins them. The exponent
-difference of the antennas and the OR of the 36 check sums are registered
-ahead of the shift pass, which reads a bound registered two cycles ahead, so
-the sums must be still from the cycle before the pass starts
-(``a_shift_settled``). A term stage registers the two lane terms of each shift
-apart and summed, with each slot's group as a one-hot mask, so every check sum
-adds at most one registered term. It follows the fall of the check's busy flag
+of the turn's two bytes, and the operand stage joins them. Six times each
+element's subcarrier is registered beside the issue counter, so the ramp step
+is a single product of the angle. The exponent difference of the antennas,
+with each antenna's alignment shift, and the OR of the 36 check sums are
+registered ahead of the shift pass, which reads a bound registered two cycles
+ahead, so the sums must be still from the cycle before the pass starts
+(``a_shift_settled``). The pass uses only the leading one of the bound, so a
+negative sum enters as its shifted ones' complement, raised by one bit only
+where that complement is a run of ones, and the bound needs no carry chain.
+The shift choice makes its three score comparisons side by side. A term stage
+registers the two lane terms of each shift apart and summed, with each slot's
+group as a one-hot mask, so every check sum adds at most one registered term. It follows the fall of the check's busy flag
 and adds nothing to the detection latency, because no term may be added in the
 start cycle of the shift pass (``a_sums_settled``).
 

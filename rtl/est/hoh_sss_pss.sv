@@ -67,6 +67,8 @@ module hoh_sss_pss
   channel_pass_e pass_q;
   logic issue_q;
   logic [5:0] issue_n_q;
+  // six times the subcarrier of issue_n_q, kept beside it to take the lookup off the ramp product
+  logic signed [8:0] issue_factor_q;
   logic [RAMP_PIPE-1:0] ramp_valid_q;
   logic [RAMP_PIPE-1:0][5:0] ramp_n_q;
   channel_pass_e ramp_pass_q[RAMP_PIPE];
@@ -109,6 +111,10 @@ module hoh_sss_pss
   logic signed [LOW_PART_W-1:0] ramp_low_q[4];
   logic signed [15:0] rotated_re;
   logic signed [15:0] rotated_im;
+
+  function automatic logic signed [8:0] ramp_factor(logic [5:0] n);
+    return 9'(27'(sss_subcarrier(int'(n))) * 27'sd6);
+  endfunction
 
   function automatic hoh_cplx_t held_pss(logic antenna, logic signed [SUBC_W-1:0] k,
                                          hoh_cplx_t [HELD-1:0] pss0, hoh_cplx_t [HELD-1:0] pss1);
@@ -289,8 +295,7 @@ module hoh_sss_pss
   always_ff @(posedge clk) begin
     if (issue_q) begin
       logic signed [26:0] scaled;
-      scaled = 27'(pass_q == CH_FIT ? 16'sd0 : angle_q) * 27'(sss_subcarrier(int'(issue_n_q))) *
-          27'sd6 + 27'sd32768;
+      scaled = 27'(pass_q == CH_FIT ? 16'sd0 : angle_q) * 27'(issue_factor_q) + 27'sd32768;
       ramp_step_q <= 9'(scaled >>> 16);
     end
     if (ramp_valid_q[0]) begin
@@ -418,6 +423,7 @@ module hoh_sss_pss
   logic square_valid_q;
   logic [4:0] pss_align_q;
   logic pss_align_first_q;
+  logic [4:0] sum_align_q[2];
   logic [ACC_W-1:0] combined_q;
   logic [2:0] select_group;
 
@@ -427,23 +433,34 @@ module hoh_sss_pss
   // of that cycle is the first that the pass reads, so it is that of the final sums.
   always_ff @(posedge clk) begin
     logic signed [EXP_W:0] difference;
+    logic [4:0] align;
     logic [ACC_W-1:0] combined;
     difference = (EXP_W + 1)'(exponent_i[0]) - (EXP_W + 1)'(exponent_i[1]);
+    if (difference > 30 || difference < -30) align = 5'd30;
+    else align = difference < 0 ? 5'(-difference) : 5'(difference);
     pss_align_first_q <= difference < 0;
-    if (difference > 30 || difference < -30) pss_align_q <= 5'd30;
-    else pss_align_q <= difference < 0 ? 5'(-difference) : 5'(difference);
+    pss_align_q <= align;
+    sum_align_q[0] <= difference < 0 ? align : 5'd0;
+    sum_align_q[1] <= difference < 0 ? 5'd0 : align;
 
+    // Only the leading one of the bound is used. A negative sum enters as its shifted ones'
+    // complement, with the increment of the negation kept only where it makes a new leading one,
+    // which is when the shifted complement is a run of ones. That leaves no carry chain.
     combined = '0;
     for (int a = 0; a < 2; a++) begin
       for (int s = 0; s < 3; s++) begin
         for (int g = 0; g < CHANNEL_GROUPS; g++) begin
-          logic [4:0] align;
-          logic signed [ACC_W-1:0] re;
-          logic signed [ACC_W-1:0] im;
-          align = (a == 0) == pss_align_first_q ? pss_align_q : 5'd0;
-          re = acc_re_q[a][s][g] >>> align;
-          im = acc_im_q[a][s][g] >>> align;
-          combined = combined | (re < 0 ? -re : re) | (im < 0 ? -im : im);
+          for (int part = 0; part < 2; part++) begin
+            logic signed [ACC_W-1:0] sum;
+            logic [ACC_W-1:0] folded;
+            sum = part == 0 ? acc_re_q[a][s][g] : acc_im_q[a][s][g];
+            folded = (sum < 0 ? ~sum : sum) >> sum_align_q[a];
+            if (sum < 0 && (folded[ACC_W-1:1] & ~folded[ACC_W-2:0]) == '0) begin
+              combined = combined | {folded[ACC_W-2:0], 1'b1};
+            end else begin
+              combined = combined | folded;
+            end
+          end
         end
       end
     end
@@ -578,6 +595,7 @@ module hoh_sss_pss
       pass_q <= CH_IDLE;
       issue_q <= 1'b0;
       issue_n_q <= '0;
+      issue_factor_q <= ramp_factor(6'd0);
       ramp_valid_q <= '0;
       ramp_n_q <= '0;
       ramp_pass_q <= '{default: CH_IDLE};
@@ -618,9 +636,13 @@ module hoh_sss_pss
         shift_step_q <= shift_step_q + 1'b1;
         if (shift_step_q == 4'(SHIFT_STEPS - 1)) begin
           logic [1:0] best;
-          best = 2'd0;
-          if (check_score_q[1] > check_score_q[best]) best = 2'd1;
-          if (check_score_q[2] > check_score_q[best]) best = 2'd2;
+          logic above_1_0;
+          logic above_2_0;
+          logic above_2_1;
+          above_1_0 = check_score_q[1] > check_score_q[0];
+          above_2_0 = check_score_q[2] > check_score_q[0];
+          above_2_1 = check_score_q[2] > check_score_q[1];
+          best = (above_1_0 ? above_2_1 : above_2_0) ? 2'd2 : above_1_0 ? 2'd1 : 2'd0;
           shift_q <= best - 2'sd1;
           shift_valid_q <= 1'b1;
           shift_busy_q <= 1'b0;
@@ -629,6 +651,7 @@ module hoh_sss_pss
 
       if (issue_q) begin
         issue_n_q <= issue_n_q + 1'b1;
+        issue_factor_q <= ramp_factor(issue_n_q + 6'd1);
         if (issue_n_q == (pass_q == CH_SLOPE ? 6'(SLOPE_STEPS - 1) : 6'(SSS_LEN - 1)))
           issue_q <= 1'b0;
       end
@@ -638,6 +661,7 @@ module hoh_sss_pss
             pass_q <= joint_i ? CH_SLOPE : CH_DONE;
             issue_q <= joint_i;
             issue_n_q <= '0;
+            issue_factor_q <= ramp_factor(6'd0);
           end
         end
         CH_SLOPE: begin
@@ -651,6 +675,7 @@ module hoh_sss_pss
             pass_q <= CH_REFIT;
             issue_q <= 1'b1;
             issue_n_q <= '0;
+            issue_factor_q <= ramp_factor(6'd0);
           end
         end
         CH_REFIT: begin
@@ -658,6 +683,7 @@ module hoh_sss_pss
             pass_q <= CH_EXPAND;
             issue_q <= 1'b1;
             issue_n_q <= '0;
+            issue_factor_q <= ramp_factor(6'd0);
           end
         end
         CH_EXPAND: begin
@@ -669,6 +695,7 @@ module hoh_sss_pss
         pass_q <= CH_FIT;
         issue_q <= 1'b1;
         issue_n_q <= '0;
+        issue_factor_q <= ramp_factor(6'd0);
       end
 
       if (abort_i || clear_i) begin

@@ -1243,21 +1243,21 @@ other layouts and other runs shared the machine.
      - proved
      - 6.5
    * - ``hoh_sss_detect``
-     - 2c2f8c7
-     - 268,821
-     - 37,458.3
+     - b50f1f9
+     - 263,101
+     - 37,198.3
      - 6
-     - 741.1
-     - 4.7
-     - 973.8
-     - 102.3
-     - 897.5
-     - 11.8
-     - 1,432.7
-     - 54.2
+     - 765.6
+     - 36.8
+     - 1,151.4
+     - 248.9
+     - 901.8
+     - 14.1
+     - 1,512.8
+     - 116.4
      - 0
      - proved
-     - 20
+     - 21
    * - ``hoh_equalizer``
      - a0831ed
      - 211,642

@@ -258,9 +258,12 @@ the 15 MHz product and the initial rotator word in its load states. Both the
 load and the confirmation sequencer (``hoh_confirm_seq``) form the 15 MHz
 product 43,691 FFO as the products of the upper and lower 16 bits of the
 fraction, added in the word stage. The sequencer registers its chosen entry
-before the phase decode and a job's window offset before the anchor add. It
-forms the upper half of its plan check with and without the lower half's
-borrow, so the phase update only selects a sign. The identity and frequency of
+before the phase decode and a job's window offset before the anchor add. Each
+lower half of its split index adds and compares takes its first operand, and
+the choice of its second, from registers loaded in the state before, so no
+state decode or operand select lies ahead of the carry chain. The plan check
+and the job check form their upper half with and without the lower half's
+borrow from the same index, so the next state only selects. The identity and frequency of
 a report are registered ahead of the request to the cell table.
 
 The peak walk (``hoh_peak_match``) registers the match of a peak's position

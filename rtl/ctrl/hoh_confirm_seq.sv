@@ -124,6 +124,8 @@ module hoh_confirm_seq
   logic [INDEX_W-1:0] acc_q;
   logic [HALF_W:0] lo_q;
   logic [1:0] check_late_q;
+  logic [1:0] job_negative_q;
+  logic [1:0] job_zero_q;
   logic signed [OFFSET_W-1:0] offset_q;
   logic [INDEX_W-1:0] job_base_q;
   logic [3:0] job_count_q;
@@ -334,8 +336,9 @@ module hoh_confirm_seq
       owed_carrier_q <= '0;
       bw_q <= BW_1M4;
       acc_q <= '0;
-      lo_q <= '0;
       check_late_q <= '0;
+      job_negative_q <= '0;
+      job_zero_q <= '0;
       offset_q <= '0;
       job_base_q <= '0;
       job_count_q <= '0;
@@ -474,7 +477,6 @@ module hoh_confirm_seq
 
         // anchor plus offset over two cycles
         ENG_ADD_LO: begin
-          lo_q <= {1'b0, acc_q[HALF_W-1:0]} + {1'b0, offset_q[HALF_W-1:0]};
           engine_q <= ENG_ADD_HI;
         end
         ENG_ADD_HI: begin
@@ -491,7 +493,6 @@ module hoh_confirm_seq
         ENG_CHECK_LO: begin
           logic [HALF_W-1:0] high;
           logic [HALF_W-1:0] high_borrow;
-          lo_q <= {1'b0, acc_q[HALF_W-1:0]} - {1'b0, now_index[HALF_W-1:0]} - (HALF_W + 1)'(GUARD);
           high = acc_q[INDEX_W-1:HALF_W] - now_index[INDEX_W-1:HALF_W];
           high_borrow = acc_q[INDEX_W-1:HALF_W] - now_index[INDEX_W-1:HALF_W] - HALF_W'(1);
           check_late_q <= {high_borrow[HALF_W-1], high[HALF_W-1]};
@@ -586,7 +587,6 @@ module hoh_confirm_seq
           engine_q <= ENG_JOB_ADD_LO;
         end
         ENG_JOB_ADD_LO: begin
-          lo_q <= {1'b0, job_base_q[HALF_W-1:0]} + {1'b0, offset_q[HALF_W-1:0]};
           engine_q <= ENG_JOB_ADD_HI;
         end
         ENG_JOB_ADD_HI: begin
@@ -618,16 +618,22 @@ module hoh_confirm_seq
         end
 
         // The scheduler holds a confirmation job until its window is captured, so a job is
-        // pushed only once that is so, and otherwise the engine turns to the next entry.
+        // pushed only once that is so, and otherwise the engine turns to the next entry. As in the
+        // plan check, the upper half is taken with and without the lower half's borrow from the
+        // same index.
         ENG_JOB_CHECK_LO: begin
-          lo_q <= {1'b0, now_index[HALF_W-1:0]} - {1'b0, job_q.start_index[HALF_W-1:0]};
+          logic [HALF_W-1:0] high;
+          logic [HALF_W-1:0] high_borrow;
+          high = now_index[INDEX_W-1:HALF_W] - job_q.start_index[INDEX_W-1:HALF_W];
+          high_borrow = now_index[INDEX_W-1:HALF_W] - job_q.start_index[INDEX_W-1:HALF_W] -
+              HALF_W'(1);
+          job_negative_q <= {high_borrow[HALF_W-1], high[HALF_W-1]};
+          job_zero_q <= {high_borrow == '0, high == '0};
           engine_q <= ENG_JOB_CHECK_HI;
         end
         ENG_JOB_CHECK_HI: begin
-          logic [HALF_W-1:0] high;
-          high = now_index[INDEX_W-1:HALF_W] - job_q.start_index[INDEX_W-1:HALF_W] -
-              HALF_W'(lo_q[HALF_W]);
-          if (!high[HALF_W-1] && (high != '0 || lo_q[HALF_W-1:0] >= HALF_W'(job_span(
+          if (!job_negative_q[lo_q[HALF_W]] && (!job_zero_q[lo_q[HALF_W]] ||
+                                                lo_q[HALF_W-1:0] >= HALF_W'(job_span(
                   job_q.job_type, job_q.size
               )))) begin
             engine_q <= ENG_JOB_PUSH;
@@ -705,6 +711,47 @@ module hoh_confirm_seq
           phase_q[index] <= PH_IDLE;
         end
       end
+    end
+  end
+
+  // Lower half of the split adds. The state before each add registers its first operand and the
+  // choice of its second, so the carry chain starts from registers with no state decode. A check
+  // takes the lower half of the sum just formed (lo_q), which equals acc_q or the job's start.
+  logic [HALF_W:0] lo_base_q;
+  logic lo_index_q;
+  logic lo_index_negate_q;
+  logic [HALF_W:0] lo_operand;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_base_q <= '0;
+      lo_index_q <= 1'b0;
+      lo_index_negate_q <= 1'b0;
+    end else begin
+      case (engine_q)
+        ENG_START: lo_base_q <= {1'b0, anchor_q[cell_q][HALF_W-1:0]};
+        ENG_CHECK_HI: lo_base_q <= {1'b0, acc_q[HALF_W-1:0]};
+        ENG_JOB_OFFSET: lo_base_q <= {1'b0, job_base_q[HALF_W-1:0]};
+        ENG_JOB_CHECK_HI: lo_base_q <= {1'b0, job_q.start_index[HALF_W-1:0]};
+        ENG_ADD_HI: lo_base_q <= {1'b0, lo_q[HALF_W-1:0]} - (HALF_W + 1)'(GUARD);
+        ENG_JOB_ADD_HI: lo_base_q <= ~{1'b0, lo_q[HALF_W-1:0]};
+        default: ;
+      endcase
+      lo_index_q <= engine_q inside {ENG_ADD_HI, ENG_JOB_ADD_HI};
+      lo_index_negate_q <= engine_q == ENG_ADD_HI;
+    end
+  end
+
+  // the carry completes the negation of the index or of the inverted job start
+  assign lo_operand = lo_index_q ?
+      {1'b0, now_index[HALF_W-1:0]} ^ {(HALF_W + 1){lo_index_negate_q}} :
+      {1'b0, offset_q[HALF_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_q <= '0;
+    end else if (engine_q inside {ENG_ADD_LO, ENG_CHECK_LO, ENG_JOB_ADD_LO, ENG_JOB_CHECK_LO}) begin
+      lo_q <= lo_base_q + lo_operand + (HALF_W + 1)'(lo_index_q);
     end
   end
 

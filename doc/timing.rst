@@ -1100,21 +1100,21 @@ other layouts and other runs shared the machine.
      - proved
      - 46
    * - ``hoh_cell_ctrl``
-     - 94bb40b
-     - 131,766
-     - 19,576.2
+     - 511d4dc
+     - 131,905
+     - 19,626.8
      - 0
-     - 446.1
-     - 20.8
-     - 761.9
-     - 136.5
-     - 749.2
-     - 8.0
-     - 1,327.1
-     - 77.0
+     - 488.8
+     - 21.0
+     - 1,080.5
+     - 29.3
+     - 772.6
+     - 7.9
+     - 1,492.2
+     - 17.3
      - 0
      - proved
-     - 10
+     - 12
    * - ``hoh_track_loop``
      - 60030b6
      - 28,083

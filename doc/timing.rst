@@ -261,7 +261,9 @@ fraction, added in the word stage. The sequencer registers its chosen entry
 before the phase decode and a job's window offset before the anchor add. Each
 lower half of its split index adds and compares takes its first operand, and
 the choice of its second, from registers loaded in the state before, so no
-state decode or operand select lies ahead of the carry chain. The plan check
+state decode or operand select lies ahead of the carry chain. The upper half
+of each add is formed beside the lower half for both carries, so the next
+state only selects it by the lower half's carry. The plan check
 and the job check form their upper half with and without the lower half's
 borrow from the same index, so the next state only selects. The identity and frequency of
 a report are registered ahead of the request to the cell table.

@@ -124,6 +124,8 @@ module hoh_confirm_seq
   logic [INDEX_W-1:0] acc_q;
   logic [HALF_W:0] lo_q;
   logic [1:0] check_late_q;
+  logic [HALF_W-1:0] high_q;
+  logic [HALF_W-1:0] high_carry_q;
   logic [1:0] job_negative_q;
   logic [1:0] job_zero_q;
   logic signed [OFFSET_W-1:0] offset_q;
@@ -480,10 +482,7 @@ module hoh_confirm_seq
           engine_q <= ENG_ADD_HI;
         end
         ENG_ADD_HI: begin
-          acc_q <= {
-            acc_q[INDEX_W-1:HALF_W] + {HALF_W{offset_q[OFFSET_W-1]}} + HALF_W'(lo_q[HALF_W]),
-            lo_q[HALF_W-1:0]
-          };
+          acc_q <= {lo_q[HALF_W] ? high_carry_q : high_q, lo_q[HALF_W-1:0]};
           engine_q <= (phase_q[cell_q] == PH_REPORT) ? ENG_REPORT : ENG_CHECK_LO;
         end
 
@@ -595,10 +594,7 @@ module hoh_confirm_seq
           job.carrier = carrier_q;
           job.entry[ENTRY_BITS-1:0] = cell_q[ENTRY_BITS-1:0];
           job.gen = gen_q[cell_q];
-          job.start_index = {
-            job_base_q[INDEX_W-1:HALF_W] + {HALF_W{offset_q[OFFSET_W-1]}} + HALF_W'(lo_q[HALF_W]),
-            lo_q[HALF_W-1:0]
-          };
+          job.start_index = {lo_q[HALF_W] ? high_carry_q : high_q, lo_q[HALF_W-1:0]};
           job.size = bw_fft_size(bw_q);
           job.ready_time = '0;
           job.deadline = '1;
@@ -717,28 +713,53 @@ module hoh_confirm_seq
   // Lower half of the split adds. The state before each add registers its first operand and the
   // choice of its second, so the carry chain starts from registers with no state decode. A check
   // takes the lower half of the sum just formed (lo_q), which equals acc_q or the job's start.
+  // The upper half of an add is formed beside the lower half for both carries.
   logic [HALF_W:0] lo_base_q;
   logic lo_index_q;
   logic lo_index_negate_q;
   logic [HALF_W:0] lo_operand;
+  logic [HALF_W-1:0] high_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lo_base_q <= '0;
+      high_base_q <= '0;
       lo_index_q <= 1'b0;
       lo_index_negate_q <= 1'b0;
     end else begin
       case (engine_q)
-        ENG_START: lo_base_q <= {1'b0, anchor_q[cell_q][HALF_W-1:0]};
-        ENG_CHECK_HI: lo_base_q <= {1'b0, acc_q[HALF_W-1:0]};
-        ENG_JOB_OFFSET: lo_base_q <= {1'b0, job_base_q[HALF_W-1:0]};
-        ENG_JOB_CHECK_HI: lo_base_q <= {1'b0, job_q.start_index[HALF_W-1:0]};
+        ENG_START: begin
+          lo_base_q   <= {1'b0, anchor_q[cell_q][HALF_W-1:0]};
+          high_base_q <= anchor_q[cell_q][INDEX_W-1:HALF_W];
+        end
+        ENG_CHECK_HI: begin
+          lo_base_q   <= {1'b0, acc_q[HALF_W-1:0]};
+          high_base_q <= acc_q[INDEX_W-1:HALF_W];
+        end
+        ENG_JOB_OFFSET: begin
+          lo_base_q   <= {1'b0, job_base_q[HALF_W-1:0]};
+          high_base_q <= job_base_q[INDEX_W-1:HALF_W];
+        end
+        ENG_JOB_CHECK_HI: begin
+          lo_base_q   <= {1'b0, job_q.start_index[HALF_W-1:0]};
+          high_base_q <= job_q.start_index[INDEX_W-1:HALF_W];
+        end
         ENG_ADD_HI: lo_base_q <= {1'b0, lo_q[HALF_W-1:0]} - (HALF_W + 1)'(GUARD);
         ENG_JOB_ADD_HI: lo_base_q <= ~{1'b0, lo_q[HALF_W-1:0]};
         default: ;
       endcase
       lo_index_q <= engine_q inside {ENG_ADD_HI, ENG_JOB_ADD_HI};
       lo_index_negate_q <= engine_q == ENG_ADD_HI;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_q <= '0;
+      high_carry_q <= '0;
+    end else if (engine_q inside {ENG_ADD_LO, ENG_JOB_ADD_LO}) begin
+      high_q <= high_base_q - HALF_W'(offset_q[OFFSET_W-1]);
+      high_carry_q <= high_base_q + HALF_W'(!offset_q[OFFSET_W-1]);
     end
   end
 

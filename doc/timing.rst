@@ -1102,18 +1102,18 @@ other layouts and other runs shared the machine.
      - proved
      - 46
    * - ``hoh_cell_ctrl``
-     - 511d4dc
-     - 131,905
-     - 19,626.8
+     - 1659cdf
+     - 133,117
+     - 19,708.1
      - 0
-     - 488.8
-     - 21.0
-     - 1,080.5
-     - 29.3
-     - 772.6
-     - 7.9
-     - 1,492.2
-     - 17.3
+     - 480.2
+     - 22.2
+     - 1,069.2
+     - 65.7
+     - 768.8
+     - 6.9
+     - 1,482.1
+     - 33.9
      - 0
      - proved
      - 12

@@ -294,9 +294,14 @@ the 15 MHz product and the initial rotator word in its load states. Both the
 load and the confirmation sequencer (``hoh_confirm_seq``) form the 15 MHz
 product 43,691 FFO as the products of the upper and lower 16 bits of the
 fraction, added in the word stage. The sequencer registers its chosen entry
-before the phase decode and a job's window offset before the anchor add. It
-forms the upper half of its plan check with and without the lower half's
-borrow, so the phase update only selects a sign. The identity and frequency of
+before the phase decode and a job's window offset before the anchor add. Each
+lower half of its split index adds and compares takes its first operand, and
+the choice of its second, from registers loaded in the state before, so no
+state decode or operand select lies ahead of the carry chain. The upper half
+of each add is formed beside the lower half for both carries, so the next
+state only selects it by the lower half's carry. The plan check
+and the job check form their upper half with and without the lower half's
+borrow from the same index, so the next state only selects. The identity and frequency of
 a report are registered ahead of the request to the cell table.
 
 The peak walk (``hoh_peak_match``) registers the match of a peak's position
@@ -1208,21 +1213,21 @@ was laid out again from the netlist of the synthesis before it
      - proved
      - 49
    * - ``hoh_cell_ctrl``
-     - 94bb40b
-     - 131,766
-     - 19,576.2
+     - 1659cdf
+     - 133,117
+     - 19,708.1
      - 0
-     - 446.1
-     - 20.8
-     - 761.9
-     - 136.5
-     - 749.2
-     - 8.0
-     - 1,327.1
-     - 77.0
+     - 480.2
+     - 22.2
+     - 1,069.2
+     - 65.7
+     - 768.8
+     - 6.9
+     - 1,482.1
+     - 33.9
      - 0
      - proved
-     - 10
+     - 12
    * - ``hoh_track_loop``
      - 60030b6
      - 28,083

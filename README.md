@@ -339,4 +339,5 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Element SINR in deep fades | the element SINR code is held to its formula only from -2.4 to 28.3 dB; a top-level element in a deep fade read -20.6 dB against -14.2 dB from the planted channel, not yet traced to the estimate or the SINR path (`element_sinr_low`) |
 | Equalizer element input | synthesized alone with the whole build's trade-off of area against speed, the solver's element input had 137.3 ps of slack, under the 150 ps margin, in a run not repeated since (`eq_element_input`) |
 | Drop clear in the estimator store | with the store's clear on a drop report of the entry's own generation removed in a copy, `chanest_dr5_stale_pairs` still passes, because the consecutive-symbol rule and the need for both antennas to pair already break the chain there; no test shows a case in which the clear changes a result (`store_drop_clear_unobserved`) |
+| Job check at the index wrap | the confirmation sequencer forms both halves of its job check from one index, and no directed test puts a check on the cycle in which the index's lower 24 bits wrap (`confirm_check_wrap`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |

@@ -368,39 +368,45 @@ the exp2 entry from a registered row of eight.
 Results
 -------
 
-All figures come from medium effort (``SYNTH_EFFORT=medium``) with one thread
-a run, which gives the same netlist as four. The default effort ``high``
-builds at medium effort as well and keeps the better netlist, in several times
-the run time, and was not run. A whole build takes about 15 to 20 minutes, and
-the run over every unit about as long. Synthesis gives the same netlist for
-the same inputs and options, so two runs differ only where the RTL differs.
-Two runs of each build on the RTL of 60030b6 gave byte-identical netlists. A
-change in one unit still moves paths in other units by up to a few hundred
-picoseconds, because it changes the die area from which every wire is
-estimated.
+The figures of both builds come from one run of ``make synth`` on the RTL of
+7d6195a, at its defaults: medium effort, four threads, synthesized for
+2,659 ps and timed at 2,959 ps. The run took 10 minutes for both builds on eight cores shared
+with other work. Synthesis gives the same netlist for the same inputs and
+options, and one thread gives the same netlist as four, so two runs differ
+only where the RTL differs. A change in one unit still moves paths in other
+units by up to a few hundred picoseconds, because it changes the die area
+from which every wire is estimated (Margins). The effort ``high`` builds at
+medium effort as well and keeps the netlist that its own estimate of the
+placed design rates better, in several times the run time. It is not used
+for the figures.
 
-The tables give each unit's worst setup slack at its own endpoints (register
-and macro inputs, and the output ports for the top), its cells and area, its
-RAM macros and the bits they hold. A unit with several copies is counted once
-with all its copies. Cells and area include the macros. Register arrays that
-synthesis builds from flip-flops count as cells, not as memory bits. The own
-logic of the core, its wrappers and the carrier wrapper ends at other units,
-so it has no endpoints of its own. That logic has since moved into four units
-of its own (Layout), and the wrappers of the current RTL hold none, so the
-rows of the wrappers below stand for the RTL of 60030b6 only.
+The tables give each unit's worst setup slack at 2,959 ps at its own
+endpoints (register and macro inputs, and the output ports for the top), its
+cells and area, its RAM macros and the bits they hold. A unit with several
+copies is counted once with all its copies. Cells and area include the
+macros. Register arrays that synthesis builds from flip-flops count as cells,
+not as memory bits. The wrappers (``hoh_ofdmrx_core`` and the ``hoh_core_*``
+modules) hold no logic in the RTL. Their rows count the gates, mostly
+inverters, that synthesis forms across unit borders and leaves at the
+wrapper's level. They have no registers, so they have no endpoints of their
+own.
 
 Scanner
 ~~~~~~~
 
-The whole scanner meets the clock by 18.5 ps on the RTL of 60030b6, with the
-port budgets and the 40 ps setup uncertainty above, and no endpoint fails. Its
-worst path ends at the OR of the check sums in the SSS detector's PSS check
-(``u_sss/u_pss/combined_q``). Synthesis' own estimate of the placed design
-meets the clock with 220 ps to spare. The design has 1,206,868 cells, 280,087
-of them registers, on an area of 418,208.6 um2, with 593 RAM macros holding
-5,841,664 bits.
+The whole scanner meets the clock by 191.2 ps, with the port budgets and the
+40 ps setup uncertainty above, and no endpoint fails. Its worst path ends at
+the loop parameter store of the window scheduler
+(``u_sched/u_loop_params/params_q``). No endpoint has less than 150 ps. At the
+2,659 ps that it was synthesized for, the worst slack is -108.8 ps. Synthesis'
+own estimate of the placed design misses the 2,659 ps that it was synthesized
+for by 38 ps, which leaves 262 ps at 2,959 ps. The design has 1,212,182 cells,
+281,751 of them registers, on an area of 419,602.8 um2, with 593 RAM macros
+holding 5,841,664 bits. The measurement link keeps no cells of its own in the
+scanner, because its registers feed only the equalizer, and its few gates are
+grouped with their neighbours.
 
-.. list-table:: Whole scanner by unit, ``make synth-build-scanner SYNTH_EFFORT=medium``, RTL of 60030b6
+.. list-table:: Whole scanner by unit, ``make synth``, RTL of 7d6195a
    :header-rows: 1
    :widths: 34 12 11 11 9 13
 
@@ -411,105 +417,117 @@ of them registers, on an area of 418,208.6 um2, with 593 RAM macros holding
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 4
-     - +1,673.0
-     - 5,850
-     - 54,537
+     - +1,659.6
+     - 5,820
+     - 54,534
      - 16
      - 1,277,952
+   * - ``hoh_carrier_state`` x 2
+     - +2,006.4
+     - 241
+     - 52
+     - 0
+     - 0
    * - ``hoh_cell_ctrl``
-     - +71.6
-     - 101,594
-     - 17,433
+     - +285.7
+     - 102,068
+     - 17,500
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +33.8
-     - 174,203
+     - +211.5
+     - 174,514
      - 97,980
      - 240
      - 1,966,080
-   * - ``hoh_core_carrier`` (its own logic) x 2
-     - not timed
-     - 4,950
-     - 304
+   * - ``hoh_core_carrier`` (its own cells) x 2
+     - untimed
+     - 4,954
+     - 323
      - 0
      - 0
-   * - ``hoh_core_control`` (its own logic)
-     - not timed
-     - 686
-     - 51
+   * - ``hoh_core_control`` (its own cells)
+     - untimed
+     - 622
+     - 50
      - 0
      - 0
-   * - ``hoh_core_measure`` (its own logic)
-     - not timed
-     - 47
-     - 3
+   * - ``hoh_core_measure`` (its own cells)
+     - untimed
+     - 45
+     - 2
      - 0
      - 0
-   * - ``hoh_core_windows`` (its own logic)
-     - not timed
-     - 227
+   * - ``hoh_core_windows`` (its own cells)
+     - untimed
+     - 217
      - 10
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +247.4
-     - 108,560
-     - 45,139
+     - +221.6
+     - 105,917
+     - 45,214
      - 84
      - 688,128
+   * - ``hoh_cycle_count``
+     - +1,750.4
+     - 94
+     - 19
+     - 0
+     - 0
    * - ``hoh_fft``
-     - +206.4
-     - 110,273
-     - 36,798
+     - +389.5
+     - 111,321
+     - 36,881
      - 75
      - 593,920
    * - ``hoh_fft_in_mux``
-     - +2,467.4
-     - 597
+     - +2,458.2
+     - 595
      - 117
      - 0
      - 0
    * - ``hoh_ingress`` x 4
-     - +633.5
-     - 3,818
-     - 684
+     - +552.2
+     - 5,662
+     - 996
      - 0
      - 0
-   * - ``hoh_ofdmrx_core`` (its own logic)
-     - not timed
-     - 5,387
-     - 579
+   * - ``hoh_ofdmrx_core`` (its own cells)
+     - untimed
+     - 5,479
+     - 525
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +401.3
-     - 32,226
-     - 5,289
+     - +444.9
+     - 32,197
+     - 5,308
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,044.6
-     - 25,708
-     - 3,829
+     - +1,037.3
+     - 25,583
+     - 3,830
      - 0
      - 0
    * - ``hoh_pss_search`` x 2
-     - +182.2
-     - 157,606
-     - 76,312
+     - +195.0
+     - 157,598
+     - 76,338
      - 150
      - 1,228,800
    * - ``hoh_regs``
-     - +104.4
-     - 20,465
-     - 3,388
+     - +360.3
+     - 19,171
+     - 3,224
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +325.1
-     - 11,209
-     - 2,773
+     - +943.7
+     - 11,175
+     - 2,760
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -519,21 +537,27 @@ of them registers, on an area of 418,208.6 um2, with 593 RAM macros holding
      - 0
      - 0
    * - ``hoh_scanner_top`` (ports and top level)
-     - +387.8
-     - 653
-     - 76
+     - +393.7
+     - 675
+     - 78
+     - 0
+     - 0
+   * - ``hoh_scheduler_link``
+     - +1,072.3
+     - 4
+     - 1
      - 0
      - 0
    * - ``hoh_search_decim`` x 4
-     - +72.3
-     - 82,820
-     - 15,868
+     - +579.1
+     - 89,416
+     - 16,872
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +18.5
-     - 222,201
-     - 33,749
+     - +218.8
+     - 220,911
+     - 33,683
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -543,41 +567,43 @@ of them registers, on an area of 418,208.6 um2, with 593 RAM macros holding
      - 0
      - 0
    * - ``hoh_timebase`` x 2
-     - +1,437.7
-     - 2,358
+     - +1,456.2
+     - 2,328
      - 425
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +157.3
-     - 20,023
-     - 3,898
+     - +283.6
+     - 20,154
+     - 3,895
      - 8
      - 11,776
    * - ``hoh_window_reader``
-     - +244.9
-     - 23,313
-     - 3,810
+     - +220.5
+     - 23,356
+     - 3,815
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +94.5
-     - 92,088
-     - 15,155
+     - +191.2
+     - 92,059
+     - 15,168
      - 2
      - 8,192
 
 Receiver
 ~~~~~~~~
 
-The whole receiver meets the clock by 21.2 ps with the same constraints and
-RTL, and no endpoint fails. Its worst path ends at the partials of the
-equalizer reader's time interpolation (``u_reader/f_low_q``). Synthesis' own
-estimate of the placed design meets the clock with 11 ps to spare. The design
-has 1,026,542 cells, 235,195 of them registers, on an area of 342,340.2 um2,
-with 544 RAM macros holding 4,920,576 bits.
+The whole receiver meets the clock by 78.1 ps with the same constraints and
+RTL, and no endpoint fails. Its worst paths end at the sum of the PSS check in
+the SSS detector (``u_sss/u_pss/combined_q``), which holds the 20 endpoints
+under 150 ps. At 2,659 ps the worst slack is -221.9 ps. Synthesis' own
+estimate of the placed design meets the 2,659 ps that it was synthesized for
+with 9 ps to spare, so 309 ps at 2,959 ps. The design has 1,028,070 cells,
+236,412 of them registers, on an area of 343,092.8 um2, with 544 RAM macros
+holding 4,920,576 bits.
 
-.. list-table:: Whole receiver by unit, ``make synth-build-receiver SYNTH_EFFORT=medium``, RTL of 60030b6
+.. list-table:: Whole receiver by unit, ``make synth``, RTL of 7d6195a
    :header-rows: 1
    :widths: 34 12 11 11 9 13
 
@@ -588,117 +614,135 @@ with 544 RAM macros holding 4,920,576 bits.
      - Macros
      - Memory bits
    * - ``hoh_capture_ram`` x 2
-     - +1,447.4
-     - 2,922
-     - 27,268
+     - +1,477.0
+     - 2,921
+     - 27,267
      - 8
      - 638,976
+   * - ``hoh_carrier_state``
+     - +2,118.7
+     - 119
+     - 26
+     - 0
+     - 0
    * - ``hoh_cell_ctrl``
-     - +88.0
-     - 39,160
-     - 7,016
+     - +196.3
+     - 39,652
+     - 7,102
      - 0
      - 0
    * - ``hoh_chan_est``
-     - +55.4
-     - 129,083
-     - 51,161
+     - +229.2
+     - 129,423
+     - 51,183
      - 108
      - 884,736
-   * - ``hoh_core_carrier`` (its own logic)
-     - not timed
-     - 221
+   * - ``hoh_core_carrier`` (its own cells)
+     - untimed
+     - 223
      - 13
      - 0
      - 0
-   * - ``hoh_core_control`` (its own logic)
-     - not timed
-     - 739
-     - 62
+   * - ``hoh_core_control`` (its own cells)
+     - untimed
+     - 325
+     - 21
      - 0
      - 0
-   * - ``hoh_core_measure`` (its own logic)
-     - not timed
-     - 132
-     - 8
+   * - ``hoh_core_measure`` (its own cells)
+     - untimed
+     - 127
+     - 6
      - 0
      - 0
-   * - ``hoh_core_windows`` (its own logic)
-     - not timed
-     - 331
+   * - ``hoh_core_windows`` (its own cells)
+     - untimed
+     - 325
      - 15
      - 0
      - 0
    * - ``hoh_cp_corr``
-     - +231.2
-     - 108,325
-     - 45,107
+     - +389.1
+     - 105,792
+     - 45,194
      - 84
      - 688,128
+   * - ``hoh_cycle_count``
+     - +1,594.8
+     - 92
+     - 19
+     - 0
+     - 0
    * - ``hoh_equalizer``
-     - +21.2
-     - 104,917
-     - 63,566
+     - +154.5
+     - 105,670
+     - 63,682
      - 174
      - 1,425,408
    * - ``hoh_fft``
-     - +299.6
-     - 110,304
-     - 36,835
+     - +378.1
+     - 109,961
+     - 36,822
      - 75
      - 593,920
    * - ``hoh_fft_in_mux``
-     - +2,579.5
-     - 595
+     - +2,458.9
+     - 598
      - 117
      - 0
      - 0
    * - ``hoh_ingress`` x 2
-     - +1,121.2
-     - 2,147
-     - 362
+     - +699.6
+     - 2,910
+     - 502
      - 0
      - 0
-   * - ``hoh_ofdmrx_core`` (its own logic)
-     - not timed
-     - 4,748
-     - 424
+   * - ``hoh_measure_link``
+     - +2,300.6
+     - 67
+     - 25
+     - 0
+     - 0
+   * - ``hoh_ofdmrx_core`` (its own cells)
+     - untimed
+     - 4,455
+     - 380
      - 0
      - 0
    * - ``hoh_post_fft``
-     - +342.0
-     - 32,176
-     - 5,319
+     - +443.9
+     - 32,400
+     - 5,297
      - 0
      - 0
    * - ``hoh_pss_gen``
-     - +1,114.3
-     - 22,907
-     - 3,430
+     - +1,105.4
+     - 22,919
+     - 3,429
      - 0
      - 0
    * - ``hoh_pss_search``
-     - +191.0
-     - 78,917
-     - 38,235
+     - +160.7
+     - 78,961
+     - 38,221
      - 75
      - 614,400
    * - ``hoh_receiver_top`` (ports and top level)
-     - +359.1
-     - 711
-     - 73
+     - +478.5
+     - 716
+     - 71
      - 0
      - 0
    * - ``hoh_regs``
-     - +507.3
-     - 9,811
-     - 1,659
+     - +498.8
+     - 9,387
+     - 1,586
      - 0
      - 0
    * - ``hoh_report_dma``
-     - +1,033.1
-     - 10,940
-     - 2,750
+     - +1,007.7
+     - 11,039
+     - 2,766
      - 12
      - 17,664
    * - ``hoh_reset_sync``
@@ -707,16 +751,22 @@ with 544 RAM macros holding 4,920,576 bits.
      - 1
      - 0
      - 0
+   * - ``hoh_scheduler_link``
+     - +814.6
+     - 6
+     - 1
+     - 0
+     - 0
    * - ``hoh_search_decim`` x 2
-     - +113.6
-     - 41,310
-     - 7,930
+     - +551.4
+     - 44,652
+     - 8,437
      - 0
      - 0
    * - ``hoh_sss_detect``
-     - +202.4
-     - 221,063
-     - 33,684
+     - +78.1
+     - 220,204
+     - 33,647
      - 6
      - 49,152
    * - ``hoh_sync_2ff`` (PPS)
@@ -726,27 +776,27 @@ with 544 RAM macros holding 4,920,576 bits.
      - 0
      - 0
    * - ``hoh_timebase``
-     - +1,190.7
-     - 1,157
+     - +1,292.2
+     - 1,154
      - 211
      - 0
      - 0
    * - ``hoh_track_loop``
-     - +334.6
-     - 16,854
-     - 2,790
+     - +369.2
+     - 17,188
+     - 2,775
      - 0
      - 0
    * - ``hoh_window_reader``
-     - +342.0
-     - 23,003
-     - 3,764
+     - +420.1
+     - 22,977
+     - 3,762
      - 0
      - 0
    * - ``hoh_window_sched``
-     - +100.8
-     - 64,063
-     - 10,541
+     - +201.4
+     - 63,801
+     - 10,517
      - 2
      - 8,192
 
@@ -1001,50 +1051,47 @@ not met (known issues, ``unit_outputs``).
 Margins
 -------
 
-Both builds meet the clock on the RTL of 60030b6 (``make synth-build-scanner
-SYNTH_EFFORT=medium`` and ``make synth-build-receiver SYNTH_EFFORT=medium``),
-the scanner by 18.5 ps and the receiver by 21.2 ps. Slack in a whole build
-moves when other units change, because the die area sets every estimated
-wire. The same targets on the RTL of c5d232f, which adds two small changes in
-the channel estimator and the register block to that of 60030b6, put the
-window scheduler's slot queue at -141.4 ps in the scanner and the cell control
-at -14.1 ps in the receiver, with no change of their own. A path that meets by
-less than about 150 ps can therefore fail after any RTL change, so both builds
-must be run again after every change (known issues, ``build_margins``). These
-paths meet by less than 150 ps in one build or both:
+Slack in a whole build moves when another unit changes, because the die area
+sets every estimated wire and synthesis builds a sum as a ripple chain where
+it finds time for one. Between runs of builds that differ in one unit, paths
+elsewhere have moved by up to about 150 ps. The builds are therefore
+synthesized for a clock a tenth short, and the paths that came within 150 ps
+at 2,959 ps in earlier runs of the builds were split or given registers of
+their own (Pipelining for the clock). In the run above the scanner has no
+endpoint within 150 ps. The receiver has 20, all in the sum of
+the SSS detector's PSS check (``combined_q``, +78.1 ps at the worst). A path
+within about 150 ps can still fail after an RTL change in another unit, so
+both builds must be run again after every change (known issues,
+``build_margins``).
 
-.. list-table:: Paths within 150 ps, RTL of 60030b6
+.. list-table:: Least slack of the nearest units, ``make synth``, RTL of 7d6195a
    :header-rows: 1
    :widths: 50 25 25
 
    * - Unit, path (endpoint)
      - Scanner (ps)
      - Receiver (ps)
-   * - SSS detector, PSS check OR of the sums (``combined_q``, scanner)
-     - +18.5
-     - +202.4
-   * - Equalizer, reader's time interpolation partials (``f_low_q``)
+   * - SSS detector, PSS check sum (``combined_q``) in the receiver, ramp
+       partials (``ramp_low_q``) in the scanner
+     - +218.8
+     - +78.1
+   * - Equalizer, solver's matched element (``e_match_q``)
      - not in the build
-     - +21.2
-   * - Channel estimator, grid expansion (``p1_weight_current_q`` in the
-       scanner, ``b2_end_q`` in the receiver)
-     - +33.8
-     - +55.4
-   * - Cell control, confirmation sequencer (``acc_q`` in the scanner,
-       ``lo_q`` in the receiver)
-     - +71.6
-     - +88.0
-   * - Search decimator, halfband product (scanner) and third-band product
-       (receiver)
-     - +72.3
-     - +113.6
-   * - Window scheduler, job generator (``start_lo_q`` in the scanner,
-       ``diff_lo_q`` in the receiver)
-     - +94.5
-     - +100.8
-   * - Registers, FFT occupancy window count (``fft_windows_q``, scanner)
-     - +104.4
-     - +507.3
+     - +154.5
+   * - Search, correlator products (``product_q``)
+     - +195.0
+     - +160.7
+   * - Window scheduler, loop parameter store (``params_q``) in the scanner,
+       job generator (``diff_lo_q``) in the receiver
+     - +191.2
+     - +201.4
+   * - Cell control, peak walk (``rem_q``) in the scanner, confirmation
+       sequencer (``effective_q``) in the receiver
+     - +285.7
+     - +196.3
+   * - Channel estimator, grid expansion (``p3_re_high_q``)
+     - +211.5
+     - +229.2
 
 Layout
 ------
@@ -1657,15 +1704,14 @@ search's 75 macros in 6 columns with channels of 31.3 um, the window
 scheduler's two macros in one column and the capture store's four in four.
 The SSS detector's six ``fakeregfile_128x64`` stand in one column, and the
 equalizer's 174 ``fakeregfile_128x64`` in 14 columns. The SSS detector meets
-setup by 689.0 ps in its layout and by 18.5 ps in the whole scanner
+setup by 765.6 ps in its layout and by 78.1 ps in the whole receiver
 (Margins), whose wires are estimated from the area of the whole design.
 
 Gate-level runs
 ---------------
 
 ``make gate-reset-scanner`` and ``make gate-reset-receiver`` run the
-synthesized netlist of each build (``make synth-build-<build>
-SYNTH_EFFORT=medium``) from unknown values in every register and macro, with
+synthesized netlist of each build (``make synth``) from unknown values in every register and macro, with
 the cell models of the ASAP7 kit and no delays. Every input is held at a known
 idle value and reset is asserted for 32 cycles. On the netlists of the RTL of
 60030b6, every control output (the ready, valid and interrupt outputs of every
@@ -1701,9 +1747,9 @@ What was not run
 The figures by build and by unit above come from synthesis alone, with the
 wire and clock-tree estimates of the synthesis tool, except those of the
 layout table. Routed timing at both corners, recovery and removal and the
-equivalence proof were run with the current constraints on all 22 units of the
+equivalence proof were run with the current constraints on all 26 units of the
 layout table. The run over every unit alone has not been repeated on the
-current RTL or with the current port budgets, and only the window scheduler
-was synthesized alone again. The paths between units are timed for setup only
-in the whole-build synthesis, with ideal clocks. Hold between units rests on
-the port budgets and has no run that sees both ends.
+current RTL or with the current port budgets (Units alone). The paths between
+units are timed for setup only in the whole-build synthesis, with ideal
+clocks. Hold between units rests on the port budgets and has no run that sees
+both ends.

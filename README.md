@@ -280,8 +280,8 @@ ran on where the design changed after them.
 | rotator spurs below the carrier | 106.8 dB | at least 80 dB | `make test-sched_rotator_sfdr` |
 | search decimator | passband within 0.023 dB, aliases at most -60.7 dB, band stage at most -47.9 dB from 0.7 MHz | design targets 0.05 dB, 50 dB and 40 dB | `make test-search_decim_response` |
 | measurement burst of 16 aligned cells into the loops | served in 1,634 cycles (at most 102 a measurement) against 86,528 before any cell can send again | no refusal | `make test-meas_aligned_burst` |
-| whole scanner, slow corner, 2,959 ps | met with the closing port budgets and 40 ps setup uncertainty: worst setup slack +18.5 ps (SSS detector's PSS check), then the channel estimator +33.8 ps and the cell control +71.6 ps; two runs on the RTL of 60030b6 gave the same netlist | met | `make synth-build-scanner SYNTH_EFFORT=medium` |
-| whole receiver, slow corner, 2,959 ps | met with the same constraints: worst setup slack +21.2 ps (equalizer's reader), then the channel estimator +55.4 ps and the cell control +88.0 ps; two runs on the RTL of 60030b6 gave the same netlist | met | `make synth-build-receiver SYNTH_EFFORT=medium` |
+| whole scanner, slow corner, 2,959 ps | synthesized for 2,659 ps and met at 2,959 ps with the closing port budgets and 40 ps setup uncertainty: worst setup slack +191.2 ps (window scheduler's loop parameter store), then the search +195.0 ps and the channel estimator +211.5 ps, no endpoint within 150 ps, on the RTL of 7d6195a | met | `make synth` |
+| whole receiver, slow corner, 2,959 ps | synthesized and met the same way: worst setup slack +78.1 ps (SSS detector's PSS check sum, the only unit within 150 ps), then the equalizer +154.5 ps and the search +160.7 ps, on the RTL of 7d6195a | met | `make synth` |
 | units alone, slow corner, 2,659 ps (a tenth below the clock) and 2,959 ps | the run over every unit was last made on the RTL before the peak walk's ridge test and with the earlier port budgets of a quarter period, where every unit met 2,659 ps (least slack in the CP correlator +153.7 / +453.7 ps and the FFT +156.1 / +456.1 ps); on the current RTL and budgets the window scheduler alone misses 2,959 ps by 146.9 ps at its loop-command ready output, which the whole builds time to its receiver and meet (`sched_ready_output`); outputs that arrive 300 ps or more after the clock edge are listed in ten units and not yet registered or excepted | every unit meets 2,659 ps | `make synth-unit SYNTH_EFFORT=medium` |
 | layout of single units, 2,959 ps | with the closing port budgets and recovery and removal timed, all 26 units of both builds: the channel estimator (240 macros), SSS detector (6), equalizer (174), FFT (75), search (75), CP correlator (84), cell control, window scheduler (2), replica generator, post-FFT, window reader, search decimator, registers, tracking loop (8), report DMA (12), capture store (4), timebase, ingress, FFT input mux, scheduler link, `hoh_irq`, carrier state, cycle count, measurement link and both synchronizers, each with every net routed, no DRC violation, setup, hold, recovery and removal met at both corners (least +28.3 ps setup, +2.7 ps hold, +593.3 ps recovery, +4.8 ps removal over the 26) and the routed netlist proved equal to its RTL; each row was laid out from a commit whose RTL gives the same reference for the proof as the tree's, with every package and library module that the unit uses (`doc/timing.rst`, Layout); no ECO or metal change was used | every unit of both builds | `make pnr-unit UNIT=<module> PNR_CORES=2` for each, `make pnr-table`, `make pnr-rtl-check` |
 | synthesized netlist of each build from unknown values through reset and a top-level test | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver, on the netlists of the RTL of 60030b6; on the scanner's netlist of that RTL `top_smoke` passes with the carrier fed for 429 beats (95,480 cycles, 971 CPU seconds), without search, records or DMA; no top-level test on the receiver's netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver`, `make gate-smoke-scanner` |
@@ -317,7 +317,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Full load with search (`make measure`) | over two half-frames the seeded cells' energy kept the searched cell below the detection threshold of the time (14 of 16 cells tracked, no drop, latency exact at 1,071 checks, `FFT_BUSY` 36.4 %); the tests sum eight half-frames and have not been run since, because a run to two frames after every cell tracks is at least 40 ms of full load. With the band stage the model lists three of the four searched cells over two half-frames at the reset threshold (0.108 for the fourth against 0.115), and at eight half-frames the reset threshold lies below the noise (`top_load_aligned_search`, `top_load_spread_search`) |
 | Low-SINR fields against the model | the spread full load over two frames differs from the model on 3 record powers at -16.6 dB SINR, where the power sits at its R/64 floor, on one frame start at -10 dB SINR (-24/256 sample against a tolerance of 16/256) and on one `last_index` (`make measure-load_spread`); `top_load_aligned` and the search runs show the same kind of differences at -10 to -17 dB; which side is wrong has not been settled |
 | Tests written but not run | the same-root pair over four frames, `measure-load_aligned` and `measure-aligned_sites` on the current design, `top_rx_smoke_frame`, `top_rx_search` with the reset `LOCK_SLOTS` |
-| Whole-design timing and layout | both builds meet 2,959 ps with the closing port budgets and 40 ps setup uncertainty, the scanner by 18.5 ps and the receiver by 21.2 ps, with five or six units of each within 150 ps; slack in a whole build moves by up to about 150 ps when other units change, so every RTL change needs both builds run again (`build_margins`). The window scheduler alone misses its output budget at the loop-command ready by 146.9 ps in synthesis and meets it in layout only with a repair margin of 60 ps (`sched_ready_output`). Every unit of both builds is laid out clean with the current constraints. Hold between units rests on the port budgets and is not timed in any run that sees both ends. The synthesized netlist of each build leaves reset with every control output known, and the scanner's netlist passes a shortened `top_smoke`, which writes no record, while the receiver's runs no top-level test (`gate_top`) |
+| Whole-design timing and layout | both builds, synthesized for 2,659 ps, meet 2,959 ps with the closing port budgets and 40 ps setup uncertainty, the scanner by 191.2 ps and the receiver by 78.1 ps, where 20 endpoints of the SSS detector's PSS check sum lie within 150 ps; slack in a whole build moves by up to about 150 ps when other units change, so every RTL change needs both builds run again (`build_margins`). The window scheduler alone misses its output budget at the loop-command ready by 146.9 ps in synthesis and meets it in layout only with a repair margin of 60 ps (`sched_ready_output`). Every unit of both builds is laid out clean with the current constraints. Hold between units rests on the port budgets and is not timed in any run that sees both ends. The synthesized netlist of each build leaves reset with every control output known, and the scanner's netlist passes a shortened `top_smoke`, which writes no record, while the receiver's runs no top-level test (`gate_top`) |
 | EDF queue | a job admitted one to four cycles before its deadline can win the comparator tree without being started and hold it until it is removed as overdue (`edf_doomed_winner`, found by the queue proof) |
 | Confirmed frame start with four CP symbols | the reset `CP_SYMBOLS` is 8, which brings all 64 PSS occurrences within one sample (`cp_frame_start`); firmware that sets 4 gets one occurrence of 64 (1.4 MHz, FDD, extended prefix, 10 dB) 1.234 samples late (`cp_frame_start_k4`) |
 | Confirmation placed late with eight CP symbols | the first CP window lies four symbols earlier than with four, so for about 6 % of PSS positions the confirmation starts one occurrence (5 ms) later; the seed-1 acquisition trial of carrier 1 is one, with its record at 21.31 ms (`cp_plan_lead`) |

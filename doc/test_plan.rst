@@ -1909,9 +1909,9 @@ machine that two other jobs shared.
 The last two rows come from their own make targets (run and scenario
 passes, on a loaded machine) and were added after that run. The latest
 ``.ci/run``, with these two, the release and reseed tests and their unit
-tests added, took 5,262 CPU-seconds (88 CPU-minutes) for ``make test``, in
-712 s on 8 cores, with 197 passed and the listed ``cp_frame_start_k4``
-failed.
+tests added, took 5,652 CPU-seconds (94 CPU-minutes) for ``make test``, in
+844 s on 8 cores shared with layout runs, with 198 passed and the listed
+``cp_frame_start_k4`` failed.
 
 In an earlier run with fewer tests the top-level tests took 3,351 CPU-seconds, the unit tests
 799 and the mutants 1,013, and ``make test`` took 5,624 CPU-seconds (93

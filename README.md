@@ -191,10 +191,10 @@ mutation table of `dv/mutants/` for the units listed in `dv/mutants/enabled.txt`
 `make test`). The summary gives each run's wall and CPU seconds, their sums, the longest run,
 and the wall and CPU time of the whole target beside the machine's core count. Runs start
 longest first, ranked by their times in the last run of the build folder. The last `.ci/run`
-on a clean clone with an empty `HOME` took 1,715 s on 8 cores, of which `make test` took
-712 s and 5,262 CPU-seconds (88 CPU-minutes, against the budget of 150; 197 passed and the
-listed `cp_frame_start_k4` failed), `make -j2 formal` 265 CPU-seconds of proofs and `make
-coverage` 1,664 CPU-seconds. On two cores the same work would take at least 60 minutes, half
+on a clean clone with an empty `HOME` took 1,793 s on 8 cores shared with layout runs, of which
+`make test` took 844 s and 5,652 CPU-seconds (94 CPU-minutes, against the budget of 150; 198
+passed and the listed `cp_frame_start_k4` failed), `make -j2 formal` 292 CPU-seconds of proofs
+and `make coverage` 1,492 CPU-seconds. On two cores the same work would take at least 62 minutes, half
 the CPU time of these three targets; that figure is derived and was not measured on a
 two-core machine.
 
@@ -286,7 +286,7 @@ ran on where the design changed after them.
 | layout of single units, 2,959 ps | with the closing port budgets and recovery and removal timed, all 26 units of both builds: the channel estimator (240 macros), SSS detector (6), equalizer (174), FFT (75), search (75), CP correlator (84), cell control, window scheduler (2), replica generator, post-FFT, window reader, search decimator, registers, tracking loop (8), report DMA (12), capture store (4), timebase, ingress, FFT input mux, scheduler link, `hoh_irq`, carrier state, cycle count, measurement link and both synchronizers, each with every net routed, no DRC violation, setup, hold, recovery and removal met at both corners (least +28.3 ps setup, +2.7 ps hold, +593.3 ps recovery, +4.8 ps removal over the 26) and the routed netlist proved equal to its RTL; each row was laid out from a commit whose RTL gives the same reference for the proof as the tree's, with every package and library module that the unit uses (`doc/timing.rst`, Layout); no ECO or metal change was used | every unit of both builds | `make pnr-unit UNIT=<module> PNR_CORES=2` for each, `make pnr-table`, `make pnr-rtl-check` |
 | synthesized netlist of each build from unknown values through reset and a top-level test | every control output known at the end of 32 cycles of reset and in each of the 512 cycles after, scanner and receiver, on the netlists of the RTL of 60030b6; on the scanner's netlist of that RTL `top_smoke` passes with the carrier fed for 429 beats (95,480 cycles, 971 CPU seconds), without search, records or DMA; no top-level test on the receiver's netlist | every control output known; one top-level test passes | `make gate-reset-scanner`, `make gate-reset-receiver`, `make gate-smoke-scanner` |
 | proofs | rotator phase exactness from any history in every read order (bounded, depth 11), a loop command's index and phase continuity (bounded, 20), one owner per grid pair and PDP buffer (k-induction, 6), EDF queue deadlines and FFT spacing (bounded, 14) and progress within 6 cycles for jobs admitted 16 cycles ahead (bounded, 14), record ring pointers, slots and accounting (bounded, 20); 7 minutes and 398 CPU-seconds two proofs at a time; the ingress counters' step, saturation and clear (k-induction, 3), proved alone in 1 s | proved | `make -j2 formal`, `make formal-ingress_counts` |
-| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.4 % of lines, 94.2 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,664 CPU seconds in the last `.ci/run`; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
+| line and branch coverage of the shipped RTL, both builds, checkers and macro models left out | 96.6 % of lines, 94.3 % of branches over every unit test but the longest and the receiver's top-level run stopped at 100,000 cycles, 1,492 CPU seconds in the last `.ci/run`; every unit test with the same receiver run gives 97.6 % and 94.5 % | at least 90 % each | `make coverage` |
 | mutants | 33 rows over twelve unit groups: 29 killed, 2 proved equivalent, 2 waived (two rows left the table when their lines were rewritten), in the last `.ci/run` | each killed, proved equivalent or waived (at most two) | `make mutants` |
 
 The estimator methods were chosen on the reference model, whose probes (`python3
@@ -329,7 +329,7 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | TDD waveforms | the waveform generator sets its backoff over the whole record, empty uplink subframes included, so TDD downlink clips at the default backoff; the TDD tests raise it by 4 dB |
 | Verilator scenarios | Verilator draws other scenarios from the same seed, and `top_load_spread`, `top_soft_reset_load` and `top_rx_seeded` fail on the ones it draws (`verilator_scenarios`), so they and `top_load_reset`, which draws the scenario of `top_load_spread`, run in the main simulator under `TOP_SIMULATOR=verilator`; whether the design, the model or Verilator is at fault has not been found |
 | Cover bins not reached | in the last `.ci/run` `make coverage-points` counted 124 of 127 cover bins hit over 107 runs; the other three (all four PDP buffers busy, a drop meeting a confirmation's pass or failure, a seed meeting a confirmation of its identity on another entry) are legal cases that no test lines up, each listed with its reason in `dv/coverage/unreached_bins.txt` (`cover_points_unreached`) |
-| CI on two cores | `.ci/run` was timed on 8 cores only (1,715 s); the figure of at least 60 minutes on two cores is half the CPU time of `make test`, `make formal` and `make coverage`, not a run on a two-core machine |
+| CI on two cores | `.ci/run` was timed on 8 cores only (1,793 s); the figure of at least 62 minutes on two cores is half the CPU time of `make test`, `make formal` and `make coverage`, not a run on a two-core machine |
 | Checkers at the end of reset | the bound checkers gate their assertions by the sampled reset instead of a disable clause, which cost about half of a top-level run, so no assertion is checked at the clock edge where reset, clear or a soft reset ends (`checker_reset_edge`) |
 | Carrier stopped without a soft reset | a plain disable and restart at another bandwidth in mid-slot once left unknown values in the channel estimator in an earlier version of `top_cover_walk`; the bandwidth fault behind it is fixed and tested, but the first symptom was not reproduced (`carrier_restart_estimator`) |
 | Gate-level top-level test | the scanner's netlist passes `top_smoke` with the carrier fed for 429 beats, which feeds no PSS, so no search, record or DMA write has run on a netlist; the netlist simulates about 100 cycles a CPU second, and the receiver's netlist runs no top-level test (`gate_top`) |

@@ -1667,6 +1667,15 @@ every other unit at the fast corner. The two synchronizers and the scheduler
 link have the same hold and removal slack, because their worst hold path is
 the removal check from ``rst_n``.
 
+A run of ``make synth`` and then ``make pnr`` on the RTL of 7d6195a laid out
+the SSS detector and the channel estimator again with the figures of their
+rows, and proved the SSS detector equal. The channel estimator's proof ran out
+of its wall budget of 1,800 s while the machine also ran the CI tests, so the
+unit failed in that run, and the run stopped at the next units because the
+disk was full. That run has not been repeated, so ``make pnr`` has not passed
+whole on the current tree, and each row above comes from its own ``make
+pnr-unit`` (known issues, ``pnr_whole_run``).
+
 Over the 26 units the least slack is +28.3 ps for setup (window scheduler,
 slow corner), +2.7 ps for hold (report DMA, fast corner), +593.3 ps for
 recovery (channel estimator, slow corner) and +4.8 ps for removal (scheduler
@@ -1739,7 +1748,7 @@ records (``top_late_command``, in the test plan's table of ``make test``) runs
 869,507 cycles, which would take about 2.4 CPU hours at the rate above.
 The receiver's netlist runs no top-level test. The netlist runs were made on
 the RTL of 60030b6 and have not been repeated on a synthesis of the current
-tree, whose register block has changed since.
+tree, whose RTL has changed since in several units.
 
 What was not run
 ----------------

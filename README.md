@@ -340,4 +340,5 @@ A failing test listed here runs in `make test` and is reported as KNOWN, with it
 | Equalizer element input | synthesized alone with the whole build's trade-off of area against speed, the solver's element input had 137.3 ps of slack, under the 150 ps margin, in a run not repeated since (`eq_element_input`) |
 | Drop clear in the estimator store | with the store's clear on a drop report of the entry's own generation removed in a copy, `chanest_dr5_stale_pairs` still passes, because the consecutive-symbol rule and the need for both antennas to pair already break the chain there; no test shows a case in which the clear changes a result (`store_drop_clear_unobserved`) |
 | Job check at the index wrap | the confirmation sequencer forms both halves of its job check from one index, and no directed test puts a check on the cycle in which the index's lower 24 bits wrap (`confirm_check_wrap`) |
+| Whole layout run | `make synth` passes on the current tree; `make pnr` has not passed in one run on it: in the one run made, the channel estimator's proof ran out of its 1,800 s wall budget on a loaded machine and a full disk stopped the units after it, so every layout row comes from its own `make pnr-unit` and the netlist runs date from an older RTL (`pnr_whole_run`) |
 | Memory above the plan | the FFT holds about 404 kbit against the plan's 330 kbit (reason in `doc/fft.rst`) |
